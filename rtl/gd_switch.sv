@@ -1,0 +1,334 @@
+// Gaida-SW top level. Every packet is stored once in the buffer of its input port and moved
+// by a packet-granular allocator through a pipelined crossbar. The routing function is
+// replaced under traffic by the token method, with reconf driving the gates in alloc and the
+// token insertion in tx.
+
+`include "gd_assert.svh"
+
+module gd_switch
+  import gd_pkg::*;
+#(
+    parameter int unsigned AXI_ADDR_W = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Link side, one entry per port
+    input  flit_t   [NUM_PORTS-1:0] rx_flit_i,
+    output credit_t [NUM_PORTS-1:0] rx_credit_o,
+    output flit_t   [NUM_PORTS-1:0] tx_flit_o,
+    input  logic    [NUM_PORTS-1:0] tx_ready_i,
+    input  credit_t [NUM_PORTS-1:0] tx_credit_i,
+    input  logic    [NUM_PORTS-1:0] link_up_i,
+    output logic    [NUM_PORTS-1:0] port_en_o,
+
+    // AXI4-Lite register port
+    input  logic                  s_axi_awvalid_i,
+    output logic                  s_axi_awready_o,
+    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr_i,
+    input  logic [           2:0] s_axi_awprot_i,
+    input  logic                  s_axi_wvalid_i,
+    output logic                  s_axi_wready_o,
+    input  logic [          31:0] s_axi_wdata_i,
+    input  logic [           3:0] s_axi_wstrb_i,
+    output logic                  s_axi_bvalid_o,
+    input  logic                  s_axi_bready_i,
+    output logic [           1:0] s_axi_bresp_o,
+    input  logic                  s_axi_arvalid_i,
+    output logic                  s_axi_arready_o,
+    input  logic [AXI_ADDR_W-1:0] s_axi_araddr_i,
+    input  logic [           2:0] s_axi_arprot_i,
+    output logic                  s_axi_rvalid_o,
+    input  logic                  s_axi_rready_i,
+    output logic [          31:0] s_axi_rdata_o,
+    output logic [           1:0] s_axi_rresp_o,
+
+    output logic irq_o
+);
+
+  logic rst_n;
+
+  // Configuration and reconfiguration state
+  cfg_t cfg;
+  sl2vl_t sl2vl;
+  chmask_t [NUM_CH-1:0] dep_mask;
+  rc_state_t rc_state;
+  logic rc_swap;
+  start_t csr_start;
+  logic csr_swap;
+  rc_evt_t rc_evt;
+  chmask_t stuck_in;
+  chmask_t stuck_out;
+  tbl_req_t tbl_req;
+  tbl_rsp_t [NUM_PORTS-1:0] tbl_rsp;
+
+  // Per-port wiring
+  wr_t [NUM_PORTS-1:0] ib_wr;
+  ret_t [NUM_PORTS-1:0] rx_ret;
+  hp_t [NUM_PORTS-1:0] hp;
+  start_t [NUM_PORTS-1:0] rx_start;
+  cnt_evt_t [NUM_PORTS-1:0] cnt_in;
+  cnt_evt_t [NUM_PORTS-1:0] cnt_out;
+  rt_t [NUM_PORTS-1:0] rt;
+  rt_t [NUM_PORTS-1:0] rt_filtered;
+  hcell_t [NUM_PORTS-1:0] ib_hcell;
+  depart_t [NUM_PORTS-1:0] ib_depart;
+  qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_head;
+  qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_next;
+  logic [NUM_PORTS-1:0][NUM_Q-1:0] hoq_discard;
+  logic [NUM_PORTS-1:0][NUM_Q-1:0] hol_wait;
+  vmask_t [NUM_PORTS-1:0] processed;
+  vmask_t [NUM_PORTS-1:0] tok_ret;
+  grant_t [NUM_PORTS-1:0] grant;
+  deq_t [NUM_PORTS-1:0] deq;
+  logic [NUM_PORTS-1:0] rd_done;
+  rd_flit_t [NUM_PORTS-1:0] rd_flit;
+  rd_issue_t [NUM_PORTS-1:0] rd_issue;
+  xb_flit_t [NUM_PORTS-1:0] xb_flit;
+  xb_issue_t [NUM_PORTS-1:0] xb_issue;
+  pmask_t tx_room;
+  units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
+  debit_t [NUM_PORTS-1:0] debit;
+  pmask_t out_busy;
+  pmask_t late_old;
+  logic [NUM_PORTS-1:0][1:0] occupancy;
+  vmask_t [NUM_PORTS-1:0] tok_req;
+  vmask_t [NUM_PORTS-1:0] tok_sent;
+  pmask_t start_req;
+  pmask_t start_sent;
+  chmask_t tok_gate;
+  pmask_t tok_hold;
+  pmask_t port_hold;
+  cause_vec_t [NUM_PORTS-1:0] rx_cause;
+  cause_vec_t [NUM_PORTS-1:0] drop_cause;
+  cause_vec_t [NUM_PORTS-1:0] ib_cause;
+  cause_vec_t [NUM_PORTS-1:0] cause;
+  logic [NUM_PORTS-1:0] route_init_done;
+  logic [NUM_PORTS-1:0] ibuf_init_done;
+  logic init_done;
+
+  gd_rst_sync u_rst_sync (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rst_no (rst_n)
+  );
+
+  assign init_done = &route_init_done & &ibuf_init_done;
+
+  // Input side, one slice per port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
+
+    gd_rx u_rx (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_n),
+        .cfg_i    (cfg),
+        .rc_i     (rc_state),
+        .flit_i   (rx_flit_i[p]),
+        .link_up_i(link_up_i[p]),
+        .wr_o     (ib_wr[p]),
+        .ret_o    (rx_ret[p]),
+        .hp_o     (hp[p]),
+        .start_o  (rx_start[p]),
+        .cnt_o    (cnt_in[p]),
+        .cause_o  (rx_cause[p])
+    );
+
+    gd_route u_route (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .cfg_i      (cfg),
+        .rc_i       (rc_state),
+        .swap_i     (rc_swap),
+        .occupancy_i(occupancy),
+        .tbl_i      (tbl_req),
+        .tbl_o      (tbl_rsp[p]),
+        .hp_i       (hp[p]),
+        .rt_o       (rt[p]),
+        .init_done_o(route_init_done[p])
+    );
+
+    gd_drop u_drop (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .cfg_i          (cfg),
+        .rc_i           (rc_state),
+        .out_up_i       (link_up_i),
+        .rt_i           (rt[p]),
+        .rt_o           (rt_filtered[p]),
+        .head_i         (voq_head[p]),
+        .deq_i          (deq[p]),
+        .hol_wait_i     (hol_wait[p]),
+        .hoq_discard_o  (hoq_discard[p]),
+        .cause_o        (drop_cause[p])
+    );
+
+    gd_voq u_voq (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .cfg_i       (cfg),
+        .rc_i        (rc_state),
+        .swap_i      (rc_swap),
+        .rt_i        (rt_filtered[p]),
+        .hcell_i     (ib_hcell[p]),
+        .deq_i       (deq[p]),
+        .depart_i    (ib_depart[p]),
+        .head_o      (voq_head[p]),
+        .next_o      (voq_next[p]),
+        .processed_o (processed[p]),
+        .tok_ret_o   (tok_ret[p])
+    );
+
+    gd_ibuf u_ibuf (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .cfg_i      (cfg),
+        .link_up_i  (link_up_i[p]),
+        .wr_i       (ib_wr[p]),
+        .ret_i      (rx_ret[p]),
+        .tok_ret_i  (tok_ret[p]),
+        .hcell_o    (ib_hcell[p]),
+        .grant_i    (grant[p]),
+        .room_i     (tx_room),
+        .rd_o       (rd_flit[p]),
+        .issue_o    (rd_issue[p]),
+        .done_o     (rd_done[p]),
+        .depart_o   (ib_depart[p]),
+        .credit_o   (rx_credit_o[p]),
+        .cause_o    (ib_cause[p]),
+        .init_done_o(ibuf_init_done[p])
+    );
+
+    assign cause[p] = rx_cause[p] | drop_cause[p] | ib_cause[p] |
+        (cause_vec_t'(late_old[p]) << CAUSE_LATE_OLD);
+  end
+
+  gd_alloc u_alloc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .rc_i         (rc_state),
+      .sl2vl_i      (sl2vl),
+      .head_i       (voq_head),
+      .next_i       (voq_next),
+      .hoq_discard_i(hoq_discard),
+      .avail_i      (tx_avail),
+      .room_i       (tx_room),
+      .out_up_i     (link_up_i),
+      .tok_gate_i   (tok_gate),
+      .tok_hold_i   (tok_hold),
+      .done_i       (rd_done),
+      .grant_o      (grant),
+      .deq_o        (deq),
+      .debit_o      (debit),
+      .busy_o       (out_busy),
+      .hol_wait_o   (hol_wait),
+      .occupancy_o  (occupancy),
+      .late_old_o   (late_old)
+  );
+
+  gd_xbar u_xbar (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .rd_i   (rd_flit),
+      .issue_i(rd_issue),
+      .flit_o (xb_flit),
+      .issue_o(xb_issue)
+  );
+
+  // Output side, one slice per port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_out
+    gd_tx u_tx (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .cfg_i       (cfg),
+        .port_en_i   (cfg.port_en[p] & init_done),
+        .hold_i      (port_hold[p]),
+        .sl2vl_i     ({sl2vl[1][p], sl2vl[0][p]}),
+        .epoch_i     (rc_state.target_epoch),
+        .flit_i      (xb_flit[p]),
+        .issue_i     (xb_issue[p]),
+        .room_o      (tx_room[p]),
+        .debit_i     (debit[p]),
+        .avail_o     (tx_avail[p]),
+        .busy_i      (out_busy[p]),
+        .tok_req_i   (tok_req[p]),
+        .tok_sent_o  (tok_sent[p]),
+        .start_req_i (start_req[p]),
+        .start_sent_o(start_sent[p]),
+        .link_up_i   (link_up_i[p]),
+        .tx_ready_i  (tx_ready_i[p]),
+        .tx_credit_i (tx_credit_i[p]),
+        .tx_flit_o   (tx_flit_o[p]),
+        .port_en_o   (port_en_o[p]),
+        .cnt_o       (cnt_out[p])
+    );
+  end
+
+  gd_reconf u_reconf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cfg_i       (cfg),
+      .dep_mask_i  (dep_mask),
+      .start_i     (rx_start),
+      .csr_start_i (csr_start),
+      .csr_swap_i  (csr_swap),
+      .processed_i (processed),
+      .link_up_i   (link_up_i),
+      .tok_sent_i  (tok_sent),
+      .start_sent_i(start_sent),
+      .state_o     (rc_state),
+      .swap_o      (rc_swap),
+      .tok_req_o   (tok_req),
+      .start_req_o (start_req),
+      .gate_o      (tok_gate),
+      .hold_o      (tok_hold),
+      .port_hold_o (port_hold),
+      .evt_o       (rc_evt),
+      .stuck_in_o  (stuck_in),
+      .stuck_out_o (stuck_out)
+  );
+
+  gd_csr #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_csr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awprot_i (s_axi_awprot_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arprot_i (s_axi_arprot_i),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .irq_o          (irq_o),
+      .init_done_i    (init_done),
+      .link_up_i      (link_up_i),
+      .cfg_o          (cfg),
+      .sl2vl_o        (sl2vl),
+      .dep_mask_o     (dep_mask),
+      .tbl_o          (tbl_req),
+      .tbl_i          (tbl_rsp[0]),
+      .start_o        (csr_start),
+      .swap_o         (csr_swap),
+      .rc_i           (rc_state),
+      .rc_evt_i       (rc_evt),
+      .stuck_in_i     (stuck_in),
+      .stuck_out_i    (stuck_out),
+      .cnt_in_i       (cnt_in),
+      .cnt_out_i      (cnt_out),
+      .cause_i        (cause)
+  );
+
+endmodule
