@@ -144,7 +144,7 @@ package gd_pkg;
     logic   valid;
     cr_op_e op;
     vl_t    vl;
-    units_t units;
+    units_t num_units;
     logic   token;
   } credit_t;
 
@@ -195,20 +195,20 @@ package gd_pkg;
 
   // Configuration registers broadcast by csr
   typedef struct packed {
-    pmask_t                     port_en;
-    pmask_t                     faulty;
-    len_t                       mtu;
-    logic [VLCNT_W-1:0]         active_vls;
-    vmask_t                     adaptive_vls;
-    units_t                     reserve;
-    units_t                     vl_cap;
-    logic [3:0]                 backlog_flits;
-    logic [10:0]                backlog_bytes;
-    logic [15:0]                hoq_limit;
-    logic [31:0]                wdog_limit;
-    vmask_t                     vl_high;
-    logic [NUM_VLS-1:0][7:0]    vl_weight;
-    logic [7:0]                 high_limit;
+    pmask_t                  port_en;
+    pmask_t                  faulty;
+    len_t                    mtu;
+    logic [VLCNT_W-1:0]      active_vls;
+    vmask_t                  adaptive_vls;
+    units_t                  reserve;
+    units_t                  vl_cap;
+    logic [3:0]              backlog_flits;
+    logic [10:0]             backlog_bytes;
+    logic [15:0]             hoq_limit;
+    logic [31:0]             wdog_limit;
+    vmask_t                  vl_high;
+    logic [NUM_VLS-1:0][7:0] vl_weight;
+    logic [7:0]              high_limit;
   } cfg_t;
 
   typedef vl_t [1:0][NUM_PORTS-1:0][NUM_SLS-1:0] sl2vl_t;
@@ -226,7 +226,7 @@ package gd_pkg;
   typedef struct packed {
     logic   valid;
     vl_t    vl;
-    units_t units;
+    units_t num_units;
   } ret_t;
 
   // Header path: rx to route
@@ -339,29 +339,29 @@ package gd_pkg;
   typedef struct packed {
     logic   valid;
     vl_t    vl;
-    units_t units;
+    units_t num_units;
   } debit_t;
 
   // Counter events
   typedef struct packed {
     logic   valid;
     vl_t    vl;
-    units_t units;
+    units_t num_units;
   } cnt_evt_t;
 
   typedef enum int unsigned {
-    CAUSE_MTU        = 0,
-    CAUSE_EARLY_EOP  = 1,
-    CAUSE_LATE_EOP   = 2,
-    CAUSE_LINK_TRUNC = 3,
-    CAUSE_NO_ROUTE   = 4,
-    CAUSE_FAULTY     = 5,
-    CAUSE_DEAD_OUT   = 6,
-    CAUSE_HOQ        = 7,
-    CAUSE_TOKEN_EPOCH = 8,
-    CAUSE_LATE_OLD   = 9,
+    CAUSE_MTU            = 0,
+    CAUSE_EARLY_EOP      = 1,
+    CAUSE_LATE_EOP       = 2,
+    CAUSE_LINK_TRUNC     = 3,
+    CAUSE_NO_ROUTE       = 4,
+    CAUSE_FAULTY         = 5,
+    CAUSE_DEAD_OUT       = 6,
+    CAUSE_HOQ            = 7,
+    CAUSE_TOKEN_EPOCH    = 8,
+    CAUSE_LATE_OLD       = 9,
     CAUSE_EPOCH_MISMATCH = 10,
-    CAUSE_OVERRUN    = 11
+    CAUSE_OVERRUN        = 11
   } cause_e;
 
   localparam int unsigned NUM_CAUSES = 12;

@@ -3,8 +3,8 @@
 `include "gd_assert.svh"
 
 module gd_ram_sp #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,

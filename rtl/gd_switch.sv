@@ -108,9 +108,9 @@ module gd_switch
   logic init_done;
 
   gd_rst_sync u_rst_sync (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .rst_no (rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   assign init_done = &route_init_done & &ibuf_init_done;
@@ -148,34 +148,34 @@ module gd_switch
     );
 
     gd_drop u_drop (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_n),
-        .cfg_i          (cfg),
-        .rc_i           (rc_state),
-        .out_up_i       (link_up_i),
-        .rt_i           (rt[p]),
-        .rt_o           (rt_filtered[p]),
-        .head_i         (voq_head[p]),
-        .deq_i          (deq[p]),
-        .hol_wait_i     (hol_wait[p]),
-        .hoq_discard_o  (hoq_discard[p]),
-        .cause_o        (drop_cause[p])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .cfg_i        (cfg),
+        .rc_i         (rc_state),
+        .out_up_i     (link_up_i),
+        .rt_i         (rt[p]),
+        .rt_o         (rt_filtered[p]),
+        .head_i       (voq_head[p]),
+        .deq_i        (deq[p]),
+        .hol_wait_i   (hol_wait[p]),
+        .hoq_discard_o(hoq_discard[p]),
+        .cause_o      (drop_cause[p])
     );
 
     gd_voq u_voq (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_n),
-        .cfg_i       (cfg),
-        .rc_i        (rc_state),
-        .swap_i      (rc_swap),
-        .rt_i        (rt_filtered[p]),
-        .hcell_i     (ib_hcell[p]),
-        .deq_i       (deq[p]),
-        .depart_i    (ib_depart[p]),
-        .head_o      (voq_head[p]),
-        .next_o      (voq_next[p]),
-        .processed_o (processed[p]),
-        .tok_ret_o   (tok_ret[p])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .cfg_i      (cfg),
+        .rc_i       (rc_state),
+        .swap_i     (rc_swap),
+        .rt_i       (rt_filtered[p]),
+        .hcell_i    (ib_hcell[p]),
+        .deq_i      (deq[p]),
+        .depart_i   (ib_depart[p]),
+        .head_o     (voq_head[p]),
+        .next_o     (voq_next[p]),
+        .processed_o(processed[p]),
+        .tok_ret_o  (tok_ret[p])
     );
 
     gd_ibuf u_ibuf (
