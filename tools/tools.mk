@@ -1,0 +1,18 @@
+# Commands of the simulator, synthesis, layout and equivalence tools, included by the Makefile
+
+# Simulator: compile and run in one call, exit 1 on $error or a failed assertion
+SIM := poppy sim
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+
+# Design read and structural checks: no latch, loop, undriven or multiply driven net
+ELAB := gatesyn lint --rules chip --no-latches
+
+# Synthesis and equivalence
+SYNTH := gatesyn
+EQUIV := eqcheck
+
+tool-versions:
+	@poppy --version
+	@gatesyn --version
+	@eqcheck --version
+	@laypnr -version
