@@ -1,0 +1,58 @@
+# Gaida-SW: lint, structural check, tests and model checks
+
+SHELL := bash
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+BUILDS := full net small
+FLIST_full := rtl/gd_switch.f
+FLIST_net := rtl/gd_switch_net.f
+FLIST_small := rtl/gd_switch_small.f
+RTL_SV := $(wildcard rtl/*.sv)
+MODELS := $(wildcard dv/model/*.m)
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test model clean tool-versions
+
+all: lint elab test
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall --top-module gd_switch lint/verilator.vlt -f $(FLIST_$$b) || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "slang lint: $$b"; \
+	  slang --quiet -Weverything --top gd_switch -f $(FLIST_$$b) || exit 1; \
+	done
+
+lint-format:
+	@verible-verilog-format --flagfile=.verible.format --verify $(RTL_SV)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB) --top gd_switch -f $(FLIST_full)
+
+test:
+	@mkdir -p $(BUILD)/test
+	SIM="$(SIM)" BUILD="$(BUILD)/test" JOBS="$(JOBS)" bash dv/run_tests.sh dv/tests/list.txt
+
+# Murphi models of the token protocol, outside CI
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in $(MODELS); do \
+	  n=$$(basename $$m .m); \
+	  echo "model: $$n"; \
+	  rumur --output $(BUILD)/model/$$n.c $$m || exit 1; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
+	  timeout 300 $(BUILD)/model/$$n --threads 4 || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)
