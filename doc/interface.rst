@@ -1,0 +1,346 @@
+Gaida-SW interface specification
+================================
+
+Gaida-SW is a lossless virtual cut-through switch with ``NUM_PORTS`` ports and ``NUM_VLS`` data
+virtual lanes (VLs) on one core clock. Every port moves one flit of ``FLIT_BYTES`` bytes per cycle
+in each direction. A packet is stored once, in the buffer of the port it arrived on, and leaves
+through a packet-granular allocator and a pipelined crossbar. The routing function can be replaced
+while traffic flows, by the token method of Lysne et al., "Simple Deadlock-Free Dynamic Network
+Reconfiguration", section 2. This document is what a verification engineer needs to predict every
+output of the block from its inputs. Sizes are named by the build parameters below, and a figure
+given for the full size assumes the defaults.
+
+A channel is one VL of one port. Channels are numbered ``port * NUM_VLS + vl``, so input channel 13
+of the full-size switch is port 1, VL 5.
+
+Build parameters
+----------------
+
+The sizes are set by macros when the design is compiled, so all instances in one simulation share
+them. The file lists in ``rtl/`` name three builds.
+
+============== ========= ========= ========= ==========================================
+macro          full      network   small     range
+============== ========= ========= ========= ==========================================
+GD_NUM_PORTS   16        5         4         2 to 16
+GD_FLIT_BYTES  128       64        64        64 or 128
+GD_CELLS       512       128       64        64 to 512, power of two
+GD_NUM_VLS     8         4         2         2 to 8
+GD_UC_ENTRIES  4096      256       64        64 to 4096, power of two
+GD_MC_GROUPS   1024      64        16        16 to 1024, power of two
+GD_ALLOC_ITERS 1         1         1         1 to 3
+============== ========= ========= ========= ==========================================
+
+A cell holds one flit. One credit unit is 64 bytes, so a cell is ``CELL_UNITS = FLIT_BYTES / 64``
+units and the buffer of one port is ``BUF_UNITS = CELLS * CELL_UNITS`` units (1024 at full size).
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` (360 MHz at full size). Per-port signals are packed arrays
+indexed by port. The types are those of ``gd_pkg``.
+
+=============== ====== ============ ===========================================================
+port            dir    type         meaning
+=============== ====== ============ ===========================================================
+clk_i           in     logic        core clock
+rst_ni          in     logic        asynchronous active-low reset, released through a synchronizer
+rx_flit_i       in     flit_t[P]    received flit: valid, sop, eop, data; no ready
+rx_credit_o     out    credit_t[P]  credit messages to the upstream sender
+tx_flit_o       out    flit_t[P]    transmitted flit, held until tx_ready_i
+tx_ready_i      in     logic[P]     the link layer takes tx_flit_o in this cycle
+tx_credit_i     in     credit_t[P]  credit messages from the downstream receiver
+link_up_i       in     logic[P]     link state
+port_en_o       out    logic[P]     this end is ready for the link to come up
+s_axi_*         both   AXI4-Lite    register port, 16-bit byte address, 32-bit data
+irq_o           out    logic        level interrupt
+=============== ====== ============ ===========================================================
+
+Flits
+~~~~~
+
+A flit is transferred on ``rx_flit_i`` in every cycle in which ``valid`` is high. The receiver has
+no ready, because the buffer takes one flit every cycle. On ``tx_flit_o`` a flit is transferred in
+every cycle in which both ``valid`` and ``tx_ready_i`` are high. ``valid`` and the flit are held
+until then. ``sop`` marks the first flit of a packet and ``eop`` the last, and a one-flit packet
+has both. Byte *n* of a flit is ``data[8n+7:8n]``. A packet of *L* bytes takes
+``ceil(L / FLIT_BYTES)`` flits, and the bytes past *L* in the last flit are don't-care.
+
+Link state
+~~~~~~~~~~
+
+The link layer brings a link up only while both of its ends assert their port enable, so
+``link_up_i`` of a port rises only while ``port_en_o`` is high. ``port_en_o`` is the PORT_EN
+register bit, held low until the initialization sweep has ended and while the port is held out of
+service during a reconfiguration (see below). When ``link_up_i`` falls, both ends clear their
+credit state. Flits and credit messages of a port whose link is down are ignored.
+
+Packet format
+-------------
+
+The header is the first 16 bytes of the first flit. The CRC is the last 4 bytes of the packet,
+and the switch carries it through unchecked. The only field the switch changes is ``vl``, which is
+rewritten to the output VL.
+
+=========== ======== ===========================================================================
+field       bits     meaning
+=========== ======== ===========================================================================
+kind        1:0      0 unicast, 1 multicast, 2 start token, 3 reconfiguration token
+vl          4:2      virtual lane on this link
+sl          8:5      service level
+flags       15:9     reserved, carried unchanged
+dst_id      27:16    destination ID, or the multicast group in its low bits
+src_id      43:32    source ID, carried unchanged
+length      60:48    bytes in the packet, header and CRC included
+epoch       71:64    epoch of the sender's routing function
+reserved    127:72   carried unchanged
+=========== ======== ===========================================================================
+
+Other header bits (31:28, 47:44, 63:61) are reserved and carried unchanged. A data packet is legal
+when ``20 <= length <= MTU + 20``, where MTU is the payload limit in the MTU register (256 to 4096).
+Tokens are one flit with ``sop`` and ``eop`` together, and their length field is ignored on
+receipt. The switch sends tokens with length 20 and zero in the fields it does not name below.
+
+======================= ===================================================================
+token                   fields
+======================= ===================================================================
+start token             kind 2, epoch of the reconfiguration being started
+reconfiguration token   kind 3, vl of the channel it closes, epoch of the reconfiguration
+======================= ===================================================================
+
+Credits
+-------
+
+Flow control runs per link, in 64-byte units, and every packet starts on a new cell. A packet's
+charge is its length rounded up to whole flits, in units: ``pkt_units(L) = ceil(L / FLIT_BYTES) *
+CELL_UNITS``. Credit messages (``credit_t``) travel opposite to the data, at most one per cycle.
+
+========== ============================================================================
+op         meaning
+========== ============================================================================
+RETURN     ``num_units`` units come back on ``vl``; ``token`` set returns that VL's token credit
+RESERVE    the receiver's reserve for ``vl`` (``num_units``), sent after link-up
+POOL       the receiver's whole buffer (``num_units``), sent once after every RESERVE
+========== ============================================================================
+
+The receiver keeps the buffer. The sender keeps the accounting, so that credit given to a busy VL
+returns to the shared pool as soon as that VL's packets leave. After link-up the sender holds no
+data credit (outstanding zero on every VL) and one token credit per VL, and it sends no data until
+it has received POOL. The switch advertises a reserve of the RESERVE register on every active VL,
+zero on the others, and a pool of ``BUF_UNITS``.
+
+A sender may start a packet of charge *c* on VL *v* only if both hold:
+
+* ``out[v] + c <= VL_CAP``
+* ``sum over u != v of max(out[u], res[u]) + max(out[v] + c, res[v]) <= pool``
+
+where ``out`` is the units sent and not yet returned and ``res`` the advertised reserves. The check
+covers the whole packet, so a packet never waits for credit once it has started. The receiver
+returns a packet's charge when the packet leaves its buffer (the read of its tail, or the end of
+its discard), and at once for a packet it refuses at arrival. The returned charge is always the one
+the header's length implies, whatever number of flits actually arrived. A returned amount may
+combine several packets of one VL.
+
+At full size with MTU 4096 and 8 active VLs the default reserve is 66 units (33 cells) per VL,
+so 528 units are reserved and 496 are shared. The default VL_CAP is the reserve plus 188 cells
+(442 units), which lets one VL of one-cell packets run at one per cycle around a 187-cycle credit
+loop while every other VL keeps its reserve.
+
+A reconfiguration token costs no data credit but needs the token credit of its VL, which the
+receiver returns (RETURN with ``token`` set) once it has processed the token. Start tokens need no
+credit.
+
+Forwarding
+----------
+
+Routing happens once, at arrival. The unicast table of the input port, indexed by the low
+``log2(UC_ENTRIES)`` bits of ``dst_id``, gives a valid bit, a primary output and an adaptive group
+of up to four outputs. On VLs marked in ADAPTIVE_VLS the group output with the lowest occupancy is
+taken, and on the others the primary output. The multicast table, indexed by the low
+``log2(MC_GROUPS)`` bits of ``dst_id``, gives an output mask, from which the arrival port is
+removed. The output VL of a copy is ``SL2VL[bank][output][sl]``.
+
+Every table has two banks. The current bank holds the routing function in force and the shadow bank
+the next one. Each input channel routes with the current bank until its reconfiguration token has
+passed, and with the shadow bank after that, until the banks swap roles. Firmware writes only the
+shadow bank.
+
+Packets of one input channel that go to the same output channel leave in arrival order. Packets of
+one input channel to different outputs, and packets of different input channels, may leave in any
+order. A packet starts on its output only when the whole packet fits the downstream credit, and
+once it has started its flits leave without a gap of the switch's own making (the read engine can
+stall only while the packet is still arriving). Multicast copies are granted in one cycle on every
+output of the copy set.
+
+Header-in to header-out latency, from the cycle of the sop flit on ``rx_flit_i`` to the cycle in
+which the sop flit is first valid on ``tx_flit_o``, is at most 20 cycles on an idle switch with
+credit available.
+
+Drops
+-----
+
+The switch drops a packet only for the causes below, counts each drop on the port where the packet
+arrived (except LATE_OLD, counted on the output), and returns its credit charge to the upstream
+sender. A dropped packet that was already buffered is discarded without being read.
+
+============== ================================================================ ===========
+cause          condition                                                        outcome
+============== ================================================================ ===========
+MTU            data packet with length below 20 or above MTU + 20               dropped
+EARLY_EOP      eop before the length is reached                                 truncated
+LATE_EOP       length reached before eop; later flits of the packet ignored     truncated
+LINK_TRUNC     input link down in the middle of a packet                        truncated
+NO_ROUTE       invalid unicast entry or empty multicast mask                    dropped
+FAULTY         old packet whose outputs are all in the FAULTY mask              dropped
+DEAD_OUT       every output of the packet has its link down                     dropped
+HOQ            head of a queue waited longer than HOQ_LIMIT for credit or       dropped
+               arbitration
+TOKEN_EPOCH    reconfiguration token with an unexpected epoch                   discarded
+LATE_OLD       old packet sent on an output channel after its token             forwarded
+EPOCH_MISMATCH data packet whose epoch field disagrees with its classification  forwarded
+OVERRUN        flit arrived with no free cell (the sender broke the credit      flit lost
+               rule)
+============== ================================================================ ===========
+
+A truncated packet is forwarded with the flits that arrived, ending at the last of them. When that
+flit had already been sent on, the switch closes the packet with one extra flit that has ``eop``
+set and zero data. Outputs in the FAULTY mask are removed from an old packet's output set, and
+outputs whose link is down from every packet's set. A packet is dropped only when nothing is left.
+The head-of-queue timer counts only the cycles in which the head waits for credit or for output
+arbitration, never the wait of a new packet for its output channel's token, because a long
+reconfiguration must not turn into loss.
+
+Reconfiguration
+---------------
+
+The switch is IDLE or ACTIVE. While ACTIVE it moves from the current epoch *C* to the target epoch
+*C + 1*, and from the current bank to the shadow bank. A packet is old when it was routed with the
+current bank and new when it was routed with the shadow bank. Every packet is routed wholly by the
+old function or wholly by the new one, and every channel carries its old packets, then its token,
+then its new packets.
+
+Start
+~~~~~
+
+A reconfiguration starts from a RECONF_START register write with epoch *C + 1*, from a start token
+of epoch *C + 1* on any port, or from a reconfiguration token of epoch *C + 1* that arrives while
+IDLE (it then also counts as that channel's token).
+
+====================================== =============== =====================================
+start of epoch E                       state           outcome
+====================================== =============== =====================================
+E = C + 1                              IDLE            starts
+E = C                                  IDLE            duplicate, ignored
+any other E                            IDLE            stale, rejected and counted
+E = target                             ACTIVE          duplicate, ignored
+any other E                            ACTIVE          overlapping, rejected and counted
+====================================== =============== =====================================
+
+Several starts in one cycle, from any mix of ports and the register, count as one event, judged by
+the first in port order with the register last. A start makes the switch ACTIVE in the next cycle
+and requests one start token on every port whose link is up. A port's start token is sent before
+any reconfiguration token of the same epoch on that port. Ports whose link is down at the start,
+and ports whose link goes down while ACTIVE, are held out of service (``port_en_o`` low) until the
+switch is IDLE again, so that no channel changes sides during a reconfiguration.
+
+Input channels
+~~~~~~~~~~~~~~
+
+An input channel is inactive when its VL is not below ACTIVE_VLS or its link is down. A link counts
+as down for this purpose only after every header that arrived before the link fell has been
+queued. When an input channel's reconfiguration token is processed in arrival order with the
+channel's headers, later packets of that channel are new. The channel is processed when its token
+has arrived, or it is inactive, and no old packet of that channel is still in the switch (queued,
+or being read). When a channel whose token arrived becomes processed, its token credit is returned
+upstream.
+
+Output channels
+~~~~~~~~~~~~~~~
+
+Each output channel has a dependency mask over the input channels (DEP_MASK), which firmware sets to
+the input channels that can feed that output channel under the old function. While ACTIVE, once
+every input channel in the mask is processed (at once for an empty mask) and the port's start
+token has gone, the switch sends the reconfiguration token on that output channel. It is put on the
+link after every flit already granted to that output and before any packet granted later. From then
+on new packets may use that output channel. An output channel whose link is down or whose VL is
+inactive counts as sent. Old packets are never held by the gate. A new multicast packet waits until
+every output channel of its copy set has sent its token.
+
+Completion
+~~~~~~~~~~
+
+When every input channel is processed and every output channel has sent its token, the banks swap
+roles, the current epoch becomes the target, the switch returns to IDLE, and the RECONF_DONE
+interrupt event is raised. At the swap every input channel is set to route with the new current
+bank, including channels whose token never arrived because their link was down.
+
+Watchdog
+~~~~~~~~
+
+When WDOG_LIMIT is not zero and a reconfiguration has been ACTIVE for WDOG_LIMIT cycles, the
+WATCHDOG interrupt event is raised once and the STUCK_IN and STUCK_OUT registers show the input
+channels not yet processed and the output channels not yet sent. Nothing is forced.
+
+Firmware sequence
+~~~~~~~~~~~~~~~~~
+
+Firmware loads the shadow unicast, multicast and SL-to-VL tables and the dependency masks, starts
+one switch (RECONF_START) or lets a neighbour's start token arrive, and waits for RECONF_DONE on
+every switch. Table and mask writes while ACTIVE are refused with SLVERR, because the shadow bank is
+then the new function. BANK_SWAP swaps the banks at once while IDLE, for bring-up before traffic,
+and is refused with SLVERR while ACTIVE.
+
+Reset and initialization
+------------------------
+
+``rst_ni`` resets the whole block. There is one clock domain, so there is no partial reset. While
+reset is asserted and until it has been released through the synchronizer, no AXI channel accepts
+a transfer (every ready is low), ``port_en_o`` is low, so every link goes down, and no flit or
+credit message is sent. After reset the switch runs an initialization sweep that writes both banks
+of every table to invalid and fills the buffer free lists. STATUS.INIT_DONE rises when it ends.
+Register accesses are accepted during the sweep, but an indirect table access waits until it has
+ended. The current epoch resets to zero and the current bank to bank 0. Firmware then loads the
+tables (into the shadow bank, swapping with BANK_SWAP for bring-up), sets the epoch and enables the
+ports, and only then are credits advertised.
+
+Errors
+------
+
+================================================ ============================================
+error                                            outcome
+================================================ ============================================
+AXI access to an unmapped address                SLVERR, no effect, reads return 0
+table, SL-to-VL or mask write while ACTIVE       SLVERR, no effect
+BANK_SWAP while ACTIVE                           SLVERR, no effect
+RECONF_START while ACTIVE or with a stale epoch  counted as overlapping or stale, RECONF_REJECT
+start token with a stale or overlapping epoch    counted as stale or overlapping
+reconfiguration token with an unexpected epoch   discarded, TOKEN_EPOCH counted on its port
+packet errors                                    see Drops
+credit overrun by a sender                       flit lost, OVERRUN counted
+================================================ ============================================
+
+Requests that meet
+------------------
+
+============================================================ ==================================
+requests in the same cycle                                   outcome
+============================================================ ==================================
+table write and bank swap at completion                      the write is refused (ACTIVE)
+RECONF_START write and a start token                         one start event (see Start)
+start tokens on several ports                                one start event
+mask write while ACTIVE                                      refused with SLVERR
+interrupt status clear and a new event of that bit           the bit stays set
+counter read and its increment                               see the register map
+BANK_SWAP while ACTIVE                                       refused with SLVERR
+AXI read and write to one register                           see the register map
+old packet grant and the token request on its channel        the packet is ahead of the token
+new packet and its output channel's token                    the token is ahead of the packet
+============================================================ ==================================
+
+Register map
+------------
+
+Software uses the C header in ``sw/``, which a test checks against the register map below and
+the RTL.
+
+.. include:: registers.rst
