@@ -1,0 +1,125 @@
+// Transaction-level model of the forwarding: routing functions, output sets and dependency masks
+
+// One routing function as firmware loads it into a bank
+class gd_route_fn;
+  int unsigned num_dst;
+  int unsigned num_groups;
+  bit          uc_valid    [];
+  int unsigned uc_port     [];
+  pmask_t      mc_mask     [];
+  int unsigned sl2vl       [NUM_PORTS][NUM_SLS];
+
+  // Random deterministic function over num_dst destinations. Port 0 maps every
+  // SL to VL 0 in even functions, so its other output channels get empty masks.
+  function void generate_random(int unsigned num_dst_i, int unsigned num_groups_i,
+                                int unsigned active_vls, int unsigned index);
+    int unsigned perm[NUM_PORTS];
+    num_dst = num_dst_i;
+    num_groups = num_groups_i;
+    uc_valid = new[num_dst];
+    uc_port = new[num_dst];
+    mc_mask = new[num_groups];
+    for (int p = 0; p < NUM_PORTS; p++) perm[p] = p;
+    perm.shuffle();
+    for (int d = 0; d < num_dst; d++) begin
+      uc_valid[d] = 1'b1;
+      uc_port[d] = perm[(d + d / NUM_PORTS) % NUM_PORTS];
+    end
+    for (int g = 0; g < num_groups; g++) begin
+      mc_mask[g] = pmask_t'($urandom);
+      if (mc_mask[g] == '0) mc_mask[g][g%NUM_PORTS] = 1'b1;
+    end
+    for (int o = 0; o < NUM_PORTS; o++)
+      for (int s = 0; s < NUM_SLS; s++)
+        sl2vl[o][s] = (o == 0 && index % 2 == 0) ? 0 : $urandom_range(active_vls - 1, 0);
+  endfunction
+
+  function uc_entry_t uc_entry(int unsigned d);
+    uc_entry_t e;
+    e = '0;
+    if (d < num_dst) begin
+      e.valid = uc_valid[d];
+      e.port = port_t'(uc_port[d]);
+      e.group_size_m1 = 2'd0;
+      for (int g = 0; g < 4; g++) e.group[g] = port_t'(uc_port[d]);
+    end
+    return e;
+  endfunction
+
+  // Register image of a unicast entry
+  function logic [31:0] uc_image(int unsigned d);
+    uc_entry_t e;
+    logic [31:0] w;
+    e = uc_entry(d);
+    w = '0;
+    w[0] = e.valid;
+    w[7:4] = 4'(e.port);
+    w[9:8] = e.group_size_m1;
+    w[15:12] = 4'(e.group[0]);
+    w[19:16] = 4'(e.group[1]);
+    w[23:20] = 4'(e.group[2]);
+    w[27:24] = 4'(e.group[3]);
+    return w;
+  endfunction
+
+  // Output set of a data packet arriving on a port; empty means no route
+  function pmask_t out_set(kind_e kind, int unsigned dst, int unsigned in_port);
+    pmask_t m;
+    m = '0;
+    if (kind == KIND_UC) begin
+      if (dst < num_dst && uc_valid[dst]) m[uc_port[dst]] = 1'b1;
+    end else if (kind == KIND_MC) begin
+      if (dst < num_groups) m = mc_mask[dst];
+      m[in_port] = 1'b0;
+    end
+    return m;
+  endfunction
+endclass
+
+class gd_model;
+  gd_route_fn fns[$];  // indexed by epoch
+  int unsigned active_vls;
+  int unsigned mtu;
+  int unsigned sls_used;
+
+  function new();
+    active_vls = NUM_VLS;
+    mtu = MTU_MAX;
+    sls_used = NUM_SLS;
+  endfunction
+
+  // VL a NIC puts an SL on
+  function int unsigned nic_vl(int unsigned sl);
+    return sl % active_vls;
+  endfunction
+
+  function int unsigned out_vl(int unsigned fn, int unsigned out_port, int unsigned sl);
+    return fns[fn].sl2vl[out_port][sl];
+  endfunction
+
+  // Dependency mask of every output channel under function fn: the input
+  // channels from which some destination and SL the traffic uses reaches it
+  function void dep_masks(int unsigned fn, output chmask_t masks[NUM_CH]);
+    gd_route_fn f;
+    f = fns[fn];
+    foreach (masks[c]) masks[c] = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < sls_used; s++) begin
+        int unsigned vin;
+        vin = nic_vl(s);
+        for (int d = 0; d < f.num_dst; d++) begin
+          pmask_t m;
+          m = f.out_set(KIND_UC, d, p);
+          for (int o = 0; o < NUM_PORTS; o++)
+            if (m[o]) masks[o*NUM_VLS+f.sl2vl[o][s]][p*NUM_VLS+vin] = 1'b1;
+        end
+        for (int g = 0; g < f.num_groups; g++) begin
+          pmask_t m;
+          m = f.out_set(KIND_MC, g, p);
+          for (int o = 0; o < NUM_PORTS; o++)
+            if (m[o]) masks[o*NUM_VLS+f.sl2vl[o][s]][p*NUM_VLS+vin] = 1'b1;
+        end
+      end
+    end
+  endfunction
+endclass

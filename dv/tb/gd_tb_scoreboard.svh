@@ -1,0 +1,315 @@
+// Scoreboard: expected copies per packet, payload, loss, duplication, order and token invariants
+
+class gd_expect;
+  gd_packet    pkt;
+  int          got_fn;
+  pmask_t      got_ports;
+  bit          may_lose;
+  bit          truncated;
+  longint      t_tail_out;
+
+  function new(gd_packet p);
+    pkt = p;
+    got_fn = -1;
+    got_ports = '0;
+    may_lose = 0;
+    truncated = 0;
+    t_tail_out = -1;
+  endfunction
+endclass
+
+class gd_scoreboard;
+  gd_model     model;
+  gd_expect    expected[longint];
+
+  // Accept either function for every packet when the boundary is not known
+  bit          loose_function;
+
+  // Order per flow: input port, input VL, output port, multicast
+  longint      last_seq[int];
+
+  // Output channel state: epoch of the last token seen, start tokens per port
+  int          chan_epoch[NUM_PORTS][NUM_VLS];
+  int          start_epoch[NUM_PORTS];
+  longint      t_token_out[int][NUM_CH];
+  longint      t_token_in[int][NUM_CH];
+  longint      t_old_tail[int][NUM_CH];
+
+  // Figures
+  longint      latency_sum;
+  longint      latency_max;
+  int unsigned latency_count;
+  longint      delivered_bytes;
+  longint      delivered_packets;
+  longint      copies_seen;
+  longint      window_start;
+  longint      window_end;
+  longint      window_bytes;
+  longint      window_packets;
+
+  function new(gd_model m);
+    model = m;
+    loose_function = 0;
+    reset_channels(0);
+    latency_sum = 0;
+    latency_max = 0;
+    latency_count = 0;
+    delivered_bytes = 0;
+    delivered_packets = 0;
+    copies_seen = 0;
+    window_start = -1;
+    window_end = -1;
+    window_bytes = 0;
+    window_packets = 0;
+  endfunction
+
+  function void reset_channels(int epoch);
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VLS; v++) chan_epoch[o][v] = epoch;
+      start_epoch[o] = epoch;
+    end
+  endfunction
+
+  function void reset_port(int unsigned o, int epoch);
+    for (int v = 0; v < NUM_VLS; v++) chan_epoch[o][v] = epoch;
+    start_epoch[o] = epoch;
+  endfunction
+
+  static function longint key(int unsigned port, int unsigned seq);
+    return (longint'(port) << 32) | longint'(seq);
+  endfunction
+
+  // Packet handed to the switch on an input port
+  function void sent(gd_packet p);
+    gd_expect e;
+    e = new(p);
+    expected[key(p.port, p.seq)] = e;
+  endfunction
+
+  // Token seen entering the switch on an input channel
+  function void token_in(int unsigned port, vl_t vl, int epoch, longint t);
+    t_token_in[epoch][port*NUM_VLS+vl] = t;
+  endfunction
+
+  function void may_lose(gd_packet p);
+    longint k;
+    k = key(p.port, p.seq);
+    if (expected.exists(k)) expected[k].may_lose = 1;
+  endfunction
+
+  // Every packet still expected from a port may be lost (link down, reset)
+  function void allow_loss_from(int unsigned port);
+    foreach (expected[k]) if (expected[k].pkt.port == port) expected[k].may_lose = 1;
+  endfunction
+
+  function void allow_loss_all();
+    foreach (expected[k]) expected[k].may_lose = 1;
+  endfunction
+
+  function void token_out(int unsigned o, hdr_t h, longint t);
+    if (h.kind == KIND_START) begin
+      gd_log::check(int'(h.epoch) == start_epoch[o] + 1,
+                    $sformatf("port %0d start token epoch %0d after %0d", o, h.epoch,
+                              start_epoch[o]));
+      start_epoch[o] = h.epoch;
+      return;
+    end
+    gd_log::check(int'(h.vl) < NUM_VLS && int'(h.vl) < int'(model.active_vls),
+                  $sformatf("port %0d token on inactive vl %0d", o, h.vl));
+    if (int'(h.vl) >= NUM_VLS) return;
+    gd_log::check(start_epoch[o] == int'(h.epoch),
+                  $sformatf("port %0d token vl%0d epoch %0d before its start token", o, h.vl,
+                            h.epoch));
+    gd_log::check(int'(h.epoch) == chan_epoch[o][h.vl] + 1,
+                  $sformatf("port %0d vl%0d token epoch %0d, channel at %0d", o, h.vl, h.epoch,
+                            chan_epoch[o][h.vl]));
+    chan_epoch[o][h.vl] = h.epoch;
+    t_token_out[h.epoch][o*NUM_VLS+h.vl] = t;
+  endfunction
+
+  // Packet that left the switch on output o
+  function void received(gd_rx_packet r);
+    hdr_t h;
+    gd_expect e;
+    gd_packet p;
+    longint k;
+    int fn;
+    int unsigned o;
+    int unsigned nflits;
+    bit matched;
+    string who;
+
+    o = r.port;
+    h = r.header();
+    if (h.kind == KIND_START || h.kind == KIND_TOKEN) begin
+      gd_log::check(r.flits.size() == 1, $sformatf("port %0d token of %0d flits", o,
+                                                     r.flits.size()));
+      token_out(o, h, r.t_sop);
+      return;
+    end
+
+    k = key(r.tag_port(), r.tag_seq());
+    if (!expected.exists(k)) begin
+      gd_log::check(0, $sformatf("port %0d unexpected packet tag p%0d#%0d kind %0d dst %0d", o,
+                                 r.tag_port(), r.tag_seq(), h.kind, h.dst_id));
+      return;
+    end
+    e = expected[k];
+    p = e.pkt;
+    who = p.describe();
+    copies_seen++;
+
+    // Routing function: the sender's own, or with a loose boundary either neighbour
+    matched = 0;
+    fn = p.fn;
+    for (int i = 0; i < 3 && !matched; i++) begin
+      int cand;
+      pmask_t m;
+      cand = (i == 0) ? p.fn : (i == 1) ? p.fn - 1 : p.fn + 1;
+      if (i > 0 && !loose_function) break;
+      if (cand < 0 || cand >= model.fns.size()) continue;
+      if (e.got_fn >= 0 && cand != e.got_fn) continue;
+      m = model.fns[cand].out_set(p.kind, p.dst_id, p.port);
+      if (m[o] && int'(h.vl) == model.out_vl(cand, o, p.sl)) begin
+        matched = 1;
+        fn = cand;
+      end
+    end
+    gd_log::check(matched, $sformatf(
+                  "%s left on port %0d vl%0d, not in its output set (fn %0d, first copy fn %0d)",
+                  who, o, h.vl, p.fn, e.got_fn));
+    if (!matched) return;
+    e.got_fn = fn;
+
+    // Duplicates
+    gd_log::check(!e.got_ports[o], $sformatf("%s duplicated on port %0d", who, o));
+    e.got_ports[o] = 1'b1;
+
+    // Header and payload, with only the VL rewritten
+    begin
+      hdr_t want;
+      want = p.header();
+      want.vl = h.vl;
+      gd_log::check(h == want, $sformatf("%s header %h, expected %h", who, h, want));
+    end
+    gd_log::check(!p.expect_drop, $sformatf("%s should have been dropped", who));
+    nflits = p.send_flits;
+    if (p.send_flits < p.num_flits()) begin
+      // Truncated: the flits that arrived, perhaps closed by one zero flit
+      e.truncated = 1;
+      gd_log::check(r.flits.size() == nflits || r.flits.size() == nflits + 1,
+                    $sformatf("%s truncated to %0d flits, %0d expected", who, r.flits.size(),
+                              nflits));
+      if (r.flits.size() == nflits + 1)
+        gd_log::check(r.flits[nflits] == '0, $sformatf("%s closing flit not zero", who));
+    end else begin
+      gd_log::check(r.flits.size() == nflits, $sformatf("%s arrived with %0d flits, %0d expected",
+                                                          who, r.flits.size(), nflits));
+    end
+    begin
+      int unsigned bad;
+      int unsigned limit;
+      bad = 0;
+      limit = p.length;
+      if (limit > nflits * FLIT_BYTES) limit = nflits * FLIT_BYTES;
+      for (int b = HDR_BYTES; b < limit; b++) begin
+        int unsigned fi;
+        fi = b / FLIT_BYTES;
+        if (fi >= r.flits.size()) break;
+        if (r.flits[fi][8*(b%FLIT_BYTES)+:8] != p.bytes[b]) bad++;
+      end
+      gd_log::check(bad == 0, $sformatf("%s has %0d wrong payload bytes", who, bad));
+    end
+
+    // Order per flow on deterministic VLs
+    begin
+      int flow;
+      flow = ((p.port * NUM_VLS + p.vl) * NUM_PORTS + o) * 2 + (p.kind == KIND_MC);
+      if (last_seq.exists(flow))
+        gd_log::check(longint'(p.seq) > last_seq[flow], $sformatf(
+                      "%s overtook #%0d on its flow to port %0d", who, last_seq[flow], o));
+      last_seq[flow] = p.seq;
+    end
+
+    // Old packets, then the token, then new packets on every output channel
+    gd_log::check(chan_epoch[o][h.vl] == fn, $sformatf(
+                  "%s of function %0d on port %0d vl%0d whose last token was epoch %0d", who, fn,
+                  o, h.vl, chan_epoch[o][h.vl]));
+
+    // Figures
+    if (p.t_in >= 0) begin
+      longint lat;
+      lat = r.t_sop - p.t_in;
+      latency_sum += lat;
+      latency_count++;
+      if (lat > latency_max) latency_max = lat;
+    end
+    delivered_bytes += p.length;
+    delivered_packets++;
+    if (window_start >= 0 && r.t_eop >= window_start && (window_end < 0 || r.t_eop < window_end)) begin
+      window_bytes += p.length;
+      window_packets++;
+    end
+    if (r.t_eop > e.t_tail_out) e.t_tail_out = r.t_eop;
+    begin
+      int ch;
+      ch = p.port * NUM_VLS + p.vl;
+      if (!t_old_tail.exists(fn + 1)) t_old_tail[fn+1][ch] = -1;
+      if (r.t_eop > t_old_tail[fn+1][ch]) t_old_tail[fn+1][ch] = r.t_eop;
+    end
+  endfunction
+
+  // Every packet that should have left did, on exactly its output set
+  function int unsigned pending();
+    int unsigned n;
+    n = 0;
+    foreach (expected[k]) begin
+      gd_expect e;
+      pmask_t m;
+      e = expected[k];
+      if (e.got_fn < 0) m = model.fns[e.pkt.fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
+      else m = model.fns[e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
+      if (e.pkt.expect_drop || e.may_lose) m = e.got_ports;
+      if (e.got_ports != m) n++;
+    end
+    return n;
+  endfunction
+
+  function void final_check(pmask_t dead_outputs);
+    int unsigned lost;
+    lost = 0;
+    foreach (expected[k]) begin
+      gd_expect e;
+      pmask_t m;
+      e = expected[k];
+      if (e.got_fn < 0) m = model.fns[e.pkt.fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
+      else m = model.fns[e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
+      m &= ~dead_outputs;
+      if (e.pkt.expect_drop) m = '0;
+      if (e.may_lose) continue;
+      gd_log::checks++;
+      if (e.got_ports != m) begin
+        lost++;
+        if (lost <= 10)
+          $error("%s delivered to %b, expected %b", e.pkt.describe(), e.got_ports, m);
+      end
+    end
+    if (lost > 0) begin
+      gd_log::failures++;
+      $error("%0d packets lost or misdelivered", lost);
+    end
+  endfunction
+
+  function void forget_delivered();
+    longint gone[$];
+    foreach (expected[k]) begin
+      pmask_t m;
+      gd_expect e;
+      e = expected[k];
+      if (e.got_fn < 0) continue;
+      m = model.fns[e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
+      if (e.got_ports == m) gone.push_back(k);
+    end
+    foreach (gone[i]) expected.delete(gone[i]);
+  endfunction
+endclass

@@ -1,0 +1,2 @@
+-f rtl/gd_switch.f
+-f dv/tb/tb.f

@@ -1,0 +1,2 @@
+-f rtl/gd_switch_small.f
+-f dv/tb/tb.f

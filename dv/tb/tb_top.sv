@@ -1,0 +1,743 @@
+// Top-level testbench of the switch; the test is chosen with +TEST=<name>
+
+
+module tb_top;
+  import gd_pkg::*;
+  import gd_tb_pkg::*;
+
+  localparam int unsigned AXI_ADDR_W = 16;
+  localparam pmask_t ALL_PORTS = '1;
+
+  logic clk;
+  logic rst_n;
+
+  flit_t   [NUM_PORTS-1:0] rx_flit;
+  credit_t [NUM_PORTS-1:0] rx_credit;
+  flit_t   [NUM_PORTS-1:0] tx_flit;
+  logic    [NUM_PORTS-1:0] tx_ready;
+  credit_t [NUM_PORTS-1:0] tx_credit;
+  logic    [NUM_PORTS-1:0] link_up;
+  logic    [NUM_PORTS-1:0] port_en;
+
+  logic                  awvalid;
+  logic                  awready;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic                  wvalid;
+  logic                  wready;
+  logic [          31:0] wdata;
+  logic                  bvalid;
+  logic                  bready;
+  logic [           1:0] bresp;
+  logic                  arvalid;
+  logic                  arready;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic                  rvalid;
+  logic                  rready;
+  logic [          31:0] rdata;
+  logic [           1:0] rresp;
+  logic                  irq;
+
+  gd_switch #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .rx_flit_i      (rx_flit),
+      .rx_credit_o    (rx_credit),
+      .tx_flit_o      (tx_flit),
+      .tx_ready_i     (tx_ready),
+      .tx_credit_i    (tx_credit),
+      .link_up_i      (link_up),
+      .port_en_o      (port_en),
+      .s_axi_awvalid_i(awvalid),
+      .s_axi_awready_o(awready),
+      .s_axi_awaddr_i (awaddr),
+      .s_axi_awprot_i (3'b000),
+      .s_axi_wvalid_i (wvalid),
+      .s_axi_wready_o (wready),
+      .s_axi_wdata_i  (wdata),
+      .s_axi_wstrb_i  (4'hf),
+      .s_axi_bvalid_o (bvalid),
+      .s_axi_bready_i (bready),
+      .s_axi_bresp_o  (bresp),
+      .s_axi_arvalid_i(arvalid),
+      .s_axi_arready_o(arready),
+      .s_axi_araddr_i (araddr),
+      .s_axi_arprot_i (3'b000),
+      .s_axi_rvalid_o (rvalid),
+      .s_axi_rready_i (rready),
+      .s_axi_rdata_o  (rdata),
+      .s_axi_rresp_o  (rresp),
+      .irq_o          (irq)
+  );
+
+  gd_env  env;
+  longint cycle;
+  longint max_cycles;
+  string  test_name;
+  bit     axi_direct;
+  bit     in_reset;
+
+  // Clock of 360 MHz
+  initial begin
+    clk = 1'b0;
+    forever #1.389 clk = ~clk;
+  end
+
+  // Link models, traffic and the firmware's clock, once per edge
+  initial begin
+    cycle = 0;
+    rx_flit = '0;
+    tx_credit = '0;
+    tx_ready = '0;
+    link_up = '0;
+  end
+
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (env != null) begin
+      env.now = cycle;
+      gd_log::cycle = cycle;
+      env.generate_traffic();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.links[p].tick(cycle, tx_flit[p], rx_credit[p], port_en[p]);
+        rx_flit[p] <= env.links[p].drive_flit;
+        tx_credit[p] <= env.links[p].drive_credit;
+        tx_ready[p] <= env.links[p].drive_ready;
+        link_up[p] <= env.links[p].drive_link_up;
+      end
+      env.fw.irq = irq;
+      ->env.fw.tick;
+    end
+    if (cycle > max_cycles) $fatal(1, "TEST %s: watchdog, no end after %0d cycles", test_name, cycle);
+  end
+
+  // Nothing may be accepted or sent while the block is in reset
+  always @(posedge clk) begin
+    if (in_reset) begin
+      gd_log::check(!awready && !wready && !arready, "AXI ready high in reset");
+      gd_log::check(port_en == '0, "port enable high in reset");
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        gd_log::check(!tx_flit[p].valid, $sformatf("port %0d flit valid in reset", p));
+        gd_log::check(!rx_credit[p].valid, $sformatf("port %0d credit valid in reset", p));
+      end
+    end
+  end
+
+  // AXI4-Lite master serving the firmware model
+  task automatic axi_write(gd_axi_req r);
+    bit aw_done;
+    bit w_done;
+    int unsigned n;
+    @(posedge clk);
+    awvalid <= 1'b1;
+    awaddr <= r.addr;
+    wvalid <= 1'b1;
+    wdata <= r.data;
+    bready <= 1'b1;
+    aw_done = 0;
+    w_done = 0;
+    n = 0;
+    do begin
+      @(posedge clk);
+      if (!aw_done && awready) begin
+        aw_done = 1;
+        awvalid <= 1'b0;
+      end
+      if (!w_done && wready) begin
+        w_done = 1;
+        wvalid <= 1'b0;
+      end
+      n++;
+    end while (!(aw_done && w_done) && n < 10000);
+    gd_log::check(aw_done && w_done, $sformatf("AXI write %h not accepted", r.addr));
+    do begin
+      @(posedge clk);
+      n++;
+    end while (!bvalid && n < 20000);
+    gd_log::check(bvalid, $sformatf("AXI write %h got no response", r.addr));
+    r.resp = bresp;
+    bready <= 1'b0;
+  endtask
+
+  task automatic axi_read(gd_axi_req r);
+    int unsigned n;
+    @(posedge clk);
+    arvalid <= 1'b1;
+    araddr <= r.addr;
+    rready <= 1'b1;
+    n = 0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (!arready && n < 10000);
+    gd_log::check(arready, $sformatf("AXI read %h not accepted", r.addr));
+    arvalid <= 1'b0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (!rvalid && n < 20000);
+    gd_log::check(rvalid, $sformatf("AXI read %h got no response", r.addr));
+    r.data = rdata;
+    r.resp = rresp;
+    rready <= 1'b0;
+  endtask
+
+  initial begin
+    awvalid = 1'b0;
+    awaddr = '0;
+    wvalid = 1'b0;
+    wdata = '0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    araddr = '0;
+    rready = 1'b0;
+    wait (env != null);
+    forever begin
+      gd_axi_req r;
+      env.fw.requests.get(r);
+      if (r.write) axi_write(r);
+      else axi_read(r);
+      env.fw.responses.put(r);
+    end
+  end
+
+  // Helpers of the tests
+
+  task automatic step(int unsigned n);
+    repeat (n) @(env.fw.tick);
+  endtask
+
+  function automatic int unsigned reserve_for(int unsigned mtu, int unsigned vls);
+    int unsigned u;
+    u = units_of(mtu + MIN_PKT_BYTES);
+    if (vls <= 1) return (u < BUF_UNITS) ? u : BUF_UNITS;
+    return (u < (BUF_UNITS - u) / (vls - 1)) ? u : (BUF_UNITS - u) / (vls - 1);
+  endfunction
+
+  function automatic bit config_fits(int unsigned mtu, int unsigned vls);
+    int unsigned u;
+    u = units_of(mtu + MIN_PKT_BYTES);
+    return vls <= NUM_VLS && u <= BUF_UNITS && reserve_for(mtu, vls) >= 1;
+  endfunction
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    step(1);
+    in_reset = 1'b1;
+    step(8);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    in_reset = 1'b0;
+  endtask
+
+  task automatic wait_links(pmask_t want, int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while (env.links_up() != want && n < limit) begin
+      step(1);
+      n++;
+    end
+    gd_log::check(env.links_up() == want, $sformatf("links up %b, expected %b", env.links_up(),
+                                                     want));
+    step(2 * NUM_VLS + 20);
+  endtask
+
+  // Configuration of switch and NICs, with ports down
+  task automatic configure(int unsigned mtu, int unsigned vls);
+    int unsigned reserve;
+    reserve = reserve_for(mtu, vls);
+    env.fw.set_config(mtu, vls, reserve, VL_CAP_DEFAULT);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.links[p].adv_reserve = reserve;
+      env.links[p].adv_pool = BUF_UNITS;
+      env.links[p].switch_vl_cap = VL_CAP_DEFAULT;
+      env.links[p].vl_cap = VL_CAP_DEFAULT;
+      env.sources[p].max_length = mtu + MIN_PKT_BYTES;
+    end
+  endtask
+
+  // Reset, sweep, configuration, function 0, ports up
+  task automatic start_switch(int unsigned mtu, int unsigned vls, int unsigned num_functions);
+    env.model.active_vls = vls;
+    env.make_functions(num_functions, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+    reset_dut();
+    env.fw.wait_init();
+    configure(mtu, vls);
+    env.fw.bring_up(ALL_PORTS);
+    for (int p = 0; p < NUM_PORTS; p++) env.links[p].enable = 1;
+    wait_links(ALL_PORTS, 2000);
+  endtask
+
+  // Traffic off, then wait until every packet is out and every credit home
+  task automatic drain(int unsigned limit);
+    int unsigned n;
+    int unsigned calm;
+    env.traffic_off();
+    n = 0;
+    calm = 0;
+    while (n < limit && calm < 4) begin
+      step(64);
+      n += 64;
+      if (env.quiet() && env.sb.pending() == 0 && credits_home()) calm++;
+      else calm = 0;
+    end
+    gd_log::check(calm >= 4, $sformatf("traffic did not drain in %0d cycles (%0d packets pending)",
+                                       limit, env.sb.pending()));
+  endtask
+
+  function automatic bit credits_home();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!env.links[p].link_up) continue;
+      for (int v = 0; v < NUM_VLS; v++)
+        if (env.links[p].out[v] != 0 || !env.links[p].token_credit[v] ||
+            env.links[p].mirror_out[v] != 0)
+          return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void final_checks(pmask_t dead);
+    env.sb.final_check(dead);
+    for (int p = 0; p < NUM_PORTS; p++) env.links[p].check_balance();
+  endfunction
+
+  task automatic check_causes(cause_e cause, int unsigned want[NUM_PORTS]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [31:0] count;
+      env.fw.read_cause(p, cause, count);
+      gd_log::check(count == want[p], $sformatf("port %0d %s count %0d, expected %0d", p,
+                                                cause.name(), count, want[p]));
+    end
+  endtask
+
+  task automatic check_no_drops();
+    int unsigned zero[NUM_PORTS];
+    foreach (zero[p]) zero[p] = 0;
+    check_causes(CAUSE_NO_ROUTE, zero);
+    check_causes(CAUSE_DEAD_OUT, zero);
+    check_causes(CAUSE_HOQ, zero);
+    check_causes(CAUSE_OVERRUN, zero);
+    check_causes(CAUSE_MTU, zero);
+  endtask
+
+  function automatic void traffic(int unsigned percent, int unsigned min_length,
+                                  int unsigned max_length, int unsigned mc_percent);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.sources[p].rate = link_rate_fixed(percent);
+      env.sources[p].min_length = min_length;
+      env.sources[p].max_length = max_length;
+      env.sources[p].mc_percent = mc_percent;
+      env.sources[p].pick_length();
+    end
+  endfunction
+
+  function automatic void links_at_line_rate(int unsigned cable);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.links[p].send_rate = link_rate_fixed(100);
+      env.links[p].recv_rate = link_rate_fixed(100);
+      env.links[p].cable_cycles = cable;
+    end
+  endfunction
+
+  // Reconfiguration to the next function while the traffic set up runs
+  task automatic reconfigure(int unsigned limit, output bit done);
+    int unsigned e;
+    gd_route_fn f;
+    e = env.fw.cur_epoch + 1;
+    if (env.model.fns.size() <= e) begin
+      f = new();
+      f.generate_random(4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8, env.model.active_vls, e);
+      env.model.fns.push_back(f);
+      for (int d = 0; d < f.num_dst; d++) env.dst_by_port[e][f.uc_port[d]].push_back(d);
+    end
+    env.fw.prepare_reconf();
+    env.fw.start_reconf();
+    env.fw.wait_done(limit, done);
+    gd_log::check(done, $sformatf("reconfiguration to epoch %0d did not finish", e));
+    if (!done) return;
+
+    // Termination: a token on every active output channel whose link is up
+    step(50 + 2 * env.links[0].cable_cycles);
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (!env.links[o].link_up) continue;
+      for (int v = 0; v < env.model.active_vls; v++)
+        gd_log::check(env.sb.chan_epoch[o][v] == int'(e), $sformatf(
+                      "port %0d vl%0d got no token of epoch %0d", o, v, e));
+    end
+  endtask
+
+  // Tests
+
+  task automatic test_smoke();
+    start_switch(1024, NUM_VLS, 1);
+    traffic(20, MIN_PKT_BYTES, 300, 0);
+    for (int p = 0; p < NUM_PORTS; p++) env.sources[p].limit = 4;
+    step(2000);
+    drain(20000);
+    final_checks('0);
+    check_no_drops();
+    gd_log::check(env.sb.delivered_packets == 4 * NUM_PORTS, $sformatf(
+                  "%0d packets delivered, %0d sent", env.sb.delivered_packets, 4 * NUM_PORTS));
+  endtask
+
+  task automatic test_uc_random();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.links[p].cable_cycles = $urandom_range(54, 0);
+      env.links[p].return_delay = $urandom_range(20, 0);
+      env.links[p].ready_low_percent = 30;
+      env.links[p].recv_rate = link_rate_fixed(100);
+    end
+    start_switch(1024, NUM_VLS, 1);
+    traffic(60, MIN_PKT_BYTES, 1024 + MIN_PKT_BYTES, 0);
+    for (int p = 0; p < NUM_PORTS; p++) env.sources[p].limit = 120;
+    step(5000);
+    drain(200000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+  task automatic test_latency();
+    int unsigned count;
+    start_switch(1024, NUM_VLS, 1);
+    count = 0;
+    for (int i = 0; i < 4 * NUM_PORTS; i++) begin
+      int unsigned p;
+      longint prior;
+      p = i % NUM_PORTS;
+      prior = env.sb.delivered_packets;
+      env.links[p].push(env.make_packet(p, 64 + 64 * (i % 3)));
+      for (int n = 0; n < 500 && env.sb.delivered_packets == prior; n++) step(1);
+      step(40);
+    end
+    drain(5000);
+    final_checks('0);
+    $display("latency: header in to header out, %0d packets, max %0d cycles, mean %0.1f (target 20)",
+             env.sb.latency_count, env.sb.latency_max,
+             real'(env.sb.latency_sum) / real'(env.sb.latency_count));
+    gd_log::check(env.sb.latency_count == 4 * NUM_PORTS, "latency samples missing");
+    gd_log::check(env.sb.latency_max <= 20, $sformatf("latency %0d cycles over the target of 20",
+                                                      env.sb.latency_max));
+  endtask
+
+  task automatic test_perm58();
+    longint window;
+    real figure;
+    start_switch(1024, NUM_VLS, 1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.sources[p].pattern = PATTERN_PERMUTATION;
+      env.sources[p].target = (p + 1) % NUM_PORTS;
+      env.sources[p].rate = 58 * 1152;
+      env.sources[p].min_length = 58;
+      env.sources[p].max_length = 58;
+      env.sources[p].next_length = 58;
+      env.sources[p].queue_cap = 32;
+    end
+    step(1000);
+    window = 3000;
+    env.sb.window_start = env.now;
+    env.sb.window_end = env.now + window;
+    step(window + 200);
+    drain(20000);
+    final_checks('0);
+    figure = real'(env.sb.window_packets) / real'(NUM_PORTS * window);
+    $display("permutation: 58-byte packets, %0.3f packets per port per cycle (target 1)", figure);
+    gd_log::check(figure >= 0.99, $sformatf("permutation rate %0.3f below one per cycle", figure));
+    check_no_drops();
+  endtask
+
+  task automatic test_uniform90();
+    longint window;
+    real offered;
+    real figure;
+    links_at_line_rate(36);
+    start_switch(1024, NUM_VLS, 1);
+    traffic(90, 276, 276, 0);
+    step(1500);
+    window = 6000;
+    env.sb.window_start = env.now;
+    env.sb.window_end = env.now + window;
+    step(window);
+    offered = real'(link_rate_fixed(90)) / 1152.0 * real'(window) * real'(NUM_PORTS);
+    drain(100000);
+    final_checks('0);
+    figure = real'(env.sb.window_bytes) / offered;
+    $display("uniform: 256-byte payloads at 90%% of 200 Gb/s, accepted %0.4f of offered (target 0.99)",
+             figure);
+    gd_log::check(figure >= 0.99, $sformatf("accepted %0.4f of offered", figure));
+    check_no_drops();
+  endtask
+
+  // Reconfiguration under load across MTUs and active VL counts
+  task automatic test_reconf();
+    int unsigned mtus[$];
+    int unsigned vls[$];
+    int unsigned points;
+    bit done;
+    mtus = '{4096, 256, 1024, 512, 2048, 4096};
+    vls = '{1, 2, 3, 4, 8, 8};
+    for (int i = 0; i < vls.size(); i++) if (vls[i] > NUM_VLS) vls[i] = NUM_VLS;
+    while (!config_fits(mtus[0], vls[0])) begin
+      void'(mtus.pop_front());
+      void'(vls.pop_front());
+    end
+    start_switch(mtus[0], vls[0], 1);
+    points = 0;
+    for (int i = 0; i < mtus.size(); i++) begin
+      if (!config_fits(mtus[i], vls[i])) begin
+        $display("reconf: MTU %0d with %0d VLs does not fit %0d cells, left out", mtus[i], vls[i],
+                 CELLS);
+        continue;
+      end
+      if (i > 0 && (mtus[i] != mtus[i-1] || vls[i] != vls[i-1])) begin
+        drain(200000);
+        env.fw.enable_ports('0);
+        wait_links('0, 2000);
+        env.model.active_vls = vls[i];
+        configure(mtus[i], vls[i]);
+        env.sb.reset_channels(env.fw.cur_epoch);
+        env.fw.enable_ports(ALL_PORTS);
+        wait_links(ALL_PORTS, 2000);
+      end
+      $display("reconf: epoch %0d, MTU %0d, %0d active VLs", env.fw.cur_epoch + 1, mtus[i],
+               vls[i]);
+      traffic(50, MIN_PKT_BYTES, mtus[i] + MIN_PKT_BYTES, 10);
+      step(1500);
+      reconfigure(200000, done);
+      if (!done) break;
+      step(1500);
+      points++;
+    end
+    drain(400000);
+    final_checks('0);
+    check_no_drops();
+    $display("reconf: %0d reconfigurations under load", points);
+  endtask
+
+  task automatic test_token_delay();
+    bit done;
+    int unsigned e;
+    chmask_t masks[NUM_CH];
+    longint worst;
+    real sum;
+    int unsigned count;
+    int unsigned empty;
+    links_at_line_rate(36);
+    start_switch(1024, NUM_VLS, 1);
+    traffic(80, 276, 276, 0);
+    step(3000);
+    e = env.fw.cur_epoch + 1;
+    env.model.dep_masks(env.fw.cur_epoch, masks);
+    reconfigure(100000, done);
+    step(1000);
+    drain(100000);
+    final_checks('0);
+    worst = 0;
+    sum = 0;
+    count = 0;
+    empty = 0;
+    if (done) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        longint ref_t;
+        longint delay;
+        if (c % NUM_VLS >= env.model.active_vls) continue;
+        if (masks[c] == '0) begin
+          empty++;
+          continue;
+        end
+        ref_t = 0;
+        for (int i = 0; i < NUM_CH; i++) begin
+          if (!masks[c][i]) continue;
+          if (env.sb.t_old_tail.exists(e) && env.sb.t_old_tail[e][i] > ref_t)
+            ref_t = env.sb.t_old_tail[e][i];
+          if (env.sb.t_token_in.exists(e) && env.sb.t_token_in[e][i] > ref_t)
+            ref_t = env.sb.t_token_in[e][i];
+        end
+        delay = env.sb.t_token_out[e][c] - ref_t;
+        if (delay > worst) worst = delay;
+        sum += real'(delay);
+        count++;
+      end
+    end
+    $display("token delay at 80%% load: %0d output channels, max %0d cycles, mean %0.1f (target 16); %0d with empty masks",
+             count, worst, (count > 0) ? sum / real'(count) : 0.0, empty);
+    gd_log::check(count > 0, "no token delay measured");
+    gd_log::check(worst <= 16, $sformatf("token delay %0d cycles over the target of 16", worst));
+  endtask
+
+  task automatic test_reset_traffic();
+    logic [31:0] value;
+    int unsigned n;
+    start_switch(1024, NUM_VLS, 1);
+    traffic(50, MIN_PKT_BYTES, 600, 10);
+    step(2000);
+
+    // Reset in mid-traffic; every packet in the switch is lost
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    in_reset = 1'b1;
+    env.traffic_off();
+    for (int p = 0; p < NUM_PORTS; p++) env.links[p].discard_queues();
+    step(6);
+    env.sb.expected.delete();
+    env.sb.last_seq.delete();
+    step(6);
+
+    // Access in the first cycle after reset: a write held until taken, then a read back
+    @(posedge clk);
+    rst_n <= 1'b1;
+    awvalid <= 1'b1;
+    awaddr <= REG_MTU;
+    wvalid <= 1'b1;
+    wdata <= 32'd512;
+    bready <= 1'b1;
+    in_reset = 1'b0;
+    n = 0;
+    begin
+      bit aw_done;
+      bit w_done;
+      aw_done = 0;
+      w_done = 0;
+      do begin
+        @(posedge clk);
+        if (!aw_done && awready) begin
+          aw_done = 1;
+          awvalid <= 1'b0;
+        end
+        if (!w_done && wready) begin
+          w_done = 1;
+          wvalid <= 1'b0;
+        end
+        n++;
+      end while (!(aw_done && w_done) && n < 1000);
+      gd_log::check(aw_done && w_done, "write after reset not accepted");
+      do begin
+        @(posedge clk);
+        n++;
+      end while (!bvalid && n < 2000);
+      gd_log::check(bvalid && bresp == 2'b00, "write after reset got no OKAY");
+      bready <= 1'b0;
+    end
+    $display("reset: first access after reset accepted after %0d cycles", n);
+    env.fw.read(REG_MTU, value);
+    gd_log::check(value == 512, $sformatf("MTU reads %0d after the write in the first cycle", value));
+
+    // Bring-up again from epoch 0 and traffic
+    env.fw.cur_epoch = 0;
+    env.fw.cur_bank = 0;
+    for (int p = 0; p < NUM_PORTS; p++) env.links[p].epoch = 0;
+    env.sb.reset_channels(0);
+    wait_links('0, 100);
+    env.fw.wait_init();
+    configure(1024, NUM_VLS);
+    env.fw.bring_up(ALL_PORTS);
+    wait_links(ALL_PORTS, 2000);
+    traffic(50, MIN_PKT_BYTES, 600, 10);
+    step(3000);
+    drain(100000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+  task automatic test_mtu_violation();
+    int unsigned want[NUM_PORTS];
+    start_switch(256, NUM_VLS, 1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      want[p] = 0;
+      for (int i = 0; i < 12; i++) begin
+        gd_packet k;
+        int unsigned length;
+        case (i % 4)
+          0: length = 277 + $urandom_range(400, 0);
+          1: length = 16;
+          default: length = $urandom_range(276, MIN_PKT_BYTES);
+        endcase
+        k = env.make_packet(p, length);
+        if (length > 276 || length < MIN_PKT_BYTES) begin
+          k.expect_drop = 1;
+          want[p]++;
+        end
+        env.links[p].push(k);
+      end
+    end
+    drain(50000);
+    final_checks('0);
+    check_causes(CAUSE_MTU, want);
+  endtask
+
+  task automatic test_eop(bit late);
+    int unsigned want[NUM_PORTS];
+    start_switch(1024, NUM_VLS, 1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      want[p] = 0;
+      for (int i = 0; i < 12; i++) begin
+        gd_packet k;
+        k = env.make_packet(p, 3 * FLIT_BYTES + $urandom_range(400, 0));
+        if (i % 3 == 0) begin
+          if (late) k.extra_flits = $urandom_range(3, 1);
+          else k.send_flits = $urandom_range(k.num_flits() - 1, 1);
+          want[p]++;
+        end
+        env.links[p].push(k);
+      end
+    end
+    drain(50000);
+    final_checks('0);
+    check_causes(late ? CAUSE_LATE_EOP : CAUSE_EARLY_EOP, want);
+  endtask
+
+  task automatic test_link_down();
+    int unsigned k;
+    pmask_t dead;
+    k = 1;
+    start_switch(1024, NUM_VLS, 1);
+    traffic(40, MIN_PKT_BYTES, 600, 10);
+    step(1500);
+    env.links[k].drop_at_flit = 1;
+    env.links[k].drop_at_flit_valid = 1;
+    for (int n = 0; n < 5000 && env.links[k].enable; n++) step(1);
+    gd_log::check(!env.links[k].enable, "link down was not injected");
+    dead = '0;
+    dead[k] = 1'b1;
+    step(2000);
+    drain(100000);
+    final_checks(dead);
+  endtask
+
+  // Test selection, watchdog and verdict
+  initial begin
+    int unsigned seed;
+    rst_n = 1'b0;
+    in_reset = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 1000000;
+    gd_log::verbose = $test$plusargs("VERBOSE");
+    env = new();
+    $display("TEST %s: %0d ports, %0d-byte flits, %0d cells, %0d VLs", test_name, NUM_PORTS,
+             FLIT_BYTES, CELLS, NUM_VLS);
+    case (test_name)
+      "smoke": test_smoke();
+      "uc_random": test_uc_random();
+      "latency": test_latency();
+      "perm58": test_perm58();
+      "uniform90": test_uniform90();
+      "reconf": test_reconf();
+      "token_delay": test_token_delay();
+      "reset_traffic": test_reset_traffic();
+      "mtu_violation": test_mtu_violation();
+      "eop_early": test_eop(0);
+      "eop_late": test_eop(1);
+      "link_down": test_link_down();
+      default: $fatal(1, "TEST %s: unknown test", test_name);
+    endcase
+    if (gd_log::failures == 0 && gd_log::checks > 0)
+      $display("TEST %s: PASSED (%0d checks)", test_name, gd_log::checks);
+    else
+      $fatal(1, "TEST %s: FAILED (%0d of %0d checks)", test_name, gd_log::failures,
+             gd_log::checks);
+    $finish;
+  end
+
+endmodule
