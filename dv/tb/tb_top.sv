@@ -1,7 +1,8 @@
 // Top-level testbench of the switch; the test is chosen with +TEST=<name>
 
-
 module tb_top;
+  // Header fields and counters widen into int all through the tests
+  /* verilator lint_off WIDTHEXPAND */
   import gd_pkg::*;
   import gd_tb_pkg::*;
 
@@ -87,8 +88,10 @@ module tb_top;
   // Link models, traffic and the firmware's clock, once per edge
   initial begin
     cycle = 0;
-    rx_flit = '0;
-    tx_credit = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rx_flit[p] = '0;
+      tx_credit[p] = '0;
+    end
     tx_ready = '0;
     link_up = '0;
   end
@@ -422,7 +425,7 @@ module tb_top;
   endtask
 
   task automatic test_perm58();
-    longint window;
+    int unsigned window;
     real figure;
     start_switch(1024, NUM_VLS, 1);
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -437,7 +440,7 @@ module tb_top;
     step(1000);
     window = 3000;
     env.sb.window_start = env.now;
-    env.sb.window_end = env.now + window;
+    env.sb.window_end = env.now + longint'(window);
     step(window + 200);
     drain(20000);
     final_checks('0);
@@ -448,7 +451,7 @@ module tb_top;
   endtask
 
   task automatic test_uniform90();
-    longint window;
+    int unsigned window;
     real offered;
     real figure;
     links_at_line_rate(36);
@@ -457,7 +460,7 @@ module tb_top;
     step(1500);
     window = 6000;
     env.sb.window_start = env.now;
-    env.sb.window_end = env.now + window;
+    env.sb.window_end = env.now + longint'(window);
     step(window);
     offered = real'(link_rate_fixed(90)) / 1152.0 * real'(window) * real'(NUM_PORTS);
     drain(100000);
@@ -706,6 +709,39 @@ module tb_top;
     final_checks(dead);
   endtask
 
+  // Start tokens from two NICs in one cycle, then a late duplicate from a third
+  task automatic test_start_tokens();
+    bit done;
+    int unsigned e;
+    gd_route_fn f;
+    start_switch(1024, NUM_VLS, 2);
+    traffic(40, MIN_PKT_BYTES, 600, 10);
+    step(1000);
+    e = env.fw.cur_epoch + 1;
+    env.fw.prepare_reconf();
+    for (int p = 0; p < 2; p++) begin
+      env.links[p].cable_cycles = 0;
+      env.links[p].start_queue.push_back(gd_packet::token(KIND_START, '0, epoch_t'(e)));
+    end
+    env.fw.wait_done(200000, done);
+    gd_log::check(done, "start tokens did not start a reconfiguration that finished");
+    step(500);
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      gd_log::check(env.sb.start_epoch[o] == int'(e), $sformatf(
+                    "port %0d sent no start token of epoch %0d", o, e));
+      for (int v = 0; v < env.model.active_vls; v++)
+        gd_log::check(env.sb.chan_epoch[o][v] == int'(e), $sformatf(
+                      "port %0d vl%0d got no token of epoch %0d", o, v, e));
+    end
+
+    // A neighbour repeats the start of the current epoch: a duplicate, so nothing is sent
+    env.links[NUM_PORTS-1].start_queue.push_back(gd_packet::token(KIND_START, '0, epoch_t'(e)));
+    step(2000);
+    drain(100000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
   // Test selection, watchdog and verdict
   initial begin
     int unsigned seed;
@@ -730,6 +766,7 @@ module tb_top;
       "eop_early": test_eop(0);
       "eop_late": test_eop(1);
       "link_down": test_link_down();
+      "start_tokens": test_start_tokens();
       default: $fatal(1, "TEST %s: unknown test", test_name);
     endcase
     if (gd_log::failures == 0 && gd_log::checks > 0)
