@@ -34,6 +34,8 @@ class gd_link;
   int unsigned   adv_pool;
   int unsigned   vl_cap;           // our own sender's cap
   int unsigned   switch_vl_cap;    // the switch's cap, for the check of its sends
+  int unsigned   expect_reserve;   // what the switch should advertise
+  int unsigned   expect_pool;
   int unsigned   up_delay;
   bit            enable;
   bit            answer_start;
@@ -114,6 +116,8 @@ class gd_link;
     adv_pool = BUF_UNITS;
     vl_cap = VL_CAP_DEFAULT;
     switch_vl_cap = VL_CAP_DEFAULT;
+    expect_reserve = RESERVE_DEFAULT;
+    expect_pool = BUF_UNITS;
     up_delay = 4;
     enable = 0;
     answer_start = 1;
@@ -325,6 +329,11 @@ class gd_link;
       CR_POOL: begin
         pool = c.num_units;
         have_pool = 1;
+        gd_log::check(pool == expect_pool, $sformatf("port %0d pool of %0d units, expected %0d",
+                                                     port, pool, expect_pool));
+        for (int v = 0; v < NUM_VLS; v++)
+          gd_log::check(res[v] == ((v < model.active_vls) ? expect_reserve : 0), $sformatf(
+                        "port %0d vl%0d reserve of %0d units advertised", port, v, res[v]));
       end
       CR_RETURN: begin
         out[c.vl] -= int'(c.num_units);

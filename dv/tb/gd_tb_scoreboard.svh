@@ -107,6 +107,13 @@ class gd_scoreboard;
   endfunction
 
   function void token_out(int unsigned o, hdr_t h, longint t);
+    hdr_t clean;
+    clean = '0;
+    clean.kind = h.kind;
+    clean.vl = (h.kind == KIND_TOKEN) ? h.vl : '0;
+    clean.epoch = h.epoch;
+    clean.length = len_t'(MIN_PKT_BYTES);
+    gd_log::check(h == clean, $sformatf("port %0d token header %h, expected %h", o, h, clean));
     if (h.kind == KIND_START) begin
       gd_log::check(int'(h.epoch) == start_epoch[o] + 1,
                     $sformatf("port %0d start token epoch %0d after %0d", o, h.epoch,

@@ -58,6 +58,8 @@ module tb_loopback;
       env.links[p].send_rate = link_rate_fixed(100);
       env.links[p].adv_reserve = 8;
       env.links[p].adv_pool = 64;
+      env.links[p].expect_reserve = 8;
+      env.links[p].expect_pool = 64;
       env.links[p].switch_vl_cap = VL_CAP_DEFAULT;
       env.links[p].enable = 1;
       env.sources[p].pattern = PATTERN_PERMUTATION;

@@ -255,6 +255,8 @@ module tb_top;
     for (int p = 0; p < NUM_PORTS; p++) begin
       env.links[p].adv_reserve = reserve;
       env.links[p].adv_pool = BUF_UNITS;
+      env.links[p].expect_reserve = reserve;
+      env.links[p].expect_pool = BUF_UNITS;
       env.links[p].switch_vl_cap = VL_CAP_DEFAULT;
       env.links[p].vl_cap = VL_CAP_DEFAULT;
       env.sources[p].max_length = mtu + MIN_PKT_BYTES;
@@ -306,22 +308,23 @@ module tb_top;
     for (int p = 0; p < NUM_PORTS; p++) env.links[p].check_balance();
   endfunction
 
+  // Drop and event counters: the named cause at the given counts, every other one at zero
   task automatic check_causes(cause_e cause, int unsigned want[NUM_PORTS]);
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [31:0] count;
-      env.fw.read_cause(p, cause, count);
-      gd_log::check(count == want[p], $sformatf("port %0d %s count %0d, expected %0d", p,
-                                                cause.name(), count, want[p]));
+    for (int c = 0; c < NUM_CAUSES; c++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic [31:0] count;
+        int unsigned expect_count;
+        expect_count = (c == int'(cause)) ? want[p] : 0;
+        env.fw.read_cause(p, cause_e'(c), count);
+        gd_log::check(count == expect_count, $sformatf("port %0d %s count %0d, expected %0d", p,
+                                                       cause_e'(c), count, expect_count));
+      end
     end
   endtask
 
   task automatic check_no_drops();
     int unsigned zero[NUM_PORTS];
     foreach (zero[p]) zero[p] = 0;
-    check_causes(CAUSE_NO_ROUTE, zero);
-    check_causes(CAUSE_DEAD_OUT, zero);
-    check_causes(CAUSE_HOQ, zero);
-    check_causes(CAUSE_OVERRUN, zero);
     check_causes(CAUSE_MTU, zero);
   endtask
 
@@ -707,6 +710,11 @@ module tb_top;
     step(2000);
     drain(100000);
     final_checks(dead);
+    begin
+      logic [31:0] count;
+      env.fw.read_cause(k, CAUSE_LINK_TRUNC, count);
+      gd_log::check(count == 1, $sformatf("port %0d LINK_TRUNC count %0d, expected 1", k, count));
+    end
   endtask
 
   // Start tokens from two NICs in one cycle, then a late duplicate from a third
