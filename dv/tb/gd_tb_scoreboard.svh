@@ -4,6 +4,7 @@ class gd_expect;
   gd_packet    pkt;
   int          got_fn;
   pmask_t      got_ports;
+  pmask_t      excused;
   bit          may_lose;
   bit          truncated;
   longint      t_tail_out;
@@ -12,6 +13,7 @@ class gd_expect;
     pkt = p;
     got_fn = -1;
     got_ports = '0;
+    excused = '0;
     may_lose = 0;
     truncated = 0;
     t_tail_out = -1;
@@ -24,6 +26,9 @@ class gd_scoreboard;
 
   // Accept either function for every packet when the boundary is not known
   bit          loose_function;
+
+  // Outputs whose link is down: copies to them may be missing
+  pmask_t      dead_now;
 
   // Order per flow: input port, input VL, output port, multicast
   longint      last_seq[int];
@@ -50,6 +55,7 @@ class gd_scoreboard;
   function new(gd_model m);
     model = m;
     loose_function = 0;
+    dead_now = '0;
     reset_channels(0);
     latency_sum = 0;
     latency_max = 0;
@@ -83,6 +89,7 @@ class gd_scoreboard;
   function void sent(gd_packet p);
     gd_expect e;
     e = new(p);
+    e.excused = dead_now;
     expected[key(p.port, p.seq)] = e;
   endfunction
 
@@ -100,6 +107,15 @@ class gd_scoreboard;
   // Every packet still expected from a port may be lost (link down, reset)
   function void allow_loss_from(int unsigned port);
     foreach (expected[k]) if (expected[k].pkt.port == port) expected[k].may_lose = 1;
+  endfunction
+
+  function void output_down(int unsigned o);
+    dead_now[o] = 1'b1;
+    foreach (expected[k]) expected[k].excused[o] = 1'b1;
+  endfunction
+
+  function void output_up(int unsigned o);
+    dead_now[o] = 1'b0;
   endfunction
 
   function void allow_loss_all();
@@ -277,7 +293,8 @@ class gd_scoreboard;
       if (e.got_fn < 0) m = model.fns[e.pkt.fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
       else m = model.fns[e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
       if (e.pkt.expect_drop || e.may_lose) m = e.got_ports;
-      if (e.got_ports != m) n++;
+      m &= ~e.excused;
+      if ((e.got_ports & ~e.excused) != m) n++;
     end
     return n;
   endfunction
@@ -291,11 +308,11 @@ class gd_scoreboard;
       e = expected[k];
       if (e.got_fn < 0) m = model.fns[e.pkt.fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
       else m = model.fns[e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
-      m &= ~dead_outputs;
+      m &= ~(dead_outputs | e.excused);
       if (e.pkt.expect_drop) m = '0;
       if (e.may_lose) continue;
       gd_log::checks++;
-      if (e.got_ports != m) begin
+      if ((e.got_ports & ~(dead_outputs | e.excused)) != m) begin
         lost++;
         if (lost <= 10)
           $error("%s delivered to %b, expected %b", e.pkt.describe(), e.got_ports, m);

@@ -705,6 +705,7 @@ module tb_top;
     env.links[k].drop_at_flit_valid = 1;
     for (int n = 0; n < 5000 && env.links[k].enable; n++) step(1);
     gd_log::check(!env.links[k].enable, "link down was not injected");
+    env.links[k].discard_queues();
     dead = '0;
     dead[k] = 1'b1;
     step(2000);
@@ -750,6 +751,44 @@ module tb_top;
     check_no_drops();
   endtask
 
+  // A dependent input goes down in the middle of a reconfiguration and comes back after it
+  task automatic test_reconf_link_down();
+    bit done;
+    int unsigned k;
+    int unsigned e;
+    k = 2 % NUM_PORTS;
+    env.links[k].cable_cycles = 0;
+    start_switch(1024, NUM_VLS, 2);
+    traffic(50, MIN_PKT_BYTES, 1044, 10);
+    step(1500);
+    e = env.fw.cur_epoch + 1;
+    env.fw.prepare_reconf();
+    env.fw.start_reconf();
+    step(30);
+    env.links[k].enable = 0;
+    env.links[k].discard_queues();
+    env.sb.output_down(k);
+    env.fw.wait_done(200000, done);
+    gd_log::check(done, "reconfiguration with an input gone down did not finish");
+    step(200);
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (o == k) continue;
+      for (int v = 0; v < env.model.active_vls; v++)
+        gd_log::check(env.sb.chan_epoch[o][v] == int'(e), $sformatf(
+                      "port %0d vl%0d got no token of epoch %0d", o, v, e));
+    end
+
+    // Back in service after IDLE, at the new epoch
+    env.links[k].epoch = env.fw.cur_epoch;
+    env.sb.reset_port(k, env.fw.cur_epoch);
+    env.links[k].enable = 1;
+    wait_links(ALL_PORTS, 2000);
+    env.sb.output_up(k);
+    step(2000);
+    drain(200000);
+    final_checks('0);
+  endtask
+
   // Test selection, watchdog and verdict
   initial begin
     int unsigned seed;
@@ -775,6 +814,7 @@ module tb_top;
       "eop_late": test_eop(1);
       "link_down": test_link_down();
       "start_tokens": test_start_tokens();
+      "reconf_link_down": test_reconf_link_down();
       default: $fatal(1, "TEST %s: unknown test", test_name);
     endcase
     if (gd_log::failures == 0 && gd_log::checks > 0)
