@@ -1,0 +1,396 @@
+// Output slice of one port. Crossbar flits get their header VL rewritten and queue in a small
+// FIFO in front of the link, and we count the backlog from the read engine's issue to the link
+// so that room_o keeps it under the configured caps. Start and reconfiguration tokens are
+// written into the same FIFO at a packet boundary, once nothing granted earlier is still on its
+// way, so they leave behind every earlier flit. The downstream credit accounting sits in
+// gd_tx_credit.
+
+`include "gd_assert.svh"
+
+module gd_tx
+  import gd_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // Only the backlog caps and the VL cap are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                                 cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                 port_en_i,
+    input  logic                                 hold_i,
+    input  vl_t       [        1:0][NUM_SLS-1:0] sl2vl_i,
+    input  epoch_t                               epoch_i,
+    input  xb_flit_t                             flit_i,
+    input  xb_issue_t                            issue_i,
+    output logic                                 room_o,
+    input  debit_t                               debit_i,
+    output units_t    [NUM_VLS-1:0]              avail_o,
+    input  logic                                 busy_i,
+    input  vmask_t                               tok_req_i,
+    output vmask_t                               tok_sent_o,
+    input  logic                                 start_req_i,
+    output logic                                 start_sent_o,
+    input  logic                                 link_up_i,
+    input  logic                                 tx_ready_i,
+    input  credit_t                              tx_credit_i,
+    output flit_t                                tx_flit_o,
+    output logic                                 port_en_o,
+    output cnt_evt_t                             cnt_o
+);
+
+  // The flit cap register is four bits wide, so 16 entries hold any legal backlog. Tokens are
+  // written only while the FIFO has space, and they count in the backlog like data.
+  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1) + 1;
+
+  // Issued flits on their way through the read engine and the crossbar (5 cycles)
+  localparam int unsigned TRANSIT_DEPTH = 8;
+  localparam int unsigned TRANSIT_PTR_W = $clog2(TRANSIT_DEPTH);
+  localparam int unsigned TRANSIT_CNT_W = $clog2(TRANSIT_DEPTH + 1);
+
+  localparam int unsigned BACKLOG_FLITS_W = FIFO_CNT_W + 1;
+  localparam int unsigned BACKLOG_BYTES_W = 13;
+  localparam int unsigned ROOM_FLITS = 2;
+
+  // Packets granted to this output whose header has not arrived yet
+  localparam int unsigned PKT_CNT_W = 5;
+
+  typedef struct packed {
+    fbytes_t    bytes;
+    logic       sop;
+    logic       eop;
+    flit_data_t data;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  // Flits in transit
+  fbytes_t [TRANSIT_DEPTH-1:0] transit_bytes_q;
+  logic [TRANSIT_PTR_W-1:0] transit_wr_q;
+  logic [TRANSIT_PTR_W-1:0] transit_rd_q;
+  logic [TRANSIT_CNT_W-1:0] transit_count_q;
+  logic [BACKLOG_BYTES_W-1:0] transit_sum_q;
+
+  // Arrival side
+  logic arrival_open_q;
+  logic arrival_drop_q;
+  logic [PKT_CNT_W-1:0] granted_q;
+  logic [PKT_CNT_W-1:0] dead_q;
+
+  // FIFO and link side
+  logic [FIFO_CNT_W-1:0] fifo_count;
+  logic [BACKLOG_BYTES_W-1:0] fifo_sum_q;
+  logic head_valid;
+  entry_t head;
+  logic room_q;
+  logic port_en_q;
+  cnt_evt_t cnt_q;
+
+  // Tokens
+  vmask_t tok_credit;
+  vmask_t tok_served_q;
+  logic start_served_q;
+
+  logic issue;
+  logic arrive;
+  fbytes_t arrive_bytes;
+  logic arrive_drop;
+  logic accept;
+  logic send;
+  flit_data_t rewritten;
+  hdr_t flit_hdr;
+  // Only kind, VL and length of the head are read, for the counter
+  /* verilator lint_off UNUSEDSIGNAL */
+  hdr_t head_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic start_pick;
+  vmask_t tok_pick;
+  logic tok_any;
+  logic insert_ok;
+  logic start_write;
+  logic tok_write;
+  logic token_write;
+  vl_t token_vl;
+  hdr_t token_hdr;
+
+  logic push;
+  entry_t push_entry;
+
+  assign issue = issue_i.valid;
+  assign arrive = flit_i.valid;
+  assign arrive_bytes = transit_bytes_q[transit_rd_q];
+
+  // VL rewrite on the header flit
+  always_comb begin
+    flit_hdr  = hdr_t'(flit_i.data[HDR_W-1:0]);
+    rewritten = flit_i.data;
+    if (flit_i.sop) begin
+      flit_hdr.vl = sl2vl_i[flit_i.bank][flit_hdr.sl];
+      rewritten[HDR_W-1:0] = flit_hdr;
+    end
+  end
+
+  // Arrivals are dropped while the link is down. Every packet granted before the link fell is
+  // dropped too, including the part that arrives after the link is back up, because its credit
+  // belonged to the old link session. Grants reach the link in grant order, so a count of
+  // granted packets not yet arrived tells which headers are dead.
+  logic arrive_head;
+  logic [PKT_CNT_W-1:0] granted_d;
+
+  assign arrive_head = arrive & flit_i.sop;
+  assign arrive_drop = !link_up_i | (flit_i.sop ? (dead_q != '0) :
+                                                  (arrival_open_q & arrival_drop_q));
+  assign accept = arrive & !arrive_drop;
+  assign granted_d = granted_q + PKT_CNT_W'(debit_i.valid) - PKT_CNT_W'(arrive_head);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_open_q <= 1'b0;
+      arrival_drop_q <= 1'b0;
+      granted_q      <= '0;
+      dead_q         <= '0;
+    end else begin
+      if (arrive) begin
+        arrival_open_q <= !flit_i.eop;
+        arrival_drop_q <= !flit_i.eop & arrive_drop;
+      end else if (!link_up_i && arrival_open_q) begin
+        arrival_drop_q <= 1'b1;
+      end
+
+      granted_q <= granted_d;
+      if (!link_up_i) begin
+        dead_q <= granted_d;
+      end else if (arrive_head && dead_q != '0) begin
+        dead_q <= dead_q - 1'b1;
+      end
+    end
+  end
+
+  // Token choice: the start token goes first, then the lowest requesting VL with credit. Each
+  // request is served once, which keeps a request that drops a cycle late from sending twice.
+  assign start_pick = start_req_i & !start_served_q;
+
+  always_comb begin
+    tok_pick = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (tok_req_i[v] && !tok_served_q[v] && (tok_credit[v] || !link_up_i) && tok_pick == '0) begin
+        tok_pick[v] = 1'b1;
+      end
+    end
+  end
+
+  assign tok_any = |tok_pick;
+
+  always_comb begin
+    token_vl = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (tok_pick[v]) begin
+        token_vl = vl_t'(v);
+      end
+    end
+  end
+
+  assign insert_ok = link_up_i & !busy_i & !issue & (transit_count_q == '0) &
+      (32'(fifo_count) < FIFO_DEPTH);
+  assign start_write = start_pick & insert_ok;
+  assign tok_write = !start_pick & tok_any & insert_ok;
+  assign token_write = start_write | tok_write;
+
+  // On a dead link the token goes nowhere and is reported at once
+  assign start_sent_o = start_pick & (insert_ok | !link_up_i);
+  assign tok_sent_o = (!start_pick & (insert_ok | !link_up_i)) ? tok_pick : '0;
+
+  always_comb begin
+    token_hdr        = '0;
+    token_hdr.kind   = start_write ? KIND_START : KIND_TOKEN;
+    token_hdr.vl     = start_write ? '0 : token_vl;
+    token_hdr.length = len_t'(MIN_PKT_BYTES);
+    token_hdr.epoch  = epoch_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_served_q   <= '0;
+      start_served_q <= 1'b0;
+    end else begin
+      tok_served_q   <= tok_req_i & (tok_served_q | tok_sent_o);
+      start_served_q <= start_req_i & (start_served_q | start_sent_o);
+    end
+  end
+
+  // FIFO
+  assign push = accept | token_write;
+
+  always_comb begin
+    push_entry = '0;
+    if (token_write) begin
+      push_entry.bytes = fbytes_t'(MIN_PKT_BYTES);
+      push_entry.sop = 1'b1;
+      push_entry.eop = 1'b1;
+      push_entry.data[HDR_W-1:0] = token_hdr;
+    end else begin
+      push_entry.bytes = arrive_bytes;
+      push_entry.sop   = flit_i.sop;
+      push_entry.eop   = flit_i.eop;
+      push_entry.data  = rewritten;
+    end
+  end
+
+  assign send = head_valid & tx_ready_i & link_up_i;
+
+  gd_tx_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(!link_up_i),
+      .push_i (push),
+      .data_i (push_entry),
+      .pop_i  (send),
+      .valid_o(head_valid),
+      .data_o (head),
+      .count_o(fifo_count)
+  );
+
+  assign tx_flit_o.valid = head_valid;
+  assign tx_flit_o.sop   = head.sop;
+  assign tx_flit_o.eop   = head.eop;
+  assign tx_flit_o.data  = head.data;
+
+  // Backlog from issue to the link. Transit bytes follow each flit from its issue to its
+  // arrival, because the crossbar flit does not carry them.
+  logic [TRANSIT_CNT_W-1:0] transit_count_d;
+  logic [BACKLOG_BYTES_W-1:0] transit_sum_d;
+  logic [BACKLOG_BYTES_W-1:0] fifo_sum_d;
+  logic [FIFO_CNT_W-1:0] fifo_count_d;
+  logic [BACKLOG_FLITS_W-1:0] backlog_flits_d;
+  logic [BACKLOG_BYTES_W-1:0] backlog_bytes_d;
+
+  always_comb begin
+    transit_count_d = transit_count_q + TRANSIT_CNT_W'(issue) - TRANSIT_CNT_W'(arrive);
+    transit_sum_d   = transit_sum_q;
+    if (issue) begin
+      transit_sum_d = transit_sum_d + BACKLOG_BYTES_W'(issue_i.bytes);
+    end
+    if (arrive) begin
+      transit_sum_d = transit_sum_d - BACKLOG_BYTES_W'(arrive_bytes);
+    end
+
+    if (!link_up_i) begin
+      fifo_sum_d   = '0;
+      fifo_count_d = '0;
+    end else begin
+      fifo_sum_d   = fifo_sum_q;
+      fifo_count_d = fifo_count + FIFO_CNT_W'(push) - FIFO_CNT_W'(send);
+      if (push) begin
+        fifo_sum_d = fifo_sum_d + BACKLOG_BYTES_W'(push_entry.bytes);
+      end
+      if (send) begin
+        fifo_sum_d = fifo_sum_d - BACKLOG_BYTES_W'(head.bytes);
+      end
+    end
+
+    backlog_flits_d = BACKLOG_FLITS_W'(transit_count_d) + BACKLOG_FLITS_W'(fifo_count_d);
+    backlog_bytes_d = transit_sum_d + fifo_sum_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      transit_wr_q    <= '0;
+      transit_rd_q    <= '0;
+      transit_count_q <= '0;
+      transit_sum_q   <= '0;
+      fifo_sum_q      <= '0;
+      room_q          <= 1'b0;
+    end else begin
+      if (issue) begin
+        transit_wr_q <= transit_wr_q + 1'b1;
+      end
+      if (arrive) begin
+        transit_rd_q <= transit_rd_q + 1'b1;
+      end
+      transit_count_q <= transit_count_d;
+      transit_sum_q <= transit_sum_d;
+      fifo_sum_q <= fifo_sum_d;
+      room_q <= (backlog_flits_d + BACKLOG_FLITS_W'(ROOM_FLITS) <=
+                 BACKLOG_FLITS_W'(cfg_i.backlog_flits)) &&
+                (backlog_bytes_d + BACKLOG_BYTES_W'(ROOM_FLITS * FLIT_BYTES) <=
+                 BACKLOG_BYTES_W'(cfg_i.backlog_bytes));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      transit_bytes_q[transit_wr_q] <= issue_i.bytes;
+    end
+  end
+
+  assign room_o = room_q;
+
+  // Downstream credit
+  gd_tx_credit u_credit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_up_i   (link_up_i),
+      .vl_cap_i    (cfg_i.vl_cap),
+      .debit_i     (debit_i),
+      .credit_i    (tx_credit_i),
+      .tok_take_i  (tok_write ? tok_pick : '0),
+      .avail_o     (avail_o),
+      .tok_credit_o(tok_credit)
+  );
+
+  // Port enable and sent-packet counter
+  assign head_hdr = hdr_t'(head.data[HDR_W-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_en_q <= 1'b0;
+      cnt_q     <= '0;
+    end else begin
+      port_en_q <= port_en_i & !hold_i;
+      cnt_q.valid <= send & head.sop & (head_hdr.kind == KIND_UC || head_hdr.kind == KIND_MC);
+      cnt_q.vl <= head_hdr.vl;
+      cnt_q.num_units <= pkt_units(head_hdr.length);
+    end
+  end
+
+  assign port_en_o = port_en_q;
+  assign cnt_o = cnt_q;
+
+`ifndef SYNTHESIS
+  // Start token of the current epoch on this link, for the ordering check
+  logic   start_seen_q;
+  epoch_t start_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_seen_q  <= 1'b0;
+      start_epoch_q <= '0;
+    end else if (!link_up_i) begin
+      start_seen_q <= 1'b0;
+    end else if (start_write) begin
+      start_seen_q  <= 1'b1;
+      start_epoch_q <= epoch_i;
+    end
+  end
+`endif
+
+  `GD_ASSERT(a_transit_no_overflow, issue |-> (32'(transit_count_q) < TRANSIT_DEPTH || arrive))
+  `GD_ASSERT(a_arrival_was_issued, arrive |-> (transit_count_q != '0))
+  `GD_ASSERT(a_header_was_granted, arrive_head |-> (granted_q != '0))
+  `GD_ASSERT(a_granted_no_overflow, debit_i.valid |-> (granted_q != '1 || arrive_head))
+  `GD_ASSERT(a_fifo_no_overflow, push |-> (32'(fifo_count) < FIFO_DEPTH))
+  `GD_ASSERT(a_token_at_boundary, token_write |-> !arrival_open_q)
+  `GD_ASSERT(a_token_has_credit, tok_write |-> ((tok_pick & ~tok_credit) == '0))
+  `GD_ASSERT(a_start_before_token, tok_write |-> (start_seen_q && start_epoch_q == epoch_i))
+  `GD_ASSERT(a_one_token_per_cycle, $onehot0({start_sent_o, tok_sent_o}))
+  `GD_ASSERT(a_one_entry_per_cycle, !(accept && token_write))
+  `GD_ASSERT_KNOWN(a_room_known, room_o)
+  `GD_ASSERT_KNOWN(a_flit_valid_known, tx_flit_o.valid)
+  `GD_ASSERT_KNOWN(a_sent_known, {start_sent_o, tok_sent_o})
+  `GD_ASSERT_KNOWN(a_port_en_known, port_en_o)
+
+endmodule

@@ -1,0 +1,332 @@
+// Downstream credit accounting of one output. We keep the units outstanding per VL and derive
+// the credit available to each VL from the receiver's reserves and pool in a feed-forward
+// pipeline, because the sum over VLs does not fit one cycle. Debits still in that pipeline are
+// subtracted from every VL's figure at the output register, so avail_o reflects every debit up
+// to the previous cycle and is never above the true figure (a debit lowers another VL's credit
+// by at most its own size). Returns show up a few cycles late, which only delays credit.
+
+`include "gd_assert.svh"
+
+module gd_tx_credit
+  import gd_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  link_up_i,
+    input  units_t                vl_cap_i,
+    input  debit_t                debit_i,
+    input  credit_t               credit_i,
+    input  vmask_t                tok_take_i,
+    output units_t  [NUM_VLS-1:0] avail_o,
+    output vmask_t                tok_credit_o
+);
+
+  localparam int unsigned VL_IDX_W = $clog2(NUM_VLS);
+  localparam int unsigned NUM_PAIRS = (NUM_VLS + 1) / 2;
+
+  // Signed width that holds the pool minus every reserve and every excess
+  localparam int unsigned SUM_W = UNITS_W + VL_IDX_W + 3;
+
+  // Cycles from debit_i to the exact figure: input, state, then stages A, B, C and D
+  localparam int unsigned EXACT_LAG = 7;
+  localparam int unsigned HIST_LEN = EXACT_LAG - 2;
+  localparam int unsigned SETTLE_W = $clog2(EXACT_LAG + 1);
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  function automatic sum_t widen(units_t value);
+    return sum_t'({1'b0, value});
+  endfunction
+
+  function automatic sum_t clamp_zero(sum_t value);
+    if (value < 0) begin
+      return '0;
+    end
+    return value;
+  endfunction
+
+  function automatic units_t saturate(sum_t value);
+    if (value < 0) begin
+      return '0;
+    end else if (value > widen('1)) begin
+      return '1;
+    end else begin
+      return units_t'(value);
+    end
+  endfunction
+
+  // Registered inputs
+  debit_t debit_q;
+  credit_t credit_q;
+  units_t cap_q;
+
+  // Accounting state
+  units_t [NUM_VLS-1:0] out_q;
+  units_t [NUM_VLS-1:0] res_q;
+  units_t pool_q;
+  logic pool_valid_q;
+  sum_t res_sum_q;
+  vmask_t tok_credit_q;
+  logic [SETTLE_W-1:0] settle_q;
+
+  // Stage A: excess over and headroom under each reserve, room under the cap
+  sum_t [NUM_VLS-1:0] excess_q;
+  sum_t [NUM_VLS-1:0] head_a_q;
+  sum_t [NUM_VLS-1:0] cap_a_q;
+  sum_t shared_a_q;
+
+  // Stage B: shared pool left, in two steps
+  sum_t [NUM_PAIRS-1:0] pair_q;
+  sum_t shared_b_q;
+  sum_t [NUM_VLS-1:0] head_b_q;
+  sum_t [NUM_VLS-1:0] cap_b_q;
+  sum_t free_q;
+  sum_t [NUM_VLS-1:0] head_c_q;
+  sum_t [NUM_VLS-1:0] cap_c_q;
+
+  // Stage C: credit under the pool rule; stage D: the exact figure
+  sum_t [NUM_VLS-1:0] pool_room_q;
+  sum_t [NUM_VLS-1:0] cap_d_q;
+  sum_t [NUM_VLS-1:0] exact_q;
+
+  // Debits not yet in the exact figure
+  units_t [HIST_LEN-1:0] hist_q;
+  sum_t window_q;
+  units_t [NUM_VLS-1:0] avail_q;
+
+  logic debit_ok;
+  logic is_reserve;
+  logic is_pool;
+  logic is_return;
+  logic settle_start;
+  vmask_t tok_back;
+  units_t debit_now;
+  units_t debit_last;
+
+  assign debit_ok = link_up_i & debit_i.valid & (32'(debit_i.vl) < NUM_VLS);
+  assign is_reserve = credit_q.valid & (credit_q.op == CR_RESERVE) & (32'(credit_q.vl) < NUM_VLS);
+  assign is_pool = credit_q.valid & (credit_q.op == CR_POOL);
+  assign is_return = credit_q.valid & (credit_q.op == CR_RETURN) & (32'(credit_q.vl) < NUM_VLS);
+  assign settle_start = is_reserve | is_pool | (cap_q != vl_cap_i);
+  assign debit_now = debit_ok ? debit_i.num_units : '0;
+  assign debit_last = debit_q.valid ? debit_q.num_units : '0;
+
+  always_comb begin
+    tok_back = '0;
+    if (is_return && credit_q.token) begin
+      tok_back[credit_q.vl[VL_IDX_W-1:0]] = 1'b1;
+    end
+  end
+
+  // Inputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      debit_q  <= '0;
+      credit_q <= '0;
+      cap_q    <= '0;
+    end else begin
+      debit_q <= '{valid: debit_ok, vl: debit_i.vl, num_units: debit_i.num_units};
+      credit_q <= '{
+          valid: credit_i.valid & link_up_i,
+          op: credit_i.op,
+          vl: credit_i.vl,
+          num_units: credit_i.num_units,
+          token: credit_i.token
+      };
+      cap_q <= vl_cap_i;
+    end
+  end
+
+  // Outstanding units, reserves, pool and token credits. A link that is down clears all of it,
+  // so both ends start from scratch at the next link-up.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q        <= '0;
+      res_q        <= '0;
+      pool_q       <= '0;
+      pool_valid_q <= 1'b0;
+      res_sum_q    <= '0;
+      tok_credit_q <= '1;
+      settle_q     <= '0;
+    end else if (!link_up_i) begin
+      out_q        <= '0;
+      res_q        <= '0;
+      pool_q       <= '0;
+      pool_valid_q <= 1'b0;
+      res_sum_q    <= '0;
+      tok_credit_q <= '1;
+      settle_q     <= SETTLE_W'(EXACT_LAG);
+    end else begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        sum_t next_out;
+        next_out = widen(out_q[v]);
+        if (debit_q.valid && 32'(debit_q.vl) == v) begin
+          next_out = next_out + widen(debit_q.num_units);
+        end
+        if (is_return && 32'(credit_q.vl) == v) begin
+          next_out = next_out - widen(credit_q.num_units);
+        end
+        out_q[v] <= saturate(next_out);
+      end
+
+      if (is_reserve) begin
+        res_q[credit_q.vl[VL_IDX_W-1:0]] <= credit_q.num_units;
+        res_sum_q <= res_sum_q - widen(
+            res_q[credit_q.vl[VL_IDX_W-1:0]]
+        ) + widen(
+            credit_q.num_units
+        );
+      end
+
+      if (is_pool) begin
+        pool_q       <= credit_q.num_units;
+        pool_valid_q <= 1'b1;
+      end
+
+      tok_credit_q <= (tok_credit_q & ~tok_take_i) | tok_back;
+
+      if (settle_start) begin
+        settle_q <= SETTLE_W'(EXACT_LAG);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
+
+  // Exact pipeline. A link that is down flushes it along with the state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excess_q    <= '0;
+      head_a_q    <= '0;
+      cap_a_q     <= '0;
+      shared_a_q  <= '0;
+      pair_q      <= '0;
+      shared_b_q  <= '0;
+      head_b_q    <= '0;
+      cap_b_q     <= '0;
+      free_q      <= '0;
+      head_c_q    <= '0;
+      cap_c_q     <= '0;
+      pool_room_q <= '0;
+      cap_d_q     <= '0;
+      exact_q     <= '0;
+    end else if (!link_up_i) begin
+      excess_q    <= '0;
+      head_a_q    <= '0;
+      cap_a_q     <= '0;
+      shared_a_q  <= '0;
+      pair_q      <= '0;
+      shared_b_q  <= '0;
+      head_b_q    <= '0;
+      cap_b_q     <= '0;
+      free_q      <= '0;
+      head_c_q    <= '0;
+      cap_c_q     <= '0;
+      pool_room_q <= '0;
+      cap_d_q     <= '0;
+      exact_q     <= '0;
+    end else begin
+      // Stage A
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        excess_q[v] <= clamp_zero(widen(out_q[v]) - widen(res_q[v]));
+        head_a_q[v] <= clamp_zero(widen(res_q[v]) - widen(out_q[v]));
+        cap_a_q[v]  <= widen(cap_q) - widen(out_q[v]);
+      end
+      shared_a_q <= widen(pool_q) - res_sum_q;
+
+      // Stage B
+      for (int unsigned k = 0; k < NUM_PAIRS; k++) begin
+        if (2 * k + 1 < NUM_VLS) begin
+          pair_q[k] <= excess_q[2*k] + excess_q[2*k+1];
+        end else begin
+          pair_q[k] <= excess_q[2*k];
+        end
+      end
+      shared_b_q <= shared_a_q;
+      head_b_q   <= head_a_q;
+      cap_b_q    <= cap_a_q;
+
+      begin
+        sum_t free;
+        free = shared_b_q;
+        for (int unsigned k = 0; k < NUM_PAIRS; k++) begin
+          free = free - pair_q[k];
+        end
+        free_q <= free;
+      end
+      head_c_q <= head_b_q;
+      cap_c_q  <= cap_b_q;
+
+      // Stage C
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        pool_room_q[v] <= free_q + head_c_q[v];
+        cap_d_q[v]     <= cap_c_q[v];
+      end
+
+      // Stage D
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        if (!pool_valid_q || settle_q != '0) begin
+          exact_q[v] <= '0;
+        end else if (pool_room_q[v] < cap_d_q[v]) begin
+          exact_q[v] <= clamp_zero(pool_room_q[v]);
+        end else begin
+          exact_q[v] <= clamp_zero(cap_d_q[v]);
+        end
+      end
+    end
+  end
+
+  // Debit window and output. The window holds the debits of the cycles between the state the
+  // exact figure was computed from and the previous cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_q   <= '0;
+      window_q <= '0;
+      avail_q  <= '0;
+    end else begin
+      hist_q[0] <= debit_last;
+      for (int unsigned k = 1; k < HIST_LEN; k++) begin
+        hist_q[k] <= hist_q[k-1];
+      end
+      window_q <= window_q + widen(debit_last) - widen(hist_q[HIST_LEN-1]);
+
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        if (!link_up_i) begin
+          avail_q[v] <= '0;
+        end else begin
+          avail_q[v] <= saturate(exact_q[v] - window_q - widen(debit_last) - widen(debit_now));
+        end
+      end
+    end
+  end
+
+  assign avail_o = avail_q;
+  assign tok_credit_o = tok_credit_q;
+
+`ifndef SYNTHESIS
+  // Pool rule over the outstanding units, recomputed directly for the checks below
+  sum_t   committed;
+  units_t same_vl_debit;
+
+  assign same_vl_debit = (debit_q.valid && debit_q.vl == credit_q.vl) ? debit_q.num_units : '0;
+
+  always_comb begin
+    committed = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      committed = committed + ((out_q[v] > res_q[v]) ? widen(out_q[v]) : widen(res_q[v]));
+    end
+  end
+
+  `GD_ASSERT(a_pool_rule, pool_valid_q |-> (committed <= widen(pool_q)))
+  `GD_ASSERT(a_debit_vl, debit_i.valid |-> (32'(debit_i.vl) < NUM_VLS))
+  `GD_ASSERT(a_debit_fits, debit_ok |-> (debit_i.num_units <= avail_q[debit_i.vl[VL_IDX_W-1:0]]))
+  `GD_ASSERT(a_debit_under_cap, debit_q.valid |-> (widen(out_q[debit_q.vl[VL_IDX_W-1:0]]) + widen(
+                                debit_q.num_units) <= widen(cap_q)))
+  `GD_ASSERT(a_return_covered, is_return |-> (widen(out_q[credit_q.vl[VL_IDX_W-1:0]]) + widen(
+                               same_vl_debit) >= widen(credit_q.num_units)))
+  `GD_ASSERT(a_token_return_expected, (tok_back & tok_credit_q) == '0)
+  `GD_ASSERT(a_token_take_has_credit, link_up_i |-> ((tok_take_i & ~tok_credit_q) == '0))
+  `GD_ASSERT_KNOWN(a_avail_known, avail_q)
+`endif
+
+endmodule

@@ -1,0 +1,112 @@
+// Output flit FIFO of a tx slice. Entries live in a 1R1W RAM behind the wrapper, with the
+// RAM's read register and one output register in front of it, so the head is always a flop
+// and the FIFO can pop every cycle. A push into an empty FIFO goes straight to the output
+// register, which keeps the unloaded path through tx to one cycle.
+
+`include "gd_assert.svh"
+
+module gd_tx_fifo #(
+    parameter  int unsigned DEPTH = 16,
+    parameter  int unsigned WIDTH = 32,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1) + 1
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             flush_i,
+    input  logic             push_i,
+    input  logic [WIDTH-1:0] data_i,
+    input  logic             pop_i,
+    output logic             valid_o,
+    output logic [WIDTH-1:0] data_o,
+    output logic [CNT_W-1:0] count_o
+);
+
+  localparam int unsigned RAM_CNT_W = $clog2(DEPTH + 1);
+
+  logic [PTR_W-1:0] wr_ptr_q;
+  logic [PTR_W-1:0] rd_ptr_q;
+  logic [RAM_CNT_W-1:0] ram_count_q;
+  logic read_pending_q;
+  logic out_valid_q;
+  logic [WIDTH-1:0] out_data_q;
+  logic [WIDTH-1:0] ram_rdata;
+
+  logic pop;
+  logic out_free;
+  logic move;
+  logic bypass;
+  logic ram_we;
+  logic ram_re;
+
+  // Head and RAM steering
+  assign pop = out_valid_q & pop_i;
+  assign out_free = !out_valid_q | pop;
+  assign move = read_pending_q & out_free;
+  assign bypass = push_i & (ram_count_q == '0) & !read_pending_q & out_free;
+  assign ram_we = push_i & !bypass & !flush_i;
+  assign ram_re = (ram_count_q != '0) & (!read_pending_q | move) & !flush_i;
+
+  gd_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (ram_re),
+      .raddr_i(rd_ptr_q),
+      .rdata_o(ram_rdata),
+      .we_i   (ram_we),
+      .waddr_i(wr_ptr_q),
+      .wdata_i(data_i)
+  );
+
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q       <= '0;
+      rd_ptr_q       <= '0;
+      ram_count_q    <= '0;
+      read_pending_q <= 1'b0;
+      out_valid_q    <= 1'b0;
+    end else if (flush_i) begin
+      wr_ptr_q       <= '0;
+      rd_ptr_q       <= '0;
+      ram_count_q    <= '0;
+      read_pending_q <= 1'b0;
+      out_valid_q    <= 1'b0;
+    end else begin
+      if (ram_we) begin
+        wr_ptr_q <= next_ptr(wr_ptr_q);
+      end
+      if (ram_re) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+      ram_count_q    <= ram_count_q + RAM_CNT_W'(ram_we) - RAM_CNT_W'(ram_re);
+      read_pending_q <= ram_re | (read_pending_q & !move);
+      out_valid_q    <= move | bypass | (out_valid_q & !pop);
+    end
+  end
+
+  // Head data
+  always_ff @(posedge clk_i) begin
+    if (move) begin
+      out_data_q <= ram_rdata;
+    end else if (bypass) begin
+      out_data_q <= data_i;
+    end
+  end
+
+  assign valid_o = out_valid_q;
+  assign data_o  = out_data_q;
+  assign count_o = CNT_W'(ram_count_q) + CNT_W'(read_pending_q) + CNT_W'(out_valid_q);
+
+  `GD_ASSERT(a_no_overflow, ram_we |-> (32'(ram_count_q) < DEPTH))
+  `GD_ASSERT(a_pop_only_valid, pop_i |-> out_valid_q)
+  `GD_ASSERT_KNOWN(a_valid_known, out_valid_q)
+
+endmodule
