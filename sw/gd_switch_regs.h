@@ -1,0 +1,174 @@
+/* Gaida-SW register map: byte offsets from the base of the AXI4-Lite port, field shifts and masks */
+
+#ifndef GD_SWITCH_REGS_H
+#define GD_SWITCH_REGS_H
+
+/* Identification */
+#define GD_ID_VALUE 0x47445357u
+#define GD_VERSION_VALUE 0x00010000u
+
+/* Identification, status and reconfiguration */
+#define GD_ID_OFFSET 0x0000u
+#define GD_VERSION_OFFSET 0x0004u
+#define GD_BUILD_OFFSET 0x0008u
+#define GD_BUILD_TABLES_OFFSET 0x000Cu
+#define GD_STATUS_OFFSET 0x0010u
+#define GD_LINK_UP_OFFSET 0x0014u
+#define GD_EPOCH_OFFSET 0x0018u
+#define GD_RECONF_START_OFFSET 0x0020u
+#define GD_BANK_SWAP_OFFSET 0x0024u
+
+/* Configuration */
+#define GD_PORT_EN_OFFSET 0x0100u
+#define GD_FAULTY_OFFSET 0x0104u
+#define GD_MTU_OFFSET 0x0108u
+#define GD_ACTIVE_VLS_OFFSET 0x010Cu
+#define GD_ADAPTIVE_VLS_OFFSET 0x0110u
+#define GD_RESERVE_OFFSET 0x0114u
+#define GD_VL_CAP_OFFSET 0x0118u
+#define GD_BACKLOG_OFFSET 0x011Cu
+#define GD_HOQ_LIMIT_OFFSET 0x0120u
+#define GD_WDOG_LIMIT_OFFSET 0x0124u
+#define GD_VL_HIGH_OFFSET 0x0128u
+#define GD_HIGH_LIMIT_OFFSET 0x012Cu
+#define GD_VL_WEIGHT_OFFSET(v) (0x0140u + 4u * (v))
+
+/* Interrupt */
+#define GD_IRQ_STATUS_OFFSET 0x0200u
+#define GD_IRQ_ENABLE_OFFSET 0x0204u
+
+/* Indirect table port */
+#define GD_TBL_CTRL_OFFSET 0x0300u
+#define GD_TBL_DATA_OFFSET 0x0304u
+
+/* Switch-level event counters */
+#define GD_CNT_RECONF_DONE_OFFSET 0x0400u
+#define GD_CNT_WATCHDOG_OFFSET 0x0404u
+#define GD_CNT_START_OVERLAP_OFFSET 0x0408u
+#define GD_CNT_START_STALE_OFFSET 0x040Cu
+#define GD_CNT_START_DUP_OFFSET 0x0410u
+
+/* Watchdog stuck vectors, word w holds channels 32w to 32w + 31 */
+#define GD_STUCK_IN_OFFSET(w) (0x0800u + 4u * (w))
+#define GD_STUCK_OUT_OFFSET(w) (0x0880u + 4u * (w))
+
+/* Dependency mask of output channel c, word w */
+#define GD_DEP_MASK_OFFSET(c, w) (0x1000u + 16u * (c) + 4u * (w))
+
+/* Traffic counters of port p and VL v */
+#define GD_CNT_PKTS_IN_OFFSET(p, v) (0x4000u + 256u * (p) + 16u * (v))
+#define GD_CNT_UNITS_IN_OFFSET(p, v) (0x4004u + 256u * (p) + 16u * (v))
+#define GD_CNT_PKTS_OUT_OFFSET(p, v) (0x4008u + 256u * (p) + 16u * (v))
+#define GD_CNT_UNITS_OUT_OFFSET(p, v) (0x400Cu + 256u * (p) + 16u * (v))
+
+/* Drop and error counters of port p and cause k */
+#define GD_CNT_CAUSE_OFFSET(p, k) (0x6000u + 64u * (p) + 4u * (k))
+
+/* BUILD */
+#define GD_BUILD_PORTS_SHIFT 0u
+#define GD_BUILD_PORTS_MASK 0x000000FFu
+#define GD_BUILD_VLS_SHIFT 8u
+#define GD_BUILD_VLS_MASK 0x0000FF00u
+#define GD_BUILD_FLIT_BYTES_SHIFT 16u
+#define GD_BUILD_FLIT_BYTES_MASK 0x00FF0000u
+#define GD_BUILD_CELLS_DIV16_SHIFT 24u
+#define GD_BUILD_CELLS_DIV16_MASK 0xFF000000u
+
+/* BUILD_TABLES */
+#define GD_BUILD_TABLES_UC_SHIFT 0u
+#define GD_BUILD_TABLES_UC_MASK 0x0000FFFFu
+#define GD_BUILD_TABLES_MC_SHIFT 16u
+#define GD_BUILD_TABLES_MC_MASK 0xFFFF0000u
+
+/* STATUS */
+#define GD_STATUS_INIT_DONE_SHIFT 0u
+#define GD_STATUS_INIT_DONE_MASK 0x00000001u
+#define GD_STATUS_ACTIVE_SHIFT 1u
+#define GD_STATUS_ACTIVE_MASK 0x00000002u
+#define GD_STATUS_CUR_BANK_SHIFT 2u
+#define GD_STATUS_CUR_BANK_MASK 0x00000004u
+#define GD_STATUS_TBL_BUSY_SHIFT 3u
+#define GD_STATUS_TBL_BUSY_MASK 0x00000008u
+#define GD_STATUS_IRQ_SHIFT 4u
+#define GD_STATUS_IRQ_MASK 0x00000010u
+
+/* EPOCH */
+#define GD_EPOCH_CUR_SHIFT 0u
+#define GD_EPOCH_CUR_MASK 0x000000FFu
+#define GD_EPOCH_TARGET_SHIFT 8u
+#define GD_EPOCH_TARGET_MASK 0x0000FF00u
+
+/* RECONF_START */
+#define GD_RECONF_START_EPOCH_SHIFT 0u
+#define GD_RECONF_START_EPOCH_MASK 0x000000FFu
+
+/* BACKLOG */
+#define GD_BACKLOG_FLITS_SHIFT 0u
+#define GD_BACKLOG_FLITS_MASK 0x0000000Fu
+#define GD_BACKLOG_BYTES_SHIFT 16u
+#define GD_BACKLOG_BYTES_MASK 0x07FF0000u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define GD_IRQ_RECONF_DONE_SHIFT 0u
+#define GD_IRQ_RECONF_DONE_MASK 0x00000001u
+#define GD_IRQ_WATCHDOG_SHIFT 1u
+#define GD_IRQ_WATCHDOG_MASK 0x00000002u
+#define GD_IRQ_RECONF_REJECT_SHIFT 2u
+#define GD_IRQ_RECONF_REJECT_MASK 0x00000004u
+
+/* TBL_CTRL */
+#define GD_TBL_CTRL_INDEX_SHIFT 0u
+#define GD_TBL_CTRL_INDEX_MASK 0x00000FFFu
+#define GD_TBL_CTRL_TABLE_SHIFT 16u
+#define GD_TBL_CTRL_TABLE_MASK 0x00030000u
+#define GD_TBL_CTRL_SHADOW_SHIFT 20u
+#define GD_TBL_CTRL_SHADOW_MASK 0x00100000u
+#define GD_TBL_CTRL_WRITE_SHIFT 24u
+#define GD_TBL_CTRL_WRITE_MASK 0x01000000u
+#define GD_TBL_CTRL_GO_SHIFT 31u
+#define GD_TBL_CTRL_GO_MASK 0x80000000u
+
+/* TBL_CTRL.TABLE values */
+#define GD_TBL_UC 0u
+#define GD_TBL_MC 1u
+#define GD_TBL_SL2VL 2u
+
+/* Unicast entry image in TBL_DATA */
+#define GD_UC_IMAGE_VALID_SHIFT 0u
+#define GD_UC_IMAGE_VALID_MASK 0x00000001u
+#define GD_UC_IMAGE_PORT_SHIFT 4u
+#define GD_UC_IMAGE_PORT_MASK 0x000000F0u
+#define GD_UC_IMAGE_GROUP_SIZE_SHIFT 8u
+#define GD_UC_IMAGE_GROUP_SIZE_MASK 0x00000300u
+#define GD_UC_IMAGE_GROUP0_SHIFT 12u
+#define GD_UC_IMAGE_GROUP0_MASK 0x0000F000u
+#define GD_UC_IMAGE_GROUP1_SHIFT 16u
+#define GD_UC_IMAGE_GROUP1_MASK 0x000F0000u
+#define GD_UC_IMAGE_GROUP2_SHIFT 20u
+#define GD_UC_IMAGE_GROUP2_MASK 0x00F00000u
+#define GD_UC_IMAGE_GROUP3_SHIFT 24u
+#define GD_UC_IMAGE_GROUP3_MASK 0x0F000000u
+
+/* SL-to-VL entry index and image */
+#define GD_SL2VL_INDEX_SL_SHIFT 0u
+#define GD_SL2VL_INDEX_SL_MASK 0x0000000Fu
+#define GD_SL2VL_INDEX_PORT_SHIFT 4u
+#define GD_SL2VL_INDEX_PORT_MASK 0x000000F0u
+#define GD_SL2VL_DATA_VL_SHIFT 0u
+#define GD_SL2VL_DATA_VL_MASK 0x00000007u
+
+/* Drop and error causes, the k of GD_CNT_CAUSE_OFFSET */
+#define GD_CAUSE_MTU 0u
+#define GD_CAUSE_EARLY_EOP 1u
+#define GD_CAUSE_LATE_EOP 2u
+#define GD_CAUSE_LINK_TRUNC 3u
+#define GD_CAUSE_NO_ROUTE 4u
+#define GD_CAUSE_FAULTY 5u
+#define GD_CAUSE_DEAD_OUT 6u
+#define GD_CAUSE_HOQ 7u
+#define GD_CAUSE_TOKEN_EPOCH 8u
+#define GD_CAUSE_LATE_OLD 9u
+#define GD_CAUSE_EPOCH_MISMATCH 10u
+#define GD_CAUSE_OVERRUN 11u
+
+#endif /* GD_SWITCH_REGS_H */
