@@ -193,24 +193,10 @@ module gd_tx_credit
     end
   end
 
-  // Exact pipeline. A link that is down flushes it along with the state.
+  // Exact pipeline. It is not cleared at link-down, because the settle count and the pool
+  // valid bit hold the exact figure at zero until fresh state has passed every stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      excess_q    <= '0;
-      head_a_q    <= '0;
-      cap_a_q     <= '0;
-      shared_a_q  <= '0;
-      pair_q      <= '0;
-      shared_b_q  <= '0;
-      head_b_q    <= '0;
-      cap_b_q     <= '0;
-      free_q      <= '0;
-      head_c_q    <= '0;
-      cap_c_q     <= '0;
-      pool_room_q <= '0;
-      cap_d_q     <= '0;
-      exact_q     <= '0;
-    end else if (!link_up_i) begin
       excess_q    <= '0;
       head_a_q    <= '0;
       cap_a_q     <= '0;
