@@ -210,6 +210,7 @@ module gd_csr
   `GD_ASSERT(a_one_read_owner, read_pending_q |-> $onehot0({regs_rd_hit, tbl_rd_hit, irq_rd_hit,
                                                             cnt_rd_hit}))
   `GD_ASSERT(a_defer_alone, tbl_wr_defer |-> !tbl_done.valid)
+  `GD_ASSERT(a_late_response_alone, tbl_done.valid |-> !wreq.valid)
   `GD_ASSERT(a_start_pulse, start_o.valid |=> !start_o.valid)
   `GD_ASSERT(a_swap_pulse, swap_o |=> !swap_o)
 
