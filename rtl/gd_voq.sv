@@ -1,0 +1,479 @@
+// Virtual output queues of one input. Every packet is put on one queue (unicast by output and
+// input VL, multicast by input VL, or the discard queue) as a linked list threaded through two
+// arrays indexed by the packet's head cell, while the first two entries of every queue sit in
+// flops. The input also keeps, per input channel, the count of packets still in the switch for
+// each table bank and the token state from which reconf learns that the channel is processed.
+
+`include "gd_assert.svh"
+
+module gd_voq
+  import gd_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // Broadcast structs, of which only the VL count and current bank are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                  cfg_i,
+    input  rc_state_t             rc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  swap_i,
+    input  rt_t                   rt_i,
+    input  hcell_t                hcell_i,
+    input  deq_t                  deq_i,
+    input  depart_t               depart_i,
+    output qhead_t    [NUM_Q-1:0] head_o,
+    output qhead_t    [NUM_Q-1:0] next_o,
+    output vmask_t                processed_o,
+    output vmask_t                tok_ret_o
+);
+
+  localparam int unsigned RT_DEPTH = 8;
+  localparam int unsigned HC_DEPTH = 8;
+  localparam int unsigned DEP_DEPTH = 4;
+  localparam int unsigned RT_PTR_W = $clog2(RT_DEPTH);
+  localparam int unsigned HC_PTR_W = $clog2(HC_DEPTH);
+  localparam int unsigned DEP_PTR_W = $clog2(DEP_DEPTH);
+  localparam int unsigned DESC_W = $bits(desc_t);
+  localparam int unsigned BODY_W = DESC_W - CELL_W;
+  localparam int unsigned CNT_W = CELL_W + 1;
+
+  typedef logic [CNT_W-1:0] count_t;
+
+  // Pairing of route results with head cells
+
+  // Route results and head cells arrive on their own schedules, so each side waits in a small
+  // FIFO. Markers travel in the route FIFO and take effect only when they reach its head, after
+  // every earlier packet of the port has been counted. A packet shows on head_o in the cycle
+  // after both of its halves are in, so a late head cell is the one case where it lags rt_i.
+  rt_t                  rt_mem_q      [RT_DEPTH];
+  logic  [RT_PTR_W-1:0] rt_rd_q;
+  logic  [RT_PTR_W-1:0] rt_wr_q;
+  logic  [  RT_PTR_W:0] rt_cnt_q;
+  cell_t                hc_mem_q      [HC_DEPTH];
+  logic  [HC_PTR_W-1:0] hc_rd_q;
+  logic  [HC_PTR_W-1:0] hc_wr_q;
+  logic  [  HC_PTR_W:0] hc_cnt_q;
+
+  logic                 hc_head_valid;
+  cell_t                hc_head;
+  logic                 take;
+  logic                 take_cell;
+  logic                 rt_push;
+  logic                 rt_pop;
+  logic                 hc_push;
+  logic                 hc_pop;
+
+  // The hit and epoch fields were used upstream
+  /* verilator lint_off UNUSEDSIGNAL */
+  rt_t                  rt_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Heads fall through from the inputs when the FIFOs are empty
+  always_comb begin
+    rt_head       = (rt_cnt_q != '0) ? rt_mem_q[rt_rd_q] : rt_i;
+    hc_head_valid = (hc_cnt_q != '0) || hcell_i.valid;
+    hc_head       = (hc_cnt_q != '0) ? hc_mem_q[hc_rd_q] : hcell_i.idx;
+
+    take          = rt_head.valid && ((rt_head.what != HP_PKT) || hc_head_valid);
+    take_cell     = take && (rt_head.what == HP_PKT);
+
+    rt_pop        = take && (rt_cnt_q != '0);
+    rt_push       = rt_i.valid && !(take && (rt_cnt_q == '0));
+    hc_pop        = take_cell && (hc_cnt_q != '0);
+    hc_push       = hcell_i.valid && !(take_cell && (hc_cnt_q == '0));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_rd_q  <= '0;
+      rt_wr_q  <= '0;
+      rt_cnt_q <= '0;
+      hc_rd_q  <= '0;
+      hc_wr_q  <= '0;
+      hc_cnt_q <= '0;
+    end else begin
+      if (rt_push) begin
+        rt_wr_q <= rt_wr_q + 1'b1;
+      end
+      if (rt_pop) begin
+        rt_rd_q <= rt_rd_q + 1'b1;
+      end
+      rt_cnt_q <= rt_cnt_q + (RT_PTR_W + 1)'(rt_push) - (RT_PTR_W + 1)'(rt_pop);
+
+      if (hc_push) begin
+        hc_wr_q <= hc_wr_q + 1'b1;
+      end
+      if (hc_pop) begin
+        hc_rd_q <= hc_rd_q + 1'b1;
+      end
+      hc_cnt_q <= hc_cnt_q + (HC_PTR_W + 1)'(hc_push) - (HC_PTR_W + 1)'(hc_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rt_push) begin
+      rt_mem_q[rt_wr_q] <= rt_i;
+    end
+    if (hc_push) begin
+      hc_mem_q[hc_wr_q] <= hcell_i.idx;
+    end
+  end
+
+  // Enqueue
+
+  logic               enq_valid;
+  qidx_t              enq_q;
+  desc_t              enq_desc;
+  logic  [BODY_W-1:0] enq_body;
+  port_t              enq_port;
+
+  always_comb begin
+    enq_port = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      if (rt_head.mask[o]) begin
+        enq_port = enq_port | port_t'(o);
+      end
+    end
+
+    enq_valid        = take_cell;
+    enq_desc.hcell   = hc_head;
+    enq_desc.length  = rt_head.length;
+    enq_desc.vl      = rt_head.vl;
+    enq_desc.sl      = rt_head.sl;
+    enq_desc.bank    = rt_head.bank;
+    enq_desc.mc      = rt_head.mc;
+    enq_desc.discard = rt_head.discard;
+    enq_desc.mask    = rt_head.mask;
+    enq_body         = enq_desc[BODY_W-1:0];
+
+    if (rt_head.discard) begin
+      enq_q = qidx_t'(DISCQ);
+    end else if (rt_head.mc) begin
+      enq_q = qidx_t'(MCQ_BASE) + qidx_t'(rt_head.vl);
+    end else begin
+      enq_q = qidx_t'(enq_port) * qidx_t'(NUM_VLS) + qidx_t'(rt_head.vl);
+    end
+  end
+
+  // Queue state
+
+  // Per queue: first two descriptors, the head cell of the third entry and the tail cell. The
+  // arrays hold every descriptor by head cell and, for every entry with a successor, the
+  // successor's head cell.
+  qhead_t [ NUM_Q-1:0] head_q;
+  qhead_t [ NUM_Q-1:0] head_d;
+  qhead_t [ NUM_Q-1:0] next_q;
+  qhead_t [ NUM_Q-1:0] next_d;
+  logic   [ NUM_Q-1:0] third_valid_q;
+  logic   [ NUM_Q-1:0] third_valid_d;
+  cell_t  [ NUM_Q-1:0] third_q;
+  cell_t  [ NUM_Q-1:0] third_d;
+  cell_t  [ NUM_Q-1:0] tail_q;
+  cell_t  [ NUM_Q-1:0] tail_d;
+
+  // Refill of the queue popped in the previous cycle. The arrays were read at its third entry,
+  // so this cycle the read data are its second descriptor and, when a fourth entry existed, the
+  // head cell of its new third entry. The valid bits in the flops are already right. Note that
+  // head_o always comes from flops and never lags a pop, while next_o of that one queue comes
+  // from the descriptor array's read port for the cycle after the pop.
+  logic                refill_valid_q;
+  qidx_t               refill_q_q;
+  cell_t               refill_cell_q;
+  logic                refill_link_q;
+
+  logic   [BODY_W-1:0] ram_body;
+  cell_t               ram_link;
+  desc_t               refill_desc;
+
+  assign refill_desc = desc_t'({refill_cell_q, ram_body});
+
+  // Effective second and third entries
+  qhead_t [NUM_Q-1:0] next_eff;
+  cell_t  [NUM_Q-1:0] third_eff;
+  logic   [NUM_Q-1:0] pop;
+  logic   [NUM_Q-1:0] push;
+  logic   [NUM_Q-1:0] keep_third;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      next_eff[q]  = next_q[q];
+      third_eff[q] = third_q[q];
+      if (refill_valid_q && (refill_q_q == qidx_t'(q))) begin
+        next_eff[q].desc = refill_desc;
+        if (refill_link_q) begin
+          third_eff[q] = ram_link;
+        end
+      end
+      pop[q]  = deq_i.valid && (deq_i.q == qidx_t'(q));
+      push[q] = enq_valid && (enq_q == qidx_t'(q));
+    end
+  end
+
+  // The read address follows deq_i in its own cycle, and for a queue popped twice in a row it is
+  // the link read data of the previous cycle. This is the path that lets one queue pop every
+  // cycle, so deq_i must come early in the cycle (from the allocator's grant register).
+  logic  pop_refill_hit;
+  cell_t pop_third;
+  cell_t pop_tail;
+  logic  pop_more;
+  logic  refill;
+
+  always_comb begin
+    pop_refill_hit = refill_valid_q && refill_link_q && (refill_q_q == deq_i.q);
+    pop_third      = pop_refill_hit ? ram_link : third_q[deq_i.q];
+    pop_tail       = tail_q[deq_i.q];
+    pop_more       = pop_third != pop_tail;
+    refill         = deq_i.valid && third_valid_q[deq_i.q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_valid_q <= 1'b0;
+      refill_q_q     <= '0;
+      refill_cell_q  <= '0;
+      refill_link_q  <= 1'b0;
+    end else begin
+      refill_valid_q <= refill;
+      if (refill) begin
+        refill_q_q    <= deq_i.q;
+        refill_cell_q <= pop_third;
+        refill_link_q <= pop_more;
+      end
+    end
+  end
+
+  // Pop, then push. After a pop with a third entry the new second entry comes from the arrays in
+  // the next cycle, so the flop values written here for it are placeholders.
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      tail_d[q] = tail_q[q];
+      if (pop[q]) begin
+        head_d[q]        = next_eff[q];
+        next_d[q]        = next_eff[q];
+        next_d[q].valid  = third_valid_q[q];
+        keep_third[q]    = third_valid_q[q] && pop_more;
+        third_valid_d[q] = keep_third[q];
+        third_d[q]       = third_eff[q];
+      end else begin
+        head_d[q]        = head_q[q];
+        next_d[q]        = next_eff[q];
+        keep_third[q]    = third_valid_q[q];
+        third_valid_d[q] = third_valid_q[q];
+        third_d[q]       = third_eff[q];
+      end
+
+      if (push[q]) begin
+        tail_d[q] = enq_desc.hcell;
+        if (!head_d[q].valid) begin
+          head_d[q].valid = 1'b1;
+          head_d[q].desc  = enq_desc;
+        end else if (!next_d[q].valid) begin
+          next_d[q].valid = 1'b1;
+          next_d[q].desc  = enq_desc;
+        end else if (!third_valid_d[q]) begin
+          third_valid_d[q] = 1'b1;
+          third_d[q]       = enq_desc.hcell;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q        <= '0;
+      next_q        <= '0;
+      third_valid_q <= '0;
+    end else begin
+      head_q        <= head_d;
+      next_q        <= next_d;
+      third_valid_q <= third_valid_d;
+    end
+  end
+
+  // Cell pointers are used only while the matching valid bit is set
+  always_ff @(posedge clk_i) begin
+    third_q <= third_d;
+    tail_q  <= tail_d;
+  end
+
+  assign head_o = head_q;
+  assign next_o = next_eff;
+
+  // Descriptor and link arrays, written at every push; a push behind an existing third entry
+  // also links the old tail to the new packet
+  logic  link_we;
+  cell_t link_waddr;
+
+  assign link_we    = enq_valid && keep_third[enq_q];
+  assign link_waddr = tail_q[enq_q];
+
+  gd_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH(BODY_W)
+  ) u_desc_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (refill),
+      .raddr_i(pop_third),
+      .rdata_o(ram_body),
+      .we_i   (enq_valid),
+      .waddr_i(enq_desc.hcell),
+      .wdata_i(enq_body)
+  );
+
+  gd_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH(CELL_W)
+  ) u_link_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (refill),
+      .raddr_i(pop_third),
+      .rdata_o(ram_link),
+      .we_i   (link_we),
+      .waddr_i(link_waddr),
+      .wdata_i(enq_desc.hcell)
+  );
+
+  // Channel accounting
+
+  // Departures come back in grant order, one per grant, so a small FIFO of the grants tells
+  // whether a departure belongs to a counted packet. Discard-queue packets were never counted.
+  typedef struct packed {
+    logic counted;
+    vl_t  vl;
+    logic bank;
+  } dep_entry_t;
+
+  dep_entry_t                 dep_mem_q [DEP_DEPTH];
+  logic       [DEP_PTR_W-1:0] dep_rd_q;
+  logic       [DEP_PTR_W-1:0] dep_wr_q;
+  logic       [  DEP_PTR_W:0] dep_cnt_q;
+  dep_entry_t                 dep_in;
+  dep_entry_t                 dep_head;
+
+  always_comb begin
+    dep_in.counted = deq_i.q != qidx_t'(DISCQ);
+    dep_in.vl      = head_q[deq_i.q].desc.vl;
+    dep_in.bank    = head_q[deq_i.q].desc.bank;
+    dep_head       = dep_mem_q[dep_rd_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dep_rd_q  <= '0;
+      dep_wr_q  <= '0;
+      dep_cnt_q <= '0;
+    end else begin
+      if (deq_i.valid) begin
+        dep_wr_q <= dep_wr_q + 1'b1;
+      end
+      if (depart_i.valid) begin
+        dep_rd_q <= dep_rd_q + 1'b1;
+      end
+      dep_cnt_q <= dep_cnt_q + (DEP_PTR_W + 1)'(deq_i.valid) - (DEP_PTR_W + 1)'(depart_i.valid);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (deq_i.valid) begin
+      dep_mem_q[dep_wr_q] <= dep_in;
+    end
+  end
+
+  // Packet counts per input VL and bank
+  count_t [NUM_VLS-1:0][1:0] count_q;
+  logic                      count_inc;
+  logic                      count_dec;
+
+  assign count_inc = enq_valid && !enq_desc.discard;
+  assign count_dec = depart_i.valid && dep_head.counted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        for (int unsigned b = 0; b < 2; b++) begin
+          count_q[v][b] <= count_q[v][b]
+              + count_t'(count_inc && (enq_desc.vl == vl_t'(v)) && (enq_desc.bank == 1'(b)))
+              - count_t'(count_dec && (depart_i.vl == vl_t'(v)) && (depart_i.bank == 1'(b)));
+        end
+      end
+    end
+  end
+
+  // Token and link markers
+  logic   mark_token;
+  logic   mark_down;
+  logic   mark_up;
+  vmask_t token_arrived_q;
+  vmask_t token_returned_q;
+  logic   down_q;
+  vmask_t inactive;
+
+  assign mark_token = take && (rt_head.what == HP_TOKEN);
+  assign mark_down  = take && (rt_head.what == HP_LINK_DOWN);
+  assign mark_up    = take && (rt_head.what == HP_LINK_UP);
+
+  // A marker taken in the swap cycle belongs to the next reconfiguration, so it wins over the clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_arrived_q  <= '0;
+      token_returned_q <= '0;
+      down_q           <= 1'b0;
+    end else begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        token_arrived_q[v] <= (token_arrived_q[v] && !swap_i)
+            || (mark_token && (rt_head.vl == vl_t'(v)));
+        token_returned_q[v] <= (token_returned_q[v] || tok_ret_o[v]) && !swap_i;
+      end
+      if (mark_down) begin
+        down_q <= 1'b1;
+      end else if (mark_up) begin
+        down_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      inactive[v] = down_q || (VLCNT_W'(v) >= cfg_i.active_vls);
+      processed_o[v] = (token_arrived_q[v] || inactive[v]) && (count_q[v][rc_i.cur_bank] == '0);
+      tok_ret_o[v] = token_arrived_q[v] && !token_returned_q[v]
+          && (count_q[v][rc_i.cur_bank] == '0);
+    end
+  end
+
+  // Checks
+  logic enq_unicast;
+  assign enq_unicast = enq_valid && !enq_desc.discard && !enq_desc.mc;
+
+  `GD_ASSERT(a_rt_fifo_no_overflow, rt_push |-> ((rt_cnt_q < (RT_PTR_W + 1)'(RT_DEPTH)) || rt_pop))
+  `GD_ASSERT(a_hc_fifo_no_overflow, hc_push |-> ((hc_cnt_q < (HC_PTR_W + 1)'(HC_DEPTH)) || hc_pop))
+  `GD_ASSERT(a_dep_fifo_no_overflow,
+             deq_i.valid |-> ((dep_cnt_q < (DEP_PTR_W + 1)'(DEP_DEPTH)) || depart_i.valid))
+  `GD_ASSERT(a_depart_after_grant, depart_i.valid |-> (dep_cnt_q != '0))
+  `GD_ASSERT(a_depart_in_grant_order,
+             depart_i.valid |-> ((depart_i.vl == dep_head.vl) && (depart_i.bank == dep_head.bank)))
+  `GD_ASSERT(a_deq_in_range, deq_i.valid |-> (32'(deq_i.q) < NUM_Q))
+  `GD_ASSERT(a_deq_nonempty, deq_i.valid |-> head_q[deq_i.q].valid)
+  `GD_ASSERT(a_enq_vl_in_range, enq_valid |-> (32'(enq_desc.vl) < NUM_VLS))
+  `GD_ASSERT(a_marker_vl_in_range, mark_token |-> (32'(rt_head.vl) < NUM_VLS))
+  `GD_ASSERT(a_enq_unicast_one_hot, enq_unicast |-> $onehot(enq_desc.mask))
+  `GD_ASSERT(a_count_no_underflow, count_dec |-> (count_q[depart_i.vl][depart_i.bank] != '0))
+  `GD_ASSERT(a_count_no_overflow, count_inc |-> (count_q[enq_desc.vl][enq_desc.bank] != '1))
+  `GD_ASSERT_KNOWN(a_deq_known, deq_i.valid)
+  `GD_ASSERT_KNOWN(a_rt_known, rt_i.valid)
+  `GD_ASSERT_KNOWN(a_hcell_known, hcell_i.valid)
+
+  for (genvar q = 0; q < NUM_Q; q++) begin : g_queue_check
+    `GD_ASSERT(a_next_needs_head, next_q[q].valid |-> head_q[q].valid)
+    `GD_ASSERT(a_third_needs_next, third_valid_q[q] |-> next_q[q].valid)
+  end
+
+  `GD_COVER(c_pop_same_queue_back_to_back, refill && pop_refill_hit)
+  `GD_COVER(c_pop_and_push_same_queue, deq_i.valid && enq_valid && (deq_i.q == enq_q))
+  `GD_COVER(c_marker_waits_for_cell, rt_head.valid && (rt_head.what == HP_PKT) && !hc_head_valid)
+
+endmodule
