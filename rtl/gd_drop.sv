@@ -211,6 +211,7 @@ module gd_drop
   end
 
   `GD_ASSERT(a_one_cycle, rt_o.valid == $past(rt_i.valid))
+  `GD_ASSERT(a_what_kept, rt_o.valid |-> (rt_o.what == $past(rt_i.what)))
   `GD_ASSERT(a_discard_empty, (rt_o.valid && rt_o.discard) |-> (rt_o.mask == '0))
   `GD_ASSERT(a_kept_live,
              (rt_o.valid && rt_o.what == HP_PKT && !rt_o.discard) |-> ((rt_o.mask & ~$past

@@ -343,6 +343,8 @@ module gd_rx
   `GD_ASSERT(a_sop_has_header, (wr_o.valid && wr_o.sop) |-> (hp_o.valid && hp_o.what == HP_PKT))
   `GD_ASSERT(a_header_has_sop, (hp_o.valid && hp_o.what == HP_PKT) |-> (wr_o.valid && wr_o.sop))
   `GD_ASSERT(a_body_same_vl, (wr_o.valid && !wr_o.sop) |-> (wr_o.vl == $past(wr_o.vl)))
+  `GD_ASSERT(a_down_closes,
+             (hp_o.valid && hp_o.what == HP_LINK_DOWN) |-> (!out_open_q || wr_o.close))
   `GD_ASSERT(a_vl_in_range, hp_o.valid |-> ({29'd0, hp_o.vl} < NUM_VLS))
   `GD_ASSERT(a_marker_alone, (hp_o.valid && hp_o.what != HP_PKT) |-> !wr_o.valid)
   `GD_ASSERT_KNOWN(a_wr_valid_known, wr_o.valid)
