@@ -1,0 +1,182 @@
+// Input buffer of one port: the cell store, the read engine and the credit manager
+
+`include "gd_assert.svh"
+
+module gd_ibuf
+  import gd_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    // Only the reserve and the active VL count are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t       cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       link_up_i,
+    input  wr_t        wr_i,
+    input  ret_t       ret_i,
+    input  vmask_t     tok_ret_i,
+    output hcell_t     hcell_o,
+    input  grant_t     grant_i,
+    input  pmask_t     room_i,
+    output rd_flit_t   rd_o,
+    output rd_issue_t  issue_o,
+    output logic       done_o,
+    output depart_t    depart_o,
+    output credit_t    credit_o,
+    output cause_vec_t cause_o,
+    output logic       init_done_o
+);
+
+  // Store and read engine
+  logic                     rd_intent;
+  logic                     rd_intent_bank;
+  logic                     rd_must;
+  logic                     rd_block;
+  logic                     rd_req;
+  cell_t                    rd_cell;
+  flit_data_t               rd_data;
+  logic                     link_re;
+  cell_t                    link_raddr;
+  cell_t                    link_rdata;
+  logic                     count_re;
+  cell_t                    count_raddr;
+  flits_t                   count_rdata;
+  logic                     free;
+  cell_t                    free_cell;
+  vl_t                      free_vl;
+  logic                     wr_open;
+  cell_t                    wr_hcell;
+  flits_t                   wr_count;
+  cell_t                    wr_last;
+  logic                     commit;
+  vl_t                      commit_vl;
+  logic                     overrun;
+  logic                     store_idle;
+  logic                     store_init_done;
+  logic                     read_busy;
+  ret_t                     done_ret;
+
+  // Credit manager
+  logic                     credit_up;
+  units_t     [NUM_VLS-1:0] reserve;
+
+  gd_ibuf_store u_store (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_i            (wr_i),
+      .rd_intent_i     (rd_intent),
+      .rd_intent_bank_i(rd_intent_bank),
+      .rd_must_i       (rd_must),
+      .rd_block_o      (rd_block),
+      .rd_req_i        (rd_req),
+      .rd_cell_i       (rd_cell),
+      .rd_data_o       (rd_data),
+      .link_re_i       (link_re),
+      .link_raddr_i    (link_raddr),
+      .link_rdata_o    (link_rdata),
+      .count_re_i      (count_re),
+      .count_raddr_i   (count_raddr),
+      .count_rdata_o   (count_rdata),
+      .free_i          (free),
+      .free_cell_i     (free_cell),
+      .wr_open_o       (wr_open),
+      .wr_hcell_o      (wr_hcell),
+      .wr_count_o      (wr_count),
+      .wr_last_o       (wr_last),
+      .hcell_o         (hcell_o),
+      .commit_o        (commit),
+      .commit_vl_o     (commit_vl),
+      .overrun_o       (overrun),
+      .idle_o          (store_idle),
+      .init_done_o     (store_init_done)
+  );
+
+  gd_ibuf_read u_read (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .grant_i         (grant_i),
+      .room_i          (room_i),
+      .rd_intent_o     (rd_intent),
+      .rd_intent_bank_o(rd_intent_bank),
+      .rd_must_o       (rd_must),
+      .rd_block_i      (rd_block),
+      .rd_req_o        (rd_req),
+      .rd_cell_o       (rd_cell),
+      .rd_data_i       (rd_data),
+      .link_re_o       (link_re),
+      .link_raddr_o    (link_raddr),
+      .link_rdata_i    (link_rdata),
+      .count_re_o      (count_re),
+      .count_raddr_o   (count_raddr),
+      .count_rdata_i   (count_rdata),
+      .free_o          (free),
+      .free_cell_o     (free_cell),
+      .free_vl_o       (free_vl),
+      .wr_open_i       (wr_open),
+      .wr_hcell_i      (wr_hcell),
+      .wr_count_i      (wr_count),
+      .wr_last_i       (wr_last),
+      .rd_o            (rd_o),
+      .issue_o         (issue_o),
+      .done_o          (done_o),
+      .depart_o        (depart_o),
+      .ret_o           (done_ret),
+      .busy_o          (read_busy)
+  );
+
+  gd_ibuf_credit u_credit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .reserve_i   (cfg_i.reserve),
+      .active_vls_i(cfg_i.active_vls),
+      .link_up_i   (link_up_i),
+      .init_done_i (store_init_done),
+      .idle_i      (store_idle && !read_busy),
+      .done_ret_i  (done_ret),
+      .ret_i       (ret_i),
+      .tok_ret_i   (tok_ret_i),
+      .credit_o    (credit_o),
+      .up_o        (credit_up),
+      .reserve_o   (reserve)
+  );
+
+  always_comb begin
+    cause_o                = '0;
+    cause_o[CAUSE_OVERRUN] = overrun;
+  end
+
+  assign init_done_o = store_init_done;
+
+`ifndef SYNTHESIS
+  // Receiver invariant: every VL's reserve stays free for it while the link session runs
+  logic [NUM_VLS-1:0][CELL_W:0] occupied_q;
+  logic [UNITS_W+4:0]           committed_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        occupied_q[v] <= occupied_q[v] + (CELL_W + 1)'(commit && (32'(commit_vl) == v))
+            - (CELL_W + 1)'(free && (32'(free_vl) == v));
+      end
+    end
+  end
+
+  always_comb begin
+    committed_sum = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      logic [UNITS_W+4:0] amount;
+      amount = (UNITS_W + 5)'(occupied_q[v]) * (UNITS_W + 5)'(CELL_UNITS);
+      if (amount < (UNITS_W + 5)'(reserve[v])) begin
+        amount = (UNITS_W + 5)'(reserve[v]);
+      end
+      committed_sum = committed_sum + amount;
+    end
+  end
+
+  `GD_ASSERT(a_receiver_invariant, credit_up |-> committed_sum <= (UNITS_W + 5)'(BUF_UNITS))
+  `GD_ASSERT(a_no_overrun, credit_up |-> !overrun)
+`endif
+
+endmodule

@@ -1,0 +1,286 @@
+// Input buffer read engine: streams one granted packet at a time along its cell chain, or walks
+// the chain of a discarded packet and frees the cells without reading them. A packet still being
+// written is followed through the writer's own registers, so a read never passes the write. A
+// packet whose arrival was cut short after its last flit had left gets an extra zero flit with eop.
+
+`include "gd_assert.svh"
+
+module gd_ibuf_read
+  import gd_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  grant_t     grant_i,
+    input  pmask_t     room_i,
+    // cell store
+    output logic       rd_intent_o,
+    output logic       rd_intent_bank_o,
+    output logic       rd_must_o,
+    input  logic       rd_block_i,
+    output logic       rd_req_o,
+    output cell_t      rd_cell_o,
+    input  flit_data_t rd_data_i,
+    output logic       link_re_o,
+    output cell_t      link_raddr_o,
+    input  cell_t      link_rdata_i,
+    output logic       count_re_o,
+    output cell_t      count_raddr_o,
+    input  flits_t     count_rdata_i,
+    output logic       free_o,
+    output cell_t      free_cell_o,
+    output vl_t        free_vl_o,
+    input  logic       wr_open_i,
+    input  cell_t      wr_hcell_i,
+    input  flits_t     wr_count_i,
+    input  cell_t      wr_last_i,
+    // outputs
+    output rd_flit_t   rd_o,
+    output rd_issue_t  issue_o,
+    output logic       done_o,
+    output depart_t    depart_o,
+    output ret_t       ret_o,
+    output logic       busy_o
+);
+
+  typedef enum logic [1:0] {
+    CUR_REG    = 2'd0,
+    CUR_LINK   = 2'd1,
+    CUR_WRITER = 2'd2
+  } cur_sel_e;
+
+  typedef struct packed {
+    logic   sop;
+    logic   eop;
+    logic   bank;
+    logic   zero;
+    pmask_t mask;
+  } stage_t;
+
+  // Packet in service
+  logic       active_q;
+  logic       discard_q;
+  logic       one_q;
+  logic       following_q;
+  logic       count_pend_q;
+  flits_t     issued_q;
+  flits_t     written_q;
+  cell_t      cur_q;
+  cur_sel_e   cur_sel_q;
+  vl_t        vl_q;
+  logic       bank_q;
+  pmask_t     mask_q;
+  flits_t     flits_q;
+  fbytes_t    last_bytes_q;
+  units_t     units_q;
+
+  // Output pipeline
+  logic       stage_valid_q;
+  stage_t     stage_q;
+  logic       rd_valid_q;
+  logic       rd_sop_q;
+  logic       rd_eop_q;
+  logic       rd_bank_q;
+  pmask_t     rd_mask_q;
+  flit_data_t rd_data_q;
+
+  // Step decision
+  flits_t     written;
+  logic       closed;
+  cell_t      cur;
+  logic       cell_ok;
+  logic       room_ok;
+  logic       intent;
+  logic       data_issue;
+  logic       term_issue;
+  logic       walk;
+  logic       step;
+  logic       last_step;
+  logic       walk_end;
+  logic       done;
+  logic       link_ahead;
+  logic       follow_at_grant;
+  flits_t     grant_flits;
+
+  // Flits written so far and whether the packet has ended
+  always_comb begin
+    if (following_q) begin
+      written = wr_count_i;
+      closed  = !wr_open_i;
+    end else begin
+      written = count_pend_q ? count_rdata_i : written_q;
+      closed  = 1'b1;
+    end
+  end
+
+  always_comb begin
+    case (cur_sel_q)
+      CUR_LINK:   cur = link_rdata_i;
+      CUR_WRITER: cur = wr_last_i;
+      CUR_REG:    cur = cur_q;
+      default:    cur = cur_q;
+    endcase
+  end
+
+  assign cell_ok = active_q && (issued_q < written);
+  assign room_ok = &(room_i | ~mask_q);
+
+  // A one-cell packet goes out in the cycle after its grant whatever room and the skid say,
+  // because the allocator has already released its output for the next grant
+  assign intent = cell_ok && !discard_q;
+  assign data_issue = intent && (one_q || (room_ok && !rd_block_i));
+  assign term_issue = active_q && !discard_q && closed && (issued_q == written) && room_ok;
+  assign walk = cell_ok && discard_q;
+  assign walk_end = active_q && discard_q && closed && (issued_q == written);
+  assign step = data_issue || walk;
+  assign last_step = closed && (issued_q + flits_t'(1) == written);
+  assign done = (step && last_step) || term_issue || walk_end;
+
+  // The link of the current cell is valid once the next flit has been written
+  assign link_ahead = issued_q + flits_t'(2) <= written;
+
+  assign grant_flits = pkt_flits(grant_i.length);
+  assign follow_at_grant = wr_open_i && (wr_hcell_i == grant_i.hcell);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      discard_q    <= 1'b0;
+      one_q        <= 1'b0;
+      following_q  <= 1'b0;
+      count_pend_q <= 1'b0;
+      issued_q     <= '0;
+      written_q    <= '0;
+      cur_q        <= '0;
+      cur_sel_q    <= CUR_REG;
+      vl_q         <= '0;
+      bank_q       <= 1'b0;
+      mask_q       <= '0;
+      flits_q      <= '0;
+      last_bytes_q <= '0;
+      units_q      <= '0;
+    end else begin
+      // packet in service
+      if (count_pend_q) begin
+        written_q    <= count_rdata_i;
+        count_pend_q <= 1'b0;
+      end
+      if (following_q && !wr_open_i) begin
+        written_q   <= wr_count_i;
+        following_q <= 1'b0;
+      end
+      one_q <= 1'b0;
+
+      if (step) begin
+        issued_q <= issued_q + 1'b1;
+        if (link_ahead) begin
+          cur_sel_q <= CUR_LINK;
+        end else begin
+          cur_sel_q <= CUR_WRITER;
+        end
+      end else if (cur_sel_q != CUR_WRITER || cell_ok) begin
+        cur_q     <= cur;
+        cur_sel_q <= CUR_REG;
+      end
+
+      if (done) begin
+        active_q <= 1'b0;
+      end
+
+      // new grant
+      if (grant_i.valid) begin
+        active_q     <= 1'b1;
+        discard_q    <= grant_i.discard;
+        one_q        <= grant_flits == flits_t'(1);
+        following_q  <= follow_at_grant;
+        count_pend_q <= !follow_at_grant;
+        issued_q     <= '0;
+        cur_q        <= grant_i.hcell;
+        cur_sel_q    <= CUR_REG;
+        vl_q         <= grant_i.vl;
+        bank_q       <= grant_i.bank;
+        mask_q       <= grant_i.mask;
+        flits_q      <= grant_flits;
+        units_q      <= pkt_units(grant_i.length);
+        if (grant_i.length[FLIT_SHIFT-1:0] == '0) begin
+          last_bytes_q <= fbytes_t'(FLIT_BYTES);
+        end else begin
+          last_bytes_q <= fbytes_t'(grant_i.length[FLIT_SHIFT-1:0]);
+        end
+      end
+    end
+  end
+
+  // Output pipeline: array read in the issue cycle, data registered one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      rd_valid_q    <= 1'b0;
+    end else begin
+      stage_valid_q <= data_issue || term_issue;
+      rd_valid_q    <= stage_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_q.sop  <= issued_q == '0;
+    stage_q.eop  <= done;
+    stage_q.bank <= bank_q;
+    stage_q.zero <= term_issue;
+    stage_q.mask <= mask_q;
+    rd_sop_q     <= stage_q.sop;
+    rd_eop_q     <= stage_q.eop;
+    rd_bank_q    <= stage_q.bank;
+    rd_mask_q    <= stage_q.mask;
+    rd_data_q    <= stage_q.zero ? '0 : rd_data_i;
+  end
+
+  // Cell store
+  assign rd_intent_o      = intent;
+  assign rd_intent_bank_o = cur[CELL_W-1];
+  assign rd_must_o        = intent && one_q;
+  assign rd_req_o         = data_issue;
+  assign rd_cell_o        = cur;
+  assign link_re_o        = step && !last_step && link_ahead;
+  assign link_raddr_o     = cur;
+  assign count_re_o       = grant_i.valid;
+  assign count_raddr_o    = grant_i.hcell;
+  assign free_o           = step;
+  assign free_cell_o      = cur;
+  assign free_vl_o        = vl_q;
+
+  // Outputs
+  always_comb begin
+    rd_o.valid = rd_valid_q;
+    rd_o.sop   = rd_sop_q;
+    rd_o.eop   = rd_eop_q;
+    rd_o.bank  = rd_bank_q;
+    rd_o.mask  = rd_mask_q;
+    rd_o.data  = rd_data_q;
+  end
+
+  assign issue_o.valid = data_issue || term_issue;
+  assign issue_o.mask = mask_q;
+  assign issue_o.bytes = (issued_q + flits_t'(1) == flits_q) ? last_bytes_q : fbytes_t'(FLIT_BYTES);
+  assign done_o = done;
+  assign depart_o.valid = done;
+  assign depart_o.vl = vl_q;
+  assign depart_o.bank = bank_q;
+  assign ret_o.valid = done;
+  assign ret_o.vl = vl_q;
+  assign ret_o.num_units = units_q;
+  assign busy_o = active_q;
+
+  `GD_ASSERT(a_grant_when_free, grant_i.valid |-> !active_q || done)
+  `GD_ASSERT(a_one_cell_issued, one_q |-> data_issue || walk)
+  `GD_ASSERT(a_one_cell_done, one_q |-> done)
+  `GD_ASSERT(a_no_overtake, step |-> issued_q < written)
+  `GD_ASSERT(a_follow_cell, step && !last_step && !link_ahead |-> following_q)
+  `GD_ASSERT(a_within_length, step |-> issued_q < flits_q)
+  `GD_ASSERT(a_term_after_trunc, term_issue |-> written < flits_q)
+  `GD_ASSERT(a_discard_silent, discard_q |-> !issue_o.valid)
+  `GD_ASSERT(a_issue_room, issue_o.valid && !one_q |-> room_ok)
+  `GD_ASSERT(a_read_latency, issue_o.valid |-> ##2 rd_o.valid)
+  `GD_ASSERT(a_rd_from_issue, rd_o.valid |-> $past(issue_o.valid, 2))
+  `GD_ASSERT_KNOWN(a_grant_known, grant_i.valid)
+
+endmodule
