@@ -98,6 +98,7 @@ module gd_drop
   assign hoq_limit = {1'b0, cfg_i.hoq_limit};
 
   // Head checks
+  logic        [NUM_Q-1:0] popped_vec;
   logic        [NUM_Q-1:0] mark_q;
   head_cause_e [NUM_Q-1:0] mark_cause_q;
   timer_t      [NUM_Q-1:0] timer_q;
@@ -119,6 +120,7 @@ module gd_drop
     assign outs_gone = checked && (head_live == '0);
     assign expired = checked && hoq_on && (timer_q[q] > hoq_limit);
     assign popped = deq_i.valid && (32'(deq_i.q) == q);
+    assign popped_vec[q] = popped;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -158,8 +160,16 @@ module gd_drop
   logic        head_counted;
   head_cause_e head_cause;
 
-  assign head_counted = deq_i.valid && (32'(deq_i.q) < NUM_Q) && mark_q[deq_i.q];
-  assign head_cause   = mark_cause_q[deq_i.q];
+  always_comb begin
+    head_counted = 1'b0;
+    head_cause   = HEAD_FAULTY;
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      if (popped_vec[q] && mark_q[q]) begin
+        head_counted = 1'b1;
+        head_cause   = mark_cause_q[q];
+      end
+    end
+  end
 
   // A FAULTY or DEAD_OUT pulse can come from the arrival filter and from a head in one cycle, so
   // the second is held back and sent in a later free cycle.
