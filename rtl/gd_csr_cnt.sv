@@ -152,22 +152,31 @@ module gd_csr_cnt
   always_comb begin
     read_hit_d  = 1'b0;
     read_data_d = '0;
-    if (rreq_i.addr[15:12] == REG_CNT_TRAFFIC[15:12]) begin
-      if (32'(read_port) < NUM_PORTS && 32'(read_vl) < NUM_VLS && rreq_i.addr[1:0] == 2'b00) begin
-        read_hit_d = 1'b1;
-        case (32'(read_kind))
-          CNT_PKTS_IN: read_data_d = pkts_in_q[read_port[PORT_W-1:0]][read_vl[VL_W-1:0]];
-          CNT_UNITS_IN: read_data_d = units_in_q[read_port[PORT_W-1:0]][read_vl[VL_W-1:0]];
-          CNT_PKTS_OUT: read_data_d = pkts_out_q[read_port[PORT_W-1:0]][read_vl[VL_W-1:0]];
-          CNT_UNITS_OUT: read_data_d = units_out_q[read_port[PORT_W-1:0]][read_vl[VL_W-1:0]];
-          default: read_hit_d = 1'b0;
-        endcase
+    // Selected by comparison rather than by index, because a port or cause field can name
+    // entries past the arrays when the sizes are not powers of two
+    if (rreq_i.addr[15:12] == REG_CNT_TRAFFIC[15:12] && rreq_i.addr[1:0] == 2'b00) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned vl = 0; vl < NUM_VLS; vl++) begin
+          if (32'(read_port) == port && 32'(read_vl) == vl) begin
+            read_hit_d = 1'b1;
+            case (32'(read_kind))
+              CNT_PKTS_IN: read_data_d = pkts_in_q[port][vl];
+              CNT_UNITS_IN: read_data_d = units_in_q[port][vl];
+              CNT_PKTS_OUT: read_data_d = pkts_out_q[port][vl];
+              CNT_UNITS_OUT: read_data_d = units_out_q[port][vl];
+              default: read_hit_d = 1'b0;
+            endcase
+          end
+        end
       end
-    end else if (rreq_i.addr[15:10] == REG_CNT_CAUSE[15:10]) begin
-      if (32'(cause_port) < NUM_PORTS && 32'(read_cause) < NUM_CAUSES &&
-          rreq_i.addr[1:0] == 2'b00) begin
-        read_hit_d  = 1'b1;
-        read_data_d = causes_q[cause_port[PORT_W-1:0]][read_cause];
+    end else if (rreq_i.addr[15:10] == REG_CNT_CAUSE[15:10] && rreq_i.addr[1:0] == 2'b00) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned cause = 0; cause < NUM_CAUSES; cause++) begin
+          if (32'(cause_port) == port && 32'(read_cause) == cause) begin
+            read_hit_d  = 1'b1;
+            read_data_d = causes_q[port][cause];
+          end
+        end
       end
     end else begin
       case (rreq_i.addr)

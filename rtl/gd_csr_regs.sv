@@ -79,7 +79,14 @@ module gd_csr_regs
   endfunction
 
   function automatic logic [31:0] word_of(row_t row, logic [CH_WORDS_W-1:0] word);
-    return row[32*32'(word)+:32];
+    logic [31:0] result;
+    result = '0;
+    for (int unsigned index = 0; index < CH_WORDS; index++) begin
+      if (32'(word) == index) begin
+        result = row[32*index+:32];
+      end
+    end
+    return result;
   endfunction
 
   // Write decode and apply
@@ -136,9 +143,12 @@ module gd_csr_regs
         end else if (is_dep_mask(write_addr)) begin
           // The shadow function is in use while ACTIVE, so its masks are frozen
           write_error = rc_i.active;
-          for (int unsigned bit_index = 0; bit_index < NUM_CH; bit_index++) begin
-            if (32'(write_addr[DEP_WORD_SHIFT+:2]) == bit_index / 32) begin
-              dep_d[write_addr[CH_SHIFT+:CH_W]][bit_index] = write_data[bit_index%32];
+          for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+            for (int unsigned bit_index = 0; bit_index < NUM_CH; bit_index++) begin
+              if (32'(write_addr[CH_SHIFT+:CH_FIELD_W]) == ch &&
+                  32'(write_addr[DEP_WORD_SHIFT+:2]) == bit_index / 32) begin
+                dep_d[ch][bit_index] = write_data[bit_index%32];
+              end
             end
           end
         end else begin
@@ -242,8 +252,11 @@ module gd_csr_regs
         end else if (is_stuck_out(rreq_i.addr)) begin
           read_data_d = word_of(row_t'(stuck_out_i), rreq_i.addr[STUCK_SHIFT+:CH_WORDS_W]);
         end else if (is_dep_mask(rreq_i.addr)) begin
-          read_data_d = word_of(row_t'(dep_q[rreq_i.addr[CH_SHIFT+:CH_W]]),
-                                rreq_i.addr[DEP_WORD_SHIFT+:CH_WORDS_W]);
+          for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+            if (32'(rreq_i.addr[CH_SHIFT+:CH_FIELD_W]) == ch) begin
+              read_data_d = word_of(row_t'(dep_q[ch]), rreq_i.addr[DEP_WORD_SHIFT+:CH_WORDS_W]);
+            end
+          end
         end else begin
           read_hit_d = 1'b0;
         end

@@ -59,6 +59,7 @@ module gd_csr_tbl
   logic [PORT_W-1:0] sl2vl_port;
   sl_t sl2vl_sl;
   logic sl2vl_bank;
+  vl_t sl2vl_read_vl;
 
   logic read_hit_q;
   logic [31:0] read_data_q;
@@ -123,6 +124,15 @@ module gd_csr_tbl
     tbl_o.data = data_q;
   end
 
+  always_comb begin
+    sl2vl_read_vl = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (32'(sl2vl_port) == port) begin
+        sl2vl_read_vl = sl2vl_q[sl2vl_bank][port][sl2vl_sl];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q <= '0;
@@ -151,7 +161,7 @@ module gd_csr_tbl
       end
 
       if (sl2vl_read) begin
-        data_q <= 32'(sl2vl_q[sl2vl_bank][sl2vl_port][sl2vl_sl]);
+        data_q <= 32'(sl2vl_read_vl);
       end
       if (sl2vl_write) begin
         sl2vl_q[sl2vl_bank][sl2vl_port][sl2vl_sl] <= data_q[SL2VL_DATA_VL_LSB+:SL2VL_DATA_VL_WIDTH];
