@@ -1,0 +1,138 @@
+// Judges every queue head of one input, and the entry behind it, against credit, token gate and
+// link state. Each entry takes its output VL from the SL-to-VL map of the bank it was routed with.
+// A head on the discard queue or flagged by drop goes to the discard slot instead.
+
+module gd_alloc_elig
+  import gd_pkg::*;
+  import gd_alloc_pkg::*;
+(
+    input  logic                     cur_bank_i,
+    input  sl2vl_t                   sl2vl_i,
+    input  chmask_t                  tok_gate_i,
+    input  pmask_t                   out_up_i,
+    input  avail_map_t               avail_i,
+    input  qhead_t     [  NUM_Q-1:0] head_i,
+    // Second entries matter for unicast queues only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qhead_t     [  NUM_Q-1:0] next_i,
+    input  logic       [  NUM_Q-1:0] hoq_discard_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output uc_eval_t   [NUM_UCQ-1:0] uc_head_o,
+    output uc_eval_t   [NUM_UCQ-1:0] uc_next_o,
+    output mc_eval_t   [NUM_VLS-1:0] mc_head_o,
+    output disc_req_t                disc_o,
+    output logic       [  NUM_Q-1:0] wait_o
+);
+
+  typedef logic [VL_SPAN-1:0] gate_row_t;
+
+  gate_row_t [NUM_PORTS-1:0] gate;
+
+  always_comb begin
+    gate = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      gate[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
+    end
+  end
+
+  function automatic uc_eval_t judge(len_t length, logic valid, logic bank, vl_t outvl,
+                                     gate_row_t gate_row, avail_t [VL_SPAN-1:0] avail_row,
+                                     logic cur_bank);
+    uc_eval_t result;
+    units_t   charge;
+    charge = pkt_units(length);
+    result.outvl = outvl;
+    result.ready = valid && (bank == cur_bank || gate_row[outvl]);
+    result.fit = charge <= units_t'(avail_row[outvl]);
+    result.fit_after = charge + units_t'(CELL_UNITS) <= units_t'(avail_row[outvl]);
+    return result;
+  endfunction
+
+  // Unicast queues
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_uc_out
+    for (genvar v = 0; v < NUM_VLS; v++) begin : g_uc_vl
+      localparam int unsigned Q = o * NUM_VLS + v;
+      // Cell, input VL and mask follow from the queue itself
+      /* verilator lint_off UNUSEDSIGNAL */
+      desc_t head_desc;
+      desc_t next_desc;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign head_desc = head_i[Q].desc;
+      assign next_desc = next_i[Q].desc;
+      assign uc_head_o[Q] = judge(
+          head_desc.length,
+          head_i[Q].valid && !hoq_discard_i[Q] && !head_desc.discard,
+          head_desc.bank,
+          sl2vl_i[head_desc.bank][o][head_desc.sl],
+          gate[o],
+          avail_i[o],
+          cur_bank_i
+      );
+      assign uc_next_o[Q] = judge(
+          next_desc.length,
+          next_i[Q].valid && !next_desc.discard,
+          next_desc.bank,
+          sl2vl_i[next_desc.bank][o][next_desc.sl],
+          gate[o],
+          avail_i[o],
+          cur_bank_i
+      );
+      assign wait_o[Q] = uc_head_o[Q].ready;
+    end
+  end
+
+  // Multicast queues, judged on every output of the mask
+  for (genvar v = 0; v < NUM_VLS; v++) begin : g_mc
+    localparam int unsigned Q = MCQ_BASE + v;
+    /* verilator lint_off UNUSEDSIGNAL */
+    desc_t    desc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    uc_eval_t [NUM_PORTS-1:0] per_out;
+    pmask_t   ready_out;
+    pmask_t   fit_out;
+    pmask_t   gated_out;
+
+    assign desc = head_i[Q].desc;
+
+    for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+      assign per_out[o] = judge(
+          desc.length,
+          1'b1,
+          desc.bank,
+          sl2vl_i[desc.bank][o][desc.sl],
+          gate[o],
+          avail_i[o],
+          cur_bank_i
+      );
+      assign ready_out[o] = per_out[o].ready && out_up_i[o];
+      assign fit_out[o] = per_out[o].fit;
+      assign gated_out[o] = per_out[o].ready;
+      assign mc_head_o[v].outvl[o] = per_out[o].outvl;
+      assign mc_head_o[v].fit_after[o] = per_out[o].fit_after;
+    end
+
+    assign mc_head_o[v].mask = desc.mask;
+    assign mc_head_o[v].ready = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard &&
+        (desc.mask != '0) && ((desc.mask & ~(ready_out & fit_out)) == '0);
+    assign wait_o[Q] = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard &&
+        ((desc.mask & ~gated_out) == '0);
+  end
+
+  // Discard slot: the discard queue first, then the lowest flagged head
+  assign wait_o[DISCQ] = 1'b0;
+
+  always_comb begin
+    disc_o = '0;
+    for (int unsigned q = 0; q < NUM_Q - 1; q++) begin
+      if (head_i[q].valid && hoq_discard_i[q] && !disc_o.valid) begin
+        disc_o.valid = 1'b1;
+        disc_o.q = qidx_t'(q);
+      end
+    end
+    if (head_i[DISCQ].valid) begin
+      disc_o.valid = 1'b1;
+      disc_o.q = qidx_t'(DISCQ);
+    end
+  end
+
+endmodule

@@ -1,0 +1,90 @@
+// Request-stage types shared by the allocator's sub-modules
+
+package gd_alloc_pkg;
+
+  import gd_pkg::*;
+
+  // Credit seen by the request stage, clamped just above the largest packet
+  localparam int unsigned AVAIL_W = $clog2(MTU_PKT_UNITS + CELL_UNITS + 1);
+  localparam int unsigned AVAIL_MAX = (1 << AVAIL_W) - 1;
+
+  // Every value a vl_t can take, so that lookups by VL never leave their array
+  localparam int unsigned VL_SPAN = 1 << $bits(vl_t);
+  localparam int unsigned VL_IDX_W = (NUM_VLS > 1) ? $clog2(NUM_VLS) : 1;
+
+  // Multicast wait before a head may reserve its outputs
+  localparam int unsigned MC_WAIT_CYCLES = 16;
+  localparam int unsigned MC_WAIT_W = $clog2(MC_WAIT_CYCLES + 1);
+  localparam int unsigned NUM_MCQ_ALL = NUM_PORTS * NUM_VLS;
+
+  typedef logic [AVAIL_W-1:0] avail_t;
+  typedef avail_t [NUM_PORTS-1:0][VL_SPAN-1:0] avail_map_t;
+  typedef logic [VL_IDX_W-1:0] vl_idx_t;
+
+  // One queue entry judged against its output
+  typedef struct packed {
+    logic ready;      // valid, not for discard, past the token gate
+    logic fit;        // whole packet fits the credit seen now
+    logic fit_after;  // still fits once one more cell is debited
+    vl_t  outvl;
+  } uc_eval_t;
+
+  typedef struct packed {
+    logic                ready;      // as above, on every output of the mask, links up
+    pmask_t              mask;
+    pmask_t              fit_after;
+    vl_t [NUM_PORTS-1:0] outvl;
+  } mc_eval_t;
+
+  // Registered request of one input toward one output
+  typedef struct packed {
+    logic head;
+    logic head_fit_after;
+    logic next;
+    logic next_fit_after;
+    vl_t  vl;
+  } uc_req_t;
+
+  typedef struct packed {
+    logic   valid;
+    vl_t    vl;
+    pmask_t mask;
+    pmask_t fit_after;
+  } mc_req_t;
+
+  typedef struct packed {
+    logic  valid;
+    qidx_t q;
+  } disc_req_t;
+
+  // Reservation held by the one waiting multicast head
+  typedef struct packed {
+    logic valid;
+    port_t port;
+    vl_t vl;
+    pmask_t mask;
+  } mc_res_t;
+
+  // Matching result of one input
+  typedef enum logic [1:0] {
+    ACC_NONE = 2'd0,
+    ACC_UC   = 2'd1,
+    ACC_MC   = 2'd2,
+    ACC_DISC = 2'd3
+  } acc_e;
+
+  typedef struct packed {
+    acc_e   kind;
+    pmask_t mask;
+    qidx_t  q;
+  } accept_t;
+
+  function automatic qidx_t uc_queue(int unsigned port, vl_t vl);
+    return qidx_t'(port * NUM_VLS) + qidx_t'(vl);
+  endfunction
+
+  function automatic vl_t next_vl(vl_t vl);
+    return (32'(vl) >= NUM_VLS - 1) ? vl_t'(0) : vl + vl_t'(1);
+  endfunction
+
+endpackage

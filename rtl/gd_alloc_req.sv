@@ -1,0 +1,149 @@
+// Request stage of one input. For each output we pick one unicast queue whose head is ready, fits
+// the credit and maps to the output's chosen VL, and we register the head's and the second entry's
+// state so that the matching stage can step past a head it granted in the previous cycle. One
+// multicast head and one discard are picked alongside, and a waiting discard holds back the rest.
+
+module gd_alloc_req
+  import gd_pkg::*;
+  import gd_alloc_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  uc_eval_t  [  NUM_UCQ-1:0] uc_head_i,
+    input  uc_eval_t  [  NUM_UCQ-1:0] uc_next_i,
+    input  mc_eval_t  [  NUM_VLS-1:0] mc_head_i,
+    input  disc_req_t                 disc_i,
+    input  vl_t       [NUM_PORTS-1:0] chosen_vl_i,
+    input  logic                      holder_i,
+    input  vl_t                       holder_vl_i,
+    // Only the kind and mask of the accept move the pointers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  accept_t                   accept_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output uc_req_t   [NUM_PORTS-1:0] uc_req_o,
+    output mc_req_t                   mc_req_o,
+    output disc_req_t                 disc_req_o
+);
+
+  uc_req_t   [NUM_PORTS-1:0] uc_req_d;
+  uc_req_t   [NUM_PORTS-1:0] uc_req_q;
+  mc_req_t                   mc_req_d;
+  mc_req_t                   mc_req_q;
+  disc_req_t                 disc_req_q;
+  vl_idx_t   [NUM_PORTS-1:0] uc_ptr_q;
+  vl_idx_t   [NUM_PORTS-1:0] uc_ptr_d;
+  vl_idx_t                   mc_ptr_q;
+  vl_idx_t                   mc_ptr_d;
+
+  // Unicast pick per output
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_uc
+    vmask_t cand;
+    vmask_t pick;
+
+    for (genvar v = 0; v < NUM_VLS; v++) begin : g_cand
+      localparam int unsigned Q = o * NUM_VLS + v;
+      assign cand[v] = uc_head_i[Q].ready && uc_head_i[Q].fit &&
+          (uc_head_i[Q].outvl == chosen_vl_i[o]);
+    end
+
+    gd_alloc_rr #(
+        .N(NUM_VLS)
+    ) u_rr (
+        .req_i(cand),
+        .ptr_i(uc_ptr_q[o]),
+        .gnt_o(pick)
+    );
+
+    always_comb begin
+      uc_eval_t next;
+      next = '0;
+      uc_req_d[o] = '0;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        if (pick[v]) begin
+          next = uc_next_i[o*NUM_VLS+v];
+          uc_req_d[o].vl = vl_t'(v);
+          uc_req_d[o].head_fit_after = uc_head_i[o*NUM_VLS+v].fit_after;
+        end
+      end
+      uc_req_d[o].head = (cand != '0) && !disc_i.valid;
+      uc_req_d[o].next = uc_req_d[o].head && next.ready && next.fit &&
+          (next.outvl == chosen_vl_i[o]);
+      uc_req_d[o].next_fit_after = next.fit_after;
+    end
+  end
+
+  // Multicast pick, fixed to the reserved queue while this input holds the reservation
+  vmask_t mc_cand;
+  vmask_t mc_pick;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      mc_cand[v] = mc_head_i[v].ready;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (mc_head_i[v].mask[o] && mc_head_i[v].outvl[o] != chosen_vl_i[o]) begin
+          mc_cand[v] = 1'b0;
+        end
+      end
+      if (holder_i && holder_vl_i != vl_t'(v)) begin
+        mc_cand[v] = 1'b0;
+      end
+    end
+  end
+
+  gd_alloc_rr #(
+      .N(NUM_VLS)
+  ) u_mc_rr (
+      .req_i(mc_cand),
+      .ptr_i(mc_ptr_q),
+      .gnt_o(mc_pick)
+  );
+
+  always_comb begin
+    mc_req_d = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (mc_pick[v]) begin
+        mc_req_d.vl = vl_t'(v);
+        mc_req_d.mask = mc_head_i[v].mask;
+        mc_req_d.fit_after = mc_head_i[v].fit_after;
+      end
+    end
+    mc_req_d.valid = (mc_cand != '0) && !disc_i.valid;
+  end
+
+  // Pointers move past the queue just granted
+  always_comb begin
+    uc_ptr_d = uc_ptr_q;
+    mc_ptr_d = mc_ptr_q;
+    if (accept_i.kind == ACC_UC) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (accept_i.mask[o]) begin
+          uc_ptr_d[o] = vl_idx_t'(next_vl(uc_req_q[o].vl));
+        end
+      end
+    end
+    if (accept_i.kind == ACC_MC) begin
+      mc_ptr_d = vl_idx_t'(next_vl(mc_req_q.vl));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uc_req_q   <= '0;
+      mc_req_q   <= '0;
+      disc_req_q <= '0;
+      uc_ptr_q   <= '0;
+      mc_ptr_q   <= '0;
+    end else begin
+      uc_req_q   <= uc_req_d;
+      mc_req_q   <= mc_req_d;
+      disc_req_q <= disc_i;
+      uc_ptr_q   <= uc_ptr_d;
+      mc_ptr_q   <= mc_ptr_d;
+    end
+  end
+
+  assign uc_req_o   = uc_req_q;
+  assign mc_req_o   = mc_req_q;
+  assign disc_req_o = disc_req_q;
+
+endmodule

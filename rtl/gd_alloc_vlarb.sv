@@ -1,0 +1,126 @@
+// Output VL choice for one output, made in the request stage. High VLs go first until they have
+// sent more than high_limit units while a low VL waits, and within each class a VL keeps its turn
+// until it has sent its weight in units. A reserved output is forced onto the multicast's VL.
+
+module gd_alloc_vlarb
+  import gd_pkg::*;
+  import gd_alloc_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  vmask_t                    vl_high_i,
+    input  logic   [NUM_VLS-1:0][7:0] weight_i,
+    input  logic   [        7:0]      high_limit_i,
+    input  vmask_t                    req_i,
+    input  logic                      force_i,
+    input  vl_t                       force_vl_i,
+    output vl_t                       vl_o,
+    output vl_t                       vl_q_o,
+    input  logic                      grant_i,
+    input  units_t                    units_i
+);
+
+  // Turn state per class, 0 low and 1 high
+  vl_idx_t [1:0] turn_vl_q;
+  vl_idx_t [1:0] turn_vl_d;
+  units_t  [1:0] turn_used_q;
+  units_t  [1:0] turn_used_d;
+  units_t        high_run_q;
+  units_t        high_run_d;
+  vl_t           vl_q;
+  logic          new_turn_q;
+
+  vmask_t        high_req;
+  vmask_t        low_req;
+  logic          use_high;
+  vmask_t        class_req;
+  vl_idx_t       turn_vl;
+  units_t        turn_used;
+  logic          stay;
+  vmask_t        rotated;
+  vl_idx_t       rotate_ptr;
+  vl_idx_t       pick;
+  vl_t           choice;
+  logic          choice_new_turn;
+
+  assign high_req = req_i & vl_high_i;
+  assign low_req = req_i & ~vl_high_i;
+  assign use_high = (high_req != '0) && ((low_req == '0) || (high_run_q <= units_t'(high_limit_i)));
+  assign class_req = use_high ? high_req : low_req;
+  assign turn_vl = turn_vl_q[use_high];
+  assign turn_used = turn_used_q[use_high];
+  assign stay = class_req[turn_vl] && (turn_used < units_t'(weight_i[turn_vl]));
+  assign rotate_ptr = (32'(turn_vl) >= NUM_VLS - 1) ? '0 : turn_vl + vl_idx_t'(1);
+
+  gd_alloc_rr #(
+      .N(NUM_VLS)
+  ) u_rr (
+      .req_i(class_req),
+      .ptr_i(rotate_ptr),
+      .gnt_o(rotated)
+  );
+
+  always_comb begin
+    pick = turn_vl;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (rotated[v]) begin
+        pick = vl_idx_t'(v);
+      end
+    end
+  end
+
+  always_comb begin
+    choice = vl_t'(stay ? turn_vl : pick);
+    choice_new_turn = !stay;
+    if (force_i) begin
+      choice = force_vl_i;
+      choice_new_turn = (force_vl_i != vl_t'(turn_vl_q[vl_high_i[force_vl_i[VL_IDX_W-1:0]]]));
+    end
+  end
+
+  assign vl_o   = choice;
+  assign vl_q_o = vl_q;
+
+  // Turn accounting on the grant made with the registered choice
+  always_comb begin
+    logic    high;
+    vl_idx_t granted;
+    turn_vl_d = turn_vl_q;
+    turn_used_d = turn_used_q;
+    high_run_d = high_run_q;
+    granted = vl_q[VL_IDX_W-1:0];
+    high = vl_high_i[granted];
+    if (grant_i) begin
+      if (new_turn_q || turn_vl_q[high] != granted) begin
+        turn_vl_d[high]   = granted;
+        turn_used_d[high] = units_i;
+      end else begin
+        turn_used_d[high] = sat_add(turn_used_q[high], units_i);
+      end
+      high_run_d = high ? sat_add(high_run_q, units_i) : '0;
+    end
+  end
+
+  function automatic units_t sat_add(units_t a, units_t b);
+    logic [UNITS_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[UNITS_W] ? '1 : sum[UNITS_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_vl_q <= '0;
+      turn_used_q <= '0;
+      high_run_q <= '0;
+      vl_q <= '0;
+      new_turn_q <= 1'b1;
+    end else begin
+      turn_vl_q <= turn_vl_d;
+      turn_used_q <= turn_used_d;
+      high_run_q <= high_run_d;
+      vl_q <= choice;
+      new_turn_q <= choice_new_turn;
+    end
+  end
+
+endmodule
