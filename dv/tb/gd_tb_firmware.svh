@@ -60,17 +60,23 @@ class gd_firmware;
                                           want));
   endtask
 
-  // Table port: index and data, then the command that names table and bank
+  // Table port: image into TBL_DATA, then TBL_CTRL with GO
   task table_write(tbl_e which, int unsigned index, logic [31:0] data,
                    logic [1:0] want = 2'b00);
-    write(REG_TBL_INDEX, index, 2'b00);
-    write(REG_TBL_DATA, data, 2'b00);
-    write(REG_TBL_CMD, tbl_cmd(which, 1'b1, 1'b1), want);
+    write(REG_TBL_DATA, data);
+    write(REG_TBL_CTRL, tbl_ctrl(which, index, 1'b1, 1'b1), want);
   endtask
 
   task table_read(tbl_e which, bit shadow, int unsigned index, output logic [31:0] data);
-    write(REG_TBL_INDEX, index);
-    write(REG_TBL_CMD, tbl_cmd(which, 1'b0, shadow));
+    logic [31:0] ctrl;
+    int unsigned polls;
+    write(REG_TBL_CTRL, tbl_ctrl(which, index, 1'b0, shadow));
+    polls = 0;
+    do begin
+      read(REG_TBL_CTRL, ctrl);
+      polls++;
+    end while (ctrl[TBL_CTRL_GO] && polls < 1000);
+    gd_log::check(!ctrl[TBL_CTRL_GO], "table read never finished");
     read(REG_TBL_DATA, data);
   endtask
 
@@ -120,6 +126,7 @@ class gd_firmware;
     load_function(0);
     write(REG_BANK_SWAP, 1);
     cur_bank = ~cur_bank;
+    check_state();
     write(REG_PORT_EN, 32'(ports));
   endtask
 
@@ -146,6 +153,8 @@ class gd_firmware;
     while (!done && n < limit) begin
       if (irq) begin
         read(REG_IRQ_STATUS, s);
+        gd_log::check(s[IRQ_WATCHDOG] == 0 && s[IRQ_RECONF_REJECT] == 0, $sformatf(
+                      "unexpected interrupt events %h", s));
         if (s[IRQ_RECONF_DONE]) begin
           write(REG_IRQ_STATUS, 32'(1) << IRQ_RECONF_DONE);
           done = 1;
@@ -159,7 +168,20 @@ class gd_firmware;
     if (done) begin
       cur_epoch++;
       cur_bank = ~cur_bank;
+      check_state();
     end
+  endtask
+
+  // STATUS and EPOCH agree with the model while IDLE
+  task check_state();
+    logic [31:0] s;
+    logic [31:0] e;
+    read(REG_STATUS, s);
+    read(REG_EPOCH, e);
+    gd_log::check(!s[STATUS_ACTIVE] && s[STATUS_CUR_BANK] == cur_bank, $sformatf(
+                  "STATUS %h, expected IDLE with bank %0d", s, cur_bank));
+    gd_log::check(e[7:0] == cur_epoch[7:0], $sformatf("EPOCH %h, expected current %0d", e,
+                                                      cur_epoch));
   endtask
 
   task read_cause(int unsigned port, cause_e cause, output logic [31:0] count);

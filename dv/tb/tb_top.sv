@@ -377,7 +377,15 @@ module tb_top;
   // Tests
 
   task automatic test_smoke();
+    logic [31:0] value;
     start_switch(1024, NUM_VLS, 1);
+    env.fw.read(REG_ID, value);
+    gd_log::check(value == ID_VALUE, $sformatf("ID reads %h", value));
+    env.fw.read(REG_BUILD, value);
+    gd_log::check(value == {8'(CELLS / 16), 8'(FLIT_BYTES), 8'(NUM_VLS), 8'(NUM_PORTS)},
+                  $sformatf("BUILD reads %h", value));
+    env.fw.read(REG_LINK_UP, value);
+    gd_log::check(value == 32'(ALL_PORTS), $sformatf("LINK_UP reads %h", value));
     traffic(20, MIN_PKT_BYTES, 300, 0);
     for (int p = 0; p < NUM_PORTS; p++) env.sources[p].limit = 4;
     step(2000);
@@ -518,6 +526,11 @@ module tb_top;
     drain(400000);
     final_checks('0);
     check_no_drops();
+    begin
+      logic [31:0] value;
+      env.fw.read(REG_CNT_RECONF_DONE, value);
+      gd_log::check(value == points, $sformatf("CNT_RECONF_DONE %0d, expected %0d", value, points));
+    end
     $display("reconf: %0d reconfigurations under load", points);
   endtask
 
@@ -728,8 +741,14 @@ module tb_top;
     step(1000);
     e = env.fw.cur_epoch + 1;
     env.fw.prepare_reconf();
+
+    // Both senders idle, so the two start tokens reach the switch in one cycle
+    for (int p = 0; p < 2; p++) env.sources[p].rate = 0;
+    for (int n = 0; n < 20000 && (env.links[0].queued() != 0 || env.links[1].queued() != 0); n++)
+      step(1);
     for (int p = 0; p < 2; p++) begin
-      env.links[p].cable_cycles = 0;
+      gd_log::check(env.links[p].cable_cycles == 0 && env.links[p].queued() == 0,
+                    $sformatf("port %0d sender not idle for the start token", p));
       env.links[p].start_queue.push_back(gd_packet::token(KIND_START, '0, epoch_t'(e)));
     end
     env.fw.wait_done(200000, done);
@@ -749,6 +768,17 @@ module tb_top;
     drain(100000);
     final_checks('0);
     check_no_drops();
+    begin
+      logic [31:0] value;
+      env.fw.read(REG_CNT_RECONF_DONE, value);
+      gd_log::check(value == 1, $sformatf("CNT_RECONF_DONE %0d, expected 1", value));
+      env.fw.read(REG_CNT_START_DUP, value);
+      gd_log::check(value == 1, $sformatf("CNT_START_DUP %0d, expected 1", value));
+      env.fw.read(REG_CNT_START_STALE, value);
+      gd_log::check(value == 0, $sformatf("CNT_START_STALE %0d, expected 0", value));
+      env.fw.read(REG_CNT_START_OVERLAP, value);
+      gd_log::check(value == 0, $sformatf("CNT_START_OVERLAP %0d, expected 0", value));
+    end
   endtask
 
   // A dependent input goes down in the middle of a reconfiguration and comes back after it
