@@ -61,6 +61,9 @@ port).
      - SLVERR, no swap
    * - RECONF_START and a start token
      - both reach reconf in the same cycle, which counts them as one start
+   * - EPOCH write and a start token
+     - both reach reconf in the same cycle, and reconf decides. Because the write needs PORT_EN
+       zero, the token can only come from a link that is still going down.
    * - table write and a bank swap
      - cannot meet, because both come through the one write channel and a completion swap
        happens only while ACTIVE
@@ -91,8 +94,10 @@ In the array offsets, *p* is a port (below ``NUM_PORTS``), *v* a VL (below ``NUM
 channel (below ``NUM_CH``, which is ``NUM_PORTS * NUM_VLS``), *w* a 32-channel word (below
 ``ceil(NUM_CH / 32)``) and *k* a cause (below ``NUM_CAUSES``). An index past its limit is an
 unmapped address. Reset values are those of the full-size build. RESERVE resets to the larger of 16
-and the charge of an MTU-4096 packet (``ceil(4116 / FLIT_BYTES) * FLIT_BYTES / 64`` units), and
-VL_CAP to RESERVE plus ``188 * FLIT_BYTES / 64``.
+and the charge of an MTU-4096 packet (``ceil(4116 / FLIT_BYTES) * FLIT_BYTES / 64`` units). A
+reduced build in which ``NUM_VLS`` such reserves would take more than three quarters of the buffer
+(``CELLS * FLIT_BYTES / 64`` units) resets it to 16 instead. VL_CAP resets to RESERVE plus
+``188 * FLIT_BYTES / 64``.
 
 .. table:: Register summary
 
@@ -105,7 +110,8 @@ VL_CAP to RESERVE plus ``188 * FLIT_BYTES / 64``.
    0x000C                     BUILD_TABLES        RO     0x04001000  table sizes (fields below)
    0x0010                     STATUS              RO     0x00000000  switch state (fields below)
    0x0014                     LINK_UP             RO     0x00000000  link state, one bit per port
-   0x0018                     EPOCH               RO     0x00000000  current and target epoch
+   0x0018                     EPOCH               RW     0x00000000  current and target epoch, sets the current
+                                                                     epoch
    0x0020                     RECONF_START        WO     0x00000000  start a reconfiguration to the epoch written
    0x0024                     BANK_SWAP           WO     0x00000000  swap the banks at once, any value
    0x0100                     PORT_EN             RW     0x00000000  port enables, one bit per port
@@ -179,12 +185,12 @@ Fields
 
 .. table:: EPOCH fields
 
-   ======= ====== ====================================
+   ======= ====== ==============================================
    bits    field  meaning
-   ======= ====== ====================================
-   [7:0]   CUR    current epoch
-   [15:8]  TARGET target epoch while ACTIVE
-   ======= ====== ====================================
+   ======= ====== ==============================================
+   [7:0]   CUR    current epoch, written to set it
+   [15:8]  TARGET target epoch while ACTIVE, read-only
+   ======= ====== ==============================================
 
 .. table:: RECONF_START fields
 
@@ -296,8 +302,10 @@ otherwise. DEP_MASK rows hold one bit per input channel, with channel *32w + i* 
 *w*. A DEP_MASK write while ACTIVE is refused with SLVERR. Masks, STUCK_IN and STUCK_OUT can be read
 at any time.
 
-EPOCH is read-only in this version, so the current epoch starts at zero after reset and advances
-only by completed reconfigurations.
+The current epoch resets to zero. Firmware sets it by writing EPOCH.CUR, which hands the value to
+reconf in the cycle the write takes effect. The write is accepted only while the switch is IDLE and
+PORT_EN is zero, and is refused with SLVERR otherwise, because a neighbour judges our tokens by the
+epoch. A read of EPOCH after the write response shows the new value.
 
 Interrupts
 ~~~~~~~~~~

@@ -41,6 +41,7 @@ module gd_csr
     output tbl_req_t                    tbl_o,
     input  tbl_rsp_t                    tbl_i,
     output start_t                      start_o,
+    output start_t                      epoch_set_o,
     output logic                        swap_o,
     input  rc_state_t                   rc_i,
     input  rc_evt_t                     rc_evt_i,
@@ -140,6 +141,7 @@ module gd_csr
       .cfg_o      (cfg_o),
       .dep_mask_o (dep_mask_o),
       .start_o    (start_o),
+      .epoch_set_o(epoch_set_o),
       .swap_o     (swap_o)
   );
 
@@ -212,6 +214,7 @@ module gd_csr
   `GD_ASSERT(a_defer_alone, tbl_wr_defer |-> !tbl_done.valid)
   `GD_ASSERT(a_late_response_alone, tbl_done.valid |-> !wreq.valid)
   `GD_ASSERT(a_start_pulse, start_o.valid |=> !start_o.valid)
+  `GD_ASSERT(a_epoch_set_pulse, epoch_set_o.valid |=> !epoch_set_o.valid)
   `GD_ASSERT(a_swap_pulse, swap_o |=> !swap_o)
 
 endmodule

@@ -28,6 +28,7 @@ module gd_csr_regs
     output cfg_t                   cfg_o,
     output chmask_t   [NUM_CH-1:0] dep_mask_o,
     output start_t                 start_o,
+    output start_t                 epoch_set_o,
     output logic                   swap_o
 );
 
@@ -100,11 +101,18 @@ module gd_csr_regs
     write_hit = 1'b1;
     write_error = 1'b0;
     start_o = '0;
+    epoch_set_o = '0;
     swap_o = 1'b0;
 
     case (write_addr)
-      REG_ID, REG_VERSION, REG_BUILD, REG_BUILD_TABLES, REG_STATUS, REG_LINK_UP, REG_EPOCH: begin
+      REG_ID, REG_VERSION, REG_BUILD, REG_BUILD_TABLES, REG_STATUS, REG_LINK_UP: begin
         write_error = 1'b1;
+      end
+      REG_EPOCH: begin
+        // Neighbours judge our tokens by the epoch, so it may change only with every port off
+        write_error = rc_i.active || (cfg_q.port_en != '0);
+        epoch_set_o.valid = write_valid && !write_error;
+        epoch_set_o.epoch = write_data[EPOCH_CUR_LSB+:EPOCH_CUR_WIDTH];
       end
       REG_RECONF_START: begin
         start_o.valid = write_valid;
@@ -286,6 +294,7 @@ module gd_csr_regs
   `GD_ASSERT(a_active_vls_in_range,
              (cfg_q.active_vls != '0) && (cfg_q.active_vls <= VLCNT_W'(NUM_VLS)))
   `GD_ASSERT(a_swap_only_idle, swap_o |-> !rc_i.active)
+  `GD_ASSERT(a_epoch_set_only_idle, epoch_set_o.valid |-> !rc_i.active && cfg_q.port_en == '0)
   `GD_ASSERT(a_masks_frozen_active, rc_i.active |=> $stable(dep_q))
 
 endmodule

@@ -53,7 +53,10 @@ module tb_csr;
   // Expected reset values, worked out from the build sizes
   localparam int unsigned PKT_FLITS = (4096 + 20 + FLIT_BYTES - 1) / FLIT_BYTES;
   localparam int unsigned MTU_UNITS = PKT_FLITS * FLIT_BYTES / 64;
-  localparam int unsigned EXP_RESERVE = (MTU_UNITS > 16) ? MTU_UNITS : 16;
+  localparam int unsigned MTU_RESERVE = (MTU_UNITS > 16) ? MTU_UNITS : 16;
+  localparam int unsigned BUFFER_UNITS = CELLS * FLIT_BYTES / 64;
+  localparam int unsigned EXP_RESERVE =
+      (NUM_VLS * MTU_RESERVE * 4 <= BUFFER_UNITS * 3) ? MTU_RESERVE : 16;
   localparam int unsigned EXP_VL_CAP = EXP_RESERVE + 188 * FLIT_BYTES / 64;
   localparam int unsigned CHANNEL_WORDS = (NUM_CH + 31) / 32;
   localparam int unsigned MAX_CYCLES = 200000;
@@ -88,6 +91,7 @@ module tb_csr;
   tbl_req_t tbl_req;
   tbl_rsp_t tbl_rsp = '0;
   start_t start;
+  start_t epoch_set;
   logic swap;
   rc_state_t rc = '0;
   rc_evt_t rc_evt = '0;
@@ -134,6 +138,7 @@ module tb_csr;
       .tbl_o          (tbl_req),
       .tbl_i          (tbl_rsp),
       .start_o        (start),
+      .epoch_set_o    (epoch_set),
       .swap_o         (swap),
       .rc_i           (rc),
       .rc_evt_i       (rc_evt),
@@ -211,6 +216,8 @@ module tb_csr;
   int unsigned start_pulses = 0;
   logic [7:0] start_epoch;
   int unsigned swap_pulses = 0;
+  int unsigned epoch_set_pulses = 0;
+  logic [7:0] epoch_set_value;
 
   always @(posedge clk) begin
     if (rst_n && start.valid) begin
@@ -219,6 +226,10 @@ module tb_csr;
     end
     if (rst_n && swap) begin
       swap_pulses++;
+    end
+    if (rst_n && epoch_set.valid) begin
+      epoch_set_pulses++;
+      epoch_set_value = epoch_set.epoch;
     end
   end
 
@@ -484,7 +495,7 @@ module tb_csr;
     read_expect(PORT_EN, 32'h5, OKAY, "PORT_EN unchanged by refused writes");
     write_expect(ID, 1, SLVERR, "ID is read-only");
     write_expect(STATUS, 1, SLVERR, "STATUS is read-only");
-    write_expect(EPOCH, 1, SLVERR, "EPOCH is read-only");
+    write_expect(EPOCH, 1, SLVERR, "EPOCH write with ports enabled");
     write_expect(STUCK_IN, 1, SLVERR, "STUCK_IN is read-only");
     write_expect(CNT_TRAFFIC, 1, SLVERR, "counters are read-only");
     write_expect(CNT_RECONF_DONE, 1, SLVERR, "counters are read-only");
@@ -530,6 +541,24 @@ module tb_csr;
     repeat (2) @(posedge clk);
     check(start_pulses == earlier + 1 && start_epoch == 8'h7, "start pulse while ACTIVE");
     rc.active = 1'b0;
+  endtask
+
+  task automatic test_epoch_set();
+    int unsigned earlier;
+    write_expect(PORT_EN, 0, OKAY, "ports off");
+    earlier = epoch_set_pulses;
+    write_expect(EPOCH, 32'h1234_56A7, OKAY, "EPOCH write while IDLE with ports off");
+    repeat (2) @(posedge clk);
+    check(epoch_set_pulses == earlier + 1 && epoch_set_value == 8'hA7,
+          "one epoch-set pulse with the low byte");
+    rc.active = 1'b1;
+    write_expect(EPOCH, 32'h5, SLVERR, "EPOCH write while ACTIVE");
+    rc.active = 1'b0;
+    write_expect(PORT_EN, 32'h2 & port_mask(), OKAY, "one port on");
+    write_expect(EPOCH, 32'h6, SLVERR, "EPOCH write with a port enabled");
+    repeat (2) @(posedge clk);
+    check(epoch_set_pulses == earlier + 1, "no epoch-set pulse when refused");
+    write_expect(PORT_EN, 0, OKAY, "ports off");
   endtask
 
   task automatic test_dep_masks();
@@ -986,6 +1015,7 @@ module tb_csr;
     test_errors();
     test_status();
     test_start_swap();
+    test_epoch_set();
     test_dep_masks();
     test_stuck();
     test_irq();
