@@ -219,11 +219,18 @@ module gd_voq
   logic  refill;
 
   always_comb begin
-    pop_refill_hit = refill_valid_q && refill_link_q && (refill_q_q == deq_i.q);
-    pop_third      = pop_refill_hit ? ram_link : third_q[deq_i.q];
-    pop_tail       = tail_q[deq_i.q];
+    pop_third = '0;
+    pop_tail  = '0;
+    refill    = 1'b0;
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      if (pop[q]) begin
+        pop_third = pop_third | third_eff[q];
+        pop_tail  = pop_tail | tail_q[q];
+        refill    = refill | third_valid_q[q];
+      end
+    end
     pop_more       = pop_third != pop_tail;
-    refill         = deq_i.valid && third_valid_q[deq_i.q];
+    pop_refill_hit = refill_valid_q && refill_link_q && (refill_q_q == deq_i.q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -304,8 +311,16 @@ module gd_voq
   logic  link_we;
   cell_t link_waddr;
 
-  assign link_we    = enq_valid && keep_third[enq_q];
-  assign link_waddr = tail_q[enq_q];
+  always_comb begin
+    link_we    = 1'b0;
+    link_waddr = '0;
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      if (push[q]) begin
+        link_we    = link_we | keep_third[q];
+        link_waddr = link_waddr | tail_q[q];
+      end
+    end
+  end
 
   gd_ram_1r1w #(
       .DEPTH(CELLS),
@@ -354,9 +369,15 @@ module gd_voq
 
   always_comb begin
     dep_in.counted = deq_i.q != qidx_t'(DISCQ);
-    dep_in.vl      = head_q[deq_i.q].desc.vl;
-    dep_in.bank    = head_q[deq_i.q].desc.bank;
-    dep_head       = dep_mem_q[dep_rd_q];
+    dep_in.vl      = '0;
+    dep_in.bank    = 1'b0;
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      if (pop[q]) begin
+        dep_in.vl   = dep_in.vl | head_q[q].desc.vl;
+        dep_in.bank = dep_in.bank | head_q[q].desc.bank;
+      end
+    end
+    dep_head = dep_mem_q[dep_rd_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
