@@ -71,6 +71,10 @@ package gd_ibuf_tb_pkg;
     bit                overrun_phase;
     bit                bank_zero_only;
     bit                side_returns;
+    int unsigned       credit_delay;
+    longint            loop_cycle        [      $];
+    int unsigned       loop_vl           [      $];
+    int unsigned       loop_amount       [      $];
     int unsigned       run_length;
     int unsigned       gap_length;
     int unsigned       run_count;
@@ -146,6 +150,7 @@ package gd_ibuf_tb_pkg;
       close_percent = 5;
       one_cell_percent = 40;
       newest_percent = 50;
+      credit_delay = 30;
       sending = 1;
       granting = 1;
       side_returns = 1;
@@ -261,7 +266,8 @@ package gd_ibuf_tb_pkg;
         end else begin
           close_wait--;
         end
-      end else if (sending && (link_up && got_pool || overrun_phase)) begin
+      end else if (sending && (link_up && got_pool || overrun_phase) &&
+                   (!bank_zero_only || one_cell_next)) begin
         if (tx_pkt == null && $urandom_range(99) < send_percent) begin
           if (overrun_phase) begin
             tx_pkt = (overrun_left != 0) ? new_packet(0, MIN_PKT_BYTES) : null;
@@ -399,6 +405,14 @@ package gd_ibuf_tb_pkg;
 
     // Outputs of one cycle, after the inputs have settled
     task automatic sample ();
+      // returns reach the sender after the credit loop
+      while (loop_cycle.size() != 0 && loop_cycle[0] <= cycle) begin
+        int unsigned v = loop_vl.pop_front();
+        void'(loop_cycle.pop_front());
+        outstanding[v] -= int'(loop_amount.pop_front());
+        check(outstanding[v] >= 0, "outstanding below zero");
+      end
+
       // head cells, in write order
       if (vif.hcell.valid) begin
         ibuf_packet p;
@@ -549,10 +563,11 @@ package gd_ibuf_tb_pkg;
           check(cv < NUM_VLS, "return for a VL the build does not have");
           if (cv < NUM_VLS) begin
             returned[cv] += longint'(c.num_units);
-            outstanding[cv] -= int'(c.num_units);
+            loop_cycle.push_back(cycle + longint'(credit_delay));
+            loop_vl.push_back(cv);
+            loop_amount.push_back(int'(c.num_units));
             check(returned[cv] <= due[cv], $sformatf(
                   "vl %0d returned %0d of %0d due", cv, returned[cv], due[cv]));
-            check(outstanding[cv] >= 0, "outstanding below zero");
             if (c.token) begin
               tok_returned[cv]++;
               check(tok_returned[cv] <= tok_due[cv], "token returned twice");
@@ -636,7 +651,64 @@ package gd_ibuf_tb_pkg;
         res[v] = 0;
       end
       pool = 0;
+      loop_cycle.delete();
+      loop_vl.delete();
+      loop_amount.delete();
       sending = 1;
+    endtask
+
+    // Reset in mid-traffic: the buffer forgets every packet and the link goes down with it. The
+    // link is up again in the first cycle after the reset.
+    task automatic reset_in_traffic();
+      @(negedge vif.clk);
+      cycle++;
+      vif.rst_n <= 1'b0;
+      vif.link_up <= 1'b0;
+      vif.wr <= '0;
+      vif.grant <= '0;
+      vif.ret <= '0;
+      vif.tok_ret <= '0;
+      foreach (all_pkts[i]) begin
+        if (!all_pkts[i].done) begin
+          all_pkts[i].dropped = 1;
+        end
+      end
+      await_hcell.delete();
+      stored.delete();
+      rd_expect.delete();
+      active = null;
+      granted_now = null;
+      engine_busy = 0;
+      one_cell_next = 0;
+      tx_pkt = null;
+      close_pending = 0;
+      link_up = 0;
+      got_pool = 0;
+      session++;
+      for (int v = 0; v < NUM_VLS; v++) begin
+        outstanding[v] = 0;
+        due[v] = 0;
+        returned[v] = 0;
+        tok_due[v] = 0;
+        tok_returned[v] = 0;
+        res[v] = 0;
+      end
+      pool = 0;
+      loop_cycle.delete();
+      loop_vl.delete();
+      loop_amount.delete();
+      repeat (3) begin
+        @(negedge vif.clk);
+        cycle++;
+        #1;
+        check(
+            !vif.rd.valid && !vif.issue.valid && !vif.done && !vif.credit.valid &&
+              !vif.hcell.valid && !vif.init_done,
+            "outputs active in reset");
+      end
+      vif.rst_n <= 1'b1;
+      last_progress = cycle;
+      bring_up();
     endtask
 
     // Every packet leaves and every credit comes back
@@ -653,7 +725,7 @@ package gd_ibuf_tb_pkg;
       while (stored.size() != 0 || await_hcell.size() != 0 || engine_busy) begin
         step();
       end
-      run(40);
+      run(40 + credit_delay);
       for (int v = 0; v < NUM_VLS; v++) begin
         check(returned[v] == due[v], $sformatf(
               "vl %0d: %0d amount returned, %0d due", v, returned[v], due[v]));

@@ -41,6 +41,7 @@ module tb_ibuf;
 
   initial begin
     env = new(bus);
+    void'($value$plusargs("credit_delay=%d", env.credit_delay));
     bus.rst_n          <= 1'b0;
     bus.link_up        <= 1'b0;
     bus.wr             <= '0;
@@ -83,7 +84,8 @@ module tb_ibuf;
     env.granting = 1;
     env.run(1000);
 
-    // from a full buffer, short runs of one-cell reads from bank 0 only
+    // from a full buffer, short runs of one-cell reads from bank 0 with a flit arriving in each,
+    // so every arriving flit waits in the skid
     env.granting = 0;
     env.fill_one_cell = 1;
     env.run(2000);
@@ -93,6 +95,7 @@ module tb_ibuf;
     env.bank_zero_only = 1;
     env.run_length = 2;
     env.gap_length = 4;
+    void'($value$plusargs("bank_run=%d", env.run_length));
     env.run(2000);
     env.bank_zero_only = 0;
     env.discard_percent = 10;
@@ -125,6 +128,12 @@ module tb_ibuf;
     env.run(300);
     env.bring_up();
     env.run(5000);
+    env.quiesce();
+
+    // reset in mid-traffic, link up in the first cycle after it
+    env.run(2000);
+    env.reset_in_traffic();
+    env.run(3000);
     env.quiesce();
 
     // sender breaking the credit rule, then a clean link-up
