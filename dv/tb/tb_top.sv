@@ -314,10 +314,12 @@ module tb_top;
       for (int p = 0; p < NUM_PORTS; p++) begin
         logic [31:0] count;
         int unsigned expect_count;
+        cause_e which;
+        which = cause_e'(c);
         expect_count = (c == int'(cause)) ? want[p] : 0;
-        env.fw.read_cause(p, cause_e'(c), count);
+        env.fw.read_cause(p, which, count);
         gd_log::check(count == expect_count, $sformatf("port %0d %s count %0d, expected %0d", p,
-                                                       cause_e'(c), count, expect_count));
+                                                       which.name(), count, expect_count));
       end
     end
   endtask
