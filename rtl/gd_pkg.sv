@@ -74,8 +74,11 @@ package gd_pkg;
   localparam int unsigned UNITS_W = 16;
   localparam int unsigned RESERVE_MIN_UNITS = 1024 / CREDIT_BYTES;
   localparam int unsigned MTU_PKT_UNITS = MAX_PKT_FLITS * CELL_UNITS;
-  localparam int unsigned RESERVE_DEFAULT =
+  localparam int unsigned RESERVE_MTU =
       (MTU_PKT_UNITS > RESERVE_MIN_UNITS) ? MTU_PKT_UNITS : RESERVE_MIN_UNITS;
+  // Reduced builds cannot reserve an MTU packet on every VL, so they fall back to 1 KB each
+  localparam int unsigned RESERVE_DEFAULT =
+      (NUM_VLS * RESERVE_MTU * 4 <= BUF_UNITS * 3) ? RESERVE_MTU : RESERVE_MIN_UNITS;
   localparam int unsigned LOOP_CELLS = 188;
   localparam int unsigned VL_CAP_DEFAULT = RESERVE_DEFAULT + LOOP_CELLS * CELL_UNITS;
 

@@ -55,6 +55,7 @@ module gd_switch
   rc_state_t rc_state;
   logic rc_swap;
   start_t csr_start;
+  start_t epoch_set;
   logic csr_swap;
   rc_evt_t rc_evt;
   chmask_t stuck_in;
@@ -133,7 +134,9 @@ module gd_switch
         .cause_o  (rx_cause[p])
     );
 
-    gd_route u_route (
+    gd_route #(
+        .PORT_INDEX(p)
+    ) u_route (
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
         .cfg_i      (cfg),
@@ -272,6 +275,7 @@ module gd_switch
       .start_i     (rx_start),
       .csr_start_i (csr_start),
       .csr_swap_i  (csr_swap),
+      .epoch_set_i (epoch_set),
       .processed_i (processed),
       .link_up_i   (link_up_i),
       .tok_sent_i  (tok_sent),
@@ -321,6 +325,7 @@ module gd_switch
       .tbl_o          (tbl_req),
       .tbl_i          (tbl_rsp[0]),
       .start_o        (csr_start),
+      .epoch_set_o    (epoch_set),
       .swap_o         (csr_swap),
       .rc_i           (rc_state),
       .rc_evt_i       (rc_evt),
