@@ -718,12 +718,12 @@ module tb_csr;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (cnt_in[p].valid) begin
-          exp_traffic[p][cnt_in[p].vl][0] += 1;
-          exp_traffic[p][cnt_in[p].vl][1] += 64'(cnt_in[p].num_units);
+          exp_traffic[p][int'(cnt_in[p].vl)][0] += 1;
+          exp_traffic[p][int'(cnt_in[p].vl)][1] += 64'(cnt_in[p].num_units);
         end
         if (cnt_out[p].valid) begin
-          exp_traffic[p][cnt_out[p].vl][2] += 1;
-          exp_traffic[p][cnt_out[p].vl][3] += 64'(cnt_out[p].num_units);
+          exp_traffic[p][int'(cnt_out[p].vl)][2] += 1;
+          exp_traffic[p][int'(cnt_out[p].vl)][3] += 64'(cnt_out[p].num_units);
         end
         for (int c = 0; c < NUM_CAUSES; c++) exp_cause[p][c] += cause[p][c];
       end
