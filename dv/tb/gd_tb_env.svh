@@ -68,13 +68,18 @@ class gd_env;
   // Functions 0 to count-1, all over the same destinations
   function void make_functions(int unsigned count, int unsigned num_dst, int unsigned num_groups);
     model.fns.delete();
-    for (int i = 0; i < count; i++) begin
-      gd_route_fn f;
-      f = new();
-      f.generate_random(num_dst, num_groups, model.active_vls, i);
-      model.fns.push_back(f);
-      for (int d = 0; d < num_dst; d++) dst_by_port[i][f.uc_port[d]].push_back(d);
-    end
+    dst_by_port.delete();
+    for (int i = 0; i < count; i++) add_function(num_dst, num_groups);
+  endfunction
+
+  function void add_function(int unsigned num_dst, int unsigned num_groups);
+    gd_route_fn f;
+    int i;
+    i = model.fns.size();
+    f = new();
+    f.generate_random(num_dst, num_groups, model.active_vls, i);
+    model.fns.push_back(f);
+    for (int d = 0; d < num_dst; d++) dst_by_port[i][f.uc_port[d]].push_back(d);
   endfunction
 
   function gd_packet make_packet(int unsigned p, int unsigned length);

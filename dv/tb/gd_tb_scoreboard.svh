@@ -27,6 +27,9 @@ class gd_scoreboard;
   // Accept either function for every packet when the boundary is not known
   bit          loose_function;
 
+  // Packets without a route under their function, per input port
+  int unsigned no_route[NUM_PORTS];
+
   // Outputs whose link is down: copies to them may be missing
   pmask_t      dead_now;
 
@@ -56,6 +59,7 @@ class gd_scoreboard;
     model = m;
     loose_function = 0;
     dead_now = '0;
+    foreach (no_route[p]) no_route[p] = 0;
     reset_channels(0);
     latency_sum = 0;
     latency_max = 0;
@@ -91,6 +95,8 @@ class gd_scoreboard;
     e = new(p);
     e.excused = dead_now;
     expected[key(p.port, p.seq)] = e;
+    if (!p.expect_drop && model.fns[p.fn].out_set(p.kind, p.dst_id, p.port) == '0)
+      no_route[p.port]++;
   endfunction
 
   // Token seen entering the switch on an input channel

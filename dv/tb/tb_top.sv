@@ -308,7 +308,8 @@ module tb_top;
     for (int p = 0; p < NUM_PORTS; p++) env.links[p].check_balance();
   endfunction
 
-  // Drop and event counters: the named cause at the given counts, every other one at zero
+  // Drop and event counters: the named cause at the given counts, NO_ROUTE at the model's
+  // count of packets without a route, every other one at zero
   task automatic check_causes(cause_e cause, int unsigned want[NUM_PORTS]);
     for (int c = 0; c < NUM_CAUSES; c++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -316,7 +317,8 @@ module tb_top;
         int unsigned expect_count;
         cause_e which;
         which = cause_e'(c);
-        expect_count = (c == int'(cause)) ? want[p] : 0;
+        expect_count = (c == int'(cause)) ? want[p] :
+            (which == CAUSE_NO_ROUTE) ? env.sb.no_route[p] : 0;
         env.fw.read_cause(p, which, count);
         gd_log::check(count == expect_count, $sformatf("port %0d %s count %0d, expected %0d", p,
                                                        which.name(), count, expect_count));
@@ -352,14 +354,8 @@ module tb_top;
   // Reconfiguration to the next function while the traffic set up runs
   task automatic reconfigure(int unsigned limit, output bit done);
     int unsigned e;
-    gd_route_fn f;
     e = env.fw.cur_epoch + 1;
-    if (env.model.fns.size() <= e) begin
-      f = new();
-      f.generate_random(4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8, env.model.active_vls, e);
-      env.model.fns.push_back(f);
-      for (int d = 0; d < f.num_dst; d++) env.dst_by_port[e][f.uc_port[d]].push_back(d);
-    end
+    while (env.model.fns.size() <= e) env.add_function(4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
     env.fw.prepare_reconf();
     env.fw.start_reconf();
     env.fw.wait_done(limit, done);
@@ -604,6 +600,7 @@ module tb_top;
     step(6);
     env.sb.expected.delete();
     env.sb.last_seq.delete();
+    foreach (env.sb.no_route[p]) env.sb.no_route[p] = 0;
     step(6);
 
     // Access in the first cycle after reset: a write held until taken, then a read back
@@ -737,7 +734,6 @@ module tb_top;
   task automatic test_start_tokens();
     bit done;
     int unsigned e;
-    gd_route_fn f;
     start_switch(1024, NUM_VLS, 2);
     traffic(40, MIN_PKT_BYTES, 600, 10);
     step(1000);
