@@ -305,6 +305,24 @@ class gd_scoreboard;
     return n;
   endfunction
 
+  function void show_pending(int unsigned limit);
+    int unsigned n;
+    n = 0;
+    foreach (expected[k]) begin
+      gd_expect e;
+      pmask_t m;
+      e = expected[k];
+      m = model.fns[(e.got_fn < 0) ? e.pkt.fn : e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id,
+                                                                  e.pkt.port);
+      if (e.pkt.expect_drop || e.may_lose) continue;
+      if ((e.got_ports & ~e.excused) == (m & ~e.excused)) continue;
+      if (n < limit)
+        $display("  pending %s: out %b, seen %b, excused %b", e.pkt.describe(), m, e.got_ports,
+                 e.excused);
+      n++;
+    end
+  endfunction
+
   function void final_check(pmask_t dead_outputs);
     int unsigned lost;
     lost = 0;

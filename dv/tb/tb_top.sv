@@ -290,6 +290,14 @@ module tb_top;
     end
     gd_log::check(calm >= 4, $sformatf("traffic did not drain in %0d cycles (%0d packets pending)",
                                        limit, env.sb.pending()));
+    if (calm < 4) begin
+      env.sb.show_pending(8);
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (!env.links[p].quiet() || env.links[p].link_up && !credits_home())
+          $display("  port %0d: link %0d, %0d queued, out %p, token credit %p", p,
+                   env.links[p].link_up, env.links[p].queued(), env.links[p].out,
+                   env.links[p].token_credit);
+    end
   endtask
 
   function automatic bit credits_home();
@@ -718,6 +726,7 @@ module tb_top;
     for (int n = 0; n < 5000 && env.links[k].enable; n++) step(1);
     gd_log::check(!env.links[k].enable, "link down was not injected");
     env.links[k].discard_queues();
+    env.sb.output_down(k);
     dead = '0;
     dead[k] = 1'b1;
     step(2000);
