@@ -71,6 +71,7 @@ package gd_ibuf_tb_pkg;
     bit                overrun_phase;
     bit                bank_zero_only;
     bit                side_returns;
+    int unsigned       close_wait_max;
     int unsigned       credit_delay;
     longint            loop_cycle        [      $];
     int unsigned       loop_vl           [      $];
@@ -124,6 +125,7 @@ package gd_ibuf_tb_pkg;
     int unsigned       cov_early_eop;
     int unsigned       cov_discard;
     int unsigned       cov_discard_open;
+    int unsigned       cov_close_skid;
     int unsigned       cov_skid;
     int unsigned       cov_block;
     int unsigned       cov_max_cells;
@@ -151,6 +153,7 @@ package gd_ibuf_tb_pkg;
       one_cell_percent = 40;
       newest_percent = 50;
       credit_delay = 30;
+      close_wait_max = 3;
       sending = 1;
       granting = 1;
       side_returns = 1;
@@ -222,6 +225,17 @@ package gd_ibuf_tb_pkg;
       return $urandom_range(max_length, FLIT_BYTES + 1);
     endfunction
 
+    // A finished packet of one cell waits in bank 0
+    function bit bank_zero_ready();
+      foreach (stored[i]) begin
+        if (stored[i].ended && stored[i].data.size() == 1 && (stored[i].hcell >> (CELL_W - 1)) == 0)
+        begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
     // Picks the next packet that the credit rule lets start, if any
     function ibuf_packet pick_packet();
       int unsigned vl = $urandom_range(active_vls - 1);
@@ -247,6 +261,7 @@ package gd_ibuf_tb_pkg;
       vmask_t tok = '0;
       grant_t grant = '0;
       pmask_t room = '0;
+      bit     grant_roll;
 
       // flits; a link going down closes the open packet at once
       if (!link_up && tx_pkt != null && !overrun_phase) begin
@@ -267,7 +282,7 @@ package gd_ibuf_tb_pkg;
           close_wait--;
         end
       end else if (sending && (link_up && got_pool || overrun_phase) &&
-                   (!bank_zero_only || one_cell_next)) begin
+                   (!bank_zero_only || one_cell_next || !bank_zero_ready())) begin
         if (tx_pkt == null && $urandom_range(99) < send_percent) begin
           if (overrun_phase) begin
             tx_pkt = (overrun_left != 0) ? new_packet(0, MIN_PKT_BYTES) : null;
@@ -302,7 +317,7 @@ package gd_ibuf_tb_pkg;
           if (k == tx_pkt.send_flits - 1) begin
             if (tx_pkt.close_end) begin
               close_pending = 1;
-              close_wait = $urandom_range(3);
+              close_wait = $urandom_range(close_wait_max);
             end else begin
               tx_pkt.ended = 1;
               tx_pkt.end_cycle = cycle;
@@ -332,17 +347,24 @@ package gd_ibuf_tb_pkg;
       end
 
       // grants; runs of one-cell packets from one bank steer the writes into the skid
-      if (granting && (!engine_busy || one_cell_next) && stored.size() != 0 && $urandom_range(
-              99
-          ) < grant_percent) begin
+      grant_roll = $urandom_range(99) < grant_percent;
+      if (granting && (!engine_busy || one_cell_next) && stored.size() != 0 && grant_roll) begin
         int unsigned pick = 0;
         bit found = !bank_zero_only;
         ibuf_packet p;
         if (bank_zero_only) begin
           run_count = (run_count + 1) % (run_length + gap_length);
+          // one-cell packets first, then packets cut short to one cell
           foreach (stored[i]) begin
             if (!found && run_count < run_length && stored[i].flits == 1 &&
                 (stored[i].hcell >> (CELL_W - 1)) == 0) begin
+              pick  = i;
+              found = 1;
+            end
+          end
+          foreach (stored[i]) begin
+            if (!found && run_count < run_length && stored[i].ended &&
+                stored[i].data.size() == 1 && (stored[i].hcell >> (CELL_W - 1)) == 0) begin
               pick  = i;
               found = 1;
             end
@@ -593,6 +615,9 @@ package gd_ibuf_tb_pkg;
       // coverage from the design, never used for expected values
       if (vif.skid_busy) begin
         cov_skid++;
+        if (vif.wr.close) begin
+          cov_close_skid++;
+        end
       end
       if (vif.read_blocked) begin
         cov_block++;
@@ -785,6 +810,7 @@ package gd_ibuf_tb_pkg;
                cov_close_eop, cov_early_eop, cov_discard, cov_discard_open, cov_skid);
       $display("  blocked reads %0d, most cells held %0d of %0d, advertisements %0d, overruns %0d",
                cov_block, cov_max_cells, CELLS, cov_adv, overruns);
+      $display("  closes meeting the skid %0d", cov_close_skid);
     endfunction
   endclass
 

@@ -34,6 +34,7 @@ module tb_ibuf;
   assign bus.read_blocked = dut.u_store.rd_block_o && dut.u_read.rd_intent_o;
 
   ibuf_env env;
+  int unsigned max_length;
 
   task automatic goal(int unsigned count, int unsigned least, string what);
     env.check(count >= least, $sformatf("%s: %0d seen, at least %0d wanted", what, count, least));
@@ -41,6 +42,7 @@ module tb_ibuf;
 
   initial begin
     env = new(bus);
+    max_length = env.max_length;
     void'($value$plusargs("credit_delay=%d", env.credit_delay));
     bus.rst_n          <= 1'b0;
     bus.link_up        <= 1'b0;
@@ -85,7 +87,7 @@ module tb_ibuf;
     env.run(1000);
 
     // from a full buffer, short runs of one-cell reads from bank 0 with a flit arriving in each,
-    // so every arriving flit waits in the skid
+    // so every arriving flit waits in the skid and some closes find their packet there
     env.granting = 0;
     env.fill_one_cell = 1;
     env.run(2000);
@@ -93,12 +95,25 @@ module tb_ibuf;
     env.granting = 1;
     env.discard_percent = 0;
     env.bank_zero_only = 1;
+    env.one_cell_percent = 70;
+    env.max_length = 2 * FLIT_BYTES;
+    env.close_percent = 100;
+    env.close_wait_max = 0;
     env.run_length = 2;
     env.gap_length = 4;
     void'($value$plusargs("bank_run=%d", env.run_length));
     env.run(2000);
     env.bank_zero_only = 0;
     env.discard_percent = 10;
+    env.close_percent = 5;
+    env.close_wait_max = 3;
+    env.max_length = max_length;
+
+    // The phase leaves bank 1 full, where random one-cell runs from bank 0 would overflow the skid
+    // (listed as a known issue), so the buffer is drained first
+    env.quiesce();
+    env.side_returns = 1;
+    env.sending = 1;
     env.one_cell_percent = 40;
     env.grant_percent = 50;
     env.newest_percent = 50;
@@ -124,8 +139,11 @@ module tb_ibuf;
 
     // link down in mid-traffic and up again
     env.run(1000);
+    env.granting = 0;
+    env.run(200);
     env.link_down();
-    env.run(300);
+    env.run(20);
+    env.granting = 1;
     env.bring_up();
     env.run(5000);
     env.quiesce();
@@ -155,6 +173,7 @@ module tb_ibuf;
     goal(env.cov_early_eop, 10, "early eop packets");
     goal(env.cov_discard_open, 3, "discards of packets still arriving");
     goal(env.cov_skid, 10, "cycles with the skid in use");
+    goal(env.cov_close_skid, 3, "closes meeting a flit in the skid");
     goal(env.cov_block, 10, "reads that gave their bank to a write");
     goal(env.cov_max_cells, CELLS - 2, "cells held at once");
     goal(env.cov_adv, 3, "advertisements");
