@@ -10,8 +10,10 @@ Access rules
 ~~~~~~~~~~~~
 
 The slave takes one write and one read at a time, and the two channels run independently. A write
-is accepted when its address and data are both valid, in the same cycle. Firmware must write whole
-words, so the rules below treat anything else as an error rather than merging bytes.
+is accepted when its address and data are both valid, in the same cycle. No ready is raised while
+``rst_ni`` is low or in the first cycle after it rises, so a request that waits at the end of reset
+is taken at the second clock edge. Firmware must write whole words, so the rules below treat
+anything else as an error rather than merging bytes.
 
 .. table:: Access errors
 
@@ -32,7 +34,8 @@ Timing
 ~~~~~~
 
 The cycle of the AW and W handshake is cycle *t*. The write takes effect at the clock edge that
-ends cycle *t + 1*, and BVALID is raised in cycle *t + 2*. A read whose AR handshake is in cycle *t*
+ends cycle *t + 1*, and BVALID is raised in cycle *t + 2*. A write to RECONF_START, BANK_SWAP or
+EPOCH reaches reconf as a one-cycle pulse in cycle *t + 1*. A read whose AR handshake is in cycle *t*
 samples the register in cycle *t + 1* and raises RVALID in cycle *t + 3*. Events on the unit inputs
 (``rc_evt_i``, ``cnt_in_i``, ``cnt_out_i``, ``cause_i``) are registered once before they reach a
 status bit or counter. Together these give the outcomes below for requests that meet. A TBL_CTRL
@@ -305,14 +308,14 @@ at any time.
 The current epoch resets to zero. Firmware sets it by writing EPOCH.CUR, which hands the value to
 reconf in the cycle the write takes effect. The write is accepted only while the switch is IDLE and
 PORT_EN is zero, and is refused with SLVERR otherwise, because a neighbour judges our tokens by the
-epoch. A read of EPOCH after the write response shows the new value.
+epoch.
 
 Interrupts
 ~~~~~~~~~~
 
 An event sets its IRQ_STATUS bit, writing 1 to a bit clears it, and ``irq_o`` is high while any bit
 is set in both IRQ_STATUS and IRQ_ENABLE. A duplicate start raises no event. ``irq_o`` comes from a
-register and follows a change of IRQ_STATUS or IRQ_ENABLE one cycle after it.
+register and changes at the same clock edge as the IRQ_STATUS or IRQ_ENABLE bit that causes it.
 
 Counters
 ~~~~~~~~
