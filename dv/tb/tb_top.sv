@@ -548,6 +548,7 @@ module tb_top;
     real sum;
     int unsigned count;
     int unsigned empty;
+    int unsigned early;
     links_at_line_rate(36);
     start_switch(1024, NUM_VLS, 1);
     traffic(80, 276, 276, 0);
@@ -562,6 +563,7 @@ module tb_top;
     sum = 0;
     count = 0;
     empty = 0;
+    early = 0;
     if (done) begin
       for (int c = 0; c < NUM_CH; c++) begin
         longint ref_t;
@@ -580,13 +582,17 @@ module tb_top;
             ref_t = env.sb.t_token_in[e][i];
         end
         delay = env.sb.t_token_out[e][c] - ref_t;
+        if (delay < 0) early++;
         if (delay > worst) worst = delay;
         sum += real'(delay);
         count++;
       end
     end
-    $display("token delay at 80%% load: %0d output channels, max %0d cycles, mean %0.1f (target 16); %0d with empty masks",
-             count, worst, (count > 0) ? sum / real'(count) : 0.0, empty);
+    // The reference is the later of the last old tail of a dependent input leaving on any
+    // output and the last token of a dependent input arriving, both at the pins. A tail that
+    // leaves through a busy output can appear after the token, hence early ones.
+    $display("token delay at 80%% load: %0d output channels, max %0d cycles, mean %0.1f (target 16); %0d sent before that reference, %0d with empty masks",
+             count, worst, (count > 0) ? sum / real'(count) : 0.0, early, empty);
     gd_log::check(count > 0, "no token delay measured");
     gd_log::check(worst <= 16, $sformatf("token delay %0d cycles over the target of 16", worst));
   endtask
