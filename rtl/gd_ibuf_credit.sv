@@ -54,10 +54,13 @@ module gd_ibuf_credit
     send = (state_q == ST_UP) && (pending != '0);
     pick = rr_q;
     for (int unsigned k = NUM_VLS; k > 0; k--) begin
-      logic [VL_W-1:0] v;
-      v = VL_W'((32'(rr_q) + k - 1) % NUM_VLS);
+      int unsigned v;
+      v = 32'(rr_q) + k - 1;
+      if (v >= NUM_VLS) begin
+        v = v - NUM_VLS;
+      end
       if (pending[v]) begin
-        pick = v;
+        pick = VL_W'(v);
       end
     end
   end
@@ -108,7 +111,7 @@ module gd_ibuf_credit
         credit_q.vl        <= vl_t'(pick);
         credit_q.num_units <= pend_units_q[pick];
         credit_q.token     <= pend_token_q[pick];
-        rr_q               <= VL_W'((32'(pick) + 1) % NUM_VLS);
+        rr_q               <= (32'(pick) == NUM_VLS - 1) ? '0 : pick + 1'b1;
       end
 
       case (state_q)
