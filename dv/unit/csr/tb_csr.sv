@@ -827,6 +827,44 @@ module tb_csr;
     read_expect(addr, 32'(exp_traffic[0][0][1]), OKAY, "units counter wraps modulo 2^32");
   endtask
 
+  // Address and data that arrive in different cycles are taken together once both are valid
+  task automatic test_split_write(input bit address_first);
+    logic [31:0] value;
+    bit early_handshake = 0;
+    value = address_first ? 32'h0000_0123 : 32'h0000_0456;
+    @(negedge clk);
+    if (address_first) begin
+      awvalid = 1'b1;
+      awaddr  = HOQ_LIMIT;
+    end else begin
+      wvalid = 1'b1;
+      wdata  = value;
+      wstrb  = 4'hF;
+    end
+    repeat (3) begin
+      @(posedge clk);
+      if (awready || wready) early_handshake = 1;
+    end
+    check(!early_handshake, "no handshake with only one of address and data");
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = HOQ_LIMIT;
+    wvalid  = 1'b1;
+    wdata   = value;
+    wstrb   = 4'hF;
+    @(posedge clk);
+    check(awready && wready, "address and data taken together");
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    bready  = 1'b1;
+    do @(posedge clk); while (!bvalid);
+    check(bresp == OKAY, "split write answered OKAY");
+    @(negedge clk);
+    bready = 1'b0;
+    read_expect(HOQ_LIMIT, value, OKAY, "split write took effect");
+  endtask
+
   task automatic test_same_cycle_read_write();
     logic [31:0] old_value;
     logic [31:0] new_value;
@@ -1021,6 +1059,8 @@ module tb_csr;
     test_irq();
     test_counters();
     test_counter_wrap();
+    test_split_write(1);
+    test_split_write(0);
     test_same_cycle_read_write();
     test_table();
     test_reset_mid_operation();
