@@ -223,8 +223,7 @@ module gd_csr_regs
       REG_BUILD_TABLES: begin
         read_data_d[BUILD_TABLES_UC_LSB+:BUILD_TABLES_UC_WIDTH] =
             BUILD_TABLES_UC_WIDTH'(UC_ENTRIES);
-        read_data_d[BUILD_TABLES_MC_LSB+:BUILD_TABLES_MC_WIDTH] =
-            BUILD_TABLES_MC_WIDTH'(MC_GROUPS);
+        read_data_d[BUILD_TABLES_MC_LSB+:BUILD_TABLES_MC_WIDTH] = BUILD_TABLES_MC_WIDTH'(MC_GROUPS);
       end
       REG_STATUS: begin
         read_data_d[STATUS_INIT_DONE_LSB+:STATUS_INIT_DONE_WIDTH] = init_done_i;
