@@ -72,12 +72,12 @@ class gd_env;
     for (int i = 0; i < count; i++) add_function(num_dst, num_groups);
   endfunction
 
-  function void add_function(int unsigned num_dst, int unsigned num_groups);
+  function void add_function(int unsigned num_dst, int unsigned num_groups, pmask_t avoid = '0);
     gd_route_fn f;
     int i;
     i = model.fns.size();
     f = new();
-    f.generate_random(num_dst, num_groups, model.active_vls, i);
+    f.generate_random(num_dst, num_groups, model.active_vls, i, avoid);
     model.fns.push_back(f);
     for (int d = 0; d < num_dst; d++) dst_by_port[i][f.uc_port[d]].push_back(d);
   endfunction

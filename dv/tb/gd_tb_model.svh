@@ -12,8 +12,9 @@ class gd_route_fn;
   // Random deterministic function over num_dst destinations. Port 0 maps every
   // SL to VL 0 in even functions, so its other output channels get empty masks.
   function void generate_random(int unsigned num_dst_i, int unsigned num_groups_i,
-                                int unsigned active_vls, int unsigned index);
+                                int unsigned active_vls, int unsigned index, pmask_t avoid = '0);
     int unsigned perm[NUM_PORTS];
+    int unsigned usable[$];
     num_dst = num_dst_i;
     num_groups = num_groups_i;
     uc_valid = new[num_dst];
@@ -21,13 +22,14 @@ class gd_route_fn;
     mc_mask = new[num_groups];
     for (int p = 0; p < NUM_PORTS; p++) perm[p] = p;
     perm.shuffle();
+    for (int p = 0; p < NUM_PORTS; p++) if (!avoid[perm[p]]) usable.push_back(perm[p]);
     for (int d = 0; d < num_dst; d++) begin
       uc_valid[d] = 1'b1;
-      uc_port[d] = perm[(d + d / NUM_PORTS) % NUM_PORTS];
+      uc_port[d] = usable[(d + d / NUM_PORTS) % usable.size()];
     end
     for (int g = 0; g < num_groups; g++) begin
-      mc_mask[g] = pmask_t'($urandom);
-      if (mc_mask[g] == '0) mc_mask[g][g%NUM_PORTS] = 1'b1;
+      mc_mask[g] = pmask_t'($urandom) & ~avoid;
+      if (mc_mask[g] == '0) mc_mask[g][usable[g%usable.size()]] = 1'b1;
     end
     for (int o = 0; o < NUM_PORTS; o++)
       for (int s = 0; s < NUM_SLS; s++)

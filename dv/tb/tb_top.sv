@@ -832,6 +832,28 @@ module tb_top;
     final_checks('0);
   endtask
 
+  // Reroute around a faulty output: old packets for it are dropped or lose that copy, and
+  // neither blocks the tokens
+  task automatic test_faulty_reconf();
+    bit done;
+    int unsigned f;
+    pmask_t avoid;
+    f = 1;
+    avoid = '0;
+    avoid[f] = 1'b1;
+    start_switch(1024, NUM_VLS, 1);
+    env.add_function(4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8, avoid);
+    traffic(60, MIN_PKT_BYTES, 1044, 10);
+    step(1500);
+    env.fw.write(REG_FAULTY, 32'(avoid));
+    env.sb.output_down(f);
+    reconfigure(200000, done);
+    step(1500);
+    drain(200000);
+    env.fw.write(REG_FAULTY, 0);
+    final_checks('0);
+  endtask
+
   // Test selection, watchdog and verdict
   initial begin
     int unsigned seed;
@@ -858,6 +880,7 @@ module tb_top;
       "link_down": test_link_down();
       "start_tokens": test_start_tokens();
       "reconf_link_down": test_reconf_link_down();
+      "faulty_reconf": test_faulty_reconf();
       default: $fatal(1, "TEST %s: unknown test", test_name);
     endcase
     if (gd_log::failures == 0 && gd_log::checks > 0)
