@@ -164,6 +164,9 @@ module gd_csr_axi
   // One transaction per channel
   `GD_ASSERT(a_wrsp_when_busy, wrsp_i.valid |-> write_busy_q && !bvalid_q)
   `GD_ASSERT(a_rrsp_when_busy, rrsp_i.valid |-> read_busy_q && !rvalid_q)
+  `GD_ASSERT(a_awaddr_known, s_axi_awvalid_i |-> !$isunknown(s_axi_awaddr_i))
+  `GD_ASSERT(a_wdata_known, s_axi_wvalid_i |-> !$isunknown({s_axi_wdata_i, s_axi_wstrb_i}))
+  `GD_ASSERT(a_araddr_known, s_axi_arvalid_i |-> !$isunknown(s_axi_araddr_i))
   `GD_ASSERT_KNOWN(a_awvalid_known, s_axi_awvalid_i)
   `GD_ASSERT_KNOWN(a_wvalid_known, s_axi_wvalid_i)
   `GD_ASSERT_KNOWN(a_arvalid_known, s_axi_arvalid_i)

@@ -827,6 +827,93 @@ module tb_csr;
     read_expect(addr, 32'(exp_traffic[0][0][1]), OKAY, "units counter wraps modulo 2^32");
   endtask
 
+  // Random accesses to the configuration block against a model of its registers
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] mask;
+    int unsigned low;
+    int unsigned high;
+  } rw_reg_t;
+
+  task automatic test_random_access(input int unsigned operations);
+    rw_reg_t regs[$];
+    logic [31:0] model[logic [15:0]];
+    rw_reg_t target;
+    logic [15:0] addr;
+    logic [31:0] value;
+    logic [31:0] data;
+    logic [3:0] strb;
+    logic [1:0] resp;
+    logic [1:0] expected;
+    int unsigned pick;
+
+    regs.push_back('{PORT_EN, port_mask(), 0, 32'hFFFF_FFFF});
+    regs.push_back('{FAULTY, port_mask(), 0, 32'hFFFF_FFFF});
+    regs.push_back('{MTU, 32'h1FFF, 256, 4096});
+    regs.push_back('{ACTIVE_VLS, 32'hF, 1, NUM_VLS});
+    regs.push_back('{ADAPTIVE_VLS, vl_mask(), 0, 32'hFFFF_FFFF});
+    regs.push_back('{RESERVE, 32'hFFFF, 0, 32'hFFFF_FFFF});
+    regs.push_back('{VL_CAP, 32'hFFFF, 0, 32'hFFFF_FFFF});
+    regs.push_back('{BACKLOG, 32'h07FF_000F, 0, 32'hFFFF_FFFF});
+    regs.push_back('{HOQ_LIMIT, 32'hFFFF, 0, 32'hFFFF_FFFF});
+    regs.push_back('{WDOG_LIMIT, 32'hFFFF_FFFF, 0, 32'hFFFF_FFFF});
+    regs.push_back('{VL_HIGH, vl_mask(), 0, 32'hFFFF_FFFF});
+    regs.push_back('{HIGH_LIMIT, 32'hFF, 0, 32'hFFFF_FFFF});
+    regs.push_back('{IRQ_ENABLE, 32'h7, 0, 32'hFFFF_FFFF});
+    for (int vl = 0; vl < NUM_VLS; vl++) begin
+      regs.push_back('{VL_WEIGHT + 16'(4 * vl), 32'hFF, 0, 32'hFFFF_FFFF});
+    end
+
+    foreach (regs[n]) begin
+      value = (regs[n].low > 0) ? regs[n].low : 0;
+      write_expect(regs[n].addr, value, OKAY, "random test start value");
+      model[regs[n].addr] = value;
+    end
+
+    for (int n = 0; n < operations; n++) begin
+      target = regs[$urandom_range(0, regs.size()-1)];
+      pick   = $urandom_range(0, 9);
+      addr   = target.addr;
+      if (pick == 0) addr = target.addr + 16'($urandom_range(1, 3));
+      if (pick == 1) addr = 16'h2000 + 16'($urandom_range(0, 255) * 4);
+      value = $urandom();
+      if ($urandom_range(0, 1) == 0 && target.high != 32'hFFFF_FFFF) begin
+        value = value % (target.high + 1);
+      end
+      strb = ($urandom_range(0, 7) == 0) ? 4'($urandom()) : 4'hF;
+
+      if ($urandom_range(0, 1) == 0) begin
+        axi_write(addr, value, strb, resp);
+        expected = OKAY;
+        if (addr != target.addr || strb != 4'hF) expected = SLVERR;
+        else if (value < target.low || value > target.high) expected = SLVERR;
+        check(resp == expected, $sformatf(
+              "random write 0x%04h=0x%08h strb %h: resp %0d, expected %0d",
+              addr,
+              value,
+              strb,
+              resp,
+              expected
+              ));
+        if (expected == OKAY) model[addr] = value & target.mask;
+      end else begin
+        axi_read(addr, data, resp);
+        if (addr == target.addr) begin
+          check(resp == OKAY && data == model[addr], $sformatf(
+                "random read 0x%04h: 0x%08h, expected 0x%08h", addr, data, model[addr]));
+        end else begin
+          check(resp == SLVERR && data == 0, $sformatf("random read 0x%04h refused", addr));
+        end
+      end
+    end
+
+    check(
+        32'(cfg.port_en) == model[PORT_EN] && 32'(cfg.mtu) == model[MTU] &&
+          32'(cfg.active_vls) == model[ACTIVE_VLS] && cfg.wdog_limit == model[WDOG_LIMIT],
+        "cfg_o agrees with the model after the random accesses");
+    write_expect(IRQ_ENABLE, 0, OKAY, "interrupts off");
+  endtask
+
   // Address and data that arrive in different cycles are taken together once both are valid
   task automatic test_split_write(input bit address_first);
     logic [31:0] value;
@@ -1059,6 +1146,7 @@ module tb_csr;
     test_irq();
     test_counters();
     test_counter_wrap();
+    test_random_access(400);
     test_split_write(1);
     test_split_write(0);
     test_same_cycle_read_write();
