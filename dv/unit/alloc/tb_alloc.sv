@@ -1,0 +1,370 @@
+// Unit testbench of the allocator: directed cases, a permutation rate measurement and random
+// traffic, all checked against the models in tb_alloc_pkg
+
+module tb_alloc;
+
+  import gd_pkg::*;
+  import tb_alloc_pkg::*;
+
+  localparam int unsigned MAX_CYCLES = 60000;
+  localparam int unsigned RATE_WARMUP = 20;
+  localparam int unsigned RATE_WINDOW = 1000;
+
+  logic                                   clk = 1'b0;
+  logic                                   rst_n = 1'b0;
+  cfg_t                                   cfg;
+  rc_state_t                              rc;
+  sl2vl_t                                 sl2vl;
+  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] head;
+  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] next;
+  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq;
+  units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
+  pmask_t                                 room;
+  pmask_t                                 up;
+  chmask_t                                gate;
+  pmask_t                                 hold;
+  logic      [NUM_PORTS-1:0]              done;
+  grant_t    [NUM_PORTS-1:0]              grant;
+  deq_t      [NUM_PORTS-1:0]              deq;
+  debit_t    [NUM_PORTS-1:0]              debit;
+  pmask_t                                 busy;
+  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hol_wait;
+  logic      [NUM_PORTS-1:0][        1:0] occupancy;
+  pmask_t                                 late_old;
+
+  alloc_env                               env;
+  answer_t                                answer;
+
+  gd_alloc u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .rc_i         (rc),
+      .sl2vl_i      (sl2vl),
+      .head_i       (head),
+      .next_i       (next),
+      .hoq_discard_i(hoq),
+      .avail_i      (avail),
+      .room_i       (room),
+      .out_up_i     (up),
+      .tok_gate_i   (gate),
+      .tok_hold_i   (hold),
+      .done_i       (done),
+      .grant_o      (grant),
+      .deq_o        (deq),
+      .debit_o      (debit),
+      .busy_o       (busy),
+      .hol_wait_o   (hol_wait),
+      .occupancy_o  (occupancy),
+      .late_old_o   (late_old)
+  );
+
+  always #5 clk = ~clk;
+
+  // Models step at the clock edge and drive the next cycle's inputs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      env.advance();
+    end
+    cfg <= env.cfg;
+    rc <= env.now.rc;
+    sl2vl <= env.sl2vl;
+    head <= env.now.head;
+    next <= env.now.next;
+    hoq <= env.now.hoq;
+    avail <= env.now.avail;
+    room <= env.now.room;
+    up <= env.now.up;
+    gate <= env.now.gate;
+    hold <= env.now.hold;
+    done <= env.now.done;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      answer.grant = grant;
+      answer.deq = deq;
+      answer.debit = debit;
+      answer.busy = busy;
+      answer.hol_wait = hol_wait;
+      answer.late_old = late_old;
+      env.observe(answer);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (env != null && env.cycle > longint'(MAX_CYCLES)) begin
+      $error("cycle watchdog: no end after %0d cycles", MAX_CYCLES);
+      $finish;
+    end
+  end
+
+  task automatic step(int unsigned cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // Waits until every queue is empty and every packet has ended
+  task automatic drain(string name, int unsigned limit);
+    int unsigned waited = 0;
+    env.stop_arrivals = 1;
+    while (!env.idle() && waited < limit) begin
+      step(1);
+      waited++;
+    end
+    env.check(env.idle(), $sformatf("%s: queues not drained after %0d cycles", name, limit));
+    step(4);
+  endtask
+
+  function automatic void quiet_knobs();
+    env.knobs = new();
+    env.knobs.return_pct = 0;
+    env.knobs.stall_pct = 0;
+  endfunction
+
+  function automatic void fresh_credit(int unsigned pool, int unsigned reserve, int unsigned cap);
+    foreach (env.credit[o]) env.credit[o] = new(pool, reserve, cap);
+  endfunction
+
+  // A first packet goes through
+  task automatic test_single();
+    int unsigned start_count = env.grants_total;
+    quiet_knobs();
+    void'(env.add_unicast(0, 1 % NUM_PORTS, 0, '0, len_t'(58), 1'b0));
+    step(6);
+    env.check(env.grants_total == start_count + 1, "single packet: not granted exactly once");
+    drain("single", 50);
+  endtask
+
+  // One 58-byte packet per input per cycle under a permutation
+  task automatic test_permutation(int unsigned shift);
+    int unsigned start[NUM_PORTS];
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.stop_arrivals = 0;
+    env.knobs.perm_shift = int'(shift);
+    env.knobs.max_queue = 4;
+    step(RATE_WARMUP);
+    foreach (start[i]) start[i] = env.grants_per_input[i];
+    step(RATE_WINDOW);
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      int unsigned got = env.grants_per_input[i] - start[i];
+      $display("alloc: permutation shift %0d input %0d: %0d grants in %0d cycles", shift, i, got,
+               RATE_WINDOW);
+      env.check(got == RATE_WINDOW, $sformatf(
+                "permutation: input %0d reached %0d of %0d grants", i, got, RATE_WINDOW));
+    end
+    env.knobs.perm_shift = -1;
+    drain("permutation", 200);
+    fresh_credit(1024, 0, 1024);
+  endtask
+
+  // Two inputs contend for exactly one packet of credit
+  task automatic test_one_credit();
+    int unsigned start_count;
+    quiet_knobs();
+    fresh_credit(1024, 0, 1024);
+    env.credit[0] = new(CELL_UNITS, 0, 1024);
+    start_count   = env.data_grants_to[0];
+    void'(env.add_unicast(1, 0, 0, '0, len_t'(58), 1'b0));
+    void'(env.add_unicast(NUM_PORTS - 1, 0, 0, '0, len_t'(58), 1'b0));
+    step(40);
+    env.check(env.data_grants_to[0] == start_count + 1, $sformatf(
+              "one credit: %0d grants instead of one", env.data_grants_to[0] - start_count));
+    env.credit[0].give_back(0, CELL_UNITS);
+    step(20);
+    env.check(env.data_grants_to[0] == start_count + 2, "one credit: second packet not granted");
+    drain("one credit", 50);
+    env.credit[0] = new(1024, 0, 1024);
+  endtask
+
+  // Random traffic during a reconfiguration, then a full drain
+  task automatic test_random(int unsigned cycles);
+    quiet_knobs();
+    env.knobs.arrival_pct = 40;
+    env.knobs.mc_pct = 15;
+    env.knobs.disc_pct = 4;
+    env.knobs.new_pct = 30;
+    env.knobs.short_pct = 60;
+    env.knobs.jumbo_pct = 3;
+    env.knobs.gate_rise_pct = 1;
+    env.knobs.hold_pct = 2;
+    env.knobs.room_low_pct = 10;
+    env.knobs.down_pct = 2;
+    env.knobs.hoq_pct = 20;
+    env.knobs.return_pct = 70;
+    env.knobs.max_queue = 6;
+    fresh_credit(160 * CELL_UNITS, 4 * CELL_UNITS, 100 * CELL_UNITS);
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        for (int unsigned s = 0; s < NUM_SLS; s++) begin
+          env.sl2vl[b][o][s] = vl_t'($urandom_range(NUM_VLS - 1));
+        end
+      end
+    end
+    env.cfg.vl_high = vmask_t'($urandom());
+    for (int unsigned v = 0; v < NUM_VLS; v++) env.cfg.vl_weight[v] = 8'($urandom_range(1, 8));
+    env.cfg.high_limit = 8'($urandom_range(0, 20));
+    env.now.gate = '0;
+    env.now.rc.active = 1'b1;
+    env.stop_arrivals = 0;
+    step(cycles);
+
+    env.stop_arrivals = 1;
+    env.knobs.gate_rise_pct = 100;
+    env.knobs.hold_pct = 0;
+    env.knobs.room_low_pct = 0;
+    env.knobs.down_pct = 0;
+    env.knobs.return_pct = 100;
+    drain("random", 20000);
+    env.now.rc.active = 1'b0;
+    env.now.gate = '1;
+    env.sl2vl = '0;
+    env.cfg.vl_high = '0;
+    env.cfg.vl_weight = '1;
+    env.cfg.high_limit = '0;
+    fresh_credit(1024, 0, 1024);
+  endtask
+
+  // Keeps a unicast queue of one input supplied with packets of one length
+  function automatic void feed(int unsigned i, int unsigned o, int unsigned flits);
+    if (env.queue[i][o*NUM_VLS].size() < 3) begin
+      void'(env.add_unicast(i, o, 0, '0, len_t'(flits * FLIT_BYTES), 1'b0));
+    end
+  endfunction
+
+  // Two outputs that free on alternate cycles, so that a multicast over both only gets them
+  // through a reservation
+  task automatic staggered_streams(int unsigned first, int unsigned second, int unsigned cycles);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      feed(3, first, 2);
+      feed(2, second, 2);
+      step(1);
+    end
+  endtask
+
+  // Two multicast heads with the same mask, each able to reserve
+  task automatic test_two_multicast();
+    int unsigned start_count = env.mc_grants;
+    pmask_t      mask = pmask_t'(4'b1100);
+    int unsigned waited = 0;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(4096, 0, 4096);
+    feed(3, 2, 2);
+    step(1);
+    staggered_streams(2, 3, 12);
+    void'(env.add_multicast(0, mask, 0, '0, len_t'(58), 1'b0));
+    void'(env.add_multicast(1, mask, 1 % NUM_VLS, '0, len_t'(58), 1'b0));
+    while (env.mc_grants < start_count + 2 && waited < 2000) begin
+      staggered_streams(2, 3, 1);
+      waited++;
+    end
+    $display("alloc: two multicast heads granted after %0d cycles", waited);
+    env.check(env.mc_grants == start_count + 2, "two multicast heads: not both granted");
+    drain("two multicast", 500);
+  endtask
+
+  // A reserving multicast whose input is still busy loses a link, and must let the other output
+  // of its mask go back to its stream
+  task automatic test_reservation_drop();
+    int unsigned start_count;
+    int unsigned idle_count;
+    int unsigned mc_count = env.mc_grants;
+    int unsigned waited = 0;
+    quiet_knobs();
+    env.knobs.return_pct  = 100;
+    env.knobs.jumbo_stall = 150;
+    fresh_credit(4096, 0, 4096);
+    feed(3, 1, 2);
+    step(1);
+    staggered_streams(1, 2, 6);
+    start_count = env.data_grants_to[3];
+    void'(env.add_unicast(0, 3, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    while (env.data_grants_to[3] == start_count && waited < 20) begin
+      staggered_streams(1, 2, 1);
+      waited++;
+    end
+    void'(env.add_multicast(0, pmask_t'(4'b0110), 0, '0, len_t'(58), 1'b0));
+    staggered_streams(1, 2, 30);
+    idle_count = env.data_grants_to[1];
+    staggered_streams(1, 2, 20);
+    $display("alloc: output 1 served %0d packets while the multicast reserved it",
+             env.data_grants_to[1] - idle_count);
+    env.forced_down[2] = 1'b1;
+    staggered_streams(1, 2, 4);
+    start_count = env.data_grants_to[1];
+    staggered_streams(1, 2, 40);
+    env.check(env.data_grants_to[1] >= start_count + 8, $sformatf(
+              "reservation drop: output 1 served %0d packets in 40 cycles",
+              env.data_grants_to[1] - start_count
+              ));
+    env.forced_down[2] = 1'b0;
+    drain("reservation drop", 500);
+    env.check(env.mc_grants == mc_count + 1, "reservation drop: multicast not granted");
+  endtask
+
+  // A gated new multicast must not hold an output that an old packet needs
+  task automatic test_gated_multicast();
+    int unsigned mc_before = env.mc_grants;
+    int unsigned out_before;
+    int unsigned waited = 0;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(4096, 0, 4096);
+    env.now.rc.active = 1'b1;
+    env.now.gate = '1;
+    env.now.gate[2*NUM_VLS+:NUM_VLS] = '0;
+    void'(env.add_multicast(0, pmask_t'(4'b0110), 0, '0, len_t'(58), 1'b1));
+    step(40);
+    out_before = env.data_grants_to[1];
+    for (int unsigned n = 0; n < 4; n++) begin
+      void'(env.add_unicast(3, 1, 0, '0, len_t'(2 * FLIT_BYTES), 1'b0));
+    end
+    step(100);
+    env.check(env.data_grants_to[1] == out_before + 4,
+              "gated multicast: old packets held back on output 1");
+    env.check(env.mc_grants == mc_before, "gated multicast: granted through a closed gate");
+    env.now.gate = '1;
+    while (env.mc_grants == mc_before && waited < 100) begin
+      step(1);
+      waited++;
+    end
+    env.check(env.mc_grants == mc_before + 1, "gated multicast: not granted once the gate opened");
+    drain("gated multicast", 100);
+    env.now.rc.active = 1'b0;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    env = new();
+    env.trace = $test$plusargs("trace");
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    step(2);
+
+    test_single();
+    test_permutation(1);
+    test_permutation(NUM_PORTS / 2);
+    test_one_credit();
+    test_two_multicast();
+    test_reservation_drop();
+    test_gated_multicast();
+    test_random(4000);
+
+    if (env.errors == 0) begin
+      $display("alloc: %0d checks passed (%0d grants, %0d multicast, %0d discards)", env.checks,
+               env.grants_total, env.mc_grants, env.disc_grants);
+    end else begin
+      $display("alloc: FAILED, %0d of %0d checks", env.errors, env.checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,549 @@
+// Reference models of the allocator's surroundings and the checks on every grant
+
+package tb_alloc_pkg;
+
+  import gd_pkg::*;
+
+  localparam int unsigned MAX_MASK_PORTS = NUM_PORTS;
+
+  // Knobs of one test phase
+  class alloc_knobs;
+    int unsigned arrival_pct   = 0;  // chance per input and cycle of a new packet
+    int unsigned mc_pct        = 0;  // share of multicast among arrivals
+    int unsigned disc_pct      = 0;  // share sent to the discard queue
+    int unsigned new_pct       = 0;  // share routed with the new bank
+    int unsigned short_pct     = 60;  // share of one-cell packets
+    int unsigned jumbo_pct     = 5;  // share of MTU-sized packets
+    int unsigned gate_rise_pct = 0;  // chance per closed gate and cycle to open
+    int unsigned hold_pct      = 0;  // chance per output and cycle to start a token hold
+    int unsigned room_low_pct  = 0;  // chance per output and cycle of no room
+    int unsigned down_pct      = 0;  // chance per output and cycle of a link drop
+    int unsigned hoq_pct       = 0;  // chance per input and cycle of flagging a head
+    int unsigned return_pct    = 50;  // chance per output and cycle of a credit return
+    int unsigned stall_pct     = 10;  // chance of a read engine stall per long packet
+    int unsigned max_queue     = 8;  // arrivals stop past this many entries per queue
+    int          perm_shift    = -1;  // when set, input i feeds output i + shift only
+    int unsigned jumbo_stall   = 0;  // extra read cycles of every MTU-sized packet
+  endclass
+
+  // Downstream credit of one output, by the sender rule of the interface specification
+  class credit_model;
+    int unsigned outstanding[NUM_VLS];
+    int unsigned reserve[NUM_VLS];
+    int unsigned pool;
+    int unsigned cap;
+
+    function new(int unsigned pool_units, int unsigned reserve_units, int unsigned cap_units);
+      pool = pool_units;
+      cap  = cap_units;
+      foreach (outstanding[v]) begin
+        outstanding[v] = 0;
+        reserve[v] = reserve_units;
+      end
+    endfunction
+
+    function automatic int unsigned max2(int unsigned a, int unsigned b);
+      return (a > b) ? a : b;
+    endfunction
+
+    function int unsigned committed();
+      int unsigned sum = 0;
+      foreach (outstanding[v]) sum += max2(outstanding[v], reserve[v]);
+      return sum;
+    endfunction
+
+    function int unsigned avail(int unsigned vl);
+      int unsigned sum;
+      int signed   shared;
+      int signed   capped;
+      sum = committed();
+      shared = int'(pool) - int'(sum) + int'(max2(outstanding[vl], reserve[vl])) -
+          int'(outstanding[vl]);
+      capped = int'(cap) - int'(outstanding[vl]);
+      if (capped < shared) shared = capped;
+      return (shared < 0) ? 0 : shared;
+    endfunction
+
+    // True when a packet of this charge may start on the VL
+    function bit fits(int unsigned vl, int unsigned charge);
+      int unsigned sum = 0;
+      if (outstanding[vl] + charge > cap) return 0;
+      foreach (outstanding[v]) begin
+        if (v == vl) sum += max2(outstanding[v] + charge, reserve[v]);
+        else sum += max2(outstanding[v], reserve[v]);
+      end
+      return sum <= pool;
+    endfunction
+
+    function void debit(int unsigned vl, int unsigned charge);
+      outstanding[vl] += charge;
+    endfunction
+
+    function void give_back(int unsigned vl, int unsigned charge);
+      outstanding[vl] -= (charge > outstanding[vl]) ? outstanding[vl] : charge;
+    endfunction
+  endclass
+
+  // Everything the testbench drives into the allocator for one cycle
+  typedef struct packed {
+    qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   head;
+    qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   next;
+    logic [NUM_PORTS-1:0][NUM_Q-1:0]     hoq;
+    units_t [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
+    pmask_t                              room;
+    pmask_t                              up;
+    chmask_t                             gate;
+    pmask_t                              hold;
+    logic [NUM_PORTS-1:0]                done;
+    rc_state_t                           rc;
+  } drive_t;
+
+  // What the allocator answered in one cycle
+  typedef struct packed {
+    grant_t [NUM_PORTS-1:0]          grant;
+    deq_t [NUM_PORTS-1:0]            deq;
+    debit_t [NUM_PORTS-1:0]          debit;
+    pmask_t                          busy;
+    logic [NUM_PORTS-1:0][NUM_Q-1:0] hol_wait;
+    pmask_t                          late_old;
+  } answer_t;
+
+  class alloc_env;
+    alloc_knobs  knobs;
+    credit_model credit          [NUM_PORTS];
+    sl2vl_t      sl2vl;
+    cfg_t        cfg;
+
+    // Queues and free cells per input
+    desc_t       queue           [NUM_PORTS] [NUM_Q] [$];
+    int unsigned free_cells      [NUM_PORTS] [    $];
+    bit          flagged         [NUM_PORTS] [NUM_Q];
+
+    // Inputs of the current and the previous cycle
+    drive_t      now;
+    drive_t      prev;
+
+    // Read engine and connection state
+    longint      cycle;
+    longint      in_busy_until   [NUM_PORTS];
+    longint      out_busy_until  [NUM_PORTS];
+    longint      busy_from       [NUM_PORTS];
+    longint      busy_until      [NUM_PORTS];
+    longint      done_at         [NUM_PORTS] [    $];
+    int unsigned hold_left       [NUM_PORTS];
+    pmask_t      late_expected;
+
+    // Effects of the cycle just observed, applied at the clock edge
+    int unsigned pop_q           [NUM_PORTS];
+    bit          pop_valid       [NUM_PORTS];
+    int unsigned debit_vl        [NUM_PORTS];
+    int unsigned debit_units     [NUM_PORTS];
+    bit          debit_valid     [NUM_PORTS];
+
+    // Results
+    int unsigned checks;
+    int unsigned errors;
+    int unsigned grants_per_input[NUM_PORTS];
+    int unsigned grants_total;
+    int unsigned data_grants_to  [NUM_PORTS];
+    int unsigned mc_grants;
+    int unsigned disc_grants;
+    bit          stop_arrivals;
+    bit          trace;
+    pmask_t      forced_down;
+
+    function new();
+      knobs = new();
+      cycle = 0;
+      foreach (credit[o]) credit[o] = new(1024, 0, 1024);
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned c = 0; c < CELLS; c++) free_cells[i].push_back(c);
+        in_busy_until[i] = -1;
+        out_busy_until[i] = -1;
+        busy_from[i] = 0;
+        busy_until[i] = -1;
+        hold_left[i] = 0;
+        pop_valid[i] = 0;
+        debit_valid[i] = 0;
+        grants_per_input[i] = 0;
+        data_grants_to[i] = 0;
+      end
+      checks = 0;
+      errors = 0;
+      grants_total = 0;
+      mc_grants = 0;
+      disc_grants = 0;
+      late_expected = '0;
+      stop_arrivals = 0;
+      forced_down = '0;
+      sl2vl = '0;
+      cfg = '0;
+      cfg.vl_weight = '1;
+      // Element by element, because the head arrays are too wide for one fill
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned q = 0; q < NUM_Q; q++) begin
+          now.head[i][q] = '0;
+          now.next[i][q] = '0;
+          now.hoq[i][q]  = 1'b0;
+        end
+      end
+      now.avail = '0;
+      now.done = '0;
+      now.hold = '0;
+      now.room = '1;
+      now.up = '1;
+      now.gate = '1;
+      now.rc.active = 1'b0;
+      now.rc.cur_bank = 1'b0;
+      prev = now;
+    endfunction
+
+    function void check(bit ok, string what);
+      checks++;
+      if (!ok) begin
+        errors++;
+        $error("cycle %0d: %s", cycle, what);
+      end
+    endfunction
+
+    // Stimulus helpers
+    function int unsigned queue_entries(int unsigned i);
+      int unsigned n = 0;
+      for (int unsigned q = 0; q < NUM_Q; q++) n += queue[i][q].size();
+      return n;
+    endfunction
+
+    function bit all_empty();
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (queue_entries(i) != 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit idle();
+      if (!all_empty()) return 0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (in_busy_until[i] >= cycle || done_at[i].size() != 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    function len_t random_length();
+      int unsigned pick = $urandom_range(99);
+      if (pick < knobs.short_pct) return len_t'($urandom_range(MIN_PKT_BYTES, FLIT_BYTES));
+      if (pick < knobs.short_pct + knobs.jumbo_pct) begin
+        return len_t'($urandom_range(MAX_PKT_BYTES - FLIT_BYTES, MAX_PKT_BYTES));
+      end
+      return len_t'($urandom_range(FLIT_BYTES + 1, 4 * FLIT_BYTES));
+    endfunction
+
+    // Enqueue one descriptor; returns 0 when the input has no free cell
+    function bit enqueue(int unsigned i, int unsigned q, desc_t desc);
+      if (free_cells[i].size() == 0) return 0;
+      desc.hcell = cell_t'(free_cells[i].pop_front());
+      queue[i][q].push_back(desc);
+      return 1;
+    endfunction
+
+    function bit add_unicast(int unsigned i, int unsigned o, int unsigned in_vl, sl_t sl,
+                             len_t length, logic bank);
+      desc_t desc = '0;
+      desc.length = length;
+      desc.vl = vl_t'(in_vl);
+      desc.sl = sl;
+      desc.bank = bank;
+      desc.mask = pmask_t'(1) << o;
+      return enqueue(i, o * NUM_VLS + in_vl, desc);
+    endfunction
+
+    function bit add_multicast(int unsigned i, pmask_t mask, int unsigned in_vl, sl_t sl,
+                               len_t length, logic bank);
+      desc_t desc = '0;
+      desc.length = length;
+      desc.vl = vl_t'(in_vl);
+      desc.sl = sl;
+      desc.bank = bank;
+      desc.mc = 1'b1;
+      desc.mask = mask;
+      return enqueue(i, MCQ_BASE + in_vl, desc);
+    endfunction
+
+    function bit add_discard(int unsigned i, int unsigned in_vl, len_t length);
+      desc_t desc = '0;
+      desc.length = length;
+      desc.vl = vl_t'(in_vl);
+      desc.bank = now.rc.cur_bank;
+      desc.discard = 1'b1;
+      return enqueue(i, DISCQ, desc);
+    endfunction
+
+    function void permutation_arrivals();
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        int unsigned o = (i + knobs.perm_shift) % NUM_PORTS;
+        if (queue[i][o*NUM_VLS].size() < knobs.max_queue) begin
+          void'(add_unicast(i, o, 0, '0, len_t'(58), now.rc.cur_bank));
+        end
+      end
+    endfunction
+
+    function void random_arrivals();
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        int unsigned kind;
+        int unsigned in_vl;
+        logic        bank;
+        sl_t         sl;
+        if ($urandom_range(99) >= knobs.arrival_pct) continue;
+        kind = $urandom_range(99);
+        in_vl = $urandom_range(NUM_VLS - 1);
+        sl = sl_t'($urandom_range(NUM_SLS - 1));
+        bank = ($urandom_range(99) < knobs.new_pct) ? !now.rc.cur_bank : now.rc.cur_bank;
+        if (kind < knobs.disc_pct) begin
+          if (queue[i][DISCQ].size() < knobs.max_queue)
+            void'(add_discard(i, in_vl, random_length()));
+        end else if (kind < knobs.disc_pct + knobs.mc_pct) begin
+          pmask_t mask;
+          mask = pmask_t'($urandom()) & ~(pmask_t'(1) << i);
+          if ($countones(mask) < 2) mask = ~(pmask_t'(1) << i);
+          if (queue[i][MCQ_BASE+in_vl].size() < knobs.max_queue) begin
+            void'(add_multicast(i, mask, in_vl, sl, random_length(), bank));
+          end
+        end else begin
+          int unsigned o = $urandom_range(NUM_PORTS - 1);
+          if (queue[i][o*NUM_VLS+in_vl].size() < knobs.max_queue) begin
+            void'(add_unicast(i, o, in_vl, sl, random_length(), bank));
+          end
+        end
+      end
+    endfunction
+
+    function void random_conditions();
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        // Token holds last a few cycles
+        if (hold_left[o] != 0) hold_left[o]--;
+        else if ($urandom_range(999) < knobs.hold_pct * 10) hold_left[o] = $urandom_range(1, 6);
+        now.hold[o] = hold_left[o] != 0;
+        now.room[o] = $urandom_range(99) >= knobs.room_low_pct;
+        if (now.up[o] && $urandom_range(999) < knobs.down_pct) now.up[o] = 1'b0;
+        else if (!now.up[o] && $urandom_range(99) < 20) now.up[o] = 1'b1;
+        if (forced_down[o]) now.up[o] = 1'b0;
+        for (int unsigned v = 0; v < NUM_VLS; v++) begin
+          if (!now.gate[o*NUM_VLS+v] && $urandom_range(99) < knobs.gate_rise_pct) begin
+            now.gate[o*NUM_VLS+v] = 1'b1;
+          end
+        end
+        // Downstream returns
+        if ($urandom_range(99) < knobs.return_pct) begin
+          int unsigned v = $urandom_range(NUM_VLS - 1);
+          credit[o].give_back(v, $urandom_range(1, 4 * CELL_UNITS));
+        end
+      end
+      // Head-of-queue flags from drop, held until the head leaves
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if ($urandom_range(999) < knobs.hoq_pct) begin
+          int unsigned q = $urandom_range(NUM_Q - 2);
+          if (queue[i][q].size() != 0) flagged[i][q] = 1'b1;
+        end
+      end
+    endfunction
+
+    // Apply the effects of the observed cycle and form the next cycle's inputs
+    function void advance();
+      prev = now;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (pop_valid[i]) begin
+          desc_t gone = queue[i][pop_q[i]].pop_front();
+          free_cells[i].push_back(int'(gone.hcell));
+          flagged[i][pop_q[i]] = 1'b0;
+        end
+        pop_valid[i] = 0;
+        if (debit_valid[i]) credit[i].debit(debit_vl[i], debit_units[i]);
+        debit_valid[i] = 0;
+      end
+      cycle++;
+
+      if (!stop_arrivals) begin
+        if (knobs.perm_shift >= 0) permutation_arrivals();
+        else random_arrivals();
+      end
+      random_conditions();
+      drive_heads();
+    endfunction
+
+    function void drive_heads();
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned q = 0; q < NUM_Q; q++) begin
+          now.head[i][q] = '0;
+          now.next[i][q] = '0;
+          if (queue[i][q].size() > 0) begin
+            now.head[i][q].valid = 1'b1;
+            now.head[i][q].desc  = queue[i][q][0];
+          end
+          if (queue[i][q].size() > 1) begin
+            now.next[i][q].valid = 1'b1;
+            now.next[i][q].desc  = queue[i][q][1];
+          end
+          now.hoq[i][q] = flagged[i][q];
+        end
+        now.done[i] = 0;
+        while (done_at[i].size() != 0 && done_at[i][0] == cycle) begin
+          void'(done_at[i].pop_front());
+          now.done[i] = 1'b1;
+        end
+      end
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        for (int unsigned v = 0; v < NUM_VLS; v++) begin
+          now.avail[o][v] = units_t'(credit[o].avail(v));
+        end
+      end
+    endfunction
+
+    // Checks on the answer of the current cycle
+    function void observe(answer_t ans);
+      pmask_t used = '0;
+      pmask_t late_next = '0;
+
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        grant_t g = ans.grant[i];
+        desc_t d;
+        int unsigned q;
+        check(g.valid == ans.deq[i].valid, $sformatf("input %0d grant and dequeue disagree", i));
+        if (!g.valid) continue;
+        q = int'(ans.deq[i].q);
+        grants_per_input[i]++;
+        grants_total++;
+        check(q < NUM_Q && queue[i][q].size() != 0, $sformatf(
+              "input %0d granted empty queue %0d", i, q));
+        if (!(q < NUM_Q && queue[i][q].size() != 0)) continue;
+        d = queue[i][q][0];
+        check(g.hcell == d.hcell && g.length == d.length && g.vl == d.vl && g.bank == d.bank,
+              $sformatf(
+              "input %0d queue %0d grant is not the head (cell %0d, head cell %0d)",
+              i,
+              q,
+              g.hcell,
+              d.hcell
+              ));
+        check(in_busy_until[i] < cycle, $sformatf("input %0d granted while its packet runs", i));
+        pop_q[i] = q;
+        pop_valid[i] = 1;
+        if (trace) begin
+          $display("cycle %0d: input %0d queue %0d cell %0d length %0d mask %b%s", cycle, i, q,
+                   g.hcell, g.length, g.mask, g.discard ? " discard" : "");
+        end
+
+        if (g.discard) begin
+          disc_grants++;
+          check(q == DISCQ || (flagged[i][q] && prev.hoq[i][q]), $sformatf(
+                "input %0d discard of queue %0d that is not marked", i, q));
+          check(g.mask == '0, "discard grant with outputs");
+          in_busy_until[i] = cycle + 1 + longint'($urandom_range(3));
+          done_at[i].push_back(in_busy_until[i]);
+          continue;
+        end
+
+        check(q != DISCQ, $sformatf("input %0d discard queue granted as data", i));
+        check(!(flagged[i][q] && prev.hoq[i][q]), $sformatf(
+              "input %0d queue %0d granted as data after drop marked it", i, q));
+        if (q >= MCQ_BASE) begin
+          mc_grants++;
+          check(g.mask == d.mask, $sformatf(
+                "input %0d multicast granted to %b of %b", i, g.mask, d.mask));
+        end else begin
+          check(g.mask == pmask_t'(1) << (q / NUM_VLS), $sformatf(
+                "input %0d unicast queue %0d granted to mask %b", i, q, g.mask));
+        end
+
+        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+          int unsigned outvl;
+          int unsigned charge;
+          if (!g.mask[o]) continue;
+          outvl  = int'(sl2vl[d.bank][o][d.sl]);
+          charge = int'(pkt_units(d.length));
+          data_grants_to[o]++;
+          check(!used[o], $sformatf("output %0d granted to two inputs", o));
+          used[o] = 1'b1;
+          check(out_busy_until[o] < cycle, $sformatf("output %0d granted while connected", o));
+          check(now.room[o] && now.up[o], $sformatf("output %0d granted without room or link", o));
+          check(!now.hold[o], $sformatf("output %0d granted during a token hold", o));
+          if (d.bank != now.rc.cur_bank) begin
+            check(now.gate[o*NUM_VLS+outvl], $sformatf(
+                  "new packet granted on closed channel %0d.%0d", o, outvl));
+          end
+          check(
+              ans.debit[o].valid && ans.debit[o].vl == vl_t'(outvl) &&
+                ans.debit[o].num_units == units_t'(charge),
+              $sformatf(
+              "output %0d debit %0d units on VL %0d, expected %0d on VL %0d",
+              o,
+              ans.debit[o].num_units,
+              ans.debit[o].vl,
+              charge,
+              outvl
+              ));
+          check(credit[o].fits(outvl, charge), $sformatf(
+                "output %0d VL %0d overdrawn by %0d units (outstanding %0d)",
+                o,
+                outvl,
+                charge,
+                credit[o].outstanding[outvl]
+                ));
+          debit_vl[o] = outvl;
+          debit_units[o] = charge;
+          debit_valid[o] = 1;
+          if (now.rc.active && d.bank == now.rc.cur_bank && now.gate[o*NUM_VLS+outvl]) begin
+            late_next[o] = 1'b1;
+          end
+        end
+
+        if (int'(d.length) <= FLIT_BYTES) begin
+          done_at[i].push_back(cycle + 1);
+          for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+            if (g.mask[o]) begin
+              busy_from[o]  = cycle + 1;
+              busy_until[o] = cycle + 1;
+            end
+          end
+        end else begin
+          longint done_cycle = cycle + longint'(pkt_flits(d.length));
+          if ($urandom_range(99) < knobs.stall_pct) done_cycle += longint'($urandom_range(1, 3));
+          if (int'(d.length) > MAX_PKT_BYTES - FLIT_BYTES)
+            done_cycle += longint'(knobs.jumbo_stall);
+          done_at[i].push_back(done_cycle);
+          in_busy_until[i] = done_cycle;
+          for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+            if (g.mask[o]) begin
+              out_busy_until[o] = done_cycle;
+              busy_from[o] = cycle + 1;
+              busy_until[o] = done_cycle;
+            end
+          end
+        end
+      end
+
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (!used[o]) check(!ans.debit[o].valid, $sformatf("output %0d debit without grant", o));
+        if (busy_until[o] >= cycle && busy_from[o] <= cycle) begin
+          check(ans.busy[o], $sformatf("output %0d not busy while its packet runs", o));
+        end
+        check(ans.late_old[o] == late_expected[o], $sformatf(
+              "output %0d late-old flag %0b", o, ans.late_old[o]));
+      end
+      late_expected = late_next;
+
+      // Head-of-line wait never counts an empty queue or a head stopped by its gate
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+          if (ans.hol_wait[i][q]) begin
+            desc_t h = prev.head[i][q].desc;
+            int unsigned o = q / NUM_VLS;
+            check(
+                prev.head[i][q].valid && (h.bank == prev.rc.cur_bank ||
+                  prev.gate[o*NUM_VLS+int'(sl2vl[h.bank][o][h.sl])]),
+                $sformatf("input %0d queue %0d counted as waiting", i, q));
+          end
+        end
+      end
+    endfunction
+  endclass
+
+endpackage
