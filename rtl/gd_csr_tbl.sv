@@ -88,7 +88,7 @@ module gd_csr_tbl
     ctrl_new.index = wreq_i.data[TBL_CTRL_INDEX_LSB+:TBL_CTRL_INDEX_WIDTH];
   end
 
-  // An SL-to-VL entry must name a VL that exists
+  // Index range, and an SL-to-VL entry must name a VL that exists
   always_comb begin
     ctrl_error = 1'b0;
     if (go) begin
