@@ -95,22 +95,25 @@ module gd_alloc
     );
   end
 
-  // VLs requested at each output
+  // VLs requested at each output; VLs past NUM_VLS fall off with the upper bits
+  logic [NUM_PORTS-1:0][VL_SPAN-1:0] vl_req_wide;
+
   always_comb begin
-    vl_req = '0;
+    vl_req_wide = '0;
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
-          if (uc_head[i][o*NUM_VLS+v].ready && uc_head[i][o*NUM_VLS+v].fit &&
-              32'(uc_head[i][o*NUM_VLS+v].outvl) < NUM_VLS) begin
-            vl_req[o][uc_head[i][o*NUM_VLS+v].outvl] = 1'b1;
+          if (uc_head[i][o*NUM_VLS+v].ready && uc_head[i][o*NUM_VLS+v].fit) begin
+            vl_req_wide[o][uc_head[i][o*NUM_VLS+v].outvl] = 1'b1;
           end
-          if (mc_head[i][v].ready && mc_head[i][v].mask[o] &&
-              32'(mc_head[i][v].outvl[o]) < NUM_VLS) begin
-            vl_req[o][mc_head[i][v].outvl[o]] = 1'b1;
+          if (mc_head[i][v].ready && mc_head[i][v].mask[o]) begin
+            vl_req_wide[o][mc_head[i][v].outvl[o]] = 1'b1;
           end
         end
       end
+    end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      vl_req[o] = vl_req_wide[o][NUM_VLS-1:0];
     end
   end
 

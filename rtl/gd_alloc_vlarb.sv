@@ -70,7 +70,7 @@ module gd_alloc_vlarb
   end
 
   always_comb begin
-    choice = vl_t'(stay ? turn_vl : pick);
+    choice = stay ? vl_t'(turn_vl) : vl_t'(pick);
     choice_new_turn = !stay;
     if (force_i) begin
       choice = force_vl_i;
