@@ -438,6 +438,10 @@ module tb_csr;
     write_expect(MTU, 1500, OKAY, "MTU");
     read_expect(MTU, 1500, OKAY, "MTU");
     check(cfg.mtu == 1500, "cfg_o.mtu");
+    write_expect(MTU, 4096, OKAY, "MTU at the top of its range");
+    write_expect(MTU, 256, OKAY, "MTU at the bottom of its range");
+    write_expect(MTU, 1500, OKAY, "MTU");
+    write_expect(ACTIVE_VLS, NUM_VLS, OKAY, "ACTIVE_VLS at NUM_VLS");
     write_expect(MTU, 255, SLVERR, "MTU below range");
     write_expect(MTU, 4097, SLVERR, "MTU above range");
     read_expect(MTU, 1500, OKAY, "MTU kept after refusal");
@@ -914,6 +918,72 @@ module tb_csr;
     write_expect(IRQ_ENABLE, 0, OKAY, "interrupts off");
   endtask
 
+  // A second request waits while the first response is held back
+  task automatic test_back_to_back();
+    int unsigned stalled = 0;
+    logic [31:0] data;
+    bit read_taken;
+    bit write_taken;
+    write_expect(HIGH_LIMIT, 32'h21, OKAY, "HIGH_LIMIT");
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = ID;
+    @(posedge clk);
+    check(arready, "first read taken");
+    @(negedge clk);
+    araddr  = HIGH_LIMIT;
+    awvalid = 1'b1;
+    awaddr  = HIGH_LIMIT;
+    wvalid  = 1'b1;
+    wdata   = 32'h22;
+    wstrb   = 4'hF;
+    @(posedge clk);
+    check(awready && wready, "first write taken");
+    @(negedge clk);
+    wdata = 32'h23;
+    repeat (6) begin
+      @(posedge clk);
+      if (arready || awready || wready) stalled++;
+    end
+    check(stalled == 0, "no second request taken while both responses are held");
+    check(rvalid && rdata == 32'h4744_5357 && bvalid && bresp == OKAY, "first responses held");
+    @(negedge clk);
+    rready = 1'b1;
+    bready = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    rready = 1'b0;
+    bready = 1'b0;
+    while (arvalid || awvalid) begin
+      @(posedge clk);
+      read_taken  = arvalid && arready;
+      write_taken = awvalid && awready && wready;
+      @(negedge clk);
+      if (read_taken) arvalid = 1'b0;
+      if (write_taken) begin
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+      end
+    end
+    rready = 1'b1;
+    bready = 1'b1;
+    read_taken = 0;
+    write_taken = 0;
+    while (!(read_taken && write_taken)) begin
+      @(posedge clk);
+      if (rvalid) begin
+        read_taken = 1;
+        data = rdata;
+      end
+      if (bvalid) write_taken = 1;
+    end
+    check(data == 32'h22, $sformatf("second read sees the first write (0x%08h)", data));
+    @(negedge clk);
+    rready = 1'b0;
+    bready = 1'b0;
+    read_expect(HIGH_LIMIT, 32'h23, OKAY, "second write applied once");
+  endtask
+
   // Address and data that arrive in different cycles are taken together once both are valid
   task automatic test_split_write(input bit address_first);
     logic [31:0] value;
@@ -1147,6 +1217,7 @@ module tb_csr;
     test_counters();
     test_counter_wrap();
     test_random_access(400);
+    test_back_to_back();
     test_split_write(1);
     test_split_write(0);
     test_same_cycle_read_write();
