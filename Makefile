@@ -41,6 +41,7 @@ elab:
 
 test:
 	@mkdir -p $(BUILD)/test
+	python3 dv/unit/csr/check_regs.py
 	SIM="$(SIM)" BUILD="$(BUILD)/test" JOBS="$(JOBS)" bash dv/run_tests.sh dv/tests/list.txt
 
 # Murphi models of the token protocol, outside CI
