@@ -125,6 +125,7 @@ module gd_alloc
         .weight_i    (cfg_i.vl_weight),
         .high_limit_i(cfg_i.high_limit),
         .req_i       (vl_req[o]),
+        .open_i      (out_open[o]),
         .force_i     (res.mask[o]),
         .force_vl_i  (res_vl[o]),
         .vl_o        (chosen_vl[o]),

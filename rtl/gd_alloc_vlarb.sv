@@ -1,6 +1,8 @@
 // Output VL choice for one output, made in the request stage. High VLs go first until they have
 // sent more than high_limit units while a low VL waits, and within each class a VL keeps its turn
 // until it has sent its weight in units. A reserved output is forced onto the multicast's VL.
+// The choice is made while the previous choice is being granted, so it counts that grant ahead
+// as one cell whenever the output is open.
 
 module gd_alloc_vlarb
   import gd_pkg::*;
@@ -12,6 +14,7 @@ module gd_alloc_vlarb
     input  logic   [NUM_VLS-1:0][7:0] weight_i,
     input  logic   [        7:0]      high_limit_i,
     input  vmask_t                    req_i,
+    input  logic                      open_i,
     input  logic                      force_i,
     input  vl_t                       force_vl_i,
     output vl_t                       vl_o,
@@ -29,6 +32,9 @@ module gd_alloc_vlarb
   units_t        high_run_d;
   vl_t           vl_q;
   logic          new_turn_q;
+  vl_idx_t [1:0] ahead_vl;
+  units_t  [1:0] ahead_used;
+  units_t        ahead_run;
 
   vmask_t        high_req;
   vmask_t        low_req;
@@ -43,12 +49,32 @@ module gd_alloc_vlarb
   vl_t           choice;
   logic          choice_new_turn;
 
+  // Turn state once the grant in flight is counted
+  always_comb begin
+    logic    high;
+    vl_idx_t last;
+    ahead_vl = turn_vl_q;
+    ahead_used = turn_used_q;
+    ahead_run = high_run_q;
+    last = vl_q[VL_IDX_W-1:0];
+    high = vl_high_i[last];
+    if (open_i) begin
+      if (new_turn_q || turn_vl_q[high] != last) begin
+        ahead_vl[high]   = last;
+        ahead_used[high] = units_t'(CELL_UNITS);
+      end else begin
+        ahead_used[high] = sat_add(turn_used_q[high], units_t'(CELL_UNITS));
+      end
+      ahead_run = high ? sat_add(high_run_q, units_t'(CELL_UNITS)) : '0;
+    end
+  end
+
   assign high_req = req_i & vl_high_i;
   assign low_req = req_i & ~vl_high_i;
-  assign use_high = (high_req != '0) && ((low_req == '0) || (high_run_q <= units_t'(high_limit_i)));
+  assign use_high = (high_req != '0) && ((low_req == '0) || (ahead_run <= units_t'(high_limit_i)));
   assign class_req = use_high ? high_req : low_req;
-  assign turn_vl = turn_vl_q[use_high];
-  assign turn_used = turn_used_q[use_high];
+  assign turn_vl = ahead_vl[use_high];
+  assign turn_used = ahead_used[use_high];
   assign stay = class_req[turn_vl] && (turn_used < units_t'(weight_i[turn_vl]));
   assign rotate_ptr = (32'(turn_vl) >= NUM_VLS - 1) ? '0 : turn_vl + vl_idx_t'(1);
 
@@ -74,7 +100,7 @@ module gd_alloc_vlarb
     choice_new_turn = !stay;
     if (force_i) begin
       choice = force_vl_i;
-      choice_new_turn = (force_vl_i != vl_t'(turn_vl_q[vl_high_i[force_vl_i[VL_IDX_W-1:0]]]));
+      choice_new_turn = (force_vl_i != vl_t'(ahead_vl[vl_high_i[force_vl_i[VL_IDX_W-1:0]]]));
     end
   end
 
