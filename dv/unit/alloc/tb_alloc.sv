@@ -306,6 +306,97 @@ module tb_alloc;
     env.check(env.mc_grants == mc_count + 1, "reservation drop: multicast not granted");
   endtask
 
+  // Share of VL 0 when VL 0 and VL 1 of one output always have a one-cell packet waiting, by
+  // the arbitration rule: high VLs first while the high units sent since the last low packet are
+  // at most the limit, and within a class a VL keeps its turn until it has sent its weight
+  function automatic real vl0_share(int unsigned weight0, int unsigned weight1, bit high1,
+                                    int unsigned limit);
+    int unsigned sent[2] = '{0, 0};
+    int unsigned used[2] = '{0, 0};
+    int unsigned high_run = 0;
+    int unsigned turn_low = 0;
+    int unsigned weight[2];
+    weight[0] = weight0;
+    weight[1] = weight1;
+    for (int unsigned n = 0; n < 1200; n++) begin
+      int unsigned vl;
+      if (high1) begin
+        vl = (high_run <= limit) ? 1 : 0;
+      end else begin
+        if (used[turn_low] >= weight[turn_low]) begin
+          turn_low = 1 - turn_low;
+          used[turn_low] = 0;
+        end
+        vl = turn_low;
+        used[vl] += CELL_UNITS;
+      end
+      high_run = (high1 && vl == 1) ? high_run + CELL_UNITS : 0;
+      sent[vl]++;
+    end
+    return real'(sent[0]) / real'(sent[0] + sent[1]);
+  endfunction
+
+  task automatic vl_share_case(int unsigned weight0, int unsigned weight1, bit high1,
+                               int unsigned limit);
+    int unsigned start0;
+    int unsigned start1;
+    int unsigned got0;
+    int unsigned got1;
+    real         share;
+    real         expected;
+    env.cfg.vl_weight[0] = 8'(weight0);
+    env.cfg.vl_weight[1] = 8'(weight1);
+    env.cfg.vl_high = high1 ? vmask_t'(2) : '0;
+    env.cfg.high_limit = 8'(limit);
+    for (int unsigned n = 0; n < 20; n++) begin
+      feed_sl(1, 0, 0);
+      feed_sl(2, 0, 1);
+      step(1);
+    end
+    start0 = env.grants_per_input[1];
+    start1 = env.grants_per_input[2];
+    for (int unsigned n = 0; n < 600; n++) begin
+      feed_sl(1, 0, 0);
+      feed_sl(2, 0, 1);
+      step(1);
+    end
+    got0 = env.grants_per_input[1] - start0;
+    got1 = env.grants_per_input[2] - start1;
+    share = real'(got0) / real'(got0 + got1);
+    expected = vl0_share(weight0, weight1, high1, limit);
+    $display("alloc: VL weights %0d/%0d high %0b limit %0d: VL 0 share %0.3f, rule gives %0.3f",
+             weight0, weight1, high1, limit, share, expected);
+    env.check(got0 + got1 >= 590, $sformatf(
+              "VL arbitration: output 0 idle, %0d grants in 600", got0 + got1));
+    env.check(share >= expected - 0.03 && share <= expected + 0.03, $sformatf(
+              "VL arbitration: VL 0 share %0.3f, expected %0.3f", share, expected));
+    drain("VL weights", 200);
+  endtask
+
+  function automatic void feed_sl(int unsigned i, int unsigned o, int unsigned sl);
+    if (env.queue[i][o*NUM_VLS].size() < 3) begin
+      void'(env.add_unicast(i, o, 0, sl_t'(sl), len_t'(58), 1'b0));
+    end
+  endfunction
+
+  // Weighted high and low arbitration between two output VLs
+  task automatic test_vl_weights();
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][0][1] = vl_t'(1);
+    vl_share_case(4 * CELL_UNITS, CELL_UNITS, 0, 0);
+    vl_share_case(CELL_UNITS, 2 * CELL_UNITS, 0, 0);
+    vl_share_case(CELL_UNITS, CELL_UNITS, 1, 0);
+    vl_share_case(CELL_UNITS, CELL_UNITS, 1, 2 * CELL_UNITS);
+    env.sl2vl = '0;
+    env.cfg.vl_high = '0;
+    env.cfg.vl_weight = '1;
+    env.cfg.high_limit = '0;
+    fresh_credit(1024, 0, 1024);
+  endtask
+
   // A gated new multicast must not hold an output that an old packet needs
   task automatic test_gated_multicast();
     int unsigned mc_before = env.mc_grants;
@@ -356,6 +447,7 @@ module tb_alloc;
     test_two_multicast();
     test_reservation_drop();
     test_gated_multicast();
+    test_vl_weights();
     test_random(4000);
 
     if (env.errors == 0) begin
