@@ -25,13 +25,18 @@ module gd_alloc_elig
 );
 
   typedef logic [VL_SPAN-1:0] gate_row_t;
+  typedef vl_t [1:0][NUM_SLS-1:0] map_t;
 
   gate_row_t [NUM_PORTS-1:0] gate;
+  map_t      [NUM_PORTS-1:0] map;
 
+  // Gate and SL-to-VL map sliced per output, so that each lookup sees only its own 32 entries
   always_comb begin
     gate = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       gate[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
+      map[o][0] = sl2vl_i[0][o];
+      map[o][1] = sl2vl_i[1][o];
     end
   end
 
@@ -63,7 +68,7 @@ module gd_alloc_elig
           head_desc.length,
           head_i[Q].valid && !hoq_discard_i[Q] && !head_desc.discard,
           head_desc.bank,
-          sl2vl_i[head_desc.bank][o][head_desc.sl],
+          map[o][head_desc.bank][head_desc.sl],
           gate[o],
           avail_i[o],
           cur_bank_i
@@ -72,7 +77,7 @@ module gd_alloc_elig
           next_desc.length,
           next_i[Q].valid && !next_desc.discard,
           next_desc.bank,
-          sl2vl_i[next_desc.bank][o][next_desc.sl],
+          map[o][next_desc.bank][next_desc.sl],
           gate[o],
           avail_i[o],
           cur_bank_i
@@ -96,13 +101,7 @@ module gd_alloc_elig
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       assign per_out[o] = judge(
-          desc.length,
-          1'b1,
-          desc.bank,
-          sl2vl_i[desc.bank][o][desc.sl],
-          gate[o],
-          avail_i[o],
-          cur_bank_i
+          desc.length, 1'b1, desc.bank, map[o][desc.bank][desc.sl], gate[o], avail_i[o], cur_bank_i
       );
       assign ready_out[o] = per_out[o].ready && out_up_i[o];
       assign fit_out[o] = per_out[o].fit;
