@@ -89,6 +89,11 @@ module tb_alloc;
       answer.hol_wait = hol_wait;
       answer.late_old = late_old;
       env.observe(answer);
+    end else if (env != null) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        env.check(!grant[i].valid && !deq[i].valid && !debit[i].valid && !busy[i], $sformatf(
+                  "port %0d active in reset", i));
+      end
     end
   end
 
@@ -127,6 +132,46 @@ module tb_alloc;
   function automatic void fresh_credit(int unsigned pool, int unsigned reserve, int unsigned cap);
     foreach (env.credit[o]) env.credit[o] = new(pool, reserve, cap);
   endfunction
+
+  // Reset in mid-traffic; the read engines are reset with the allocator
+  task automatic reset_in_traffic();
+    int unsigned start_count;
+    int unsigned waited = 0;
+    rst_n = 1'b0;
+    step(3);
+    env.reset_engines();
+    done = '0;
+    rst_n = 1'b1;
+    start_count = env.grants_total;
+    while (env.grants_total == start_count && waited < 20) begin
+      step(1);
+      waited++;
+    end
+    $display("alloc: first grant %0d cycles after reset", waited);
+    env.check(env.grants_total > start_count, "reset: no grant in 20 cycles after reset");
+  endtask
+
+  // A packet waiting when reset ends is granted within the allocator's latency budget
+  task automatic test_reset_first_cycle();
+    int unsigned start_count = env.grants_total;
+    int unsigned waited = 0;
+    quiet_knobs();
+    rst_n = 1'b0;
+    step(2);
+    env.reset_engines();
+    done = '0;
+    void'(env.add_unicast(0, 1 % NUM_PORTS, 0, '0, len_t'(58), 1'b0));
+    env.drive_heads();
+    rst_n = 1'b1;
+    while (env.grants_total == start_count && waited < 10) begin
+      step(1);
+      waited++;
+    end
+    $display("alloc: packet waiting at reset end granted in cycle %0d after it", waited);
+    env.check(env.grants_total == start_count + 1 && waited <= 5,
+              "reset: waiting packet not granted within 5 cycles");
+    drain("reset first cycle", 50);
+  endtask
 
   // A first packet goes through
   task automatic test_single();
@@ -210,7 +255,9 @@ module tb_alloc;
     env.now.gate = '0;
     env.now.rc.active = 1'b1;
     env.stop_arrivals = 0;
-    step(cycles);
+    step(cycles / 2);
+    reset_in_traffic();
+    step(cycles / 2);
 
     env.stop_arrivals = 1;
     env.knobs.gate_rise_pct = 100;
@@ -441,6 +488,7 @@ module tb_alloc;
     step(2);
 
     test_single();
+    test_reset_first_cycle();
     test_permutation(1);
     test_permutation(NUM_PORTS / 2);
     test_one_credit();

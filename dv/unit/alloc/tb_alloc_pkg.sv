@@ -220,6 +220,21 @@ package tb_alloc_pkg;
       return 1;
     endfunction
 
+    // Read engines and connections start empty after a reset
+    function void reset_engines();
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        in_busy_until[i] = -1;
+        out_busy_until[i] = -1;
+        busy_from[i] = 0;
+        busy_until[i] = -1;
+        done_at[i].delete();
+        pop_valid[i]   = 0;
+        debit_valid[i] = 0;
+      end
+      late_expected = '0;
+      now.done = '0;
+    endfunction
+
     function bit idle();
       if (!all_empty()) return 0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
