@@ -854,6 +854,29 @@ module tb_top;
     final_checks('0);
   endtask
 
+  // Reconfigurations one after another under load, with packets queued across each completion
+  task automatic test_reconf_back_to_back();
+    bit done;
+    logic [31:0] value;
+    int unsigned count;
+    start_switch(1024, NUM_VLS, 1);
+    traffic(70, MIN_PKT_BYTES, 1044, 10);
+    step(1500);
+    count = 0;
+    for (int i = 0; i < 4; i++) begin
+      reconfigure(200000, done);
+      if (!done) break;
+      count++;
+      step(100);
+    end
+    drain(200000);
+    final_checks('0);
+    check_no_drops();
+    env.fw.read(REG_CNT_RECONF_DONE, value);
+    gd_log::check(value == count, $sformatf("CNT_RECONF_DONE %0d, expected %0d", value, count));
+    $display("reconf_back_to_back: %0d reconfigurations", count);
+  endtask
+
   // Test selection, watchdog and verdict
   initial begin
     int unsigned seed;
@@ -881,6 +904,7 @@ module tb_top;
       "start_tokens": test_start_tokens();
       "reconf_link_down": test_reconf_link_down();
       "faulty_reconf": test_faulty_reconf();
+      "reconf_back_to_back": test_reconf_back_to_back();
       default: $fatal(1, "TEST %s: unknown test", test_name);
     endcase
     if (gd_log::failures == 0 && gd_log::checks > 0)
