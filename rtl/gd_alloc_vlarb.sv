@@ -23,25 +23,34 @@ module gd_alloc_vlarb
     input  units_t                    units_i
 );
 
+  // Turn counters saturate just above the largest weight or limit
+  localparam int unsigned TURN_W = 9;
+  typedef logic [TURN_W-1:0] turn_t;
+
   // Turn state per class, 0 low and 1 high
   vl_idx_t [1:0] turn_vl_q;
   vl_idx_t [1:0] turn_vl_d;
-  units_t  [1:0] turn_used_q;
-  units_t  [1:0] turn_used_d;
-  units_t        high_run_q;
-  units_t        high_run_d;
+  turn_t   [1:0] used_q;
+  turn_t   [1:0] used_d;
+  turn_t   [1:0] used_cell_q;
+  turn_t   [1:0] used_cell_d;
+  turn_t         high_run_q;
+  turn_t         high_run_d;
+  turn_t         high_run_cell_q;
+  turn_t         high_run_cell_d;
   vl_t           vl_q;
   logic          new_turn_q;
   vl_idx_t [1:0] ahead_vl;
-  units_t  [1:0] ahead_used;
-  units_t        ahead_run;
+  turn_t   [1:0] ahead_used;
+  turn_t         ahead_run;
+  turn_t         charge;
 
   vmask_t        high_req;
   vmask_t        low_req;
   logic          use_high;
   vmask_t        class_req;
   vl_idx_t       turn_vl;
-  units_t        turn_used;
+  turn_t         turn_used;
   logic          stay;
   vmask_t        rotated;
   vl_idx_t       rotate_ptr;
@@ -49,33 +58,40 @@ module gd_alloc_vlarb
   vl_t           choice;
   logic          choice_new_turn;
 
-  // Turn state once the grant in flight is counted
+  function automatic turn_t sat_add(turn_t a, turn_t b);
+    logic [TURN_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[TURN_W] ? '1 : sum[TURN_W-1:0];
+  endfunction
+
+  // Turn state once the grant in flight is counted as one cell. The sums with one more cell are
+  // kept in registers to keep adders off this path.
   always_comb begin
     logic    high;
     vl_idx_t last;
     ahead_vl = turn_vl_q;
-    ahead_used = turn_used_q;
+    ahead_used = used_q;
     ahead_run = high_run_q;
     last = vl_q[VL_IDX_W-1:0];
     high = vl_high_i[last];
     if (open_i) begin
       if (new_turn_q || turn_vl_q[high] != last) begin
         ahead_vl[high]   = last;
-        ahead_used[high] = units_t'(CELL_UNITS);
+        ahead_used[high] = turn_t'(CELL_UNITS);
       end else begin
-        ahead_used[high] = sat_add(turn_used_q[high], units_t'(CELL_UNITS));
+        ahead_used[high] = used_cell_q[high];
       end
-      ahead_run = high ? sat_add(high_run_q, units_t'(CELL_UNITS)) : '0;
+      ahead_run = high ? high_run_cell_q : '0;
     end
   end
 
   assign high_req = req_i & vl_high_i;
   assign low_req = req_i & ~vl_high_i;
-  assign use_high = (high_req != '0) && ((low_req == '0) || (ahead_run <= units_t'(high_limit_i)));
+  assign use_high = (high_req != '0) && ((low_req == '0) || (ahead_run <= turn_t'(high_limit_i)));
   assign class_req = use_high ? high_req : low_req;
   assign turn_vl = ahead_vl[use_high];
   assign turn_used = ahead_used[use_high];
-  assign stay = class_req[turn_vl] && (turn_used < units_t'(weight_i[turn_vl]));
+  assign stay = class_req[turn_vl] && (turn_used < turn_t'(weight_i[turn_vl]));
   assign rotate_ptr = (32'(turn_vl) >= NUM_VLS - 1) ? '0 : turn_vl + vl_idx_t'(1);
 
   gd_alloc_rr #(
@@ -108,42 +124,46 @@ module gd_alloc_vlarb
   assign vl_q_o = vl_q;
 
   // Turn accounting on the grant made with the registered choice
+  assign charge = (units_i > units_t'({TURN_W{1'b1}})) ? '1 : turn_t'(units_i);
+
   always_comb begin
     logic    high;
     vl_idx_t granted;
     turn_vl_d = turn_vl_q;
-    turn_used_d = turn_used_q;
+    used_d = used_q;
     high_run_d = high_run_q;
     granted = vl_q[VL_IDX_W-1:0];
     high = vl_high_i[granted];
     if (grant_i) begin
       if (new_turn_q || turn_vl_q[high] != granted) begin
-        turn_vl_d[high]   = granted;
-        turn_used_d[high] = units_i;
+        turn_vl_d[high] = granted;
+        used_d[high] = charge;
       end else begin
-        turn_used_d[high] = sat_add(turn_used_q[high], units_i);
+        used_d[high] = sat_add(used_q[high], charge);
       end
-      high_run_d = high ? sat_add(high_run_q, units_i) : '0;
+      high_run_d = high ? sat_add(high_run_q, charge) : '0;
     end
+    for (int unsigned c = 0; c < 2; c++) begin
+      used_cell_d[c] = sat_add(used_d[c], turn_t'(CELL_UNITS));
+    end
+    high_run_cell_d = sat_add(high_run_d, turn_t'(CELL_UNITS));
   end
-
-  function automatic units_t sat_add(units_t a, units_t b);
-    logic [UNITS_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[UNITS_W] ? '1 : sum[UNITS_W-1:0];
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_vl_q <= '0;
-      turn_used_q <= '0;
+      used_q <= '0;
+      used_cell_q <= '0;
       high_run_q <= '0;
+      high_run_cell_q <= '0;
       vl_q <= '0;
       new_turn_q <= 1'b1;
     end else begin
       turn_vl_q <= turn_vl_d;
-      turn_used_q <= turn_used_d;
+      used_q <= used_d;
+      used_cell_q <= used_cell_d;
       high_run_q <= high_run_d;
+      high_run_cell_q <= high_run_cell_d;
       vl_q <= choice;
       new_turn_q <= choice_new_turn;
     end
