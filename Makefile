@@ -21,19 +21,15 @@ all: lint elab test
 lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "verilator lint: $$b"; \
-	  verilator --lint-only -Wall --top-module gd_switch lint/verilator.vlt -f $(FLIST_$$b) || exit 1; \
-	done
+	$(foreach b,$(BUILDS),verilator --lint-only -Wall --top-module gd_switch lint/verilator.vlt -f $(FLIST_$(b)) &&) true
 
 lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "slang lint: $$b"; \
-	  slang --quiet -Weverything --top gd_switch -f $(FLIST_$$b) || exit 1; \
-	done
+	$(foreach b,$(BUILDS),slang --quiet -Weverything --top gd_switch -f $(FLIST_$(b)) &&) true
 
 lint-format:
-	@verible-verilog-format --flagfile=.verible.format --verify $(RTL_SV)
+	@for f in $(RTL_SV); do \
+	  verible-verilog-format --flagfile=.verible.format --verify $$f || { echo "format: $$f"; exit 1; }; \
+	done
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -61,7 +61,10 @@ module gd_switch
   chmask_t stuck_in;
   chmask_t stuck_out;
   tbl_req_t tbl_req;
+  // Every route replica answers table reads, and csr listens to replica 0 only
+  /* verilator lint_off UNUSEDSIGNAL */
   tbl_rsp_t [NUM_PORTS-1:0] tbl_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Per-port wiring
   wr_t [NUM_PORTS-1:0] ib_wr;
