@@ -82,8 +82,17 @@ The checks are:
      - 1
      - 1
      - as above
-     - over 4.8 million
-     - over 150 s
+     - over 18.6 million
+     - over 580 s
+     - stopped, no error seen
+   * - 3
+     - as above
+     - 2
+     - 1
+     - 1
+     - none
+     - over 10.8 million
+     - over 400 s
      - stopped, no error seen
    * - 3
      - as above
@@ -108,7 +117,9 @@ The figures come from the commands above with ``--threads 4`` added to rumur
 and the run timed by the shell. The shipped configuration is the largest
 with two reconfigurations that fits five minutes. The cut leaves out a second
 VL, a second packet in flight and the four-switch ring, which were only run as
-listed (set TOPO, NVL, NPKT, MAXEPOCH and FAIL at the top of the file). Also left out are
+listed (set TOPO, NVL, NPKT, MAXEPOCH and FAIL at the top of the file). No run
+with two VLs finished, so per-VL token independence is checked only as far as
+those partial runs reached. Also left out are
 links that come back up, overlapping or stale starts, faulty-output drops,
 multicast, inactive VLs, and a token credit that returns later than the
 receiving switch's completion (the model returns it there, and never needed
