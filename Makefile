@@ -46,9 +46,9 @@ model:
 	@for m in $(MODELS); do \
 	  n=$$(basename $$m .m); \
 	  echo "model: $$n"; \
-	  rumur --output $(BUILD)/model/$$n.c $$m || exit 1; \
+	  rumur --threads 4 --output $(BUILD)/model/$$n.c $$m || exit 1; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
-	  timeout 300 $(BUILD)/model/$$n --threads 4 || exit 1; \
+	  timeout 300 $(BUILD)/model/$$n || exit 1; \
 	done
 
 clean:
