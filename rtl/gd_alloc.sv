@@ -201,24 +201,61 @@ module gd_alloc
       .last_deq_o(last_deq)
   );
 
-  // Grants take the descriptor from the live head, which already reflects the last dequeue
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_grant
+  // Candidate descriptors are taken from the live heads alongside the match, which already
+  // reflect the last dequeue. After the match only a short one-hot select remains.
+  localparam desc_t NO_DESC = '0;
+
+  desc_t  [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_desc;
+  desc_t  [NUM_PORTS-1:0]                mc_desc;
+  desc_t  [NUM_PORTS-1:0]                disc_desc;
+  units_t [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_charge;
+  units_t [NUM_PORTS-1:0]                mc_charge;
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_cand
     always_comb begin
-      granted[i] = '0;
-      for (int unsigned q = 0; q < NUM_Q; q++) begin
-        if (accept[i].q == qidx_t'(q)) begin
-          granted[i] = head_i[i][q].desc;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        uc_desc[i][o] = '0;
+        for (int unsigned v = 0; v < NUM_VLS; v++) begin
+          uc_desc[i][o] |= (uc_req[i][o].vl == vl_t'(v)) ? head_i[i][o*NUM_VLS+v].desc : NO_DESC;
         end
+        uc_charge[i][o] = pkt_units(uc_desc[i][o].length);
+      end
+      mc_desc[i] = '0;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        mc_desc[i] |= (mc_req[i].vl == vl_t'(v)) ? head_i[i][MCQ_BASE+v].desc : NO_DESC;
+      end
+      mc_charge[i] = pkt_units(mc_desc[i].length);
+      disc_desc[i] = '0;
+      for (int unsigned q = 0; q < NUM_Q; q++) begin
+        disc_desc[i] |= (disc_req[i].q == qidx_t'(q)) ? head_i[i][q].desc : NO_DESC;
+      end
+    end
+  end
+
+  // Grant, dequeue and debit
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_grant
+    logic uc_grant;
+    logic mc_grant;
+    logic disc_grant;
+
+    assign uc_grant = accept[i].kind == ACC_UC;
+    assign mc_grant = accept[i].kind == ACC_MC;
+    assign disc_grant = accept[i].kind == ACC_DISC;
+    assign data_grant[i] = uc_grant || mc_grant;
+
+    always_comb begin
+      granted[i] = (mc_grant ? mc_desc[i] : NO_DESC) | (disc_grant ? disc_desc[i] : NO_DESC);
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        granted[i] |= (uc_grant && accept[i].mask[o]) ? uc_desc[i][o] : NO_DESC;
       end
     end
 
-    assign one_cell[i]   = 32'(granted[i].length) <= FLIT_BYTES;
-    assign data_grant[i] = (accept[i].kind == ACC_UC) || (accept[i].kind == ACC_MC);
+    assign one_cell[i] = 32'(granted[i].length) <= FLIT_BYTES;
 
     always_comb begin
       grant_o[i] = '0;
       grant_o[i].valid = accept[i].kind != ACC_NONE;
-      grant_o[i].discard = accept[i].kind == ACC_DISC;
+      grant_o[i].discard = disc_grant;
       grant_o[i].hcell = granted[i].hcell;
       grant_o[i].length = granted[i].length;
       grant_o[i].vl = granted[i].vl;
@@ -238,10 +275,10 @@ module gd_alloc
 
     always_comb begin
       debit_o[o] = '0;
+      debit_o[o].valid = out_grant[o] != '0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (out_grant[o][i]) begin
-          debit_o[o].valid = 1'b1;
-          debit_o[o].num_units = pkt_units(granted[i].length);
+          debit_o[o].num_units |= (accept[i].kind == ACC_UC) ? uc_charge[i][o] : mc_charge[i];
         end
       end
       debit_o[o].vl = chosen_vl_q[o];

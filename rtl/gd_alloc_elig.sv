@@ -120,17 +120,25 @@ module gd_alloc_elig
   // Discard slot: the discard queue first, then the lowest flagged head
   assign wait_o[DISCQ] = 1'b0;
 
+  typedef logic [NUM_Q-1:0] qmask_t;
+
+  qmask_t flagged;
+  qmask_t lowest;
+
   always_comb begin
-    disc_o = '0;
-    for (int unsigned q = 0; q < NUM_Q - 1; q++) begin
-      if (head_i[q].valid && hoq_discard_i[q] && !disc_o.valid) begin
-        disc_o.valid = 1'b1;
-        disc_o.q = qidx_t'(q);
-      end
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      flagged[q] = head_i[q].valid && (hoq_discard_i[q] || q == DISCQ);
     end
+    flagged[DISCQ] = head_i[DISCQ].valid;
+    lowest = flagged & (~flagged + qmask_t'(1'b1));
+    disc_o = '0;
+    disc_o.valid = flagged != '0;
     if (head_i[DISCQ].valid) begin
-      disc_o.valid = 1'b1;
       disc_o.q = qidx_t'(DISCQ);
+    end else begin
+      for (int unsigned q = 0; q < NUM_Q; q++) begin
+        disc_o.q |= lowest[q] ? qidx_t'(q) : '0;
+      end
     end
   end
 

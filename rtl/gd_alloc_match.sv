@@ -126,26 +126,30 @@ module gd_alloc_match
     assign out_open[r+1] = out_open[r] & ~out_taken;
   end
 
-  // Result per input
+  // Result per input; at most one of the takes is set
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      logic   mc_any;
+      pmask_t uc_any;
+      mc_any = 1'b0;
+      uc_any = '0;
+      for (int unsigned r = 0; r < ALLOC_ITERS; r++) begin
+        mc_any |= mc_take[r][i];
+        uc_any |= uc_take[r][i];
+      end
       accept_o[i] = '0;
       if (disc_live[i]) begin
         accept_o[i].kind = ACC_DISC;
         accept_o[i].q = disc_req_i[i].q;
-      end
-      for (int unsigned r = 0; r < ALLOC_ITERS; r++) begin
-        if (mc_take[r][i]) begin
-          accept_o[i].kind = ACC_MC;
-          accept_o[i].mask = mc_req_i[i].mask;
-          accept_o[i].q = qidx_t'(MCQ_BASE) + qidx_t'(mc_req_i[i].vl);
-        end
+      end else if (mc_any) begin
+        accept_o[i].kind = ACC_MC;
+        accept_o[i].mask = mc_req_i[i].mask;
+        accept_o[i].q = qidx_t'(MCQ_BASE) + qidx_t'(mc_req_i[i].vl);
+      end else if (uc_any != '0) begin
+        accept_o[i].kind = ACC_UC;
+        accept_o[i].mask = uc_any;
         for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-          if (uc_take[r][i][o]) begin
-            accept_o[i].kind = ACC_UC;
-            accept_o[i].mask = pmask_t'(1) << o;
-            accept_o[i].q = uc_queue(o, uc_req_i[i][o].vl);
-          end
+          accept_o[i].q |= uc_any[o] ? uc_queue(o, uc_req_i[i][o].vl) : '0;
         end
       end
     end
@@ -155,14 +159,26 @@ module gd_alloc_match
   always_comb begin
     out_ptr_d = out_ptr_q;
     in_ptr_d  = in_ptr_q;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      pmask_t taker;
+      ptr_t   next_ptr;
+      next_ptr = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        taker[i] = uc_take[0][i][o] || (mc_take[0][i] && mc_req_i[i].mask[o]);
+        next_ptr |= taker[i] ? ((i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1)) : '0;
+      end
+      if (taker != '0) begin
+        out_ptr_d[o] = next_ptr;
+      end
+    end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      ptr_t next_ptr;
+      next_ptr = '0;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        if (uc_take[0][i][o] || (mc_take[0][i] && mc_req_i[i].mask[o])) begin
-          out_ptr_d[o] = (i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1);
-        end
-        if (uc_take[0][i][o]) begin
-          in_ptr_d[i] = (o == NUM_PORTS - 1) ? '0 : ptr_t'(o + 1);
-        end
+        next_ptr |= uc_take[0][i][o] ? ((o == NUM_PORTS - 1) ? '0 : ptr_t'(o + 1)) : '0;
+      end
+      if (uc_take[0][i] != '0) begin
+        in_ptr_d[i] = next_ptr;
       end
     end
   end

@@ -69,15 +69,18 @@ module gd_alloc_mcres
         res_d = '0;
       end
     end else if (cand != '0) begin
+      res_d = '0;
+      res_vl_d = '0;
+      ptr_d = '0;
+      res_d.valid = 1'b1;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
           if (pick[i*NUM_VLS+v]) begin
-            res_d.valid = 1'b1;
-            res_d.port = port_t'(i);
-            res_d.vl = vl_t'(v);
-            res_d.mask = mc_head_i[i][v].mask;
-            res_vl_d = mc_head_i[i][v].outvl;
-            ptr_d = (i * NUM_VLS + v == NUM_MCQ_ALL - 1) ? '0 : slot_t'(i * NUM_VLS + v + 1);
+            res_d.port |= port_t'(i);
+            res_d.vl |= vl_t'(v);
+            res_d.mask |= mc_head_i[i][v].mask;
+            res_vl_d |= mc_head_i[i][v].outvl;
+            ptr_d |= (i * NUM_VLS + v == NUM_MCQ_ALL - 1) ? '0 : slot_t'(i * NUM_VLS + v + 1);
           end
         end
       end

@@ -25,6 +25,8 @@ module gd_alloc_req
     output disc_req_t                 disc_req_o
 );
 
+  localparam uc_eval_t NO_EVAL = '0;
+
   uc_req_t   [NUM_PORTS-1:0] uc_req_d;
   uc_req_t   [NUM_PORTS-1:0] uc_req_q;
   mc_req_t                   mc_req_d;
@@ -59,11 +61,9 @@ module gd_alloc_req
       next = '0;
       uc_req_d[o] = '0;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        if (pick[v]) begin
-          next = uc_next_i[o*NUM_VLS+v];
-          uc_req_d[o].vl = vl_t'(v);
-          uc_req_d[o].head_fit_after = uc_head_i[o*NUM_VLS+v].fit_after;
-        end
+        next |= pick[v] ? uc_next_i[o*NUM_VLS+v] : NO_EVAL;
+        uc_req_d[o].vl |= pick[v] ? vl_t'(v) : '0;
+        uc_req_d[o].head_fit_after |= pick[v] && uc_head_i[o*NUM_VLS+v].fit_after;
       end
       uc_req_d[o].head = (cand != '0) && !disc_i.valid;
       uc_req_d[o].next = uc_req_d[o].head && next.ready && next.fit &&
@@ -101,11 +101,9 @@ module gd_alloc_req
   always_comb begin
     mc_req_d = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      if (mc_pick[v]) begin
-        mc_req_d.vl = vl_t'(v);
-        mc_req_d.mask = mc_head_i[v].mask;
-        mc_req_d.fit_after = mc_head_i[v].fit_after;
-      end
+      mc_req_d.vl |= mc_pick[v] ? vl_t'(v) : '0;
+      mc_req_d.mask |= mc_pick[v] ? mc_head_i[v].mask : '0;
+      mc_req_d.fit_after |= mc_pick[v] ? mc_head_i[v].fit_after : '0;
     end
     mc_req_d.valid = (mc_cand != '0) && !disc_i.valid;
   end
