@@ -1,0 +1,131 @@
+// Reconfiguration state: IDLE or ACTIVE, current and target epoch, current bank. All start
+// requests of one cycle are judged as one, by the first valid port and then the register, and
+// the outcome is start, duplicate, stale or overlap. The banks swap at completion, or at once on
+// a BANK_SWAP write while IDLE.
+
+`include "gd_assert.svh"
+
+module gd_reconf_start
+  import gd_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  start_t    [NUM_PORTS-1:0] start_i,
+    input  start_t                    csr_start_i,
+    input  logic                      csr_swap_i,
+    input  start_t                    epoch_set_i,
+    input  logic                      complete_i,
+    output rc_state_t                 state_o,
+    output logic                      starting_o,
+    output logic                      swap_o,
+    output logic                      evt_dup_o,
+    output logic                      evt_stale_o,
+    output logic                      evt_overlap_o
+);
+
+  logic   active_q;
+  logic   active_d;
+  logic   bank_q;
+  logic   bank_d;
+  epoch_t cur_q;
+  epoch_t cur_d;
+  epoch_t target_q;
+  epoch_t target_d;
+  logic   dup_q;
+  logic   stale_q;
+  logic   overlap_q;
+
+  start_t first;
+  logic   is_dup;
+  logic   is_stale;
+  logic   is_overlap;
+
+  // First start of the cycle, register last
+  always_comb begin
+    first = csr_start_i;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (start_i[p].valid) begin
+        first = start_i[p];
+      end
+    end
+  end
+
+  // Start table
+  always_comb begin
+    starting_o = 1'b0;
+    is_dup = 1'b0;
+    is_stale = 1'b0;
+    is_overlap = 1'b0;
+    if (first.valid) begin
+      if (active_q) begin
+        is_dup = first.epoch == target_q;
+        is_overlap = first.epoch != target_q;
+      end else begin
+        starting_o = first.epoch == target_q;
+        is_dup = first.epoch == cur_q;
+        is_stale = (first.epoch != target_q) && (first.epoch != cur_q);
+      end
+    end
+  end
+
+  assign swap_o = complete_i || (csr_swap_i && !active_q);
+
+  // State update
+  always_comb begin
+    active_d = active_q;
+    cur_d = cur_q;
+    target_d = target_q;
+    bank_d = bank_q ^ swap_o;
+    if (complete_i) begin
+      active_d = 1'b0;
+      cur_d = target_q;
+      target_d = target_q + epoch_t'(1);
+    end else if (starting_o) begin
+      active_d = 1'b1;
+    end else if (epoch_set_i.valid && !active_q) begin
+      // An EPOCH write that meets a start is dropped, because the start was judged by the old
+      // epoch and the switch is ACTIVE from the next cycle.
+      cur_d = epoch_set_i.epoch;
+      target_d = epoch_set_i.epoch + epoch_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      bank_q <= 1'b0;
+      cur_q <= '0;
+      target_q <= epoch_t'(1);
+      dup_q <= 1'b0;
+      stale_q <= 1'b0;
+      overlap_q <= 1'b0;
+    end else begin
+      active_q <= active_d;
+      bank_q <= bank_d;
+      cur_q <= cur_d;
+      target_q <= target_d;
+      dup_q <= is_dup;
+      stale_q <= is_stale;
+      overlap_q <= is_overlap;
+    end
+  end
+
+  assign state_o.active = active_q;
+  assign state_o.cur_bank = bank_q;
+  assign state_o.cur_epoch = cur_q;
+  assign state_o.target_epoch = target_q;
+  assign evt_dup_o = dup_q;
+  assign evt_stale_o = stale_q;
+  assign evt_overlap_o = overlap_q;
+
+  // State and epoch consistency
+  `GD_ASSERT(a_target_next, target_q == cur_q + epoch_t'(1))
+  `GD_ASSERT(a_done_only_active, complete_i |-> active_q)
+  `GD_ASSERT(a_done_ends_active, complete_i |=> !active_q)
+  `GD_ASSERT(a_active_from_start, !active_q && active_d |-> starting_o)
+  `GD_ASSERT(a_epoch_moves_at_done, active_q && !complete_i |=> $stable(cur_q))
+  `GD_ASSERT(a_swap_bank, swap_o |=> bank_q != $past(bank_q))
+  `GD_ASSERT(a_one_outcome, $onehot0({starting_o, is_dup, is_stale, is_overlap}))
+  `GD_ASSERT(a_outcome_when_valid, first.valid == (starting_o || is_dup || is_stale || is_overlap))
+
+endmodule
