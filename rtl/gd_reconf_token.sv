@@ -43,6 +43,7 @@ module gd_reconf_token
   chmask_t inactive;
   chmask_t sent_now;
   chmask_t start_gone;
+  chmask_t asked;
 
   assign running = active_i && !complete_i;
   assign active_next = starting_i || running;
@@ -80,13 +81,8 @@ module gd_reconf_token
       sent_d = sent_q | (running ? sent_now : '0);
     end
 
-    if (running && ready_valid_i) begin
-      tok_req_d = (tok_req_q | (ready_i & ~sent_q & start_gone)) & ~inactive & ~sent_now;
-    end else if (running) begin
-      tok_req_d = tok_req_q & ~inactive & ~sent_now;
-    end else begin
-      tok_req_d = '0;
-    end
+    asked = ready_valid_i ? (ready_i & ~sent_q & start_gone) : '0;
+    tok_req_d = running ? ((tok_req_q | asked) & ~inactive & ~sent_now) : '0;
 
     gate_d = active_next ? (sent_d | inactive) : '1;
   end
