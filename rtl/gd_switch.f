@@ -26,6 +26,10 @@ rtl/gd_xbar.sv
 rtl/gd_tx_fifo.sv
 rtl/gd_tx_credit.sv
 rtl/gd_tx.sv
+rtl/gd_reconf_start.sv
+rtl/gd_reconf_mask.sv
+rtl/gd_reconf_token.sv
+rtl/gd_reconf_done.sv
 rtl/gd_reconf.sv
 rtl/gd_csr_axi.sv
 rtl/gd_csr_regs.sv
