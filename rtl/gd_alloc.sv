@@ -43,6 +43,7 @@ module gd_alloc
   disc_req_t  [NUM_PORTS-1:0]                disc;
   logic       [NUM_PORTS-1:0][    NUM_Q-1:0] waiting;
   vmask_t     [NUM_PORTS-1:0]                vl_req;
+  vmask_t     [NUM_PORTS-1:0]                vl_req_q;
   vl_t        [NUM_PORTS-1:0]                chosen_vl;
   vl_t        [NUM_PORTS-1:0]                chosen_vl_q;
   mc_res_t                                   res;
@@ -95,7 +96,9 @@ module gd_alloc
     );
   end
 
-  // VLs requested at each output; VLs past NUM_VLS fall off with the upper bits
+  // VLs requested at each output; VLs past NUM_VLS fall off with the upper bits. The VL choice
+  // works from the requests of the cycle before, so that it runs beside the head checks rather
+  // than after them.
   logic [NUM_PORTS-1:0][VL_SPAN-1:0] vl_req_wide;
 
   always_comb begin
@@ -124,7 +127,7 @@ module gd_alloc
         .vl_high_i   (cfg_i.vl_high),
         .weight_i    (cfg_i.vl_weight),
         .high_limit_i(cfg_i.high_limit),
-        .req_i       (vl_req[o]),
+        .req_i       (vl_req_q[o]),
         .open_i      (out_open[o]),
         .force_i     (res.mask[o]),
         .force_vl_i  (res_vl[o]),
@@ -166,8 +169,10 @@ module gd_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_stage_q <= '0;
+      vl_req_q <= '0;
     end else begin
       res_stage_q <= res;
+      vl_req_q <= vl_req;
     end
   end
 
