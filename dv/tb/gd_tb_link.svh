@@ -513,7 +513,8 @@ class gd_link;
           tokens_sent++;
         end
       end
-      if (drop_at_flit_valid && current.is_data() && current_flit == drop_at_flit) begin
+      if (drop_at_flit_valid && current.is_data() && current_flit == drop_at_flit &&
+          current.num_flits() > drop_at_flit + 1) begin
         // Link-down injection: this flit is the last one the switch sees
         drop_at_flit_valid = 0;
         enable = 0;
