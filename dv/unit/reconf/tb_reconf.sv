@@ -49,6 +49,7 @@ module tb_reconf;
   start_t                            pend_epoch_set;
   pmask_t                            tx_block;
   pmask_t                            tok_block;
+  logic                              pend_mask_clear;
 
   gd_reconf u_dut (
       .clk_i       (clk),
@@ -81,6 +82,10 @@ module tb_reconf;
   always @(posedge clk) begin
     #1;
     if (rst_n) begin
+      if (pend_mask_clear) begin
+        fill_masks(1'b0);
+        pend_mask_clear = 1'b0;
+      end
       env.drive(model.cycle, state, chmask_t'(tok_req), start_req, stim);
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (tx_block[p]) begin
@@ -242,6 +247,28 @@ module tb_reconf;
       env.stalled[c] = 1'b0;
     end
     wait_idle("empty mask");
+  endtask
+
+  // Masks rewritten in the first ACTIVE cycle, as a DEP_MASK write that takes effect at the edge
+  // ending the last IDLE cycle: the new (empty) masks are the ones used
+  task automatic test_mask_last_idle();
+    default_plan();
+    fill_masks(1'b1);
+    for (int c = 0; c < NUM_CH; c++) begin
+      env.stalled[c] = 1'b1;
+    end
+    pend_csr_start = '{valid: 1'b1, epoch: next_epoch()};
+    cycles(1);
+    check(model.active, "mask in the last IDLE cycle: no start");
+    pend_mask_clear = 1'b1;
+    cycles(20);
+    for (int c = 0; c < NUM_CH; c++) begin
+      check(model.sent_at[c] >= 0, $sformatf("mask in the last IDLE cycle: token %0d not sent", c));
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      env.stalled[c] = 1'b0;
+    end
+    wait_idle("mask in the last IDLE cycle");
   endtask
 
   // Start tokens on two ports in one cycle, then a neighbour's start token later
@@ -573,6 +600,7 @@ module tb_reconf;
     pend_csr_start = '0;
     pend_csr_swap = 1'b0;
     pend_epoch_set = '0;
+    pend_mask_clear = 1'b0;
     tx_block = '0;
     tok_block = '0;
     stim.start = '0;
@@ -593,6 +621,7 @@ module tb_reconf;
 
     test_basic();
     test_empty_mask();
+    test_mask_last_idle();
     test_two_ports();
     test_overlap();
     test_stale();
