@@ -1,9 +1,8 @@
-// Token engine. A start (register, start token or early reconfiguration token) makes the switch
-// ACTIVE, floods start tokens, and then each output channel sends its reconfiguration token once
-// every input channel of its dependency mask is processed. New packets are gated per output
-// channel until its token is sent, and when all channels are done the banks swap roles. A
-// processed input reaches the token request three cycles later: the input register, the mask
-// reduction register and the request register.
+// Token engine of the switch. A start makes it ACTIVE and floods start tokens, and each output
+// channel then sends its reconfiguration token once every input channel of its dependency mask is
+// processed, with new packets gated per output channel until then. When every channel is done
+// the banks swap roles. A processed input reaches the token request three cycles later (input
+// register, mask reduction register, request register).
 
 `include "gd_assert.svh"
 
