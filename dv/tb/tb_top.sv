@@ -495,8 +495,8 @@ module tb_top;
     int unsigned vls[$];
     int unsigned points;
     bit done;
-    mtus = '{4096, 256, 1024, 512, 2048, 4096};
-    vls = '{1, 2, 3, 4, 8, 8};
+    mtus = '{4096, 256, 1024, 512, 2048, 4096, 1024, 256, 4096};
+    vls = '{1, 2, 3, 4, 5, 6, 7, 8, 8};
     for (int i = 0; i < vls.size(); i++) if (vls[i] > NUM_VLS) vls[i] = NUM_VLS;
     while (!config_fits(mtus[0], vls[0])) begin
       void'(mtus.pop_front());
@@ -886,6 +886,7 @@ module tb_top;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 1000000;
     gd_log::verbose = $test$plusargs("VERBOSE");
     env = new();
+    env.sb.loose_function = $test$plusargs("LOOSE");
     $display("TEST %s: %0d ports, %0d-byte flits, %0d cells, %0d VLs", test_name, NUM_PORTS,
              FLIT_BYTES, CELLS, NUM_VLS);
     case (test_name)
