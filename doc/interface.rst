@@ -73,7 +73,9 @@ The link layer brings a link up only while both of its ends assert their port en
 ``link_up_i`` of a port rises only while ``port_en_o`` is high. ``port_en_o`` is the PORT_EN
 register bit, held low until the initialization sweep has ended and while the port is held out of
 service during a reconfiguration (see below). When ``link_up_i`` falls, both ends clear their
-credit state. Flits and credit messages of a port whose link is down are ignored.
+credit state. Flits and credit messages of a port whose link is down are ignored. Every packet
+already granted to an output whose link goes down is dropped there, including its flits that
+arrive after the link is back up, because its credit belonged to the earlier link session.
 
 Packet format
 -------------
@@ -146,6 +148,13 @@ so 528 units are reserved and 496 are shared. The default VL_CAP is the reserve 
 (442 units), which lets one VL of one-cell packets run at one per cycle around a 187-cycle credit
 loop while every other VL keeps its reserve.
 
+After a link comes up, the switch sends its RESERVE and POOL messages only once every packet that
+arrived before the link went down has left its buffer. The returns of those packets are not sent,
+because the upstream sender has cleared its counters. At the reduced builds the buffer cannot hold
+an MTU packet of reserve on every VL, so the default reserve there is 16 units (1 KB), and firmware
+must choose MTU, RESERVE and VL_CAP so that one packet of the largest size fits beside the other
+VLs' reserves.
+
 A reconfiguration token costs no data credit but needs the token credit of its VL, which the
 receiver returns (RETURN with ``token`` set) once it has processed the token. Start tokens need no
 credit.
@@ -201,6 +210,11 @@ EPOCH_MISMATCH data packet whose epoch field disagrees with its classification  
 OVERRUN        flit arrived with no free cell (the sender broke the credit      flit lost
                rule)
 ============== ================================================================ ===========
+
+A sop that arrives while a packet is still open closes the open packet as EARLY_EOP and drops the
+new packet as MTU, with its charge returned. A data packet whose VL field is not below the build's
+VL count is dropped as MTU with no return, since no such VL holds credit. Flits outside a packet,
+and any flit in the first cycle after link-up, are ignored and not counted.
 
 A truncated packet is forwarded with the flits that arrived, ending at the last of them. When that
 flit had already been sent on, the switch closes the packet with one extra flit that has ``eop``
@@ -280,6 +294,16 @@ Watchdog
 When WDOG_LIMIT is not zero and a reconfiguration has been ACTIVE for WDOG_LIMIT cycles, the
 WATCHDOG interrupt event is raised once and the STUCK_IN and STUCK_OUT registers show the input
 channels not yet processed and the output channels not yet sent. Nothing is forced.
+
+Timing details
+~~~~~~~~~~~~~~
+
+A port held out of service counts as sent on all its output channels until the switch is IDLE, even
+if its link comes back. An EPOCH write in the same cycle as a start that takes effect is dropped,
+and next to a duplicate or stale start the write loads. The watchdog event is raised in cycle start
++ WDOG_LIMIT + 1, and not at all if the reconfiguration completed earlier. The stuck vectors follow
+the live state after that, hold their value while IDLE and clear at the next start.
+ACTIVE_VLS must not be changed while ACTIVE.
 
 Firmware sequence
 ~~~~~~~~~~~~~~~~~
