@@ -181,6 +181,15 @@ once it has started its flits leave without a gap of the switch's own making (th
 stall only while the packet is still arriving). Multicast copies are granted in one cycle on every
 output of the copy set.
 
+Each output chooses among its output VLs by weighted high and low arbitration. VL_HIGH marks the
+high VLs, and VL_WEIGHT gives each VL a weight in 64-byte units. High VLs are served while the high
+units sent since the last low packet are at most HIGH_LIMIT, so a limit of 0 alternates high and low
+when both wait. Within a class a VL keeps its turn until it has sent its weight. The adaptive choice
+uses a coarse occupancy per output (0 to 3), the number of inputs holding a ready unicast packet for
+it, counted 0, 1, 2 to 3, and 4 or more. A multicast head that has waited 16 cycles while eligible on
+every output of its copy set may reserve those outputs as they free, and only one head in the
+switch holds reservations at a time.
+
 Header-in to header-out latency, from the cycle of the sop flit on ``rx_flit_i`` to the cycle in
 which the sop flit is first valid on ``tx_flit_o``, is at most 20 cycles on an idle switch with
 credit available.
