@@ -1,0 +1,165 @@
+// Two-port RAM tiled from the PDK's one-read one-write register file macros
+
+module gd_ram_1r1w_tiles #(
+    parameter  int unsigned DEPTH  = 512,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              re_i,
+    input  logic [ADDR_W-1:0] raddr_i,
+    output logic [ WIDTH-1:0] rdata_o,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] waddr_i,
+    input  logic [ WIDTH-1:0] wdata_i
+);
+
+  // Macro choice, with the same 300 um2 charge per macro as the single-port tiles
+  localparam int unsigned NUM_KINDS = 3;
+  localparam int unsigned MACRO_COST = 300;
+
+  function automatic int unsigned kind_depth(int unsigned kind);
+    case (kind)
+      0: return 32;
+      1: return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(int unsigned kind);
+    case (kind)
+      0: return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_area(int unsigned kind);
+    case (kind)
+      0: return 82;
+      1: return 229;
+      default: return 275;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_cost(int unsigned kind);
+    int unsigned rows = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
+    int unsigned cols = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
+    return rows * cols * (kind_area(kind) + MACRO_COST);
+  endfunction
+
+  function automatic int unsigned best_kind();
+    int unsigned best = 0;
+    for (int unsigned k = 1; k < NUM_KINDS; k++) begin
+      if (kind_cost(k) < kind_cost(best)) begin
+        best = k;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned KIND = best_kind();
+  localparam int unsigned M_DEPTH = kind_depth(KIND);
+  localparam int unsigned M_WIDTH = kind_width(KIND);
+  localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
+  localparam int unsigned ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
+  localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned PAD_W = COLS * M_WIDTH;
+
+  // Address split
+  logic [M_ADDR_W-1:0] macro_raddr;
+  logic [M_ADDR_W-1:0] macro_waddr;
+  logic [   ROW_W-1:0] rrow;
+  logic [   ROW_W-1:0] wrow;
+  logic [   ROW_W-1:0] rrow_q;
+  logic [   PAD_W-1:0] wdata_pad;
+  logic [    ROWS-1:0] row_re;
+  logic [    ROWS-1:0] row_we;
+  logic [   PAD_W-1:0] row_rdata   [ROWS];
+
+  if (ROWS > 1) begin : g_rows
+    assign macro_raddr = raddr_i[M_ADDR_W-1:0];
+    assign macro_waddr = waddr_i[M_ADDR_W-1:0];
+    assign rrow = raddr_i[ADDR_W-1:M_ADDR_W];
+    assign wrow = waddr_i[ADDR_W-1:M_ADDR_W];
+  end else begin : g_one_row
+    always_comb begin
+      macro_raddr = '0;
+      macro_raddr[ADDR_W-1:0] = raddr_i;
+    end
+    always_comb begin
+      macro_waddr = '0;
+      macro_waddr[ADDR_W-1:0] = waddr_i;
+    end
+    assign rrow = '0;
+    assign wrow = '0;
+  end
+
+  always_comb begin
+    wdata_pad = '0;
+    wdata_pad[WIDTH-1:0] = wdata_i;
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      row_re[r] = re_i && (32'(rrow) == r);
+      row_we[r] = we_i && (32'(wrow) == r);
+    end
+  end
+
+  // Read row select
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rrow_q <= '0;
+    end else if (re_i) begin
+      rrow_q <= rrow;
+    end
+  end
+
+  assign rdata_o = row_rdata[rrow_q][WIDTH-1:0];
+
+  // Macro array
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      if (KIND == 0) begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (row_re[r]),
+            .raddr_in (macro_raddr),
+            .rdata_out(row_rdata[r][c*M_WIDTH+:M_WIDTH]),
+            .wclk     (clk_i),
+            .wen_in   (row_we[r]),
+            .waddr_in (macro_waddr),
+            .wdata_in (wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .wmask_in ({M_WIDTH{1'b1}})
+        );
+      end else if (KIND == 1) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (row_re[r]),
+            .raddr_in (macro_raddr),
+            .rdata_out(row_rdata[r][c*M_WIDTH+:M_WIDTH]),
+            .wclk     (clk_i),
+            .wen_in   (row_we[r]),
+            .waddr_in (macro_waddr),
+            .wdata_in (wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .wmask_in ({M_WIDTH{1'b1}})
+        );
+      end else begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (row_re[r]),
+            .raddr_in (macro_raddr),
+            .rdata_out(row_rdata[r][c*M_WIDTH+:M_WIDTH]),
+            .wclk     (clk_i),
+            .wen_in   (row_we[r]),
+            .waddr_in (macro_waddr),
+            .wdata_in (wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .wmask_in ({M_WIDTH{1'b1}})
+        );
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,171 @@
+// Single-port RAM tiled from the PDK's one-port SRAM macros
+
+module gd_ram_sp_tiles #(
+    parameter  int unsigned DEPTH  = 4096,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              req_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
+);
+
+  // Macro choice
+  // Each macro is charged a fixed 300 um2 on top of its own area for its halo and its read mux
+  // input, so that a wide or deep array is not split into dozens of tiny macros.
+  localparam int unsigned NUM_KINDS = 5;
+  localparam int unsigned MACRO_COST = 300;
+
+  function automatic int unsigned kind_depth(int unsigned kind);
+    case (kind)
+      0: return 256;
+      1: return 64;
+      2: return 2048;
+      3: return 256;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(int unsigned kind);
+    case (kind)
+      0: return 256;
+      1: return 256;
+      2: return 39;
+      3: return 32;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_area(int unsigned kind);
+    case (kind)
+      0: return 2752;
+      1: return 1517;
+      2: return 3354;
+      3: return 344;
+      default: return 344;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_cost(int unsigned kind);
+    int unsigned rows = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
+    int unsigned cols = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
+    return rows * cols * (kind_area(kind) + MACRO_COST);
+  endfunction
+
+  function automatic int unsigned best_kind();
+    int unsigned best = 0;
+    for (int unsigned k = 1; k < NUM_KINDS; k++) begin
+      if (kind_cost(k) < kind_cost(best)) begin
+        best = k;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned KIND = best_kind();
+  localparam int unsigned M_DEPTH = kind_depth(KIND);
+  localparam int unsigned M_WIDTH = kind_width(KIND);
+  localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
+  localparam int unsigned ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
+  localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned PAD_W = COLS * M_WIDTH;
+
+  // Address split
+  logic [M_ADDR_W-1:0] macro_addr;
+  logic [   ROW_W-1:0] row;
+  logic [   ROW_W-1:0] row_q;
+  logic [   PAD_W-1:0] wdata_pad;
+  logic [    ROWS-1:0] row_ce;
+  logic [   PAD_W-1:0] row_rdata  [ROWS];
+
+  if (ROWS > 1) begin : g_rows
+    assign macro_addr = addr_i[M_ADDR_W-1:0];
+    assign row = addr_i[ADDR_W-1:M_ADDR_W];
+  end else begin : g_one_row
+    always_comb begin
+      macro_addr = '0;
+      macro_addr[ADDR_W-1:0] = addr_i;
+    end
+    assign row = '0;
+  end
+
+  always_comb begin
+    wdata_pad = '0;
+    wdata_pad[WIDTH-1:0] = wdata_i;
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      row_ce[r] = req_i && (32'(row) == r);
+    end
+  end
+
+  // Read row select
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q <= '0;
+    end else if (req_i && !we_i) begin
+      row_q <= row;
+    end
+  end
+
+  assign rdata_o = row_rdata[row_q][WIDTH-1:0];
+
+  // Macro array
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      if (KIND == 0) begin : g_256x256
+        fakeram7_256x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_ce[r]),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .rd_out (row_rdata[r][c*M_WIDTH+:M_WIDTH])
+        );
+      end else if (KIND == 1) begin : g_64x256
+        fakeram7_64x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_ce[r]),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .rd_out (row_rdata[r][c*M_WIDTH+:M_WIDTH])
+        );
+      end else if (KIND == 2) begin : g_2048x39
+        fakeram7_2048x39 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_ce[r]),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .rd_out (row_rdata[r][c*M_WIDTH+:M_WIDTH])
+        );
+      end else if (KIND == 3) begin : g_256x32
+        fakeram7_256x32 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_ce[r]),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .rd_out (row_rdata[r][c*M_WIDTH+:M_WIDTH])
+        );
+      end else begin : g_128x64
+        fakeram7_128x64 u_macro (
+            .clk    (clk_i),
+            .ce_in  (row_ce[r]),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .rd_out (row_rdata[r][c*M_WIDTH+:M_WIDTH])
+        );
+      end
+    end
+  end
+
+endmodule
