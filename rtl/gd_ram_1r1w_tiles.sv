@@ -66,6 +66,7 @@ module gd_ram_1r1w_tiles #(
   localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAD_W = COLS * M_WIDTH;
+  localparam int unsigned SLOTS = 1 << ROW_W;
 
   // Address split
   logic [M_ADDR_W-1:0] macro_raddr;
@@ -76,7 +77,7 @@ module gd_ram_1r1w_tiles #(
   logic [   PAD_W-1:0] wdata_pad;
   logic [    ROWS-1:0] row_re;
   logic [    ROWS-1:0] row_we;
-  logic [   PAD_W-1:0] row_rdata   [ROWS];
+  logic [   PAD_W-1:0] row_rdata   [SLOTS];
 
   if (ROWS > 1) begin : g_rows
     assign macro_raddr = raddr_i[M_ADDR_W-1:0];
@@ -118,6 +119,11 @@ module gd_ram_1r1w_tiles #(
   end
 
   assign rdata_o = row_rdata[rrow_q][WIDTH-1:0];
+
+  // Spare read slots past the last row read as zero
+  for (genvar r = ROWS; r < SLOTS; r++) begin : g_spare
+    assign row_rdata[r] = '0;
+  end
 
   // Macro array
   for (genvar r = 0; r < ROWS; r++) begin : g_row

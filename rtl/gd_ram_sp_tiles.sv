@@ -74,6 +74,7 @@ module gd_ram_sp_tiles #(
   localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAD_W = COLS * M_WIDTH;
+  localparam int unsigned SLOTS = 1 << ROW_W;
 
   // Address split
   logic [M_ADDR_W-1:0] macro_addr;
@@ -81,7 +82,7 @@ module gd_ram_sp_tiles #(
   logic [   ROW_W-1:0] row_q;
   logic [   PAD_W-1:0] wdata_pad;
   logic [    ROWS-1:0] row_ce;
-  logic [   PAD_W-1:0] row_rdata  [ROWS];
+  logic [   PAD_W-1:0] row_rdata  [SLOTS];
 
   if (ROWS > 1) begin : g_rows
     assign macro_addr = addr_i[M_ADDR_W-1:0];
@@ -115,6 +116,11 @@ module gd_ram_sp_tiles #(
   end
 
   assign rdata_o = row_rdata[row_q][WIDTH-1:0];
+
+  // Spare read slots past the last row read as zero
+  for (genvar r = ROWS; r < SLOTS; r++) begin : g_spare
+    assign row_rdata[r] = '0;
+  end
 
   // Macro array
   for (genvar r = 0; r < ROWS; r++) begin : g_row

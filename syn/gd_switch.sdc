@@ -12,8 +12,14 @@ set in_min 50
 set out_max [expr {0.3 * $clk_period}]
 set out_min 0
 
-set data_inputs [get_ports {rx_flit_i* tx_ready_i* tx_credit_i* link_up_i* s_axi_*_i*}]
-set data_outputs [get_ports {rx_credit_o* tx_flit_o* port_en_o* s_axi_*_o* irq_o}]
+# The same file serves the units, so ports are found by direction rather than by name
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni {clk_i rst_ni}} {
+    lappend data_inputs $port
+  }
+}
+set data_outputs [all_outputs]
 
 set_input_delay -clock core_clk -max $in_max $data_inputs
 set_input_delay -clock core_clk -min $in_min $data_inputs
