@@ -30,8 +30,7 @@ module gd_ibuf
   // Store and read engine
   logic                     rd_intent;
   logic                     rd_intent_bank;
-  logic                     rd_must;
-  logic                     rd_block;
+  logic       [        1:0] rd_block;
   logic                     rd_req;
   cell_t                    rd_cell;
   flit_data_t               rd_data;
@@ -66,7 +65,6 @@ module gd_ibuf
       .wr_i            (wr_i),
       .rd_intent_i     (rd_intent),
       .rd_intent_bank_i(rd_intent_bank),
-      .rd_must_i       (rd_must),
       .rd_block_o      (rd_block),
       .rd_req_i        (rd_req),
       .rd_cell_i       (rd_cell),
@@ -98,7 +96,6 @@ module gd_ibuf
       .room_i          (room_i),
       .rd_intent_o     (rd_intent),
       .rd_intent_bank_o(rd_intent_bank),
-      .rd_must_o       (rd_must),
       .rd_block_i      (rd_block),
       .rd_req_o        (rd_req),
       .rd_cell_o       (rd_cell),
@@ -175,8 +172,34 @@ module gd_ibuf
     end
   end
 
+  // Units charged to the packets in the buffer since the advertisement, the arriving one
+  // included. The buffer is empty when the advertisement goes out, so while a sender keeps the
+  // credit rule this sum stays within the pool.
+  logic   [UNITS_W+4:0] charged_q;
+  logic   [UNITS_W+4:0] charged_now;
+  units_t               arrival_units;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hdr_t                 arrival_hdr;  // only the length is used
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign arrival_hdr = hdr_t'(wr_i.data[HDR_W-1:0]);
+  assign arrival_units = pkt_units(arrival_hdr.length);
+  assign charged_now = charged_q + ((wr_i.valid && wr_i.sop) ? (UNITS_W + 5)'(arrival_units) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charged_q <= '0;
+    end else if (!credit_up) begin
+      charged_q <= '0;
+    end else begin
+      charged_q <= charged_now - (done_ret.valid ? (UNITS_W + 5)'(done_ret.num_units) : '0);
+    end
+  end
+
   `GD_ASSERT(a_receiver_invariant, credit_up |-> committed_sum <= (UNITS_W + 5)'(BUF_UNITS))
   `GD_ASSERT(a_no_overrun, credit_up |-> !overrun)
+  `GD_ASSERT(a_conforming_kept,
+             credit_up && (charged_now <= (UNITS_W + 5)'(BUF_UNITS)) |-> !overrun)
 `endif
 
 endmodule

@@ -154,4 +154,8 @@ module gd_ibuf_freelist #(
   `GD_ASSERT(a_heads_ready,
              init_done_q && (count_q != '0) && !inflight_q && (ram_count_q == '0) |-> avail_o)
 
+  // Two cycles after the fill, a free cell is always in the heads, which the store's no-drop
+  // argument relies on
+  `GD_ASSERT(a_free_visible, init_done_q && $past(init_done_q, 2) && (count_q != '0) |-> avail_o)
+
 endmodule

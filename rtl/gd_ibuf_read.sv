@@ -8,38 +8,37 @@
 module gd_ibuf_read
   import gd_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  grant_t     grant_i,
-    input  pmask_t     room_i,
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  grant_t           grant_i,
+    input  pmask_t           room_i,
     // cell store
-    output logic       rd_intent_o,
-    output logic       rd_intent_bank_o,
-    output logic       rd_must_o,
-    input  logic       rd_block_i,
-    output logic       rd_req_o,
-    output cell_t      rd_cell_o,
-    input  flit_data_t rd_data_i,
-    output logic       link_re_o,
-    output cell_t      link_raddr_o,
-    input  cell_t      link_rdata_i,
-    output logic       count_re_o,
-    output cell_t      count_raddr_o,
-    input  flits_t     count_rdata_i,
-    output logic       free_o,
-    output cell_t      free_cell_o,
-    output vl_t        free_vl_o,
-    input  logic       wr_open_i,
-    input  cell_t      wr_hcell_i,
-    input  flits_t     wr_count_i,
-    input  cell_t      wr_last_i,
+    output logic             rd_intent_o,
+    output logic             rd_intent_bank_o,
+    input  logic       [1:0] rd_block_i,
+    output logic             rd_req_o,
+    output cell_t            rd_cell_o,
+    input  flit_data_t       rd_data_i,
+    output logic             link_re_o,
+    output cell_t            link_raddr_o,
+    input  cell_t            link_rdata_i,
+    output logic             count_re_o,
+    output cell_t            count_raddr_o,
+    input  flits_t           count_rdata_i,
+    output logic             free_o,
+    output cell_t            free_cell_o,
+    output vl_t              free_vl_o,
+    input  logic             wr_open_i,
+    input  cell_t            wr_hcell_i,
+    input  flits_t           wr_count_i,
+    input  cell_t            wr_last_i,
     // outputs
-    output rd_flit_t   rd_o,
-    output rd_issue_t  issue_o,
-    output logic       done_o,
-    output depart_t    depart_o,
-    output ret_t       ret_o,
-    output logic       busy_o
+    output rd_flit_t         rd_o,
+    output rd_issue_t        issue_o,
+    output logic             done_o,
+    output depart_t          depart_o,
+    output ret_t             ret_o,
+    output logic             busy_o
 );
 
   typedef enum logic [1:0] {
@@ -59,10 +58,10 @@ module gd_ibuf_read
   // Packet in service
   logic       active_q;
   logic       discard_q;
-  logic       one_q;
   logic       following_q;
   logic       count_pend_q;
   flits_t     issued_q;
+  flits_t     issued_next_q;
   flits_t     written_q;
   cell_t      cur_q;
   cur_sel_e   cur_sel_q;
@@ -89,7 +88,9 @@ module gd_ibuf_read
   cell_t      cur;
   logic       cell_ok;
   logic       room_ok;
+  logic       reading;
   logic       intent;
+  logic       blocked;
   logic       data_issue;
   logic       term_issue;
   logic       walk;
@@ -121,18 +122,22 @@ module gd_ibuf_read
     endcase
   end
 
-  assign cell_ok = active_q && (issued_q < written);
+  // Issued never passes written, so equality compares are enough here, which keeps done_o
+  // shallow for the allocator
+  assign cell_ok = active_q && (issued_q != written);
   assign room_ok = &(room_i | ~mask_q);
+  assign reading = active_q && !discard_q;
 
-  // A one-cell packet goes out in the cycle after its grant whatever room and the skid say,
-  // because the allocator has already released its output for the next grant
-  assign intent = cell_ok && !discard_q;
-  assign data_issue = intent && (one_q || (room_ok && !rd_block_i));
-  assign term_issue = active_q && !discard_q && closed && (issued_q == written) && room_ok;
+  // Any flit, a one-cell packet's included, slips while the write needs its bank or an output
+  // has no room
+  assign intent = reading && cell_ok && room_ok;
+  assign blocked = rd_block_i[cur[CELL_W-1]];
+  assign data_issue = intent && !blocked;
+  assign term_issue = reading && closed && !cell_ok && room_ok;
   assign walk = cell_ok && discard_q;
-  assign walk_end = active_q && discard_q && closed && (issued_q == written);
+  assign walk_end = active_q && discard_q && closed && !cell_ok;
   assign step = data_issue || walk;
-  assign last_step = closed && (issued_q + flits_t'(1) == written);
+  assign last_step = closed && (issued_next_q == written);
   assign done = (step && last_step) || term_issue || walk_end;
 
   // The link of the current cell is valid once the next flit has been written
@@ -143,21 +148,21 @@ module gd_ibuf_read
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
-      discard_q    <= 1'b0;
-      one_q        <= 1'b0;
-      following_q  <= 1'b0;
-      count_pend_q <= 1'b0;
-      issued_q     <= '0;
-      written_q    <= '0;
-      cur_q        <= '0;
-      cur_sel_q    <= CUR_REG;
-      vl_q         <= '0;
-      bank_q       <= 1'b0;
-      mask_q       <= '0;
-      flits_q      <= '0;
-      last_bytes_q <= '0;
-      units_q      <= '0;
+      active_q      <= 1'b0;
+      discard_q     <= 1'b0;
+      following_q   <= 1'b0;
+      count_pend_q  <= 1'b0;
+      issued_q      <= '0;
+      issued_next_q <= flits_t'(1);
+      written_q     <= '0;
+      cur_q         <= '0;
+      cur_sel_q     <= CUR_REG;
+      vl_q          <= '0;
+      bank_q        <= 1'b0;
+      mask_q        <= '0;
+      flits_q       <= '0;
+      last_bytes_q  <= '0;
+      units_q       <= '0;
     end else begin
       // packet in service
       if (count_pend_q) begin
@@ -168,10 +173,9 @@ module gd_ibuf_read
         written_q   <= wr_count_i;
         following_q <= 1'b0;
       end
-      one_q <= 1'b0;
-
       if (step) begin
-        issued_q <= issued_q + 1'b1;
+        issued_q      <= issued_next_q;
+        issued_next_q <= issued_next_q + 1'b1;
         if (link_ahead) begin
           cur_sel_q <= CUR_LINK;
         end else begin
@@ -188,19 +192,19 @@ module gd_ibuf_read
 
       // new grant
       if (grant_i.valid) begin
-        active_q     <= 1'b1;
-        discard_q    <= grant_i.discard;
-        one_q        <= grant_flits == flits_t'(1);
-        following_q  <= follow_at_grant;
-        count_pend_q <= !follow_at_grant;
-        issued_q     <= '0;
-        cur_q        <= grant_i.hcell;
-        cur_sel_q    <= CUR_REG;
-        vl_q         <= grant_i.vl;
-        bank_q       <= grant_i.bank;
-        mask_q       <= grant_i.mask;
-        flits_q      <= grant_flits;
-        units_q      <= pkt_units(grant_i.length);
+        active_q      <= 1'b1;
+        discard_q     <= grant_i.discard;
+        following_q   <= follow_at_grant;
+        count_pend_q  <= !follow_at_grant;
+        issued_q      <= '0;
+        issued_next_q <= flits_t'(1);
+        cur_q         <= grant_i.hcell;
+        cur_sel_q     <= CUR_REG;
+        vl_q          <= grant_i.vl;
+        bank_q        <= grant_i.bank;
+        mask_q        <= grant_i.mask;
+        flits_q       <= grant_flits;
+        units_q       <= pkt_units(grant_i.length);
         if (grant_i.length[FLIT_SHIFT-1:0] == '0) begin
           last_bytes_q <= fbytes_t'(FLIT_BYTES);
         end else begin
@@ -237,7 +241,6 @@ module gd_ibuf_read
   // Cell store
   assign rd_intent_o      = intent;
   assign rd_intent_bank_o = cur[CELL_W-1];
-  assign rd_must_o        = intent && one_q;
   assign rd_req_o         = data_issue;
   assign rd_cell_o        = cur;
   assign link_re_o        = step && !last_step && link_ahead;
@@ -260,7 +263,7 @@ module gd_ibuf_read
 
   assign issue_o.valid = data_issue || term_issue;
   assign issue_o.mask = mask_q;
-  assign issue_o.bytes = (issued_q + flits_t'(1) == flits_q) ? last_bytes_q : fbytes_t'(FLIT_BYTES);
+  assign issue_o.bytes = (issued_next_q == flits_q) ? last_bytes_q : fbytes_t'(FLIT_BYTES);
   assign done_o = done;
   assign depart_o.valid = done;
   assign depart_o.vl = vl_q;
@@ -271,14 +274,15 @@ module gd_ibuf_read
   assign busy_o = active_q;
 
   `GD_ASSERT(a_grant_when_free, grant_i.valid |-> !active_q || done)
-  `GD_ASSERT(a_one_cell_issued, one_q |-> data_issue || walk)
-  `GD_ASSERT(a_one_cell_done, one_q |-> done)
+  `GD_ASSERT(a_issued_bound, active_q |-> issued_q <= written)
+  `GD_ASSERT(a_next_count, issued_next_q == issued_q + flits_t'(1))
   `GD_ASSERT(a_no_overtake, step |-> issued_q < written)
   `GD_ASSERT(a_follow_cell, step && !last_step && !link_ahead |-> following_q)
   `GD_ASSERT(a_within_length, step |-> issued_q < flits_q)
   `GD_ASSERT(a_term_after_trunc, term_issue |-> written < flits_q)
   `GD_ASSERT(a_discard_silent, discard_q |-> !issue_o.valid)
-  `GD_ASSERT(a_issue_room, issue_o.valid && !one_q |-> room_ok)
+  `GD_ASSERT(a_issue_room, issue_o.valid |-> room_ok)
+  `GD_ASSERT(a_slip_reason, reading && cell_ok && !data_issue |-> !room_ok || blocked)
   `GD_ASSERT(a_read_latency, issue_o.valid |-> ##2 rd_o.valid)
   `GD_ASSERT(a_rd_from_issue, rd_o.valid |-> $past(issue_o.valid, 2))
   `GD_ASSERT_KNOWN(a_grant_known, grant_i.valid)

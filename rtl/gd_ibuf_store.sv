@@ -1,43 +1,42 @@
 // Input buffer cell store: two single-port data banks, a free list per bank, the next-cell links
 // and the flit count of every stored packet. Every arriving flit takes a cell from the bank the
-// read engine is not using. When only the read bank has a free cell, the flit waits in a
-// two-entry skid, and the skid head then wins the bank over a read that can slip a cycle.
+// read engine is not using. When only the read bank has a free cell, the flit waits one cycle in
+// the skid and then wins the bank, and the read slips a cycle.
 
 `include "gd_assert.svh"
 
 module gd_ibuf_store
   import gd_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  wr_t        wr_i,
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  wr_t              wr_i,
     // read engine
-    input  logic       rd_intent_i,
-    input  logic       rd_intent_bank_i,
-    input  logic       rd_must_i,
-    output logic       rd_block_o,
-    input  logic       rd_req_i,
-    input  cell_t      rd_cell_i,
-    output flit_data_t rd_data_o,
-    input  logic       link_re_i,
-    input  cell_t      link_raddr_i,
-    output cell_t      link_rdata_o,
-    input  logic       count_re_i,
-    input  cell_t      count_raddr_i,
-    output flits_t     count_rdata_o,
-    input  logic       free_i,
-    input  cell_t      free_cell_i,
+    input  logic             rd_intent_i,
+    input  logic             rd_intent_bank_i,
+    output logic       [1:0] rd_block_o,
+    input  logic             rd_req_i,
+    input  cell_t            rd_cell_i,
+    output flit_data_t       rd_data_o,
+    input  logic             link_re_i,
+    input  cell_t            link_raddr_i,
+    output cell_t            link_rdata_o,
+    input  logic             count_re_i,
+    input  cell_t            count_raddr_i,
+    output flits_t           count_rdata_o,
+    input  logic             free_i,
+    input  cell_t            free_cell_i,
     // writer state, all from flops
-    output logic       wr_open_o,
-    output cell_t      wr_hcell_o,
-    output flits_t     wr_count_o,
-    output cell_t      wr_last_o,
-    output hcell_t     hcell_o,
-    output logic       commit_o,
-    output vl_t        commit_vl_o,
-    output logic       overrun_o,
-    output logic       idle_o,
-    output logic       init_done_o
+    output logic             wr_open_o,
+    output cell_t            wr_hcell_o,
+    output flits_t           wr_count_o,
+    output cell_t            wr_last_o,
+    output hcell_t           hcell_o,
+    output logic             commit_o,
+    output vl_t              commit_vl_o,
+    output logic             overrun_o,
+    output logic             idle_o,
+    output logic             init_done_o
 );
 
   localparam int unsigned BANK_CELLS = CELLS / 2;
@@ -57,13 +56,13 @@ module gd_ibuf_store
   // Free lists
   logic       [        1:0] fl_pop;
   logic       [        1:0] fl_avail;
-  bank_addr_t               fl_head         [2];
+  bank_addr_t               fl_head        [2];
   logic       [        1:0] fl_push;
-  logic       [COUNT_W-1:0] fl_count        [2];
+  logic       [COUNT_W-1:0] fl_count       [2];
   logic       [        1:0] fl_init_done;
 
   // Skid
-  entry_t                   skid_q          [2];
+  entry_t                   skid_q         [2];
   logic                     skid_rd_ptr_q;
   logic                     skid_wr_ptr_q;
   logic       [        1:0] skid_count_q;
@@ -89,8 +88,9 @@ module gd_ibuf_store
   logic                     cand_valid;
   logic                     cand_end;
   logic                     orphan;
-  logic                     other_low;
-  logic                     share_read_bank;
+  logic       [        1:0] low_q;
+  logic       [        1:0] fuller_q;
+  logic       [        1:0] prefer;
   logic                     have_bank;
   logic                     bank;
   logic                     no_cell;
@@ -106,8 +106,8 @@ module gd_ibuf_store
   // Banks
   logic       [        1:0] bank_req;
   logic       [        1:0] bank_we;
-  bank_addr_t               bank_addr       [2];
-  flit_data_t               bank_rdata      [2];
+  bank_addr_t               bank_addr      [2];
+  flit_data_t               bank_rdata     [2];
   logic                     rd_bank_q;
 
   // Arrays
@@ -137,33 +137,47 @@ module gd_ibuf_store
   // A flit of a packet that has already ended, after an overrun, is dropped here
   assign orphan = !cand.sop && !open_q;
 
-  // Bank steering. A read that can slip gives its bank to the write when the other bank is nearly
-  // full: one-cell reads cannot slip, and a run of them from one bank would otherwise find the
-  // other bank full and overflow the skid.
-  assign other_low = fl_count[!rd_intent_bank_i] < COUNT_W'(BANK_FLOOR);
-  assign share_read_bank = !rd_must_i && fl_avail[rd_intent_bank_i] &&
-      (fl_count[rd_intent_bank_i] > fl_count[!rd_intent_bank_i]);
+  // Bank steering. The write takes the bank the read does not want. When that bank has no free
+  // cell in its heads, the flit waits a cycle in the skid and then takes the read bank, and the
+  // read slips. The read also gives its bank to the write when the other bank runs low and the
+  // read bank has more free cells. Those counts are compared a cycle late, which only affects
+  // the preference.
+  //
+  // No flit of a sender that keeps the credit rule is ever dropped. Credit comes back at the
+  // packet's done, in the cycle its last cell is freed, and reaches the sender cycles later, so
+  // in any cycle the cells of packets not yet done, the skid and the arriving flit together need
+  // at most CELLS cells. Every other cell is on a free list, and a free list with a cell always
+  // has one in its heads. While the skid holds a flit some bank therefore offers a cell, the skid
+  // head commits, and the skid never holds more than one flit. A flit is dropped only when both
+  // free lists are empty, which the rule excludes.
+  always_comb begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      prefer[b] = low_q[1-b] && fuller_q[b];
+      if (skid_has) begin
+        rd_block_o[b] = !orphan && fl_avail[b] && (!fl_avail[1-b] || prefer[b]);
+      end else begin
+        rd_block_o[b] = in_flit && !orphan && fl_avail[b] && fl_avail[1-b] && prefer[b];
+      end
+    end
+  end
 
   always_comb begin
-    have_bank  = 1'b0;
-    bank       = 1'b0;
-    rd_block_o = 1'b0;
-    no_cell    = !fl_avail[0] && !fl_avail[1];
+    have_bank = 1'b0;
+    bank      = 1'b0;
+    no_cell   = !fl_avail[0] && !fl_avail[1];
     if (!rd_intent_i) begin
       have_bank = !no_cell;
       if (fl_avail[0] && fl_avail[1]) begin
-        bank = fl_count[1] > fl_count[0];
+        bank = fuller_q[1];
       end else begin
         bank = fl_avail[1];
       end
-    end else if (fl_avail[!rd_intent_bank_i] && !(other_low && share_read_bank)) begin
+    end else if (rd_block_o[rd_intent_bank_i]) begin
+      have_bank = 1'b1;
+      bank      = rd_intent_bank_i;
+    end else if (fl_avail[!rd_intent_bank_i]) begin
       have_bank = 1'b1;
       bank      = !rd_intent_bank_i;
-    end else if (!orphan && fl_avail[rd_intent_bank_i] && !rd_must_i &&
-                 (skid_has || (other_low && share_read_bank))) begin
-      have_bank  = 1'b1;
-      bank       = rd_intent_bank_i;
-      rd_block_o = 1'b1;
     end
   end
 
@@ -173,7 +187,8 @@ module gd_ibuf_store
   assign direct_wait = !skid_has && in_flit && !orphan && !have_bank && !no_cell;
   assign skid_pop = skid_has && (commit || commit_drop);
 
-  // Skid input; a full skid drops the flit and ends its packet at the skid tail
+  // Skid input; a full skid drops the flit and ends its packet at the skid tail, which the steering
+  // above never lets happen
   always_comb begin
     skid_push  = 1'b0;
     input_drop = 1'b0;
@@ -286,8 +301,14 @@ module gd_ibuf_store
       hcell_report_q <= '0;
       rd_bank_q      <= 1'b0;
       init_done_q    <= 1'b0;
+      low_q          <= '0;
+      fuller_q       <= '0;
     end else begin
       init_done_q <= &fl_init_done;
+      for (int unsigned b = 0; b < 2; b++) begin
+        low_q[b]    <= fl_count[b] < COUNT_W'(BANK_FLOOR);
+        fuller_q[b] <= fl_count[b] > fl_count[1-b];
+      end
       if (skid_pop) begin
         skid_rd_ptr_q <= !skid_rd_ptr_q;
       end
@@ -349,10 +370,13 @@ module gd_ibuf_store
   `GD_ASSERT(a_flit_or_close, !(wr_i.valid && wr_i.close))
   `GD_ASSERT(a_sop_while_closed, commit && cand.sop |-> !open_q)
   `GD_ASSERT(a_bank_port_shared, !(rd_req_i && commit && (bank == rd_cell_i[CELL_W-1])))
-  `GD_ASSERT(a_skid_bound, skid_count_q <= 2'd2)
+  `GD_ASSERT(a_skid_bound, skid_count_q <= 2'd1)
   `GD_ASSERT(a_skid_push_space, skid_push |-> (skid_count_q < 2'd2) || skid_pop)
-  `GD_ASSERT(a_skid_drains, skid_has && !rd_must_i && !no_cell |-> skid_pop)
-  `GD_ASSERT(a_block_reason, rd_block_o |-> rd_intent_i && !rd_must_i && (skid_has || other_low))
+  `GD_ASSERT(a_skid_drains, skid_has |-> skid_pop)
+  `GD_ASSERT(a_no_input_drop, !input_drop)
+  `GD_ASSERT(a_drop_when_empty, commit_drop |-> orphan || (fl_count[0] == '0 && fl_count[1] == '0))
+  `GD_ASSERT(a_block_reason,
+             rd_intent_i && rd_block_o[rd_intent_bank_i] |-> commit && (bank == rd_intent_bank_i))
   `GD_ASSERT(a_count_in_range, 32'(commit_count) <= MAX_PKT_FLITS)
   `GD_ASSERT_KNOWN(a_wr_valid_known, wr_i.valid)
 

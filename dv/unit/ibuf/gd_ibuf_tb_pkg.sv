@@ -107,7 +107,6 @@ package gd_ibuf_tb_pkg;
     ibuf_packet        active;
     ibuf_packet        granted_now;
     bit                engine_busy;
-    bit                one_cell_next;
     rd_expect_t        rd_expect         [      $];
 
     // Credits due and returned in the current session
@@ -120,6 +119,7 @@ package gd_ibuf_tb_pkg;
     // Coverage
     int unsigned       cov_cut_through;
     int unsigned       cov_one_cell_b2b;
+    int unsigned       cov_one_cell_slip;
     int unsigned       cov_term_flit;
     int unsigned       cov_close_eop;
     int unsigned       cov_early_eop;
@@ -236,6 +236,11 @@ package gd_ibuf_tb_pkg;
       return 0;
     endfunction
 
+    // The engine holds a one-cell data packet this cycle
+    function bit one_cell_reading();
+      return active != null && !active.discard && active.flits == 1 && active.issued == 0;
+    endfunction
+
     // Picks the next packet that the credit rule lets start, if any
     function ibuf_packet pick_packet();
       int unsigned vl = $urandom_range(active_vls - 1);
@@ -259,9 +264,7 @@ package gd_ibuf_tb_pkg;
       wr_t    wr = '0;
       ret_t   ret = '0;
       vmask_t tok = '0;
-      grant_t grant = '0;
       pmask_t room = '0;
-      bit     grant_roll;
 
       // flits; a link going down closes the open packet at once
       if (!link_up && tx_pkt != null && !overrun_phase) begin
@@ -282,7 +285,7 @@ package gd_ibuf_tb_pkg;
           close_wait--;
         end
       end else if (sending && (link_up && got_pool || overrun_phase) &&
-                   (!bank_zero_only || one_cell_next || !bank_zero_ready())) begin
+                   (!bank_zero_only || one_cell_reading() || !bank_zero_ready())) begin
         if (tx_pkt == null && $urandom_range(99) < send_percent) begin
           if (overrun_phase) begin
             tx_pkt = (overrun_left != 0) ? new_packet(0, MIN_PKT_BYTES) : null;
@@ -346,9 +349,28 @@ package gd_ibuf_tb_pkg;
         end
       end
 
+      // room at the outputs
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        room[o] = $urandom_range(99) >= room_low_percent;
+      end
+
+      vif.wr <= wr;
+      vif.ret <= ret;
+      vif.tok_ret <= tok;
+      vif.grant <= '0;
+      vif.room <= room;
+    endtask
+
+    // Grant of one cycle, once the other inputs have settled. As in the allocator, the engine is
+    // free again in the cycle of its done.
+    task automatic grant_phase();
+      grant_t grant = '0;
+      bit     grant_roll;
+      bit     free_now = !engine_busy || vif.done;
+
       // grants; runs of one-cell packets from one bank steer the writes into the skid
       grant_roll = $urandom_range(99) < grant_percent;
-      if (granting && (!engine_busy || one_cell_next) && stored.size() != 0 && grant_roll) begin
+      if (granting && free_now && stored.size() != 0 && grant_roll) begin
         int unsigned pick = 0;
         bit found = !bank_zero_only;
         ibuf_packet p;
@@ -374,12 +396,10 @@ package gd_ibuf_tb_pkg;
         end else begin
           pick = $urandom_range(stored.size() - 1);
         end
-        if (!found) begin
-          one_cell_next = 0;
-        end else begin
+        if (found) begin
           p = stored[pick];
           stored.delete(pick);
-          if (one_cell_next) begin
+          if (engine_busy && active != null && active.flits == 1) begin
             cov_one_cell_b2b++;
           end
           p.granted = 1;
@@ -407,22 +427,10 @@ package gd_ibuf_tb_pkg;
           grant.bank = p.bank;
           grant.mask = p.discard ? '0 : p.mask;
           granted_now = p;
-          one_cell_next = p.flits == 1;
         end
-      end else begin
-        one_cell_next = 0;
       end
-
-      // room at the outputs
-      for (int o = 0; o < NUM_PORTS; o++) begin
-        room[o] = $urandom_range(99) >= room_low_percent;
-      end
-
-      vif.wr <= wr;
-      vif.ret <= ret;
-      vif.tok_ret <= tok;
       vif.grant <= grant;
-      vif.room <= room;
+
     endtask
 
     // Outputs of one cycle, after the inputs have settled
@@ -474,11 +482,10 @@ package gd_ibuf_tb_pkg;
               32'(vif.issue.bytes) == active.flit_bytes(k), $sformatf(
               "issue bytes %0d, expected %0d at flit %0d", vif.issue.bytes, active.flit_bytes(k), k
               ));
-          if (active.flits == 1) begin
-            check(cycle == active.grant_cycle + 1, "one-cell packet not issued right after grant");
-          end else begin
-            check((vif.room & active.mask) == active.mask, "flit issued without room");
-            check(cycle > active.grant_cycle, "flit issued in its grant cycle");
+          check((vif.room & active.mask) == active.mask, "flit issued without room");
+          check(cycle > active.grant_cycle, "flit issued in its grant cycle");
+          if (active.flits == 1 && cycle > active.grant_cycle + 1) begin
+            cov_one_cell_slip++;
           end
           if (k < active.data.size()) begin
             check(active.flit_cycle[k] < cycle, "read overtook the write");
@@ -635,6 +642,8 @@ package gd_ibuf_tb_pkg;
       cycle++;
       drive();
       #1;
+      grant_phase();
+      #1;
       sample ();
       if (cycle - last_progress > 20000) begin
         $fatal(1, "ibuf tb: no progress for 20000 cycles at cycle %0d", cycle);
@@ -664,6 +673,8 @@ package gd_ibuf_tb_pkg;
       got_pool = 0;
       sending  = 0;
       drive();
+      #1;
+      grant_phase();
       #1;
       sample ();
       session++;
@@ -704,7 +715,6 @@ package gd_ibuf_tb_pkg;
       active = null;
       granted_now = null;
       engine_busy = 0;
-      one_cell_next = 0;
       tx_pkt = null;
       close_pending = 0;
       link_up = 0;
@@ -804,8 +814,9 @@ package gd_ibuf_tb_pkg;
     endtask
 
     function void report();
-      $display("ibuf coverage: cut-through %0d, one-cell back-to-back %0d, closing flits %0d,",
-               cov_cut_through, cov_one_cell_b2b, cov_term_flit);
+      $display("ibuf coverage: cut-through %0d, one-cell back-to-back %0d, one-cell slips %0d,",
+               cov_cut_through, cov_one_cell_b2b, cov_one_cell_slip);
+      $display("  closing flits %0d,", cov_term_flit);
       $display("  eop after close %0d, early eop %0d, discards %0d (open %0d), skid cycles %0d,",
                cov_close_eop, cov_early_eop, cov_discard, cov_discard_open, cov_skid);
       $display("  blocked reads %0d, most cells held %0d of %0d, advertisements %0d, overruns %0d",

@@ -6,7 +6,7 @@ module tb_ibuf;
   import gd_ibuf_tb_pkg::*;
 
   logic clk = 1'b0;
-  always #1 clk = !clk;
+  always #5 clk = !clk;
 
   gd_ibuf_if bus (.clk(clk));
 
@@ -31,7 +31,7 @@ module tb_ibuf;
   );
 
   assign bus.skid_busy    = dut.u_store.skid_count_q != '0;
-  assign bus.read_blocked = dut.u_store.rd_block_o && dut.u_read.rd_intent_o;
+  assign bus.read_blocked = dut.u_read.rd_intent_o && dut.u_store.rd_block_o[dut.u_read.rd_intent_bank_o];
 
   ibuf_env env;
   int unsigned max_length;
@@ -86,8 +86,8 @@ module tb_ibuf;
     env.granting = 1;
     env.run(1000);
 
-    // from a full buffer, short runs of one-cell reads from bank 0 with a flit arriving in each,
-    // so every arriving flit waits in the skid and some closes find their packet there
+    // from a full buffer, runs of one-cell reads from bank 0 with a flit arriving in each, so the
+    // reads must give bank 0 to the writes and some closes find their packet in the skid
     env.granting = 0;
     env.fill_one_cell = 1;
     env.run(2000);
@@ -99,7 +99,7 @@ module tb_ibuf;
     env.max_length = 2 * FLIT_BYTES;
     env.close_percent = 100;
     env.close_wait_max = 0;
-    env.run_length = 2;
+    env.run_length = 8;
     env.gap_length = 4;
     void'($value$plusargs("bank_run=%d", env.run_length));
     env.run(2000);
@@ -109,8 +109,7 @@ module tb_ibuf;
     env.close_wait_max = 3;
     env.max_length = max_length;
 
-    // The phase leaves bank 1 full, where random one-cell runs from bank 0 would overflow the skid
-    // (listed as a known issue), so the buffer is drained first
+    // every credit back before the random traffic resumes
     env.quiesce();
     env.side_returns = 1;
     env.sending = 1;
@@ -168,6 +167,7 @@ module tb_ibuf;
     env.report();
     goal(env.cov_cut_through, 100, "cut-through reads");
     goal(env.cov_one_cell_b2b, 100, "back-to-back one-cell grants");
+    goal(env.cov_one_cell_slip, 10, "one-cell reads that slipped");
     goal(env.cov_term_flit, 3, "closing flits");
     goal(env.cov_close_eop, 3, "eop on the last flit after a close");
     goal(env.cov_early_eop, 10, "early eop packets");
