@@ -50,6 +50,7 @@ module gd_ibuf
   logic                     commit;
   vl_t                      commit_vl;
   logic                     overrun;
+  logic                     head_lost;
   logic                     store_idle;
   logic                     store_init_done;
   logic                     read_busy;
@@ -85,6 +86,7 @@ module gd_ibuf
       .commit_o        (commit),
       .commit_vl_o     (commit_vl),
       .overrun_o       (overrun),
+      .head_lost_o     (head_lost),
       .idle_o          (store_idle),
       .init_done_o     (store_init_done)
   );
@@ -200,6 +202,10 @@ module gd_ibuf
   `GD_ASSERT(a_no_overrun, credit_up |-> !overrun)
   `GD_ASSERT(a_conforming_kept,
              credit_up && (charged_now <= (UNITS_W + 5)'(BUF_UNITS)) |-> !overrun)
+
+  // rx has already sent the header of a first flit, so losing that flit would make voq pair the
+  // header with the next packet's head cell
+  `GD_ASSERT(a_head_kept, credit_up |-> !head_lost)
 `endif
 
 endmodule

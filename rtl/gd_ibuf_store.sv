@@ -35,6 +35,7 @@ module gd_ibuf_store
     output logic             commit_o,
     output vl_t              commit_vl_o,
     output logic             overrun_o,
+    output logic             head_lost_o,
     output logic             idle_o,
     output logic             init_done_o
 );
@@ -358,6 +359,7 @@ module gd_ibuf_store
   assign commit_o    = commit;
   assign commit_vl_o = cand.sop ? cand.vl : vl_q;
   assign overrun_o   = commit_drop || input_drop;
+  assign head_lost_o = (commit_drop && cand.sop) || (input_drop && wr_i.sop);
   assign init_done_o = init_done_q;
 
   always_comb begin
