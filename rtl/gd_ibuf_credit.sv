@@ -25,6 +25,8 @@ module gd_ibuf_credit
 
   localparam int unsigned VL_W = (NUM_VLS > 1) ? $clog2(NUM_VLS) : 1;
 
+  typedef logic [VL_W-1:0] vl_index_t;
+
   typedef enum logic [1:0] {
     ST_DOWN      = 2'd0,
     ST_DRAIN     = 2'd1,
@@ -45,24 +47,33 @@ module gd_ibuf_credit
   logic    [   VL_W-1:0] pick;
   units_t                adv_units;
 
-  // Round robin over VLs with something to return
+  // Round robin over VLs with something to return: the lowest pending VL from the pointer up,
+  // else the lowest pending VL
   always_comb begin
+    logic upper_found;
+    logic lower_found;
+    vl_index_t upper_pick;
+    vl_index_t lower_pick;
     pending = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       pending[v] = (pend_units_q[v] != '0) || pend_token_q[v];
     end
     send = (state_q == ST_UP) && (pending != '0);
-    pick = rr_q;
-    for (int unsigned k = NUM_VLS; k > 0; k--) begin
-      int unsigned v;
-      v = 32'(rr_q) + k - 1;
-      if (v >= NUM_VLS) begin
-        v = v - NUM_VLS;
+    upper_found = 1'b0;
+    lower_found = 1'b0;
+    upper_pick = rr_q;
+    lower_pick = rr_q;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (pending[v] && !lower_found) begin
+        lower_found = 1'b1;
+        lower_pick  = VL_W'(v);
       end
-      if (pending[v]) begin
-        pick = VL_W'(v);
+      if (pending[v] && (v >= 32'(rr_q)) && !upper_found) begin
+        upper_found = 1'b1;
+        upper_pick  = VL_W'(v);
       end
     end
+    pick = upper_found ? upper_pick : lower_pick;
   end
 
   // Reserve of one VL as advertised
