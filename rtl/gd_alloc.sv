@@ -59,7 +59,6 @@ module gd_alloc
   pmask_t                                    out_last;
   deq_t       [NUM_PORTS-1:0]                last_deq;
   desc_t      [NUM_PORTS-1:0]                granted;
-  logic       [NUM_PORTS-1:0]                one_cell;
   logic       [NUM_PORTS-1:0]                data_grant;
   pmask_t     [NUM_PORTS-1:0]                out_grant;
   pmask_t                                    late_old_q;
@@ -197,7 +196,6 @@ module gd_alloc
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .accept_i  (accept),
-      .one_cell_i(one_cell),
       .done_i    (done_i),
       .in_free_o (in_free),
       .out_free_o(out_free),
@@ -254,8 +252,6 @@ module gd_alloc
         granted[i] |= (uc_grant && accept[i].mask[o]) ? uc_desc[i][o] : NO_DESC;
       end
     end
-
-    assign one_cell[i] = 32'(granted[i].length) <= FLIT_BYTES;
 
     always_comb begin
       grant_o[i] = '0;

@@ -1,6 +1,7 @@
-// Holds on inputs and outputs between a grant and the end of its packet. A one-cell data packet
-// holds nothing past its grant cycle, a longer one holds its input and outputs until done_i, and a
-// discard holds only its input until done_i whatever its length.
+// Holds on inputs and outputs between a grant and the end of its packet. A data packet of any
+// length holds its input and outputs until done_i, and a discard holds only its input. done_i frees
+// them for the matching of the same cycle, so a queue of one-cell packets can be granted every
+// cycle while the read engine stays free to delay an issue.
 
 `include "gd_assert.svh"
 
@@ -11,7 +12,6 @@ module gd_alloc_hold
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  accept_t [NUM_PORTS-1:0] accept_i,
-    input  logic    [NUM_PORTS-1:0] one_cell_i,
     input  logic    [NUM_PORTS-1:0] done_i,
     output pmask_t                  in_free_o,
     output pmask_t                  out_free_o,
@@ -28,28 +28,35 @@ module gd_alloc_hold
   pmask_t                 out_hold_d;
   pmask_t                 out_last_q;
   pmask_t                 out_last_d;
-  pmask_t                 short_q;
-  pmask_t                 short_d;
   deq_t   [NUM_PORTS-1:0] last_deq_q;
   deq_t   [NUM_PORTS-1:0] last_deq_d;
 
+  pmask_t in_ending;
+  pmask_t out_ending;
+
+  // Connections ending in this cycle
   always_comb begin
-    pmask_t released;
+    out_ending = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      in_ending[i] = in_hold_q[i] && done_i[i];
+      out_ending |= in_ending[i] ? conn_q[i] : '0;
+    end
+  end
+
+  always_comb begin
     pmask_t taken;
-    released = '0;
     taken = '0;
     out_last_d = '0;
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       logic data;
       logic held;
       data = (accept_i[i].kind == ACC_UC) || (accept_i[i].kind == ACC_MC);
-      held = (accept_i[i].kind == ACC_DISC) || (data && !one_cell_i[i]);
+      held = (accept_i[i].kind == ACC_DISC) || data;
       in_hold_d[i] = in_hold_q[i];
       conn_d[i] = conn_q[i];
-      if (in_hold_q[i] && done_i[i]) begin
+      if (in_ending[i]) begin
         in_hold_d[i] = 1'b0;
         conn_d[i] = '0;
-        released |= conn_q[i];
       end
       if (held) begin
         in_hold_d[i] = 1'b1;
@@ -59,11 +66,10 @@ module gd_alloc_hold
       if (data) begin
         out_last_d |= accept_i[i].mask;
       end
-      short_d[i] = data && one_cell_i[i];
       last_deq_d[i].valid = accept_i[i].kind != ACC_NONE;
       last_deq_d[i].q = accept_i[i].q;
     end
-    out_hold_d = (out_hold_q & ~released) | taken;
+    out_hold_d = (out_hold_q & ~out_ending) | taken;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,29 +78,27 @@ module gd_alloc_hold
       conn_q <= '0;
       out_hold_q <= '0;
       out_last_q <= '0;
-      short_q <= '0;
       last_deq_q <= '0;
     end else begin
       in_hold_q <= in_hold_d;
       conn_q <= conn_d;
       out_hold_q <= out_hold_d;
       out_last_q <= out_last_d;
-      short_q <= short_d;
       last_deq_q <= last_deq_d;
     end
   end
 
-  assign in_free_o = ~in_hold_q;
-  assign out_free_o = ~out_hold_q;
+  assign in_free_o = ~in_hold_q | in_ending;
+  assign out_free_o = ~out_hold_q | out_ending;
   assign out_last_o = out_last_q;
   assign busy_o = out_hold_q | out_last_q;
   assign last_deq_o = last_deq_q;
 
-  // A done belongs to a held packet or to the one-cell packet granted in the cycle before
+  // A done belongs to a held packet
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
-    `GD_ASSERT(a_done_expected, done_i[i] |-> (in_hold_q[i] || short_q[i]))
-    `GD_ASSERT(a_no_grant_on_held_input, (accept_i[i].kind != ACC_NONE) |-> !in_hold_q[i])
-    `GD_ASSERT(a_no_grant_on_held_output, ((accept_i[i].mask & out_hold_q) == '0))
+    `GD_ASSERT(a_done_expected, done_i[i] |-> in_hold_q[i])
+    `GD_ASSERT(a_no_grant_on_held_input, (accept_i[i].kind != ACC_NONE) |-> in_free_o[i])
+    `GD_ASSERT(a_no_grant_on_held_output, ((accept_i[i].mask & ~out_free_o) == '0))
   end
 
   // Outputs held by one input at a time
