@@ -1,8 +1,8 @@
 // Packet-granular allocator, one matching per cycle. Queue heads are judged and one request per
 // input and output is registered in the request stage, where each output also picks its VL. The
 // matching stage then runs ALLOC_ITERS rounds in the same cycle, steps past the previous cycle's
-// grants so that no entry is granted twice and no credit goes negative, and issues grant, dequeue
-// and debit together.
+// grants so that no entry is granted twice and no credit goes negative, and issues grant and
+// dequeue together. The debit follows from a register in the next cycle.
 
 `include "gd_assert.svh"
 
@@ -65,13 +65,20 @@ module gd_alloc
   logic       [NUM_PORTS-1:0][          1:0] occupancy_q;
   logic       [NUM_PORTS-1:0][    NUM_Q-1:0] hol_wait_q;
 
-  // Credit clamped for the request stage, zero for VLs that do not exist
+  // Credit for the request stage, zero for VLs that do not exist. The debit leaving in this cycle
+  // is not in avail_i yet, so we take it off every VL of its output (tx lowers them all until its
+  // pool figure settles), and the matching stage steps past the grants of the cycle before.
+  debit_t [NUM_PORTS-1:0] debit_d;
+  debit_t [NUM_PORTS-1:0] debit_q;
+
   always_comb begin
     avail = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        avail[o][v] = (avail_i[o][v] > units_t'(AVAIL_MAX)) ? avail_t'(AVAIL_MAX) :
-            avail_t'(avail_i[o][v]);
+        units_t left;
+        left = (!debit_q[o].valid) ? avail_i[o][v] :
+            (avail_i[o][v] > debit_q[o].num_units) ? avail_i[o][v] - debit_q[o].num_units : '0;
+        avail[o][v] = (left > units_t'(AVAIL_MAX)) ? avail_t'(AVAIL_MAX) : avail_t'(left);
       end
     end
   end
@@ -132,8 +139,8 @@ module gd_alloc
         .force_vl_i  (res_vl[o]),
         .vl_o        (chosen_vl[o]),
         .vl_q_o      (chosen_vl_q[o]),
-        .grant_i     (debit_o[o].valid),
-        .units_i     (debit_o[o].num_units)
+        .grant_i     (debit_d[o].valid),
+        .units_i     (debit_d[o].num_units)
     );
   end
 
@@ -275,16 +282,27 @@ module gd_alloc
     end
 
     always_comb begin
-      debit_o[o] = '0;
-      debit_o[o].valid = out_grant[o] != '0;
+      debit_d[o] = '0;
+      debit_d[o].valid = out_grant[o] != '0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (out_grant[o][i]) begin
-          debit_o[o].num_units |= (accept[i].kind == ACC_UC) ? uc_charge[i][o] : mc_charge[i];
+          debit_d[o].num_units |= (accept[i].kind == ACC_UC) ? uc_charge[i][o] : mc_charge[i];
         end
       end
-      debit_o[o].vl = chosen_vl_q[o];
+      debit_d[o].vl = chosen_vl_q[o];
     end
   end
+
+  // Debits leave from flops, a cycle after their grant, because tx needs them early in the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      debit_q <= '0;
+    end else begin
+      debit_q <= debit_d;
+    end
+  end
+
+  assign debit_o = debit_q;
 
   // Late old packets, load figure and head-of-line wait
   pmask_t                            late_old_d;
@@ -351,7 +369,7 @@ module gd_alloc
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check_out
     `GD_ASSERT(a_one_grant_per_output, $onehot0(out_grant[o]))
     `GD_ASSERT(a_grant_output_open,
-               debit_o[o].valid |-> (room_i[o] && out_up_i[o] && !tok_hold_i[o] && out_free[o]))
+               debit_d[o].valid |-> (room_i[o] && out_up_i[o] && !tok_hold_i[o] && out_free[o]))
     `GD_ASSERT(a_credit_not_negative,
                debit_o[o].valid |-> (32'(debit_o[o].vl) < NUM_VLS &&
                                      debit_o[o].num_units <= avail_i[o][debit_o[o].vl[VL_IDX_W-1:0]]))
