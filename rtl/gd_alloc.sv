@@ -335,7 +335,7 @@ module gd_alloc
         end
         count += {31'd0, wanted};
       end
-      occupancy_d[o] = (count >= 4) ? 2'd3 : (count >= 2) ? 2'd2 : 2'(count);
+      occupancy_d[o] = (!out_up_i[o] || count >= 4) ? 2'd3 : (count >= 2) ? 2'd2 : 2'(count);
     end
   end
 
