@@ -182,7 +182,26 @@ module gd_alloc
     end
   end
 
-  // Matching stage
+  // Matching stage. A head that drop marks in this very cycle is not granted as data, because
+  // drop counts it as discarded when it leaves; the discard slot takes it in the next cycle.
+  pmask_t [NUM_PORTS-1:0] uc_marked;
+  pmask_t                 mc_marked;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        uc_marked[i][o] = 1'b0;
+        for (int unsigned v = 0; v < NUM_VLS; v++) begin
+          uc_marked[i][o] |= (uc_req[i][o].vl == vl_t'(v)) && hoq_discard_i[i][o*NUM_VLS+v];
+        end
+      end
+      mc_marked[i] = 1'b0;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        mc_marked[i] |= (mc_req[i].vl == vl_t'(v)) && hoq_discard_i[i][MCQ_BASE+v];
+      end
+    end
+  end
+
   assign out_open = out_free & room_i & out_up_i & ~tok_hold_i;
 
   gd_alloc_match u_match (
@@ -191,6 +210,8 @@ module gd_alloc
       .uc_req_i  (uc_req),
       .mc_req_i  (mc_req),
       .disc_req_i(disc_req),
+      .uc_stop_i (uc_marked),
+      .mc_stop_i (mc_marked),
       .res_i     (res_stage_q),
       .in_free_i (in_free),
       .out_open_i(out_open),
@@ -382,6 +403,7 @@ module gd_alloc
     `GD_ASSERT(
         a_discard_from_slot,
         (accept[i].kind == ACC_DISC) |-> (granted[i].discard || hoq_discard_i[i][deq_o[i].q]))
+    `GD_ASSERT(a_data_not_marked, data_grant[i] |-> !hoq_discard_i[i][deq_o[i].q])
     `GD_ASSERT_KNOWN(a_grant_known, grant_o[i].valid)
   end
 

@@ -12,6 +12,8 @@ module gd_alloc_match
     input  uc_req_t   [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_req_i,
     input  mc_req_t   [NUM_PORTS-1:0]                mc_req_i,
     input  disc_req_t [NUM_PORTS-1:0]                disc_req_i,
+    input  pmask_t    [NUM_PORTS-1:0]                uc_stop_i,
+    input  pmask_t                                   mc_stop_i,
     input  mc_res_t                                  res_i,
     input  pmask_t                                   in_free_i,
     input  pmask_t                                   out_open_i,
@@ -38,7 +40,7 @@ module gd_alloc_match
       logic    repeat_q;
       assign req = uc_req_i[i][o];
       assign repeat_q = last_deq_i[i].valid && (last_deq_i[i].q == uc_queue(o, req.vl));
-      assign uc_live[i][o] = in_free_i[i] && out_open_i[o] && !res_i.mask[o] &&
+      assign uc_live[i][o] = in_free_i[i] && out_open_i[o] && !res_i.mask[o] && !uc_stop_i[i][o] &&
           (repeat_q ? (req.next && (!out_last_i[o] || req.next_fit_after))
                     : (req.head && (!out_last_i[o] || req.head_fit_after)));
     end
@@ -50,7 +52,7 @@ module gd_alloc_match
     assign mc_repeat = last_deq_i[i].valid && (last_deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc.vl));
     assign mc_allowed = ((mc.mask & res_i.mask) == '0) ||
         (res_i.valid && res_i.port == port_t'(i) && res_i.vl == mc.vl);
-    assign mc_live[i] = mc.valid && !mc_repeat && in_free_i[i] && mc_allowed &&
+    assign mc_live[i] = mc.valid && !mc_repeat && !mc_stop_i[i] && in_free_i[i] && mc_allowed &&
         ((mc.mask & ~(out_open_i & (~out_last_i | mc.fit_after))) == '0);
 
     assign disc_live[i] = disc_req_i[i].valid && in_free_i[i] &&
