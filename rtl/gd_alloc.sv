@@ -87,6 +87,7 @@ module gd_alloc
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_elig
     gd_alloc_elig u_elig (
         .cur_bank_i   (rc_i.cur_bank),
+        .faulty_i     (cfg_i.faulty),
         .sl2vl_i      (sl2vl_i),
         .tok_gate_i   (tok_gate_i),
         .out_up_i     (out_up_i),
@@ -398,8 +399,9 @@ module gd_alloc
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check_in
     `GD_ASSERT(a_granted_head_valid, deq_o[i].valid |-> head_i[i][deq_o[i].q].valid)
-    `GD_ASSERT(a_mc_grant_whole_mask,
-               (accept[i].kind == ACC_MC) |-> (granted[i].mask == accept[i].mask))
+    `GD_ASSERT(a_mc_grant_within_mask,
+               (accept[i].kind == ACC_MC) |-> (accept[i].mask != '0 &&
+                                               (accept[i].mask & ~granted[i].mask) == '0))
     `GD_ASSERT(
         a_discard_from_slot,
         (accept[i].kind == ACC_DISC) |-> (granted[i].discard || hoq_discard_i[i][deq_o[i].q]))

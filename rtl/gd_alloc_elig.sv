@@ -1,12 +1,14 @@
 // Judges every queue head of one input, and the entry behind it, against credit, token gate and
 // link state. Each entry takes its output VL from the SL-to-VL map of the bank it was routed with.
-// A head on the discard queue or flagged by drop goes to the discard slot instead.
+// A head on the discard queue or flagged by drop goes to the discard slot instead. A multicast
+// head leaves out the outputs whose link is down and, when it is old, the faulty ones.
 
 module gd_alloc_elig
   import gd_pkg::*;
   import gd_alloc_pkg::*;
 (
     input  logic                     cur_bank_i,
+    input  pmask_t                   faulty_i,
     input  sl2vl_t                   sl2vl_i,
     input  chmask_t                  tok_gate_i,
     input  pmask_t                   out_up_i,
@@ -96,25 +98,27 @@ module gd_alloc_elig
     pmask_t   ready_out;
     pmask_t   fit_out;
     pmask_t   gated_out;
+    pmask_t   copies;
 
     assign desc = head_i[Q].desc;
+    assign copies = desc.mask & out_up_i & ((desc.bank == cur_bank_i) ? ~faulty_i : '1);
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       assign per_out[o] = judge(
           desc.length, 1'b1, desc.bank, map[o][desc.bank][desc.sl], gate[o], avail_i[o], cur_bank_i
       );
-      assign ready_out[o] = per_out[o].ready && out_up_i[o];
+      assign ready_out[o] = per_out[o].ready;
       assign fit_out[o] = per_out[o].fit;
       assign gated_out[o] = per_out[o].ready;
       assign mc_head_o[v].outvl[o] = per_out[o].outvl;
       assign mc_head_o[v].fit_after[o] = per_out[o].fit_after;
     end
 
-    assign mc_head_o[v].mask = desc.mask;
+    assign mc_head_o[v].mask = copies;
     assign mc_head_o[v].ready = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard &&
-        (desc.mask != '0) && ((desc.mask & ~(ready_out & fit_out)) == '0);
+        (copies != '0) && ((copies & ~(ready_out & fit_out)) == '0);
     assign wait_o[Q] = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard &&
-        ((desc.mask & ~gated_out) == '0);
+        (copies != '0) && ((copies & ~gated_out) == '0);
   end
 
   // Discard slot: the discard queue first, then the lowest flagged head
