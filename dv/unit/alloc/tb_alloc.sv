@@ -240,7 +240,9 @@ module tb_alloc;
     env.knobs.down_pct = 2;
     env.knobs.hoq_pct = 20;
     env.knobs.return_pct = 70;
+    env.knobs.stall_pct = 10;
     env.knobs.max_queue = 6;
+    env.cfg.faulty = pmask_t'($urandom()) & pmask_t'($urandom());
     fresh_credit(160 * CELL_UNITS, 4 * CELL_UNITS, 100 * CELL_UNITS);
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
@@ -272,6 +274,7 @@ module tb_alloc;
     env.cfg.vl_high = '0;
     env.cfg.vl_weight = '1;
     env.cfg.high_limit = '0;
+    env.cfg.faulty = '0;
     fresh_credit(1024, 0, 1024);
   endtask
 
@@ -314,12 +317,13 @@ module tb_alloc;
     drain("two multicast", 500);
   endtask
 
-  // A reserving multicast whose input is still busy loses a link, and must let the other output
-  // of its mask go back to its stream
+  // A reserving multicast whose input is still busy loses one output of its mask to a link drop.
+  // It keeps its reservation on the other output and goes there alone once its input frees.
   task automatic test_reservation_drop();
     int unsigned start_count;
     int unsigned idle_count;
     int unsigned mc_count = env.mc_grants;
+    int unsigned to_two;
     int unsigned waited = 0;
     quiet_knobs();
     env.knobs.return_pct  = 100;
@@ -342,15 +346,18 @@ module tb_alloc;
              env.data_grants_to[1] - idle_count);
     env.forced_down[2] = 1'b1;
     staggered_streams(1, 2, 4);
-    start_count = env.data_grants_to[1];
-    staggered_streams(1, 2, 40);
-    env.check(env.data_grants_to[1] >= start_count + 8, $sformatf(
-              "reservation drop: output 1 served %0d packets in 40 cycles",
-              env.data_grants_to[1] - start_count
-              ));
+    to_two  = env.data_grants_to[2];
+    waited = 0;
+    while (env.mc_grants == mc_count && waited < 400) begin
+      staggered_streams(1, 2, 1);
+      waited++;
+    end
+    env.check(env.mc_grants == mc_count + 1, "reservation drop: multicast not granted");
+    env.check(env.data_grants_to[2] == to_two, "reservation drop: output 2 granted while down");
+    $display("alloc: multicast granted to its live output %0d cycles after the link drop",
+             waited + 4);
     env.forced_down[2] = 1'b0;
     drain("reservation drop", 500);
-    env.check(env.mc_grants == mc_count + 1, "reservation drop: multicast not granted");
   endtask
 
   // Share of VL 0 when VL 0 and VL 1 of one output always have a one-cell packet waiting, by

@@ -26,9 +26,12 @@ package tb_alloc_pkg;
     int unsigned jumbo_stall   = 0;  // extra read cycles of every MTU-sized packet
   endclass
 
-  // Downstream credit of one output, by the sender rule of the interface specification
+  // Downstream credit of one output, by the sender rule of the interface specification. tx shows
+  // a debit in its credit figure two cycles after the grant (the debit leaves alloc a cycle late),
+  // so the debits of the last grant cycle stay hidden from avail().
   class credit_model;
     int unsigned outstanding[NUM_VLS];
+    int unsigned hidden[NUM_VLS];
     int unsigned reserve[NUM_VLS];
     int unsigned pool;
     int unsigned cap;
@@ -38,8 +41,18 @@ package tb_alloc_pkg;
       cap  = cap_units;
       foreach (outstanding[v]) begin
         outstanding[v] = 0;
+        hidden[v] = 0;
         reserve[v] = reserve_units;
       end
+    endfunction
+
+    function int unsigned visible(int unsigned vl);
+      return outstanding[vl] - hidden[vl];
+    endfunction
+
+    // Called once per cycle before the grants of the cycle just observed are debited
+    function void reveal();
+      foreach (hidden[v]) hidden[v] = 0;
     endfunction
 
     function automatic int unsigned max2(int unsigned a, int unsigned b);
@@ -53,13 +66,12 @@ package tb_alloc_pkg;
     endfunction
 
     function int unsigned avail(int unsigned vl);
-      int unsigned sum;
+      int unsigned sum = 0;
       int signed   shared;
       int signed   capped;
-      sum = committed();
-      shared = int'(pool) - int'(sum) + int'(max2(outstanding[vl], reserve[vl])) -
-          int'(outstanding[vl]);
-      capped = int'(cap) - int'(outstanding[vl]);
+      foreach (outstanding[v]) sum += max2(visible(v), reserve[v]);
+      shared = int'(pool) - int'(sum) + int'(max2(visible(vl), reserve[vl])) - int'(visible(vl));
+      capped = int'(cap) - int'(visible(vl));
       if (capped < shared) shared = capped;
       return (shared < 0) ? 0 : shared;
     endfunction
@@ -77,10 +89,12 @@ package tb_alloc_pkg;
 
     function void debit(int unsigned vl, int unsigned charge);
       outstanding[vl] += charge;
+      hidden[vl] += charge;
     endfunction
 
+    // Only units that tx has already counted can come back
     function void give_back(int unsigned vl, int unsigned charge);
-      outstanding[vl] -= (charge > outstanding[vl]) ? outstanding[vl] : charge;
+      outstanding[vl] -= (charge > visible(vl)) ? visible(vl) : charge;
     endfunction
   endclass
 
@@ -140,6 +154,9 @@ package tb_alloc_pkg;
     int unsigned debit_units     [NUM_PORTS];
     bit          debit_valid     [NUM_PORTS];
 
+    // Debits the allocator owes in the next cycle
+    debit_t      debit_due       [NUM_PORTS];
+
     // Results
     int unsigned checks;
     int unsigned errors;
@@ -165,6 +182,7 @@ package tb_alloc_pkg;
         hold_left[i] = 0;
         pop_valid[i] = 0;
         debit_valid[i] = 0;
+        debit_due[i] = '0;
         grants_per_input[i] = 0;
         data_grants_to[i] = 0;
       end
@@ -230,6 +248,7 @@ package tb_alloc_pkg;
         done_at[i].delete();
         pop_valid[i]   = 0;
         debit_valid[i] = 0;
+        debit_due[i]   = '0;
       end
       late_expected = '0;
       now.done = '0;
@@ -371,6 +390,7 @@ package tb_alloc_pkg;
           flagged[i][pop_q[i]] = 1'b0;
         end
         pop_valid[i] = 0;
+        credit[i].reveal();
         if (debit_valid[i]) credit[i].debit(debit_vl[i], debit_units[i]);
         debit_valid[i] = 0;
       end
@@ -417,6 +437,23 @@ package tb_alloc_pkg;
       pmask_t used = '0;
       pmask_t late_next = '0;
 
+      // Debits of the grants of the cycle before
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        check(ans.debit[o].valid == debit_due[o].valid && (!debit_due[o].valid ||
+              (ans.debit[o].vl == debit_due[o].vl &&
+               ans.debit[o].num_units == debit_due[o].num_units)), $sformatf(
+              "output %0d debit %0b %0d units on VL %0d, expected %0b %0d on VL %0d",
+              o,
+              ans.debit[o].valid,
+              ans.debit[o].num_units,
+              ans.debit[o].vl,
+              debit_due[o].valid,
+              debit_due[o].num_units,
+              debit_due[o].vl
+              ));
+        debit_due[o] = '0;
+      end
+
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         grant_t g = ans.grant[i];
         desc_t d;
@@ -438,7 +475,7 @@ package tb_alloc_pkg;
               g.hcell,
               d.hcell
               ));
-        check(in_busy_until[i] < cycle, $sformatf("input %0d granted while its packet runs", i));
+        check(in_busy_until[i] <= cycle, $sformatf("input %0d granted while its packet runs", i));
         pop_q[i] = q;
         pop_valid[i] = 1;
         if (trace) begin
@@ -448,7 +485,7 @@ package tb_alloc_pkg;
 
         if (g.discard) begin
           disc_grants++;
-          check(q == DISCQ || (flagged[i][q] && prev.hoq[i][q]), $sformatf(
+          check(q == DISCQ || (flagged[i][q] && now.hoq[i][q]), $sformatf(
                 "input %0d discard of queue %0d that is not marked", i, q));
           check(g.mask == '0, "discard grant with outputs");
           in_busy_until[i] = cycle + 1 + longint'($urandom_range(3));
@@ -457,12 +494,17 @@ package tb_alloc_pkg;
         end
 
         check(q != DISCQ, $sformatf("input %0d discard queue granted as data", i));
-        check(!(flagged[i][q] && prev.hoq[i][q]), $sformatf(
-              "input %0d queue %0d granted as data after drop marked it", i, q));
+        check(!now.hoq[i][q], $sformatf(
+              "input %0d queue %0d granted as data while drop marks it", i, q));
         if (q >= MCQ_BASE) begin
+          // Copies go to the outputs that were up when the request was formed, less the faulty
+          // ones for an old packet
+          pmask_t copies;
+          copies = d.mask & prev.up & ((d.bank == prev.rc.cur_bank) ? ~cfg.faulty : '1);
           mc_grants++;
-          check(g.mask == d.mask, $sformatf(
-                "input %0d multicast granted to %b of %b", i, g.mask, d.mask));
+          check(g.mask == copies, $sformatf(
+                "input %0d multicast granted to %b, copy set %b of mask %b", i, g.mask, copies,
+                d.mask));
         end else begin
           check(g.mask == pmask_t'(1) << (q / NUM_VLS), $sformatf(
                 "input %0d unicast queue %0d granted to mask %b", i, q, g.mask));
@@ -477,24 +519,14 @@ package tb_alloc_pkg;
           data_grants_to[o]++;
           check(!used[o], $sformatf("output %0d granted to two inputs", o));
           used[o] = 1'b1;
-          check(out_busy_until[o] < cycle, $sformatf("output %0d granted while connected", o));
+          check(out_busy_until[o] <= cycle, $sformatf("output %0d granted while connected", o));
           check(now.room[o] && now.up[o], $sformatf("output %0d granted without room or link", o));
           check(!now.hold[o], $sformatf("output %0d granted during a token hold", o));
           if (d.bank != now.rc.cur_bank) begin
             check(now.gate[o*NUM_VLS+outvl], $sformatf(
                   "new packet granted on closed channel %0d.%0d", o, outvl));
           end
-          check(
-              ans.debit[o].valid && ans.debit[o].vl == vl_t'(outvl) &&
-                ans.debit[o].num_units == units_t'(charge),
-              $sformatf(
-              "output %0d debit %0d units on VL %0d, expected %0d on VL %0d",
-              o,
-              ans.debit[o].num_units,
-              ans.debit[o].vl,
-              charge,
-              outvl
-              ));
+          debit_due[o] = '{valid: 1'b1, vl: vl_t'(outvl), num_units: units_t'(charge)};
           check(credit[o].fits(outvl, charge), $sformatf(
                 "output %0d VL %0d overdrawn by %0d units (outstanding %0d)",
                 o,
@@ -510,15 +542,8 @@ package tb_alloc_pkg;
           end
         end
 
-        if (int'(d.length) <= FLIT_BYTES) begin
-          done_at[i].push_back(cycle + 1);
-          for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-            if (g.mask[o]) begin
-              busy_from[o]  = cycle + 1;
-              busy_until[o] = cycle + 1;
-            end
-          end
-        end else begin
+        begin
+          // The read of any packet may slip behind a buffer write
           longint done_cycle = cycle + longint'(pkt_flits(d.length));
           if ($urandom_range(99) < knobs.stall_pct) done_cycle += longint'($urandom_range(1, 3));
           if (int'(d.length) > MAX_PKT_BYTES - FLIT_BYTES)
@@ -536,7 +561,6 @@ package tb_alloc_pkg;
       end
 
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        if (!used[o]) check(!ans.debit[o].valid, $sformatf("output %0d debit without grant", o));
         if (busy_until[o] >= cycle && busy_from[o] <= cycle) begin
           check(ans.busy[o], $sformatf("output %0d not busy while its packet runs", o));
         end
