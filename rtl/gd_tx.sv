@@ -50,7 +50,7 @@ module gd_tx
 
   localparam int unsigned BACKLOG_FLITS_W = FIFO_CNT_W + 1;
   localparam int unsigned BACKLOG_BYTES_W = 13;
-  localparam int unsigned ROOM_FLITS = 2;
+  localparam int unsigned ROOM_FLITS = 1;
 
   // Packets granted to this output whose header has not arrived yet
   localparam int unsigned PKT_CNT_W = 5;
