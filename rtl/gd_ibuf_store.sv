@@ -43,7 +43,6 @@ module gd_ibuf_store
   localparam int unsigned BANK_CELLS = CELLS / 2;
   localparam int unsigned BANK_W = CELL_W - 1;
   localparam int unsigned COUNT_W = $clog2(BANK_CELLS + 1);
-  localparam int unsigned BANK_FLOOR = BANK_CELLS / 8;
 
   typedef logic [BANK_W-1:0] bank_addr_t;
 
@@ -89,9 +88,7 @@ module gd_ibuf_store
   logic                     cand_valid;
   logic                     cand_end;
   logic                     orphan;
-  logic       [        1:0] low_q;
-  logic       [        1:0] fuller_q;
-  logic       [        1:0] prefer;
+  logic                     bank1_fuller_q;
   logic                     have_bank;
   logic                     bank;
   logic                     no_cell;
@@ -140,9 +137,7 @@ module gd_ibuf_store
 
   // Bank steering. The write takes the bank the read does not want. When that bank has no free
   // cell in its heads, the flit waits a cycle in the skid and then takes the read bank, and the
-  // read slips. The read also gives its bank to the write when the other bank runs low and the
-  // read bank has more free cells. Those counts are compared a cycle late, which only affects
-  // the preference.
+  // read slips.
   //
   // No flit of a sender that keeps the credit rule is ever dropped. Credit comes back at the
   // packet's done, in the cycle its last cell is freed, and reaches the sender cycles later, so
@@ -153,12 +148,7 @@ module gd_ibuf_store
   // free lists are empty, which the rule excludes.
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
-      prefer[b] = low_q[1-b] && fuller_q[b];
-      if (skid_has) begin
-        rd_block_o[b] = !orphan && fl_avail[b] && (!fl_avail[1-b] || prefer[b]);
-      end else begin
-        rd_block_o[b] = in_flit && !orphan && fl_avail[b] && fl_avail[1-b] && prefer[b];
-      end
+      rd_block_o[b] = skid_has && !orphan && fl_avail[b] && !fl_avail[1-b];
     end
   end
 
@@ -169,7 +159,7 @@ module gd_ibuf_store
     if (!rd_intent_i) begin
       have_bank = !no_cell;
       if (fl_avail[0] && fl_avail[1]) begin
-        bank = fuller_q[1];
+        bank = bank1_fuller_q;
       end else begin
         bank = fl_avail[1];
       end
@@ -302,14 +292,11 @@ module gd_ibuf_store
       hcell_report_q <= '0;
       rd_bank_q      <= 1'b0;
       init_done_q    <= 1'b0;
-      low_q          <= '0;
-      fuller_q       <= '0;
+      bank1_fuller_q <= 1'b0;
     end else begin
       init_done_q <= &fl_init_done;
-      for (int unsigned b = 0; b < 2; b++) begin
-        low_q[b]    <= fl_count[b] < COUNT_W'(BANK_FLOOR);
-        fuller_q[b] <= fl_count[b] > fl_count[1-b];
-      end
+      // bank with more free cells, for a write the read leaves free to choose
+      bank1_fuller_q <= fl_count[1] > fl_count[0];
       if (skid_pop) begin
         skid_rd_ptr_q <= !skid_rd_ptr_q;
       end
