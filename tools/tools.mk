@@ -16,3 +16,6 @@ tool-versions:
 	@gatesyn --version
 	@eqcheck --version
 	@laypnr -version
+
+# Synthesis: top, file list, SDC, output folder, threads
+SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
