@@ -500,7 +500,7 @@ module tb_net;
     if (!$value$plusargs("CABLE=%d", cable)) cable = 8;
     if (!$value$plusargs("WARMUP=%d", warmup)) warmup = 2000;
     if (!$value$plusargs("AFTER=%d", after)) after = 2000;
-    if (!$value$plusargs("RECONF_LIMIT=%d", reconf_limit)) reconf_limit = 40000;
+    if (!$value$plusargs("RECONF_LIMIT=%d", reconf_limit)) reconf_limit = 20000;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
     queue_cap = 16;
     stub_ports = $test$plusargs("STUB_PORTS");
