@@ -182,7 +182,33 @@ def mutate(code):
     return None, None
 
 
-# Candidate lines
+# Candidate lines, from the committed tree where there is one
+
+def committed():
+    result = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--verify", "-q", "HEAD"],
+                            capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def rtl_sources():
+    if committed():
+        names = subprocess.run(["git", "-C", str(ROOT), "ls-tree", "--name-only", "HEAD", "rtl/"],
+                               capture_output=True, text=True, check=True).stdout.split()
+        paths = [ROOT / name for name in names]
+    else:
+        paths = list((ROOT / "rtl").glob("gd_*.sv"))
+    return sorted(path for path in paths
+                  if re.match(r"gd_\w+\.sv$", path.name) and not EXCLUDED.search(path.name))
+
+
+def source(path):
+    if committed():
+        relative = path.relative_to(ROOT).as_posix()
+        result = subprocess.run(["git", "-C", str(ROOT), "show", f"HEAD:{relative}"],
+                                capture_output=True, text=True)
+        return result.stdout if result.returncode == 0 else None
+    return path.read_text() if path.exists() else None
+
 
 def code_part(text):
     return text.split("//", 1)[0].rstrip()
@@ -197,7 +223,7 @@ def candidates(rtl_files):
     for path in rtl_files:
         in_macro = 0
         reset_indent = None
-        lines = path.read_text().splitlines()
+        lines = source(path).splitlines()
         for number, text in enumerate(lines, start=1):
             code = code_part(text)
             stripped = code.strip()
@@ -296,6 +322,13 @@ def read_table():
     return rows
 
 
+def line_present(row):
+    text = source(ROOT / row["file"])
+    if text is None:
+        return False
+    return any(line.strip() == row["old"] for line in text.splitlines())
+
+
 def write_table(rows):
     with TABLE.open("w") as out:
         out.write(BANNER + "\n")
@@ -307,20 +340,29 @@ def write_table(rows):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--add", type=int, default=0,
-                        help="append this many rows to an existing table, half control")
+                        help="append this many rows to an existing table")
+    parser.add_argument("--kind", choices=["control", "data", "both"], default="both",
+                        help="kind of the added rows; both splits them, control first")
+    parser.add_argument("--drop-gone", action="store_true",
+                        help="remove the rows whose old text is no longer in their file")
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--list", action="store_true", help="print every candidate line")
     args = parser.parse_args()
 
-    rtl_files = sorted(path for path in (ROOT / "rtl").glob("gd_*.sv")
-                       if not EXCLUDED.search(path.name))
-    pool = candidates(rtl_files)
+    pool = candidates(rtl_sources())
     if args.list:
         for row in pool:
             print(f"{row['file']}:{row['line']}\t{row['kind']}\t{row['operator']}\t{row['old']}")
         return 0
 
     existing = read_table()
+    if args.drop_gone:
+        kept = [row for row in existing if line_present(row)]
+        for row in existing:
+            if row not in kept:
+                print(f"{row['id']} leaves the table: its line is gone from {row['file']}")
+        write_table(kept)
+        return 0
     if existing and not args.add:
         print("mutants.tsv exists: rows are only added, with --add N and a new --seed",
               file=sys.stderr)
@@ -332,8 +374,13 @@ def main():
     pool = [row for row in pool if (row["file"], row["old"]) not in taken]
 
     tests = listed_tests()
-    control_count = args.add - args.add // 2 if args.add else CONTROL_ROWS
-    data_count = args.add // 2 if args.add else DATA_ROWS
+    if not args.add:
+        control_count, data_count = CONTROL_ROWS, DATA_ROWS
+    elif args.kind == "both":
+        control_count, data_count = args.add - args.add // 2, args.add // 2
+    else:
+        control_count = args.add if args.kind == "control" else 0
+        data_count = args.add if args.kind == "data" else 0
     picked = []
     for kind, count in (("control", control_count), ("data", data_count)):
         keyed = {f"{row['file']}:{row['line']}": row for row in pool if row["kind"] == kind}
@@ -343,6 +390,9 @@ def main():
             print(f"only {len(chosen)} {kind} lines to draw from", file=sys.stderr)
             return 1
         picked += chosen
+    if not picked:
+        print("nothing to add", file=sys.stderr)
+        return 1
 
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
     for offset, row in enumerate(picked):
