@@ -437,12 +437,14 @@ module gd_voq
   assign mark_down  = take && (rt_head.what == HP_LINK_DOWN);
   assign mark_up    = take && (rt_head.what == HP_LINK_UP);
 
-  // A marker taken in the swap cycle belongs to the next reconfiguration, so it wins over the clear
+  // A marker taken in the swap cycle belongs to the next reconfiguration, so it wins over the clear.
+  // The link counts as down from reset until rx reports it up, because a link that never comes up
+  // gets no down marker.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_arrived_q  <= '0;
       token_returned_q <= '0;
-      down_q           <= 1'b0;
+      down_q           <= 1'b1;
     end else begin
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         token_arrived_q[v] <= (token_arrived_q[v] && !swap_i)
