@@ -53,6 +53,7 @@ module gd_alloc
   mc_req_t    [NUM_PORTS-1:0]                mc_req;
   disc_req_t  [NUM_PORTS-1:0]                disc_req;
   accept_t    [NUM_PORTS-1:0]                accept;
+  vl_t        [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_outvl;
   pmask_t                                    in_free;
   pmask_t                                    out_free;
   pmask_t                                    out_open;
@@ -68,8 +69,8 @@ module gd_alloc
   // Credit for the request stage, zero for VLs that do not exist. The debit leaving in this cycle
   // is not in avail_i yet, so we take it off every VL of its output (tx lowers them all until its
   // pool figure settles), and the matching stage steps past the grants of the cycle before.
-  debit_t [NUM_PORTS-1:0] debit_d;
-  debit_t [NUM_PORTS-1:0] debit_q;
+  debit_t     [NUM_PORTS-1:0]                debit_d;
+  debit_t     [NUM_PORTS-1:0]                debit_q;
 
   always_comb begin
     avail = '0;
@@ -141,6 +142,7 @@ module gd_alloc
         .vl_o        (chosen_vl[o]),
         .vl_q_o      (chosen_vl_q[o]),
         .grant_i     (debit_d[o].valid),
+        .grant_vl_i  (debit_d[o].vl),
         .units_i     (debit_d[o].num_units)
     );
   end
@@ -218,7 +220,8 @@ module gd_alloc
       .out_open_i(out_open),
       .out_last_i(out_last),
       .last_deq_i(last_deq),
-      .accept_o  (accept)
+      .accept_o  (accept),
+      .uc_outvl_o(uc_outvl)
   );
 
   gd_alloc_hold u_hold (
@@ -309,9 +312,9 @@ module gd_alloc
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (out_grant[o][i]) begin
           debit_d[o].num_units |= (accept[i].kind == ACC_UC) ? uc_charge[i][o] : mc_charge[i];
+          debit_d[o].vl |= (accept[i].kind == ACC_UC) ? uc_outvl[i][o] : chosen_vl_q[o];
         end
       end
-      debit_d[o].vl = chosen_vl_q[o];
     end
   end
 
@@ -337,7 +340,7 @@ module gd_alloc
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (out_grant[o][i] && rc_i.active && granted[i].bank == rc_i.cur_bank &&
             tok_gate_i[ch_index(
-                port_t'(o), chosen_vl_q[o]
+                port_t'(o), debit_d[o].vl
             )]) begin
           late_old_d[o] = 1'b1;
         end

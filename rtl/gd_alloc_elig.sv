@@ -100,7 +100,7 @@ module gd_alloc_elig
     pmask_t   gated_out;
     pmask_t   copies;
 
-    assign desc = head_i[Q].desc;
+    assign desc   = head_i[Q].desc;
     assign copies = desc.mask & out_up_i & ((desc.bank == cur_bank_i) ? ~faulty_i : '1);
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out

@@ -31,8 +31,8 @@ module gd_alloc_hold
   deq_t   [NUM_PORTS-1:0] last_deq_q;
   deq_t   [NUM_PORTS-1:0] last_deq_d;
 
-  pmask_t in_ending;
-  pmask_t out_ending;
+  pmask_t                 in_ending;
+  pmask_t                 out_ending;
 
   // Connections ending in this cycle
   always_comb begin

@@ -1,7 +1,8 @@
 // The one-cycle matching loop. Each output grants one requesting input round robin, and each
 // input accepts a multicast only when every output of its mask granted it, otherwise one unicast
 // grant round robin. A queue granted in the previous cycle requests with its second entry, and an
-// output granted in the previous cycle needs room for one more cell of credit.
+// output granted in the previous cycle needs room for one more cell of credit. An output takes a
+// request off its chosen VL only when no request on that VL reaches it.
 
 module gd_alloc_match
   import gd_pkg::*;
@@ -19,7 +20,8 @@ module gd_alloc_match
     input  pmask_t                                   out_open_i,
     input  pmask_t                                   out_last_i,
     input  deq_t      [NUM_PORTS-1:0]                last_deq_i,
-    output accept_t   [NUM_PORTS-1:0]                accept_o
+    output accept_t   [NUM_PORTS-1:0]                accept_o,
+    output vl_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_outvl_o
 );
 
   typedef logic [PORT_W-1:0] ptr_t;
@@ -30,6 +32,7 @@ module gd_alloc_match
   ptr_t   [NUM_PORTS-1:0] in_ptr_d;
 
   pmask_t [NUM_PORTS-1:0] uc_live;
+  pmask_t [NUM_PORTS-1:0] uc_chosen;
   pmask_t                 mc_live;
   pmask_t                 disc_live;
 
@@ -43,6 +46,8 @@ module gd_alloc_match
       assign uc_live[i][o] = in_free_i[i] && out_open_i[o] && !res_i.mask[o] && !uc_stop_i[i][o] &&
           (repeat_q ? (req.next && (!out_last_i[o] || req.next_fit_after))
                     : (req.head && (!out_last_i[o] || req.head_fit_after)));
+      assign uc_chosen[i][o] = repeat_q ? req.next_chosen : req.head_chosen;
+      assign uc_outvl_o[i][o] = repeat_q ? req.next_outvl : req.head_outvl;
     end
 
     mc_req_t mc;
@@ -72,6 +77,8 @@ module gd_alloc_match
   for (genvar r = 0; r < ALLOC_ITERS; r++) begin : g_round
     pmask_t                 mc_round;
     pmask_t [NUM_PORTS-1:0] request;
+    pmask_t [NUM_PORTS-1:0] on_vl;
+    pmask_t [NUM_PORTS-1:0] off_vl;
     pmask_t [NUM_PORTS-1:0] granted_to;
     pmask_t                 out_taken;
 
@@ -82,10 +89,13 @@ module gd_alloc_match
     // Output side
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       for (genvar i = 0; i < NUM_PORTS; i++) begin : g_from
-        assign request[o][i] = in_open[r][i] && out_open[r][o] &&
-            (uc_live[i][o] || (mc_round[i] && mc_req_i[i].mask[o]));
+        assign on_vl[o][i] = in_open[r][i] && out_open[r][o] &&
+            ((uc_live[i][o] && uc_chosen[i][o]) || (mc_round[i] && mc_req_i[i].mask[o]));
+        assign off_vl[o][i] = in_open[r][i] && out_open[r][o] && uc_live[i][o];
         assign granted_to[i][o] = out_grant[r][o][i];
       end
+
+      assign request[o] = (on_vl[o] != '0) ? on_vl[o] : off_vl[o];
 
       gd_alloc_rr #(
           .N(NUM_PORTS)

@@ -36,12 +36,17 @@ package gd_alloc_pkg;
     vl_t [NUM_PORTS-1:0] outvl;
   } mc_eval_t;
 
-  // Registered request of one input toward one output
+  // Registered request of one input toward one output. An entry on the output's chosen VL has
+  // priority, and one on another VL is granted only when the output has no such request.
   typedef struct packed {
     logic head;
+    logic head_chosen;
     logic head_fit_after;
+    vl_t  head_outvl;
     logic next;
+    logic next_chosen;
     logic next_fit_after;
+    vl_t  next_outvl;
     vl_t  vl;
   } uc_req_t;
 

@@ -1,7 +1,8 @@
 // Request stage of one input. For each output we pick one unicast queue whose head is ready, fits
-// the credit and maps to the output's chosen VL, and we register the head's and the second entry's
-// state so that the matching stage can step past a head it granted in the previous cycle. One
-// multicast head and one discard are picked alongside, and a waiting discard holds back the rest.
+// the credit and maps to the output's chosen VL, or any ready head when none does, and we register
+// the head's and the second entry's state so that the matching stage can step past a head it
+// granted in the previous cycle. One multicast head and one discard are picked alongside, and a
+// waiting discard holds back the rest.
 
 module gd_alloc_req
   import gd_pkg::*;
@@ -39,14 +40,18 @@ module gd_alloc_req
 
   // Unicast pick per output
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_uc
+    vmask_t any;
+    vmask_t chosen;
     vmask_t cand;
     vmask_t pick;
 
     for (genvar v = 0; v < NUM_VLS; v++) begin : g_cand
       localparam int unsigned Q = o * NUM_VLS + v;
-      assign cand[v] = uc_head_i[Q].ready && uc_head_i[Q].fit &&
-          (uc_head_i[Q].outvl == chosen_vl_i[o]);
+      assign any[v] = uc_head_i[Q].ready && uc_head_i[Q].fit;
+      assign chosen[v] = any[v] && (uc_head_i[Q].outvl == chosen_vl_i[o]);
     end
+
+    assign cand = (chosen != '0) ? chosen : any;
 
     gd_alloc_rr #(
         .N(NUM_VLS)
@@ -57,18 +62,24 @@ module gd_alloc_req
     );
 
     always_comb begin
+      uc_eval_t head;
       uc_eval_t next;
+      head = '0;
       next = '0;
       uc_req_d[o] = '0;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        head |= pick[v] ? uc_head_i[o*NUM_VLS+v] : NO_EVAL;
         next |= pick[v] ? uc_next_i[o*NUM_VLS+v] : NO_EVAL;
         uc_req_d[o].vl |= pick[v] ? vl_t'(v) : '0;
-        uc_req_d[o].head_fit_after |= pick[v] && uc_head_i[o*NUM_VLS+v].fit_after;
       end
       uc_req_d[o].head = (cand != '0) && !disc_i.valid;
-      uc_req_d[o].next = uc_req_d[o].head && next.ready && next.fit &&
-          (next.outvl == chosen_vl_i[o]);
+      uc_req_d[o].head_chosen = chosen != '0;
+      uc_req_d[o].head_fit_after = head.fit_after;
+      uc_req_d[o].head_outvl = head.outvl;
+      uc_req_d[o].next = uc_req_d[o].head && next.ready && next.fit;
+      uc_req_d[o].next_chosen = next.outvl == chosen_vl_i[o];
       uc_req_d[o].next_fit_after = next.fit_after;
+      uc_req_d[o].next_outvl = next.outvl;
     end
   end
 

@@ -20,6 +20,10 @@ module gd_alloc_vlarb
     output vl_t                       vl_o,
     output vl_t                       vl_q_o,
     input  logic                      grant_i,
+    // Builds with fewer VLs index by the low bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vl_t                       grant_vl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  units_t                    units_i
 );
 
@@ -123,7 +127,8 @@ module gd_alloc_vlarb
   assign vl_o   = choice;
   assign vl_q_o = vl_q;
 
-  // Turn accounting on the grant made with the registered choice
+  // Turn accounting on the VL actually granted, which is the registered choice unless the output
+  // had no request on it
   assign charge = (units_i > units_t'({TURN_W{1'b1}})) ? '1 : turn_t'(units_i);
 
   always_comb begin
@@ -132,7 +137,7 @@ module gd_alloc_vlarb
     turn_vl_d = turn_vl_q;
     used_d = used_q;
     high_run_d = high_run_q;
-    granted = vl_q[VL_IDX_W-1:0];
+    granted = grant_vl_i[VL_IDX_W-1:0];
     high = vl_high_i[granted];
     if (grant_i) begin
       if (new_turn_q || turn_vl_q[high] != granted) begin
