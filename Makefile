@@ -7,6 +7,8 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
+.DEFAULT_GOAL := all
+
 BUILDS := full net small
 FLIST_full := rtl/gd_switch.f
 FLIST_net := rtl/gd_switch_net.f
@@ -14,7 +16,7 @@ FLIST_small := rtl/gd_switch_small.f
 RTL_SV := $(wildcard rtl/*.sv)
 MODELS := $(wildcard dv/model/*.m)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test model clean tool-versions
+.PHONY: all lint lint-verilator lint-slang lint-format elab test model net net8 synth clean tool-versions
 
 all: lint elab test
 
@@ -39,6 +41,26 @@ test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/unit/csr/check_regs.py
 	SIM="$(SIM)" BUILD="$(BUILD)/test" JOBS="$(JOBS)" bash dv/run_tests.sh dv/tests/list.txt
+
+# Network reconfiguration scenarios; the 8x8 mesh runs apart because of its run time
+net:
+	python3 dv/net/routes.py --check
+	@mkdir -p $(BUILD)/net
+	SIM="$(SIM)" BUILD="$(BUILD)/net" JOBS=2 bash dv/run_tests.sh dv/net/list.txt
+
+net8:
+	python3 dv/net/routes.py --check
+	@mkdir -p $(BUILD)/net8
+	SIM="$(SIM)" BUILD="$(BUILD)/net8" JOBS=2 bash dv/run_tests.sh dv/net/list_8x8.txt
+
+# Full-size synthesis, unit by unit and then the top with the units as black boxes
+SYNTH_UNITS := gd_rx gd_route gd_drop gd_voq gd_ibuf gd_alloc gd_xbar gd_tx gd_reconf gd_csr
+SYNTH_THREADS ?= 4
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(foreach u,$(SYNTH_UNITS),$(call SYNTH_RUN,$(u),syn/gd_switch_macros.f,syn/gd_switch.sdc,$(BUILD)/synth/$(u),$(SYNTH_THREADS)) &&) true
+	$(call SYNTH_RUN,gd_switch,syn/gd_switch_macros.f,syn/gd_switch.sdc,$(BUILD)/synth/gd_switch_top,$(SYNTH_THREADS),"$(SYNTH_UNITS)")
 
 # Murphi models of the token protocol, outside CI
 model:
