@@ -30,8 +30,9 @@ module tb_ibuf;
       .init_done_o(bus.init_done)
   );
 
-  assign bus.skid_busy    = dut.u_store.skid_count_q != '0;
-  assign bus.read_blocked = dut.u_read.rd_intent_o && dut.u_store.rd_block_o[dut.u_read.rd_intent_bank_o];
+  assign bus.skid_busy = dut.u_store.skid_count_q != '0;
+  assign bus.read_blocked =
+      dut.u_read.rd_intent_o && dut.u_store.rd_block_o[dut.u_read.rd_intent_bank_o];
 
   ibuf_env env;
   int unsigned max_length;
