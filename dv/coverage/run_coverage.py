@@ -1,0 +1,480 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point coverage of rtl/ over the regression list, in Verilator."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+import threading
+import time
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+# Cover point modules, added to a build whose file list holds the module they bind into
+COVER_BINDS = {
+    "rtl/gd_switch.sv": "dv/coverage/gd_cover_switch.sv",
+    "rtl/gd_csr.sv": "dv/coverage/gd_cover_csr.sv",
+}
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert",
+    "--coverage-line", "--coverage-user", "--no-coverage-toggle",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-CFLAGS", "-O1",
+]
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+# Test list
+
+class Test:
+    def __init__(self, fields):
+        self.name, self.flist, self.top, self.seed, self.mark = fields[:5]
+        self.plusargs = fields[5:]
+        self.build = None
+
+
+def read_list(path):
+    tests = []
+    for raw in Path(path).read_text().splitlines():
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) < 5:
+            sys.exit(f"coverage: cannot parse test list line: {raw}")
+        tests.append(Test(fields))
+    return tests
+
+
+def flist_files(flist):
+    files = []
+    tokens = (ROOT / flist).read_text().split()
+    i = 0
+    while i < len(tokens):
+        token = tokens[i]
+        if token == "-f":
+            files += flist_files(tokens[i + 1])
+            i += 2
+            continue
+        if token.startswith("--timescale"):
+            i += 1 if "=" in token else 2
+            continue
+        if not token.startswith(("+", "-")):
+            files.append(token)
+        i += 1
+    return files
+
+
+# Builds
+
+class Build:
+    def __init__(self, flist, top, build_dir):
+        self.flist = flist
+        self.top = top
+        self.name = f"{Path(flist).stem}.{top}"
+        self.dir = build_dir / "obj" / self.name
+        self.binary = self.dir / f"V{top}"
+        self.sources = flist_files(flist)
+        self.covers = [c for f, c in COVER_BINDS.items() if f in self.sources]
+        self.ok = None
+        self.seconds = 0
+
+    def up_to_date(self):
+        if not self.binary.exists():
+            return False
+        built = self.binary.stat().st_mtime
+        inputs = self.sources + self.covers + [self.flist]
+        return all((ROOT / f).stat().st_mtime < built for f in inputs)
+
+    def run(self, threads, reuse):
+        start = time.time()
+        if reuse and self.up_to_date():
+            self.ok = True
+            say(f"build  {self.name:34s} reused")
+            return
+        self.dir.mkdir(parents=True, exist_ok=True)
+        command = ["verilator", *VERILATOR_FLAGS, "-j", str(threads), "--top-module", self.top,
+                   "-Mdir", str(self.dir), "-f", self.flist, *self.covers]
+        with open(self.dir / "build.log", "w") as log:
+            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        self.seconds = time.time() - start
+        self.ok = result.returncode == 0 and self.binary.exists()
+        verdict = "ok" if self.ok else "FAILED"
+        say(f"build  {self.name:34s} {verdict:6s} {self.seconds:5.0f}s  {self.dir / 'build.log'}")
+
+
+# Test runs
+
+PASS_LINE = re.compile(r"(^|[^a-z])passed", re.I)
+FAIL_LINE = re.compile(r"FAILED|Error|error:")
+
+
+def run_test(test, run_dir, timeout):
+    out = run_dir / test.name
+    out.mkdir(parents=True, exist_ok=True)
+    data = out / "coverage.dat"
+    if data.exists():
+        data.unlink()
+    command = [str(test.build.binary), f"+verilator+seed+{test.seed}", f"+seed={test.seed}",
+               f"+verilator+coverage+file+{data}", *test.plusargs]
+    start = time.time()
+    log_path = out / "sim.log"
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    text = log_path.read_text(errors="replace")
+    passed = (code == 0 and PASS_LINE.search(text) is not None
+              and FAIL_LINE.search(text) is None and data.exists())
+    seconds = time.time() - start
+    verdict = "PASS" if passed else "FAIL"
+    say(f"run    {test.name:34s} {verdict:6s} {seconds:5.0f}s  {log_path}")
+    return test.name, passed, seconds, data
+
+
+# Coverage data
+
+def parse_dat(path):
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for line in Path(path).read_text(encoding="latin-1").splitlines():
+        if not line.startswith("C "):
+            continue
+        match = pattern.match(line)
+        if not match:
+            sys.exit(f"coverage: cannot parse point in {path}: {line[:80]}")
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        fields["count"] = int(match.group(2))
+        points.append(fields)
+    return points
+
+
+def span_lines(point):
+    span = point.get("S")
+    if not span:
+        return [int(point["l"])]
+    lines = []
+    for part in span.split(","):
+        low, _, high = part.partition("-")
+        lines += range(int(low), int(high or low) + 1)
+    return lines
+
+
+class Exclusion:
+    def __init__(self, number, file_glob, selector, reason):
+        self.number = number
+        self.file_glob = file_glob
+        self.selector = selector
+        self.reason = reason
+        self.regex = None
+        self.low = self.high = None
+        if selector.startswith("/") and selector.endswith("/") and len(selector) > 2:
+            self.regex = re.compile(selector[1:-1])
+        else:
+            low, _, high = selector.partition("-")
+            self.low, self.high = int(low), int(high or low)
+        self.used = 0
+
+    def covers(self, path, line, source):
+        if not fnmatch.fnmatch(path, self.file_glob):
+            return False
+        if self.regex is not None:
+            text = source[line - 1] if 0 < line <= len(source) else ""
+            return self.regex.search(text) is not None
+        return self.low <= line <= self.high
+
+
+def read_exclusions(path):
+    exclusions = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 2)
+        if len(parts) < 3 or len(parts[2].split()) < 3:
+            sys.exit(f"coverage: exclusion line {number} needs a file, lines and a written reason")
+        try:
+            exclusions.append(Exclusion(number, *parts))
+        except (ValueError, re.error) as error:
+            sys.exit(f"coverage: exclusion line {number}: {error}")
+    return exclusions
+
+
+def summarize(points, exclusions):
+    """Per RTL file: line and branch items, hit or not, after exclusions."""
+    sources = {}
+    line_hits = defaultdict(dict)
+    branch_hits = defaultdict(dict)
+    excluded = defaultdict(lambda: [0, 0])
+
+    def source_of(path):
+        if path not in sources:
+            sources[path] = (ROOT / path).read_text(errors="replace").splitlines()
+        return sources[path]
+
+    def excluded_by(path, line):
+        for exclusion in exclusions:
+            if exclusion.covers(path, line, source_of(path)):
+                exclusion.used += 1
+                return True
+        return False
+
+    for point in points:
+        path = point.get("f", "")
+        if not path.startswith("rtl/") or point.get("t") == "user":
+            continue
+        count = point["count"]
+        if point.get("t") == "line":
+            for line in span_lines(point):
+                if excluded_by(path, line):
+                    excluded[path][0] += 1
+                    continue
+                line_hits[path][line] = max(line_hits[path].get(line, 0), count)
+        # Case items are decision outcomes too, so they count as branches
+        if point.get("t") == "branch" or (point.get("t") == "line" and point.get("o") == "case"):
+            key = (int(point["l"]), point.get("n", ""), point.get("o", ""))
+            if excluded_by(path, key[0]):
+                excluded[path][1] += 1
+                continue
+            branch_hits[path][key] = branch_hits[path].get(key, 0) + count
+    return line_hits, branch_hits, excluded
+
+
+def uncovered_blocks(lines):
+    blocks = []
+    missed = sorted(line for line, count in lines.items() if count == 0)
+    for line in missed:
+        if blocks and line - blocks[-1][1] <= 2:
+            blocks[-1][1] = line
+        else:
+            blocks.append([line, line])
+    blocks = [(low, high, sum(1 for m in missed if low <= m <= high)) for low, high in blocks]
+    return sorted(blocks, key=lambda block: -block[2])
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def planned_points(path):
+    text = Path(path).read_text()
+    return sorted(set(re.findall(r"``(c_[a-z0-9_]+)``", text)))
+
+
+# Main
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default="dv/tests/list.txt")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--testplan", default="dv/coverage/testplan.rst")
+    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--threads", type=int, default=2, help="compile jobs per build")
+    parser.add_argument("--skip-flist", action="append", default=[],
+                        help="leave out the tests of this file list")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
+    parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--reuse", action="store_true", help="keep builds newer than their sources")
+    args = parser.parse_args()
+
+    started = time.time()
+    jobs = max(1, min(args.jobs, 4))
+    build_dir = (ROOT / args.build).resolve()
+    run_dir = build_dir / "run"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    exclusions = read_exclusions(ROOT / args.exclusions)
+    plan = planned_points(ROOT / args.testplan)
+    if not plan:
+        sys.exit("coverage: the test plan names no cover point")
+
+    tests = read_list(ROOT / args.list)
+    chosen = [t for t in tests if t.mark != "known" and t.flist not in args.skip_flist]
+    for test in tests:
+        if test not in chosen:
+            why = "listed known failure" if test.mark == "known" else "build left out"
+            say(f"skip   {test.name:34s} {why}")
+
+    builds = {}
+    for test in chosen:
+        key = (test.flist, test.top)
+        if key not in builds:
+            builds[key] = Build(test.flist, test.top, build_dir)
+        test.build = builds[key]
+
+    # Builds, largest first, each releasing its tests when it is done
+    results = []
+    lock = threading.Lock()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        def build_then_queue(build):
+            build.run(args.threads, args.reuse)
+            if build.ok:
+                return [pool.submit(run_test, t, run_dir, args.timeout)
+                        for t in chosen if t.build is build]
+            return []
+
+        order = sorted(builds.values(), key=lambda b: -len(b.sources))
+        build_futures = [pool.submit(build_then_queue, b) for b in order]
+        run_futures = []
+        for future in build_futures:
+            run_futures += future.result()
+        for future in run_futures:
+            with lock:
+                results.append(future.result())
+
+    failed_builds = [b.name for b in builds.values() if not b.ok]
+    failed_tests = [name for name, passed, _, _ in results if not passed]
+    ran = [test.name for test in chosen if test.build.ok]
+    missing = [name for name in ran if name not in {r[0] for r in results}]
+
+    # Merge
+    data = [str(d) for _, passed, _, d in results if d.exists()]
+    merged = build_dir / "merged.dat"
+    if not data:
+        sys.exit("coverage: no coverage data was written")
+    subprocess.run(["verilator_coverage", "--write", str(merged), *data], check=True,
+                   stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--write-info", str(build_dir / "merged.info"),
+                    str(merged)], check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--annotate", str(build_dir / "annotated"),
+                    "--annotate-min", "1", str(merged)], check=True, cwd=ROOT,
+                   stdout=subprocess.DEVNULL)
+
+    points = parse_dat(merged)
+    line_hits, branch_hits, excluded = summarize(points, exclusions)
+    rtl_files = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("*.sv"))
+
+    report = []
+    report.append(f"{'file':28s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}"
+                  f" {'excluded':>9s}")
+    total = [0, 0, 0, 0]
+    low_files = []
+    for path in rtl_files:
+        lines = line_hits.get(path, {})
+        branches = branch_hits.get(path, {})
+        if not lines and not branches and path not in excluded:
+            continue
+        lh = sum(1 for c in lines.values() if c)
+        bh = sum(1 for c in branches.values() if c)
+        total[0] += lh
+        total[1] += len(lines)
+        total[2] += bh
+        total[3] += len(branches)
+        lp, bp = percent(lh, len(lines)), percent(bh, len(branches))
+        ex = excluded.get(path, [0, 0])
+        report.append(f"{path:28s} {lh:6d}/{len(lines):<6d} {lp:6.1f} {bh:6d}/{len(branches):<6d}"
+                      f" {bp:6.1f} {ex[0]:4d}/{ex[1]:<4d}")
+        if lp < args.threshold or bp < args.threshold:
+            low_files.append(path)
+    line_total = percent(total[0], total[1])
+    branch_total = percent(total[2], total[3])
+    report.append(f"{'total':28s} {total[0]:6d}/{total[1]:<6d} {line_total:6.1f} "
+                  f"{total[2]:6d}/{total[3]:<6d} {branch_total:6.1f}")
+
+    # Uncovered blocks of the files under the threshold
+    gaps = []
+    for path in low_files:
+        gaps.append(f"{path}:")
+        for low, high, count in uncovered_blocks(line_hits.get(path, {}))[:8]:
+            text = (ROOT / path).read_text(errors="replace").splitlines()[low - 1].strip()
+            gaps.append(f"  {low}-{high} ({count} lines)  {text[:70]}")
+        missed = sorted(k for k, c in branch_hits.get(path, {}).items() if c == 0)
+        if missed:
+            gaps.append("  branches never taken: " +
+                        ", ".join(f"{line} {kind}" for line, _, kind in missed[:20]))
+
+    # Cover points: planned ones must be hit; RTL ones outside the plan are listed
+    user = defaultdict(int)
+    for point in points:
+        if point.get("t") == "user":
+            user[point.get("o", "")] += point["count"]
+    hit_by = defaultdict(list)
+    for name, _, _, path in sorted(results):
+        if not path.exists():
+            continue
+        counts = defaultdict(int)
+        for point in parse_dat(path):
+            if point.get("t") == "user":
+                counts[point.get("o", "")] += point["count"]
+        for point_name, count in counts.items():
+            if count:
+                hit_by[point_name].append(name)
+    cover_lines = []
+    unhit = []
+    for name in plan:
+        if name not in user:
+            cover_lines.append(f"  {name:34s} not in the coverage data")
+            unhit.append(name)
+        else:
+            tests = ", ".join(hit_by[name][:6]) + (" ..." if len(hit_by[name]) > 6 else "")
+            cover_lines.append(f"  {name:34s} {user[name]:8d}  {tests}")
+            if user[name] == 0:
+                unhit.append(name)
+    unplanned = sorted(set(user) - set(plan))
+
+    unused = [e for e in exclusions if e.used == 0]
+
+    out = []
+    out.append("Line and branch coverage of rtl/ (Verilator, merged over the runs below)")
+    out.append("")
+    out.extend(report)
+    out.append("")
+    out.append(f"builds: {', '.join(b.name for b in builds.values())}")
+    out.append(f"tests run: {len(results)}, passed: {len(results) - len(failed_tests)}")
+    out.append("")
+    out.append("cover points of the test plan (hits):")
+    out.extend(cover_lines)
+    if unplanned:
+        out.append("cover points outside the test plan: " + ", ".join(unplanned))
+    if gaps:
+        out.append("")
+        out.append(f"largest uncovered blocks of files under {args.threshold:.0f}%:")
+        out.extend(gaps)
+    out.append("")
+    out.append(f"run time {time.time() - started:.0f}s")
+    text = "\n".join(out)
+    (build_dir / "report.txt").write_text(text + "\n")
+    say("")
+    say(text)
+
+    errors = []
+    if failed_builds:
+        errors.append(f"builds failed: {', '.join(failed_builds)}")
+    if failed_tests or missing:
+        errors.append(f"tests failed: {', '.join(failed_tests + missing)}")
+    if line_total < args.threshold:
+        errors.append(f"line coverage {line_total:.1f}% is below {args.threshold:.0f}%")
+    if branch_total < args.threshold:
+        errors.append(f"branch coverage {branch_total:.1f}% is below {args.threshold:.0f}%")
+    if unhit:
+        errors.append(f"cover points not hit: {', '.join(unhit)}")
+    if unused:
+        errors.append("exclusions that match nothing: lines " +
+                      ", ".join(str(e.number) for e in unused))
+    for error in errors:
+        say(f"coverage: {error}")
+    if errors:
+        sys.exit(1)
+    say("coverage: passed")
+
+
+if __name__ == "__main__":
+    main()
