@@ -5,12 +5,16 @@ class gd_log;
   static int unsigned failures;
   static longint cycle;
   static bit verbose;
+  static int unsigned max_failures = 50;
 
+  // Stop at a bound of failed checks, so that a broken run ends early and its log stays short
   static function void check(bit ok, string what);
     checks++;
     if (!ok) begin
       failures++;
       $error("[%0d] check failed: %s", cycle, what);
+      if (failures >= max_failures)
+        $fatal(1, "TEST stopped after %0d failed checks of %0d", failures, checks);
     end
   endfunction
 

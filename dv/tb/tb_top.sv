@@ -362,13 +362,16 @@ module tb_top;
   // Reconfiguration to the next function while the traffic set up runs
   task automatic reconfigure(int unsigned limit, output bit done);
     int unsigned e;
+    longint started;
     e = env.fw.cur_epoch + 1;
     while (env.model.fns.size() <= e) env.add_function(4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
     env.fw.prepare_reconf();
+    started = env.now;
     env.fw.start_reconf();
     env.fw.wait_done(limit, done);
     gd_log::check(done, $sformatf("reconfiguration to epoch %0d did not finish", e));
     if (!done) return;
+    $display("reconfiguration to epoch %0d done in %0d cycles", e, env.now - started);
 
     // Termination: a token on every active output channel whose link is up
     step(50 + 2 * env.links[0].cable_cycles);
@@ -480,7 +483,7 @@ module tb_top;
     env.sb.window_end = env.now + longint'(window);
     step(window);
     offered = real'(link_rate_fixed(90)) / 1152.0 * real'(window) * real'(NUM_PORTS);
-    drain(100000);
+    drain(50000);
     final_checks('0);
     figure = real'(env.sb.window_bytes) / offered;
     $display("uniform: 256-byte payloads at 90%% of 200 Gb/s, accepted %0.4f of offered (target 0.99)",
@@ -511,7 +514,7 @@ module tb_top;
         continue;
       end
       if (i > 0 && (mtus[i] != mtus[i-1] || vls[i] != vls[i-1])) begin
-        drain(200000);
+        drain(50000);
         env.fw.enable_ports('0);
         wait_links('0, 2000);
         env.model.active_vls = vls[i];
@@ -524,12 +527,12 @@ module tb_top;
                vls[i]);
       traffic(50, MIN_PKT_BYTES, mtus[i] + MIN_PKT_BYTES, 10);
       step(1500);
-      reconfigure(200000, done);
+      reconfigure(50000, done);
       if (!done) break;
       step(1500);
       points++;
     end
-    drain(400000);
+    drain(50000);
     final_checks('0);
     check_no_drops();
     begin
@@ -557,7 +560,7 @@ module tb_top;
     env.model.dep_masks(env.fw.cur_epoch, masks);
     reconfigure(100000, done);
     step(1000);
-    drain(100000);
+    drain(50000);
     final_checks('0);
     worst = 0;
     sum = 0;
@@ -847,7 +850,7 @@ module tb_top;
     step(1500);
     env.fw.write(REG_FAULTY, 32'(avoid));
     env.sb.output_down(f);
-    reconfigure(200000, done);
+    reconfigure(50000, done);
     step(1500);
     drain(200000);
     env.fw.write(REG_FAULTY, 0);
@@ -864,7 +867,7 @@ module tb_top;
     step(1500);
     count = 0;
     for (int i = 0; i < 4; i++) begin
-      reconfigure(200000, done);
+      reconfigure(50000, done);
       if (!done) break;
       count++;
       step(100);
@@ -885,6 +888,7 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 1000000;
     gd_log::verbose = $test$plusargs("VERBOSE");
+    if (!$value$plusargs("MAX_FAILURES=%d", gd_log::max_failures)) gd_log::max_failures = 50;
     env = new();
     env.sb.loose_function = $test$plusargs("LOOSE");
     $display("TEST %s: %0d ports, %0d-byte flits, %0d cells, %0d VLs", test_name, NUM_PORTS,
