@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# Sequential equivalence of one mutant row against the committed RTL, by a SymbiYosys miter
+# usage: dv/mutants/equiv.sh ID MODULE [FLIST]
+set -euo pipefail
+
+id=$1
+module=$2
+flist=${3:-rtl/gd_switch_small.f}
+: "${BUILD:=build/mutants}"
+TABLE=${TABLE:-dv/mutants/mutants.tsv}
+
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
+if [[ -z $row ]]; then
+  echo "no row $id in $TABLE" >&2
+  exit 1
+fi
+IFS=$'\t' read -r _ _ _ file line _ _ old new <<<"$row"
+
+dir=$(mkdir -p "$BUILD/equiv/$id" && cd "$BUILD/equiv/$id" && pwd)
+rm -rf "${dir:?}"/*
+git show "HEAD:rtl/gd_pkg.sv" >"$dir/gd_pkg.sv"
+git show "HEAD:rtl/gd_assert.svh" >"$dir/gd_assert.svh"
+git show "HEAD:$file" >"$dir/gold.sv"
+
+# Same lookup as run.sh: its own line first, else the nearest line with the old text
+at=$(awk -v old="$old" -v want="$line" '
+  { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
+    if (text == old) { d = NR - want; if (d < 0) d = -d
+      if (best == "" || d < bestd) { best = NR; bestd = d } } }
+  END { print best }' "$dir/gold.sv")
+if [[ -z $at ]]; then
+  echo "$id: old text not found in $file" >&2
+  exit 1
+fi
+NEW="$new" awk -v at="$at" 'NR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+  "$dir/gold.sv" >"$dir/gate.sv"
+
+defines=$(grep -oE '^\+define\+[A-Z_]+=[0-9]+' "$flist" | sed 's/^+define+/-D/' | tr '\n' ' ')
+
+# Both copies start in their reset state. Registers without a reset start at zero in both, which
+# is narrower than any common start value, so a pass holds for that start only.
+read_one() {
+  cat <<EOF
+read_slang -DSYNTHESIS $defines -I. gd_pkg.sv $1.sv --top $module
+prep -top $module
+memory -nomap
+flatten
+dffinit -ff \$adff Q ARST_VALUE
+async2sync
+setundef -undriven -init -zero
+rename $module $1
+design -stash $1
+EOF
+}
+
+{
+  printf '[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n'
+  read_one gold
+  read_one gate
+  printf 'design -copy-from gold -as gold gold\n'
+  printf 'design -copy-from gate -as gate gate\n'
+  printf 'miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter\n'
+  printf 'hierarchy -top miter\n\n[files]\n'
+  printf '%s\n' "$dir/gd_pkg.sv" "$dir/gd_assert.svh" "$dir/gold.sv" "$dir/gate.sv"
+} >"$dir/miter.sby"
+
+cd "$dir"
+TMPDIR=/tmp sby -f miter.sby >sby.log 2>&1 || true
+verdict=$(grep -oE 'DONE \((PASS|FAIL|ERROR|UNKNOWN|TIMEOUT)' sby.log | tail -1 | cut -d'(' -f2)
+echo "$id $module: ${verdict:-no verdict}, log in $dir/sby.log"
+[[ $verdict == PASS ]]
