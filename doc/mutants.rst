@@ -1,0 +1,312 @@
+Mutant testing
+==============
+
+We measure how well the tests catch real faults by planting one-line faults (mutants) in a copy
+of the RTL and running one test against each. The 30 lines are drawn at random, once, and kept in
+``dv/mutants/mutants.tsv`` together with the fault and the test that should catch it. Every row in
+that table is a deliberate test bug. None of them is ever applied to the RTL in the repository.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` reads the ``rtl/gd_*.sv`` files of the committed tree, leaving out the
+packages and the RAM, clock and reset wrappers. It keeps the lines of logic on which one of the
+operators below applies, and it skips declarations, loop headers, instance connections, assertions
+and the reset branch of data registers. A line counts as control when it is a condition or a case
+item, or when it writes a state, counter, handshake or credit register, and as data otherwise.
+The candidates of each kind are shuffled with ``shuf`` fed from a fixed pseudo-random stream, then
+taken one unit at a time so that the rows spread over every unit. We take 15 control and 15 data
+lines.
+
+The fault is the first operator of this list that applies to the line:
+
+#. ``==`` and ``!=`` swapped
+#. ``&&`` and ``||`` swapped
+#. ``<=`` (as a comparison), ``<``, ``>=`` and ``>`` moved by one
+#. binary ``+`` and ``-`` swapped
+#. bitwise or reduction ``&`` and ``|`` swapped
+#. ``1'b1``, ``1'b0``, ``'1`` and ``'0`` inverted
+#. a ``!`` or ``~`` dropped
+#. an ``if`` condition inverted
+#. a decimal constant or index bound raised by one
+
+Units with a testbench of their own (alloc, csr, ibuf, reconf) get their small-build unit test.
+The drop unit gets ``top_mtu_violation_small`` and every other unit ``top_uc_random_small``.
+
+The table was committed before the first run. A row leaves it only when its line no longer exists
+or the mutant does not build, and later draws only add rows (``draw.py --drop-gone`` and
+``draw.py --add N --seed S``). Row m20 left because a later change to ``gd_ibuf_store.sv`` removed
+its line, and m31 was drawn with a second seed to replace it. The first draw read the working
+copy, which then held allocator and tx edits that were not yet committed, so that draw cannot be
+repeated from any commit. Since then ``draw.py`` reads only the committed tree.
+
+Running
+-------
+
+``make mutants`` runs ``dv/mutants/run.sh``. It takes a snapshot of the committed tree and first
+runs every test named in the table on the unchanged snapshot, because a row whose test already
+fails proves nothing. Each row then gets its own copy under ``build/mutants/rows/``. The old text
+is looked up at its line, or at the nearest line with exactly that text when the file has moved,
+and a row whose text is gone is reported as gone. The changed copy is built once without running,
+so a build error is reported as such and never as a kill. The test then runs with a wall-clock
+limit of 900 s.
+
+A row is killed when its test fails, including by the testbench's own cycle watchdog. It survives
+when the test passes. A wall-clock time-out, a build error or a test that fails on the unchanged
+tree is reported apart and never counted as a kill. The results go to
+``build/mutants/results.tsv``, and the target fails while any row survives or could not be run.
+A row that is proved equivalent can be listed with its proof in ``dv/mutants/equivalent.tsv`` (id
+and proof, tab-separated), and it is then reported as equivalent instead of survived. No row is
+listed yet. Four rows run at a time, and the 30 rows take about a minute.
+
+Results
+-------
+
+.. list-table:: Mutant results (``make mutants``, commit 2e3f312)
+   :header-rows: 1
+   :widths: 5 7 34 34 20 10
+
+   * - id
+     - unit
+     - old
+     - new
+     - test
+     - result
+   * - m01
+     - ibuf
+     - ``assign room_ok = &(room_i | ~mask_q);``
+     - ``assign room_ok = |(room_i | ~mask_q);``
+     - ibuf_small
+     - killed
+   * - m02
+     - csr
+     - ``read_busy_q <= 1'b1;``
+     - ``read_busy_q <= 1'b0;``
+     - csr_small
+     - killed
+   * - m03
+     - tx
+     - ``pool_valid_q <= 1'b0;``
+     - ``pool_valid_q <= 1'b1;``
+     - top_uc_random_small
+     - survived
+   * - m04
+     - route
+     - ``if (k <= int'(image[9:8]) && !image_port_ok(image[12+4*k+:IMAGE_PORT_W])) begin``
+     - ``if (k <= int'(image[9:8]) || !image_port_ok(image[12+4*k+:IMAGE_PORT_W])) begin``
+     - top_uc_random_small
+     - killed
+   * - m05
+     - alloc
+     - ``(wait_q[S] == wait_t'(MC_WAIT_CYCLES)) ? wait_q[S] : wait_q[S] + wait_t'(1);``
+     - ``(wait_q[S] != wait_t'(MC_WAIT_CYCLES)) ? wait_q[S] : wait_q[S] + wait_t'(1);``
+     - alloc_small
+     - killed
+   * - m06
+     - voq
+     - ``rt_rd_q  <= '0;``
+     - ``rt_rd_q  <= '1;``
+     - top_uc_random_small
+     - survived
+   * - m07
+     - reconf
+     - ``tok_req_q <= '0;``
+     - ``tok_req_q <= '1;``
+     - reconf_small
+     - killed
+   * - m08
+     - xbar
+     - ``if (sel_issue[o][i]) begin``
+     - ``if (!(sel_issue[o][i])) begin``
+     - top_uc_random_small
+     - killed
+   * - m09
+     - rx
+     - ``flit_eop_q   <= 1'b0;``
+     - ``flit_eop_q   <= 1'b1;``
+     - top_uc_random_small
+     - survived
+   * - m10
+     - switch
+     - ``assign init_done = &route_init_done & &ibuf_init_done;``
+     - ``assign init_done = |route_init_done & &ibuf_init_done;``
+     - top_uc_random_small
+     - survived
+   * - m11
+     - drop
+     - ``if (is_pkt) begin``
+     - ``if (!(is_pkt)) begin``
+     - top_mtu_violation_small
+     - survived
+   * - m12
+     - ibuf
+     - ``credit_q <= '0;``
+     - ``credit_q <= '1;``
+     - ibuf_small
+     - killed
+   * - m13
+     - csr
+     - ``REG_FAULTY: cfg_d.faulty = write_data[NUM_PORTS-1:0];``
+     - ``REG_FAULTY: cfg_d.faulty = write_data[NUM_PORTS-2:0];``
+     - csr_small
+     - killed
+   * - m14
+     - tx
+     - ``cnt_q.valid <= send & head.sop & (head_hdr.kind == KIND_UC || head_hdr.kind == KIND_MC);``
+     - ``cnt_q.valid <= send & head.sop & (head_hdr.kind != KIND_UC || head_hdr.kind == KIND_MC);``
+     - top_uc_random_small
+     - survived
+   * - m15
+     - route
+     - ``assign mc_wdata = init_busy_q ? '0 : access.data[NUM_PORTS-1:0];``
+     - ``assign mc_wdata = init_busy_q ? '1 : access.data[NUM_PORTS-1:0];``
+     - top_uc_random_small
+     - survived
+   * - m16
+     - reconf
+     - ``stuck_in_d = '0;``
+     - ``stuck_in_d = '1;``
+     - reconf_small
+     - killed
+   * - m17
+     - route
+     - ``uc_addr[b] = access.index[UC_IDX_W-1:0];``
+     - ``uc_addr[b] = access.index[UC_IDX_W-2:0];``
+     - top_uc_random_small
+     - survived
+   * - m18
+     - alloc
+     - ``gate[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];``
+     - ``gate[o][NUM_VLS-2:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];``
+     - alloc_small
+     - survived
+   * - m19
+     - voq
+     - ``link_we    = link_we | keep_third[q];``
+     - ``link_we    = link_we & keep_third[q];``
+     - top_uc_random_small
+     - killed
+   * - m21
+     - csr
+     - ``assign read_accept = alive_q && !read_busy_q && s_axi_arvalid_i;``
+     - ``assign read_accept = alive_q || !read_busy_q && s_axi_arvalid_i;``
+     - csr_small
+     - killed
+   * - m22
+     - tx
+     - ``pool_q       <= '0;``
+     - ``pool_q       <= '1;``
+     - top_uc_random_small
+     - survived
+   * - m23
+     - rx
+     - ``cause_d   = '0;``
+     - ``cause_d   = '1;``
+     - top_uc_random_small
+     - killed
+   * - m24
+     - drop
+     - ``cause_d = '0;``
+     - ``cause_d = '1;``
+     - top_mtu_violation_small
+     - killed
+   * - m25
+     - xbar
+     - ``mux_d[o] = '0;``
+     - ``mux_d[o] = '1;``
+     - top_uc_random_small
+     - killed
+   * - m26
+     - switch
+     - ``assign cause[p] = rx_cause[p] | drop_cause[p] | ib_cause[p] |``
+     - ``assign cause[p] = rx_cause[p] & drop_cause[p] | ib_cause[p] |``
+     - top_uc_random_small
+     - survived
+   * - m27
+     - reconf
+     - ``is_stale = (first.epoch != target_q) && (first.epoch != cur_q);``
+     - ``is_stale = (first.epoch == target_q) && (first.epoch != cur_q);``
+     - reconf_small
+     - killed
+   * - m28
+     - route
+     - ``mc_we[b]   = 1'b1;``
+     - ``mc_we[b]   = 1'b0;``
+     - top_uc_random_small
+     - survived
+   * - m29
+     - alloc
+     - ``accept_o[i] = '0;``
+     - ``accept_o[i] = '1;``
+     - alloc_small
+     - killed
+   * - m30
+     - voq
+     - ``link_we    = 1'b0;``
+     - ``link_we    = 1'b1;``
+     - top_uc_random_small
+     - killed
+   * - m31
+     - ibuf
+     - ``assign up_o      = state_q == ST_UP;``
+     - ``assign up_o      = state_q != ST_UP;``
+     - ibuf_small
+     - killed
+
+Of the 30 rows, 18 are killed and 12 survive. Every survivor was also run against the 33 small
+and network tests of ``dv/tests/list.txt`` that are not known failures.
+
+Survivors
+---------
+
+Two survivors are caught by tests that are already in the suite, though not by the test their row
+names. m11 (drop, packet condition inverted) fails 13 tests, among them
+``top_faulty_reconf_small``, because with no faulty output and no dead link the drop stage passes
+the route result through unchanged in ``top_mtu_violation_small``. m26 (switch, drop causes ANDed)
+fails 15 tests, among them ``top_mtu_violation_small``, while ``top_uc_random_small`` never drops
+a packet.
+
+Six survivors pass every test and show a gap in the tests:
+
+- m06 (voq). The route FIFO only fills when a route result comes ahead of its head cell. A probe
+  in a copy showed that the FIFO stayed empty through six top-level tests, while the head-cell
+  FIFO held entries in every one. Either a test has to delay the head cell, or it has to be shown
+  that the case cannot happen at the switch level.
+- m14 (tx). Unicast packets are no longer counted in CNT_PKTS_OUT. No test reads that counter.
+- m15 and m28 (route). The initialization sweep sets the multicast table to all ones, or leaves
+  it unwritten, instead of invalid. Every test writes each group it uses before sending to it.
+- m17 (route). A unicast table write to an index in the upper half of the table lands in the
+  lower half. The tests never read back or route through both halves.
+- m18 (alloc). The token gate of the highest VL stays closed, so a new packet on that VL waits
+  for the bank swap. The alloc testbench never opens the gate of that VL alone for a new packet.
+
+Four survivors look equivalent:
+
+- m09 (rx). ``flit_eop_q`` is reloaded in every cycle and read only while ``take`` is high, which
+  needs ``link_prev_q``, and ``link_prev_q`` stays low for two cycles after reset. The miter check
+  below passes for ``gd_rx`` at the small build.
+- m10 (switch). ``init_done`` takes the OR instead of the AND of the route init-done bits. All the
+  route instances run the same sweep from the same reset, so the bits are always equal. This was
+  reasoned only, because a proof needs the whole switch.
+- m22 (tx). ``pool_q`` is set to all ones instead of zero while the link is down. The pool valid
+  bit is cleared there too and holds the exact credit figure at zero until a pool advertisement
+  overwrites ``pool_q``.
+- m03 (tx). ``pool_valid_q`` comes out of reset set. With ``pool_q`` at zero the exact figure is
+  zero anyway, and at the switch level the link is down after reset (``port_en_o`` is low), which
+  clears the bit. Within ``gd_tx_credit`` alone, with the link up at reset and a reserve
+  advertised before the pool, the ``a_pool_rule`` assertion would fire, so the unit by itself is
+  not equivalent.
+
+eqy cannot settle these rows. It matches registers by name and compares the logic between them,
+and a probe with a single register whose reset value was changed from 0 to 1 came back as proved
+equivalent. A reset-value fault is therefore outside what eqy checks here, and its passes on such
+rows are not counted.
+
+``dv/mutants/equiv.sh ID MODULE`` checks a row with a SymbiYosys miter instead. Both the original
+module and the mutant start in their reset state, their outputs are compared in every cycle, and
+``abc pdr`` searches for an unbounded proof. Registers without a reset start at zero in both
+copies, which is narrower than "any common start value", so a pass is a proof for that start only.
+As a check of the method, m23 (rx) and m07 (reconf, a reset value) both fail it with a
+counterexample, as their tests do. For m09 it passes. For m22 and m03 on ``gd_tx_credit`` the
+engine had not decided after 15 minutes, which leaves both rows unproved. m03 is expected to fail
+at the unit level for the reason given above.
