@@ -54,6 +54,7 @@ module gd_alloc
   disc_req_t  [NUM_PORTS-1:0]                disc_req;
   accept_t    [NUM_PORTS-1:0]                accept;
   vl_t        [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_outvl;
+  vl_t        [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_qvl;
   pmask_t                                    in_free;
   pmask_t                                    out_free;
   pmask_t                                    out_open;
@@ -195,7 +196,7 @@ module gd_alloc
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         uc_marked[i][o] = 1'b0;
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
-          uc_marked[i][o] |= (uc_req[i][o].vl == vl_t'(v)) && hoq_discard_i[i][o*NUM_VLS+v];
+          uc_marked[i][o] |= (uc_qvl[i][o] == vl_t'(v)) && hoq_discard_i[i][o*NUM_VLS+v];
         end
       end
       mc_marked[i] = 1'b0;
@@ -221,7 +222,8 @@ module gd_alloc
       .out_last_i(out_last),
       .last_deq_i(last_deq),
       .accept_o  (accept),
-      .uc_outvl_o(uc_outvl)
+      .uc_outvl_o(uc_outvl),
+      .uc_qvl_o  (uc_qvl)
   );
 
   gd_alloc_hold u_hold (
@@ -251,7 +253,7 @@ module gd_alloc
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         uc_desc[i][o] = '0;
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
-          uc_desc[i][o] |= (uc_req[i][o].vl == vl_t'(v)) ? head_i[i][o*NUM_VLS+v].desc : NO_DESC;
+          uc_desc[i][o] |= (uc_qvl[i][o] == vl_t'(v)) ? head_i[i][o*NUM_VLS+v].desc : NO_DESC;
         end
         uc_charge[i][o] = pkt_units(uc_desc[i][o].length);
       end

@@ -1,8 +1,9 @@
 // The one-cycle matching loop. Each output grants one requesting input round robin, and each
 // input accepts a multicast only when every output of its mask granted it, otherwise one unicast
 // grant round robin. A queue granted in the previous cycle requests with its second entry, and an
-// output granted in the previous cycle needs room for one more cell of credit. An output takes a
-// request off its chosen VL only when no request on that VL reaches it.
+// output granted in the previous cycle needs room for one more cell of credit. When that queue has
+// no second entry ready, the head of the request's stand-in queue is offered instead. An output
+// takes a request off its chosen VL only when no request on that VL reaches it.
 
 module gd_alloc_match
   import gd_pkg::*;
@@ -21,7 +22,8 @@ module gd_alloc_match
     input  pmask_t                                   out_last_i,
     input  deq_t      [NUM_PORTS-1:0]                last_deq_i,
     output accept_t   [NUM_PORTS-1:0]                accept_o,
-    output vl_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_outvl_o
+    output vl_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_outvl_o,
+    output vl_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_qvl_o
 );
 
   typedef logic [PORT_W-1:0] ptr_t;
@@ -41,13 +43,18 @@ module gd_alloc_match
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       uc_req_t req;
       logic    repeat_q;
+      logic    use_alt;
+      logic    fit;
       assign req = uc_req_i[i][o];
       assign repeat_q = last_deq_i[i].valid && (last_deq_i[i].q == uc_queue(o, req.vl));
+      assign use_alt = repeat_q && !req.next;
+      assign fit = !repeat_q ? req.head_fit_after : use_alt ? req.alt_fit_after : req.next_fit_after;
       assign uc_live[i][o] = in_free_i[i] && out_open_i[o] && !res_i.mask[o] && !uc_stop_i[i][o] &&
-          (repeat_q ? (req.next && (!out_last_i[o] || req.next_fit_after))
-                    : (req.head && (!out_last_i[o] || req.head_fit_after)));
-      assign uc_chosen[i][o] = repeat_q ? req.next_chosen : req.head_chosen;
-      assign uc_outvl_o[i][o] = repeat_q ? req.next_outvl : req.head_outvl;
+          (!repeat_q ? req.head : use_alt ? req.alt : req.next) && (!out_last_i[o] || fit);
+      assign uc_chosen[i][o] = (repeat_q && !use_alt) ? req.next_chosen : req.head_chosen;
+      assign uc_outvl_o[i][o] = !repeat_q ? req.head_outvl :
+          use_alt ? req.alt_outvl : req.next_outvl;
+      assign uc_qvl_o[i][o] = use_alt ? req.alt_vl : req.vl;
     end
 
     mc_req_t mc;
@@ -161,7 +168,7 @@ module gd_alloc_match
         accept_o[i].kind = ACC_UC;
         accept_o[i].mask = uc_any;
         for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-          accept_o[i].q |= uc_any[o] ? uc_queue(o, uc_req_i[i][o].vl) : '0;
+          accept_o[i].q |= uc_any[o] ? uc_queue(o, uc_qvl_o[i][o]) : '0;
         end
       end
     end

@@ -37,7 +37,9 @@ package gd_alloc_pkg;
   } mc_eval_t;
 
   // Registered request of one input toward one output. An entry on the output's chosen VL has
-  // priority, and one on another VL is granted only when the output has no such request.
+  // priority, and one on another VL is granted only when the output has no such request. The
+  // head of a second queue stands in when the picked queue was just granted and has no second
+  // entry ready.
   typedef struct packed {
     logic head;
     logic head_chosen;
@@ -47,6 +49,10 @@ package gd_alloc_pkg;
     logic next_chosen;
     logic next_fit_after;
     vl_t  next_outvl;
+    logic alt;
+    logic alt_fit_after;
+    vl_t  alt_outvl;
+    vl_t  alt_vl;
     vl_t  vl;
   } uc_req_t;
 

@@ -1,8 +1,8 @@
 // Request stage of one input. For each output we pick one unicast queue whose head is ready, fits
 // the credit and maps to the output's chosen VL, or any ready head when none does, and we register
 // the head's and the second entry's state so that the matching stage can step past a head it
-// granted in the previous cycle. One multicast head and one discard are picked alongside, and a
-// waiting discard holds back the rest.
+// granted in the previous cycle, with the head of another candidate queue as a stand-in. One
+// multicast head and one discard are picked alongside, and a waiting discard holds back the rest.
 
 module gd_alloc_req
   import gd_pkg::*;
@@ -44,6 +44,8 @@ module gd_alloc_req
     vmask_t chosen;
     vmask_t cand;
     vmask_t pick;
+    vmask_t rest;
+    vmask_t alt_pick;
 
     for (genvar v = 0; v < NUM_VLS; v++) begin : g_cand
       localparam int unsigned Q = o * NUM_VLS + v;
@@ -52,6 +54,8 @@ module gd_alloc_req
     end
 
     assign cand = (chosen != '0) ? chosen : any;
+    assign rest = cand & ~pick;
+    assign alt_pick = rest & (~rest + vmask_t'(1'b1));
 
     gd_alloc_rr #(
         .N(NUM_VLS)
@@ -64,13 +68,17 @@ module gd_alloc_req
     always_comb begin
       uc_eval_t head;
       uc_eval_t next;
+      uc_eval_t alt;
       head = '0;
       next = '0;
+      alt = '0;
       uc_req_d[o] = '0;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         head |= pick[v] ? uc_head_i[o*NUM_VLS+v] : NO_EVAL;
         next |= pick[v] ? uc_next_i[o*NUM_VLS+v] : NO_EVAL;
+        alt |= alt_pick[v] ? uc_head_i[o*NUM_VLS+v] : NO_EVAL;
         uc_req_d[o].vl |= pick[v] ? vl_t'(v) : '0;
+        uc_req_d[o].alt_vl |= alt_pick[v] ? vl_t'(v) : '0;
       end
       uc_req_d[o].head = (cand != '0) && !disc_i.valid;
       uc_req_d[o].head_chosen = chosen != '0;
@@ -80,6 +88,9 @@ module gd_alloc_req
       uc_req_d[o].next_chosen = next.outvl == chosen_vl_i[o];
       uc_req_d[o].next_fit_after = next.fit_after;
       uc_req_d[o].next_outvl = next.outvl;
+      uc_req_d[o].alt = uc_req_d[o].head && (rest != '0);
+      uc_req_d[o].alt_fit_after = alt.fit_after;
+      uc_req_d[o].alt_outvl = alt.outvl;
     end
   end
 
@@ -126,7 +137,8 @@ module gd_alloc_req
     if (accept_i.kind == ACC_UC) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         if (accept_i.mask[o]) begin
-          uc_ptr_d[o] = vl_idx_t'(next_vl(uc_req_q[o].vl));
+          uc_ptr_d[o] = vl_idx_t'(next_vl((accept_i.q == uc_queue(o, uc_req_q[o].vl)) ?
+                                          uc_req_q[o].vl : uc_req_q[o].alt_vl));
         end
       end
     end
