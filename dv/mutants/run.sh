@@ -100,7 +100,7 @@ run_row() {
     case $verdict in
       fail)
         result="killed"
-        grep -q 'watchdog' "$dir/$test.log" && note="${note:+$note, }by the cycle watchdog" ;;
+        grep -qE 'watchdog,? no end after' "$dir/$test.log" && note="${note:+$note, }by the cycle watchdog" ;;
       pass) result="survived" ;;
       *) result=$verdict ;;
     esac
