@@ -83,29 +83,47 @@ scenario               network      Rold                        Rnew
 
 A 4 x 4 torus has no single center switch, and we take switch 10 (column 2, row 2).
 
-A mesh leaves ports open at its border. Those links never come up, and their input channels must
-count as processed. The switch does not yet do this (see the known issues), so each mesh scenario
-also runs with ``+STUB_PORTS``, which puts an idle NIC on every open port. Such a NIC carries no
+A mesh leaves ports open at its border. Their links never come up, so their input channels count
+as processed from the start. Each mesh scenario also runs with ``+STUB_PORTS``, which puts an
+idle NIC on every open port, so that every link of every switch is up. Such a NIC carries no
 traffic and only answers the start token with its own tokens.
 
-``make net`` runs the 4 x 4 scenarios and two heavier variants, and ``make net8`` runs the 8 x 8
-mesh, which takes longer. Both first check that the case files match the generator.
+The network tests send unicast packets on deterministic VLs with every link up throughout. Multicast,
+adaptive VLs, faulty outputs and links that go down during a reconfiguration are left to the
+single-switch tests.
+
+``make net`` runs the 4 x 4 scenarios and three heavier variants, and ``make net8`` runs the 8 x 8
+mesh, which takes longer. Both first check that the case files match the generator. The heavier
+variants offer 70% to 100% of the line rate, with cables of 0 or 20 cycles.
 
 Results
 -------
 
-Measured with ``make net`` and ``make net8`` at seed 1 (load variants at seeds 2 and 4), 30% of
-the 200 Gb/s line rate offered by every host unless noted. The reconfiguration time runs from
-the RECONF_START write to the last RECONF_DONE. Run times are wall-clock with two simulations in
-parallel.
+The figures below were measured with ``make net`` (the first ten runs) and ``make net8`` (the
+8 x 8 runs), with the seeds of the test lists. The load is the share of the 200 Gb/s line rate
+offered by every host. The reconfiguration time runs from the RECONF_START write to the last
+RECONF_DONE. Run times are wall-clock with two simulations in parallel, so ``make net`` takes about
+2.5 minutes and ``make net8`` about 3.5 minutes. Every run passed.
 
 .. table:: Scenario results
 
-   ============================== ======= ============= ========== ======== ========
-   run                            result  reconf cycles packets    old late run time
-   ============================== ======= ============= ========== ======== ========
-   RESULTS_TABLE
-   ============================== ======= ============= ========== ======== ========
+   ========================= =============== ======= ============== ======== ========= =========
+   run                       load            result  reconf cycles  packets  old late  run time
+   ========================= =============== ======= ============== ======== ========= =========
+   net_torus4_ud             30%, cable 8    PASS    262            7021     136       28 s
+   net_mesh4_ud              30%, cable 8    PASS    311            7112     175       28 s
+   net_mesh4_xy_ud           30%, cable 8    PASS    269            7001     165       32 s
+   net_mesh4_xy_yx           30%, cable 8    PASS    269            6925     165       27 s
+   net_mesh4_ud_stub         30%, cable 8    PASS    319            7036     159       23 s
+   net_mesh4_xy_ud_stub      30%, cable 8    PASS    263            6926     182       33 s
+   net_mesh4_xy_yx_stub      30%, cable 8    PASS    263            6994     182       37 s
+   net_torus4_ud_load70      70%, cable 0    PASS    163            15978    183       33 s
+   net_mesh4_ud_load100      100%, cable 20  PASS    1614           23927    1553      38 s
+   net_mesh4_xy_yx_load100   100%, cable 20  PASS    466            23983    984       23 s
+   net_mesh8_ud              30%, cable 8    PASS    678            31893    1162      83 s
+   net_mesh8_ud_stub         30%, cable 8    PASS    700            31773    1144      72 s
+   net_mesh8_ud_load80       80%, cable 20   PASS    4990           56612    8130      133 s
+   ========================= =============== ======= ============== ======== ========= =========
 
-"Old late" counts old packets delivered after the start. The plain mesh runs fail as described above
-and are listed as known failures.
+"Old late" counts old packets delivered after the start, which shows how much old traffic was
+still in the network when the switches began to change function.
