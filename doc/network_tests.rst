@@ -89,8 +89,8 @@ idle NIC on every open port, so that every link of every switch is up. Such a NI
 traffic and only answers the start token with its own tokens.
 
 The network tests send unicast packets on deterministic VLs with every link up throughout. Multicast,
-adaptive VLs, faulty outputs and links that go down during a reconfiguration are left to the
-single-switch tests.
+adaptive VLs, faulty outputs and links that go down during a reconfiguration are not exercised
+here.
 
 ``make net`` runs the 4 x 4 scenarios and three heavier variants, and ``make net8`` runs the 8 x 8
 mesh, which takes longer. Both first check that the case files match the generator. The heavier
