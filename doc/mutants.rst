@@ -254,7 +254,8 @@ Results
      - killed
 
 Of the 30 rows, 18 are killed and 12 survive. Every survivor was also run against the 33 small
-and network tests of ``dv/tests/list.txt`` that are not known failures.
+and network tests of ``dv/tests/list.txt`` that are not known failures. The full-build tests were
+not run on them. Until the survivors get new tests, proofs or waivers, ``make mutants`` fails.
 
 Survivors
 ---------
@@ -266,7 +267,7 @@ the route result through unchanged in ``top_mtu_violation_small``. m26 (switch, 
 fails 15 tests, among them ``top_mtu_violation_small``, while ``top_uc_random_small`` never drops
 a packet.
 
-Six survivors pass every test and show a gap in the tests:
+Six survivors pass all 33 of those tests and show a gap in the tests:
 
 - m06 (voq). The route FIFO only fills when a route result comes ahead of its head cell. A probe
   in a copy showed that the FIFO stayed empty through six top-level tests, while the head-cell
@@ -291,11 +292,12 @@ Four survivors look equivalent:
 - m22 (tx). ``pool_q`` is set to all ones instead of zero while the link is down. The pool valid
   bit is cleared there too and holds the exact credit figure at zero until a pool advertisement
   overwrites ``pool_q``.
-- m03 (tx). ``pool_valid_q`` comes out of reset set. With ``pool_q`` at zero the exact figure is
-  zero anyway, and at the switch level the link is down after reset (``port_en_o`` is low), which
-  clears the bit. Within ``gd_tx_credit`` alone, with the link up at reset and a reserve
-  advertised before the pool, the ``a_pool_rule`` assertion would fire, so the unit by itself is
-  not equivalent.
+- m03 (tx). ``pool_valid_q`` comes out of reset set. With ``pool_q`` at zero the exact figure
+  cannot rise above zero, because each VL's headroom is at most the sum of the reserves that is
+  taken off the pool. At the switch level the link is also down after reset (``port_en_o`` is
+  low), which clears the bit. The outputs stay the same, but with the link up at reset and a
+  reserve advertised before the pool, the ``a_pool_rule`` assertion would fire, so a test of
+  ``gd_tx_credit`` alone with assertions on could tell the two apart.
 
 eqy cannot settle these rows. It matches registers by name and compares the logic between them,
 and a probe with a single register whose reset value was changed from 0 to 1 came back as proved
@@ -308,5 +310,4 @@ module and the mutant start in their reset state, their outputs are compared in 
 copies, which is narrower than "any common start value", so a pass is a proof for that start only.
 As a check of the method, m23 (rx) and m07 (reconf, a reset value) both fail it with a
 counterexample, as their tests do. For m09 it passes. For m22 and m03 on ``gd_tx_credit`` the
-engine had not decided after 15 minutes, which leaves both rows unproved. m03 is expected to fail
-at the unit level for the reason given above.
+engine had not decided after 15 minutes, which leaves both rows unproved.
