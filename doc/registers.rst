@@ -124,7 +124,7 @@ reduced build in which ``NUM_VLS`` such reserves would take more than three quar
    0x0110                     ADAPTIVE_VLS        RW     0x00000000  adaptive VLs, one bit per VL
    0x0114                     RESERVE             RW     0x00000042  per-VL reserve in 64-byte units, [15:0]
    0x0118                     VL_CAP              RW     0x000001BA  per-VL credit cap in 64-byte units, [15:0]
-   0x011C                     BACKLOG             RW     0x02800009  output backlog caps (fields below)
+   0x011C                     BACKLOG             RW     0x0300000A  output backlog caps (fields below)
    0x0120                     HOQ_LIMIT           RW     0x00000000  head-of-queue lifetime in 256-cycle units,
                                                                      [15:0], 0 is off
    0x0124                     WDOG_LIMIT          RW     0x00000000  watchdog limit in cycles, 0 is off
@@ -208,8 +208,8 @@ Fields
    ======= ===== =======================================
    bits    field meaning
    ======= ===== =======================================
-   [3:0]   FLITS backlog cap in flits, reset 9
-   [26:16] BYTES backlog cap in bytes, reset 640
+   [3:0]   FLITS backlog cap in flits, reset 10
+   [26:16] BYTES backlog cap in bytes, reset 768
    ======= ===== =======================================
 
 .. table:: IRQ fields

@@ -83,8 +83,8 @@ package gd_pkg;
   localparam int unsigned VL_CAP_DEFAULT = RESERVE_DEFAULT + LOOP_CELLS * CELL_UNITS;
 
   // Output backlog cap defaults: whichever limit is reached first
-  localparam int unsigned BACKLOG_FLITS_DEFAULT = 9;
-  localparam int unsigned BACKLOG_BYTES_DEFAULT = 640;
+  localparam int unsigned BACKLOG_FLITS_DEFAULT = 10;
+  localparam int unsigned BACKLOG_BYTES_DEFAULT = 768;
 
   // Scalar types
   typedef logic [LEN_W-1:0] len_t;

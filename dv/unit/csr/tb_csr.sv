@@ -400,7 +400,7 @@ module tb_csr;
     read_expect(ADAPTIVE_VLS, 0, OKAY, "ADAPTIVE_VLS reset");
     read_expect(RESERVE, EXP_RESERVE, OKAY, "RESERVE reset");
     read_expect(VL_CAP, EXP_VL_CAP, OKAY, "VL_CAP reset");
-    read_expect(BACKLOG, (640 << 16) | 9, OKAY, "BACKLOG reset");
+    read_expect(BACKLOG, (768 << 16) | 10, OKAY, "BACKLOG reset");
     read_expect(HOQ_LIMIT, 0, OKAY, "HOQ_LIMIT reset");
     read_expect(WDOG_LIMIT, 0, OKAY, "WDOG_LIMIT reset");
     read_expect(VL_HIGH, 0, OKAY, "VL_HIGH reset");
@@ -417,8 +417,8 @@ module tb_csr;
     read_expect(CNT_CAUSE, 0, OKAY, "cause counter reset");
     read_expect(CNT_START_DUP, 0, OKAY, "switch counter reset");
     check(
-        32'(cfg.mtu) == 4096 && 32'(cfg.active_vls) == NUM_VLS && cfg.backlog_flits == 4'd9 &&
-          cfg.backlog_bytes == 11'd640 && cfg.vl_weight[0] == 8'd1 &&
+        32'(cfg.mtu) == 4096 && 32'(cfg.active_vls) == NUM_VLS && cfg.backlog_flits == 4'd10 &&
+          cfg.backlog_bytes == 11'd768 && cfg.vl_weight[0] == 8'd1 &&
           32'(cfg.reserve) == EXP_RESERVE && 32'(cfg.vl_cap) == EXP_VL_CAP,
         "cfg_o reset values");
     check(sl2vl == '0 && all_masks_zero(), "SL-to-VL maps and masks reset to zero");
