@@ -2,6 +2,9 @@
 
 # Simulator: compile and run in one call, exit 1 on $error or a failed assertion
 SIM := poppy sim
+# Simulator, build only: exits 1 on a compile or elaboration error
+SIM_CHECK := poppy sim --lint-only
+
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
 # Design read and structural checks: no latch, loop, undriven or multiply driven net
@@ -19,3 +22,7 @@ tool-versions:
 
 # Synthesis: top, file list, SDC, output folder, threads
 SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
+
+# Layout: the stock OpenROAD flow on the router, in folder $(1), from netlist $(2)
+PNR_RUN = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  GD_NETLIST=$(2) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=4
