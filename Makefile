@@ -16,7 +16,7 @@ FLIST_small := rtl/gd_switch_small.f
 RTL_SV := $(wildcard rtl/*.sv)
 MODELS := $(wildcard dv/model/*.m)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test model net net8 synth clean tool-versions
+.PHONY: all lint lint-verilator lint-slang lint-format elab test coverage mutants model net net8 synth clean tool-versions
 
 all: lint elab test
 
@@ -41,6 +41,19 @@ test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/unit/csr/check_regs.py
 	SIM="$(SIM)" BUILD="$(BUILD)/test" JOBS="$(JOBS)" bash dv/run_tests.sh dv/tests/list.txt
+
+# Line, branch and cover point coverage in Verilator; the full-size top-level build is left out
+COV_SKIP := dv/tb/tb_full.f
+
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs 4 \
+	  $(addprefix --skip-flist ,$(COV_SKIP))
+
+# Planted one-line faults, each run on its own copy of the tree
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	SIM="$(SIM)" SIM_CHECK="$(SIM_CHECK)" BUILD="$(BUILD)/mutants" JOBS=4 bash dv/mutants/run.sh
 
 # Network reconfiguration scenarios; the 8x8 mesh runs apart because of its run time
 net:
