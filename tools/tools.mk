@@ -20,8 +20,8 @@ tool-versions:
 	@eqcheck --version
 	@laypnr -version
 
-# Synthesis: top, file list, SDC, output folder, threads
-SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
+# Synthesis: top, file list, SDC, output folder, threads, modules kept as black boxes
+SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(6)
 
 # Layout: the stock OpenROAD flow on the router, in folder $(1), from netlist $(2)
 PNR_RUN = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
