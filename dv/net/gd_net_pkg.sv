@@ -229,7 +229,7 @@ package gd_net_pkg;
         end
       end
 
-      // Path lengths, following the tables; a loop or a bad port is a broken case file
+      // Path lengths, following the tables. A loop or a bad port means a broken case file.
       for (int f = 0; f < 2; f++)
         for (int src = 0; src < num_switches; src++)
           for (int dst = 0; dst < num_switches; dst++) begin

@@ -166,7 +166,7 @@ def check_acyclic(net, hops, label):
         upstream = int(net.neighbour[s, inport])
         graph[index[(upstream, int(net.far_port[inport]))], index[(int(s), int(out))]] = True
 
-    # Peel channels without predecessors; whatever is left holds a cycle
+    # Peel channels without predecessors, and whatever is left holds a cycle
     alive = np.ones(len(links), dtype=bool)
     while True:
         indegree = graph[alive][:, alive].sum(axis=0)

@@ -280,7 +280,8 @@ module tb_net;
   endfunction
 
   // The packet is tagged with its source and sequence, and takes the host's epoch as its
-  // function. The destination's scoreboard expects it; the source's only counts it.
+  // function. The destination's scoreboard expects it. The source's NIC also registers it with
+  // its own scoreboard when sent, where nothing reads it back.
   function automatic void inject(int unsigned s, int unsigned pick, int unsigned length);
     gd_packet     p;
     gd_net_record r;
@@ -568,7 +569,7 @@ module tb_net;
     wait fork;
     step(warmup / 2);
 
-    // Start at one switch; the start tokens reach the rest
+    // Start at one switch, and the start tokens reach the rest
     t_start = cycle;
     $display("[%0d] RECONF_START at switch %0d", cycle, start_switch);
     firmware[start_switch].start_reconf();
