@@ -33,11 +33,6 @@ module gd_ibuf_fv
   // freed first and can head a new packet while the rest of the old one is still being read
   typedef logic [CELL_W:0] tag_t;
 
-`ifdef GD_FV_MULTI
-  localparam int unsigned PKT_MIN = 2;
-`else
-  localparam int unsigned PKT_MIN = 1;
-`endif
 
   // Unit under test
   cfg_t                             cfg;
@@ -118,8 +113,8 @@ module gd_ibuf_fv
   // Credit rule of the sender for the packet it may start now
   always_comb begin
     new_flits = send_flits_i;
-    if (32'(new_flits) < PKT_MIN) begin
-      new_flits = 3'(PKT_MIN);
+    if (new_flits == '0) begin
+      new_flits = 3'd1;
     end else if (32'(new_flits) > PKT_MAX) begin
       new_flits = 3'(PKT_MAX);
     end

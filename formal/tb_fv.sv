@@ -46,6 +46,7 @@ module tb_fv;
   int unsigned               departures;
   int unsigned               discards;
   int unsigned               overruns;
+  bit                        bank_run;
 
   gd_reconf_fv u_reconf (
       .clk_i       (clk),
@@ -126,24 +127,33 @@ module tb_fv;
     logic [CELLS-1:0] queued;
     int unsigned      start;
     int unsigned      pick;
+    logic             found;
     ib_link_up    <= chance(20);
     ib_reserve    <= 4'($urandom % 5);
     ib_vls        <= VLCNT_W'(1 + $urandom % NUM_VLS);
-    ib_send       <= chance(85);
-    ib_send_flits <= chance(50) ? 3'd1 : 3'(1 + $urandom % 5);
+    ib_send       <= chance(bank_run ? 100 : 85);
+    ib_send_flits <= chance(bank_run ? 90 : 50) ? 3'd1 : 3'(1 + $urandom % 5);
     ib_send_vl    <= vl_t'($urandom % NUM_VLS);
-    logic             found;
     queued = u_ibuf.queued_q;
     start  = $urandom % CELLS;
     pick   = start;
     found  = 1'b0;
+    // with +bank_run, one-cell packets of bank 0 go first
+    if (bank_run) begin
+      for (int unsigned k = 0; k < CELLS / 2; k++) begin
+        if (!found && queued[k] && u_ibuf.flits_of_q[k] == 3'd1) begin
+          pick  = k;
+          found = 1'b1;
+        end
+      end
+    end
     for (int unsigned k = 0; k < CELLS; k++) begin
       if (!found && queued[(start+k)%CELLS]) begin
         pick  = (start + k) % CELLS;
         found = 1'b1;
       end
     end
-    ib_grant      <= chance(80);
+    ib_grant      <= chance(bank_run ? 85 : 80);
     ib_grant_cell <= cell_t'(pick);
     ib_discard    <= chance(10);
     ib_bank       <= chance(50);
@@ -166,6 +176,7 @@ module tb_fv;
   end
 
   initial begin
+    bank_run = $test$plusargs("bank_run");
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
     repeat (RESET_AT) @(negedge clk);
