@@ -121,7 +121,7 @@ read.
 Results
 -------
 
-Measured with ``make formal`` on two cores. The whole target takes about 80 seconds.
+Measured with ``make formal`` on two cores. The whole target takes about 70 seconds.
 
 ================= ========================= ================ ========== ======= ========
 run               properties                kind             engine     time    result
@@ -129,11 +129,11 @@ run               properties                kind             engine     time    
 gd_reconf         all reconf properties     full proof       abc pdr    2 s     pass
 gd_ibuf_freelist  free list, depth 4        full proof       abc pdr    12 s    pass
 depth4
-gd_ibuf_freelist  free list, depth 8        bounded, 26      abc bmc3   45 s    pass
+gd_ibuf_freelist  free list, depth 8        bounded, 26      abc bmc3   38 s    pass
 depth8                                      cycles
-gd_ibuf cells     ibuf cells and credits    bounded, 25      abc bmc3   28 s    pass
+gd_ibuf cells     ibuf cells and credits    bounded, 25      abc bmc3   26 s    pass
                                             cycles
-gd_ibuf overrun   a_no_overrun              bounded, 33      abc bmc3   10 s    pass
+gd_ibuf overrun   a_no_overrun              bounded, 33      abc bmc3   9 s     pass
                                             cycles
 ================= ========================= ================ ========== ======= ========
 

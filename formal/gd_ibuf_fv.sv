@@ -33,7 +33,6 @@ module gd_ibuf_fv
   // freed first and can head a new packet while the rest of the old one is still being read
   typedef logic [CELL_W:0] tag_t;
 
-
   // Unit under test
   cfg_t                             cfg;
   wr_t                              wr;
@@ -371,7 +370,7 @@ module gd_ibuf_fv
   `GD_FV_CHECK(a_depart_all_freed, done, serving_q && left_behind == '0)
 
   // Credit: returned only after departure, and soon after the last one
-  `GD_FV_CHECK(a_credit_covers_cells, 1'b1, SUM_W'(held_q) <= out_total)
+  `GD_FV_CHECK(a_credit_covers_cells, 1'b1, SUM_W'(held_q) * SUM_W'(CELL_UNITS) <= out_total)
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_vl
     `GD_FV_CHECK(a_return_departed, credit.valid && credit.op == CR_RETURN && 32'(credit.vl) == v,
                  SUM_W'(credit.num_units) <= departed_q[v] && departed_q[v] <= out_q[v])
