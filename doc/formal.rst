@@ -123,19 +123,15 @@ Results
 
 Measured with ``make formal`` on two cores. The whole target takes about 70 seconds.
 
-================= ========================= ================ ========== ======= ========
-run               properties                kind             engine     time    result
-================= ========================= ================ ========== ======= ========
-gd_reconf         all reconf properties     full proof       abc pdr    2 s     pass
-gd_ibuf_freelist  free list, depth 4        full proof       abc pdr    12 s    pass
-depth4
-gd_ibuf_freelist  free list, depth 8        bounded, 26      abc bmc3   38 s    pass
-depth8                                      cycles
-gd_ibuf cells     ibuf cells and credits    bounded, 25      abc bmc3   26 s    pass
-                                            cycles
-gd_ibuf overrun   a_no_overrun              bounded, 33      abc bmc3   9 s     pass
-                                            cycles
-================= ========================= ================ ========== ======= ========
+======================= ========================== =================== ========== ====== ======
+run                     properties                 kind                engine     time   result
+======================= ========================== =================== ========== ====== ======
+gd_reconf               all reconf properties      full proof          abc pdr    2 s    pass
+gd_ibuf_freelist_depth4 free list, depth 4         full proof          abc pdr    12 s   pass
+gd_ibuf_freelist_depth8 free list, depth 8         bounded, 26 cycles  abc bmc3   38 s   pass
+gd_ibuf_cells           ibuf cells and credits     bounded, 25 cycles  abc bmc3   26 s   pass
+gd_ibuf_overrun         a_no_overrun               bounded, 33 cycles  abc bmc3   9 s    pass
+======================= ========================== =================== ========== ====== ======
 
 A bounded depth counts cycles from reset, the reset cycle included.
 
