@@ -880,6 +880,8 @@ module tb_top;
     $display("reconf_back_to_back: %0d reconfigurations", count);
   endtask
 
+  `include "gd_tb_cases.svh"
+
   // Test selection, watchdog and verdict
   initial begin
     int unsigned seed;
@@ -910,6 +912,17 @@ module tb_top;
       "reconf_link_down": test_reconf_link_down();
       "faulty_reconf": test_faulty_reconf();
       "reconf_back_to_back": test_reconf_back_to_back();
+      "voq_fill": test_voq_fill();
+      "traffic_counters": test_traffic_counters();
+      "table_unwritten": test_table_unwritten();
+      "uc_upper_half": test_uc_upper_half();
+      "gate_top_vl": test_gate_top_vl();
+      "empty_mask_start": test_empty_mask_start();
+      "link_repair": test_link_repair();
+      "header_in_flight": test_header_in_flight();
+      "vl_after_idle": test_vl_after_idle();
+      "loop187": test_loop187();
+      "reconf_hoq": test_reconf_hoq();
       default: $fatal(1, "TEST %s: unknown test", test_name);
     endcase
     if (gd_log::failures == 0 && gd_log::checks > 0)
