@@ -6,9 +6,12 @@ create_clock -name core_clk -period $clk_period [get_ports clk_i]
 
 # Port budgets
 # The link layer and the AXI4-Lite master run on the same clock and are taken to drive from and
-# sample into registers, so we give them 30% of the period on each side.
+# sample into registers, so we give them 30% of the period on each side. Their launching
+# registers sit behind a clock tree about as deep as ours, so an input is taken to change no
+# earlier than 15% of the period after the edge at clk_i. With a smaller minimum the hold repair
+# pads every input path by the whole insertion delay of our own tree.
 set in_max [expr {0.3 * $clk_period}]
-set in_min 50
+set in_min [expr {0.15 * $clk_period}]
 set out_max [expr {0.3 * $clk_period}]
 set out_min 0
 
