@@ -9,24 +9,16 @@ module gd_cover_switch
     input flit_t      [NUM_PORTS-1:0]     rx_flit_i,
     input credit_t    [NUM_PORTS-1:0]     rx_credit_o,
     input flit_t      [NUM_PORTS-1:0]     tx_flit_o,
-    input logic       [NUM_PORTS-1:0]     link_up_i,
     input logic                           s_axi_awvalid_i,
     input logic                           s_axi_arvalid_i,
-    input cfg_t                           cfg,
     input cause_vec_t [NUM_PORTS-1:0]     cause,
     input rc_state_t                      rc_state,
-    input rc_evt_t                        rc_evt,
-    input logic                           rc_swap,
     input start_t                         csr_start,
     input start_t     [NUM_PORTS-1:0]     rx_start,
     input hp_t        [NUM_PORTS-1:0]     hp,
     input grant_t     [NUM_PORTS-1:0]     grant,
     input pmask_t                         out_busy,
-    input vmask_t     [NUM_PORTS-1:0]     tok_req,
-    input vmask_t     [NUM_PORTS-1:0]     tok_sent,
-    input pmask_t                         start_sent,
-    input pmask_t                         port_hold,
-    input chmask_t    [   NUM_CH-1:0]     dep_mask
+    input vmask_t     [NUM_PORTS-1:0]     tok_req
 );
 
   cause_vec_t cause_any;
@@ -37,11 +29,9 @@ module gd_cover_switch
   logic granted_new_mc;
   logic granted_mc;
   logic token_behind_packet;
-  logic token_empty_mask;
   logic [NUM_PORTS-1:0] credit_reserve;
   logic [NUM_PORTS-1:0] credit_pool;
   logic [NUM_PORTS-1:0] credit_token;
-  logic [NUM_PORTS-1:0] link_up_q;
   logic rst_ni_q;
   logic traffic;
 
@@ -80,22 +70,16 @@ module gd_cover_switch
     end
   end
 
-  // Token requests against busy outputs and empty masks
+  // Token requests against outputs still sending
   always_comb begin
     token_behind_packet = 1'b0;
-    token_empty_mask = 1'b0;
     for (int o = 0; o < NUM_PORTS; o++) begin
-      for (int v = 0; v < NUM_VLS; v++) begin
-        token_behind_packet |= rc_state.active && tok_req[o][v] && out_busy[o];
-        token_empty_mask |= rc_state.active && tok_sent[o][v] && link_up_i[o] &&
-            v < int'(cfg.active_vls) && dep_mask[o*NUM_VLS+v] == '0;
-      end
+      token_behind_packet |= rc_state.active && tok_req[o] != '0 && out_busy[o];
     end
   end
 
   always_ff @(posedge clk_i) begin
     rst_ni_q <= rst_ni;
-    link_up_q <= link_up_i;
   end
 
   // Drop and error causes
@@ -113,40 +97,16 @@ module gd_cover_switch
   c_cause_overrun: cover property (@(posedge clk_i) disable iff (!rst_n) cause_any[CAUSE_OVERRUN]);
 
   // Reconfiguration starts
-  c_start_register: cover property (@(posedge clk_i) disable iff (!rst_n)
-      !rc_state.active && csr_start.valid && csr_start.epoch == rc_state.cur_epoch + epoch_t'(1) &&
-      port_start == '0);
   c_start_token: cover property (@(posedge clk_i) disable iff (!rst_n)
       next_epoch_start && (port_start & ~token_start) != '0);
   c_start_reconf_token: cover property (@(posedge clk_i) disable iff (!rst_n)
       next_epoch_start && token_start != '0);
-  c_start_two_ports: cover property (@(posedge clk_i) disable iff (!rst_n)
-      $countones(port_start) > 1);
-  c_start_port_and_register: cover property (@(posedge clk_i) disable iff (!rst_n)
-      port_start != '0 && csr_start.valid);
-  c_start_duplicate: cover property (@(posedge clk_i) disable iff (!rst_n) rc_evt.start_dup);
-  c_start_stale: cover property (@(posedge clk_i) disable iff (!rst_n) rc_evt.start_stale);
-  c_start_overlap: cover property (@(posedge clk_i) disable iff (!rst_n) rc_evt.start_overlap);
 
   // Tokens and the gate
-  c_start_token_sent: cover property (@(posedge clk_i) disable iff (!rst_n) start_sent != '0);
-  c_token_sent: cover property (@(posedge clk_i) disable iff (!rst_n) tok_sent != '0);
   c_token_behind_packet: cover property (@(posedge clk_i) disable iff (!rst_n) token_behind_packet);
-  c_token_empty_mask: cover property (@(posedge clk_i) disable iff (!rst_n) token_empty_mask);
   c_new_packet_after_token: cover property (@(posedge clk_i) disable iff (!rst_n) granted_new);
   c_new_multicast_after_tokens: cover property (@(posedge clk_i) disable iff (!rst_n) granted_new_mc);
   c_multicast_grant: cover property (@(posedge clk_i) disable iff (!rst_n) granted_mc);
-
-  // Completion, watchdog and bank swaps
-  c_reconf_done: cover property (@(posedge clk_i) disable iff (!rst_n) rc_evt.done);
-  c_watchdog: cover property (@(posedge clk_i) disable iff (!rst_n) rc_evt.watchdog);
-  c_swap_completion: cover property (@(posedge clk_i) disable iff (!rst_n) rc_swap && rc_state.active);
-  c_swap_register: cover property (@(posedge clk_i) disable iff (!rst_n) rc_swap && !rc_state.active);
-
-  // Links during reconfiguration
-  c_link_down_active: cover property (@(posedge clk_i) disable iff (!rst_n)
-      rc_state.active && (link_up_q & ~link_up_i) != '0);
-  c_port_held: cover property (@(posedge clk_i) disable iff (!rst_n) rc_state.active && port_hold != '0);
 
   // Credit advertisement
   c_credit_reserve: cover property (@(posedge clk_i) disable iff (!rst_n) credit_reserve != '0);
@@ -167,22 +127,14 @@ bind gd_switch gd_cover_switch u_cover (
     .rx_flit_i      (rx_flit_i),
     .rx_credit_o    (rx_credit_o),
     .tx_flit_o      (tx_flit_o),
-    .link_up_i      (link_up_i),
     .s_axi_awvalid_i(s_axi_awvalid_i),
     .s_axi_arvalid_i(s_axi_arvalid_i),
-    .cfg            (cfg),
     .cause          (cause),
     .rc_state       (rc_state),
-    .rc_evt         (rc_evt),
-    .rc_swap        (rc_swap),
     .csr_start      (csr_start),
     .rx_start       (rx_start),
     .hp             (hp),
     .grant          (grant),
     .out_busy       (out_busy),
-    .tok_req        (tok_req),
-    .tok_sent       (tok_sent),
-    .start_sent     (start_sent),
-    .port_hold      (port_hold),
-    .dep_mask       (dep_mask)
+    .tok_req        (tok_req)
 );

@@ -19,6 +19,7 @@ ROOT = Path(__file__).resolve().parents[2]
 COVER_BINDS = {
     "rtl/gd_switch.sv": "dv/coverage/gd_cover_switch.sv",
     "rtl/gd_csr.sv": "dv/coverage/gd_cover_csr.sv",
+    "rtl/gd_reconf.sv": "dv/coverage/gd_cover_reconf.sv",
 }
 
 VERILATOR_FLAGS = [
@@ -121,6 +122,22 @@ PASS_LINE = re.compile(r"(^|[^a-z])passed", re.I)
 FAIL_LINE = re.compile(r"FAILED|Error|error:")
 
 
+def judge(test, code, log_path, data, seconds):
+    text = log_path.read_text(errors="replace") if log_path.exists() else ""
+    passed = (code == 0 and PASS_LINE.search(text) is not None
+              and FAIL_LINE.search(text) is None and data.exists())
+    verdict = "PASS" if passed else "FAIL"
+    say(f"run    {test.name:34s} {verdict:6s} {seconds:5.0f}s  {log_path}")
+    return test.name, passed, seconds, data
+
+
+def last_run(test, run_dir):
+    out = run_dir / test.name
+    code_file = out / "exit_code"
+    code = int(code_file.read_text()) if code_file.exists() else None
+    return judge(test, code, out / "sim.log", out / "coverage.dat", 0)
+
+
 def run_test(test, run_dir, timeout):
     out = run_dir / test.name
     out.mkdir(parents=True, exist_ok=True)
@@ -138,13 +155,26 @@ def run_test(test, run_dir, timeout):
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = "timeout"
-    text = log_path.read_text(errors="replace")
-    passed = (code == 0 and PASS_LINE.search(text) is not None
-              and FAIL_LINE.search(text) is None and data.exists())
-    seconds = time.time() - start
-    verdict = "PASS" if passed else "FAIL"
-    say(f"run    {test.name:34s} {verdict:6s} {seconds:5.0f}s  {log_path}")
-    return test.name, passed, seconds, data
+    (out / "exit_code").write_text(f"{code if code != 'timeout' else -1}\n")
+    return judge(test, code, log_path, data, time.time() - start)
+
+
+def build_and_run(builds, chosen, jobs, args, run_dir):
+    """Builds go first, largest first, and each one queues its own tests when it is done."""
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        def build_then_queue(build):
+            build.run(args.threads, args.reuse)
+            if not build.ok:
+                return []
+            return [pool.submit(run_test, t, run_dir, args.timeout)
+                    for t in chosen if t.build is build]
+
+        order = sorted(builds.values(), key=lambda b: -len(b.sources))
+        build_futures = [pool.submit(build_then_queue, b) for b in order]
+        run_futures = []
+        for future in build_futures:
+            run_futures += future.result()
+        return [future.result() for future in run_futures]
 
 
 # Coverage data
@@ -186,15 +216,21 @@ class Exclusion:
         self.reason = reason
         self.regex = None
         self.low = self.high = None
+        self.kind = None
         if selector.startswith("/") and selector.endswith("/") and len(selector) > 2:
             self.regex = re.compile(selector[1:-1])
         else:
-            low, _, high = selector.partition("-")
+            lines, _, self.kind = selector.partition(":")
+            low, _, high = lines.partition("-")
             self.low, self.high = int(low), int(high or low)
+            self.kind = self.kind or None
         self.used = 0
 
-    def covers(self, path, line, source):
+    def covers(self, path, line, source, kind=None):
         if not fnmatch.fnmatch(path, self.file_glob):
+            return False
+        # A kind names one branch outcome (if, else, case, cond_then...) and leaves the lines
+        if self.kind is not None and self.kind != kind:
             return False
         if self.regex is not None:
             text = source[line - 1] if 0 < line <= len(source) else ""
@@ -230,9 +266,9 @@ def summarize(points, exclusions):
             sources[path] = (ROOT / path).read_text(errors="replace").splitlines()
         return sources[path]
 
-    def excluded_by(path, line):
+    def excluded_by(path, line, kind=None):
         for exclusion in exclusions:
-            if exclusion.covers(path, line, source_of(path)):
+            if exclusion.covers(path, line, source_of(path), kind):
                 exclusion.used += 1
                 return True
         return False
@@ -251,7 +287,7 @@ def summarize(points, exclusions):
         # Case items are decision outcomes too, so they count as branches
         if point.get("t") == "branch" or (point.get("t") == "line" and point.get("o") == "case"):
             key = (int(point["l"]), point.get("n", ""), point.get("o", ""))
-            if excluded_by(path, key[0]):
+            if excluded_by(path, key[0], key[2]):
                 excluded[path][1] += 1
                 continue
             branch_hits[path][key] = branch_hits[path].get(key, 0) + count
@@ -294,6 +330,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--reuse", action="store_true", help="keep builds newer than their sources")
+    parser.add_argument("--report-only", action="store_true",
+                        help="judge the runs already in the build folder again, build and run nothing")
     args = parser.parse_args()
 
     started = time.time()
@@ -301,9 +339,8 @@ def main():
     build_dir = (ROOT / args.build).resolve()
     run_dir = build_dir / "run"
     build_dir.mkdir(parents=True, exist_ok=True)
-    exclusions = read_exclusions(ROOT / args.exclusions)
-    plan = planned_points(ROOT / args.testplan)
-    if not plan:
+    read_exclusions(ROOT / args.exclusions)
+    if not planned_points(ROOT / args.testplan):
         sys.exit("coverage: the test plan names no cover point")
 
     tests = read_list(ROOT / args.list)
@@ -320,25 +357,12 @@ def main():
             builds[key] = Build(test.flist, test.top, build_dir)
         test.build = builds[key]
 
-    # Builds, largest first, each releasing its tests when it is done
-    results = []
-    lock = threading.Lock()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        def build_then_queue(build):
-            build.run(args.threads, args.reuse)
-            if build.ok:
-                return [pool.submit(run_test, t, run_dir, args.timeout)
-                        for t in chosen if t.build is build]
-            return []
-
-        order = sorted(builds.values(), key=lambda b: -len(b.sources))
-        build_futures = [pool.submit(build_then_queue, b) for b in order]
-        run_futures = []
-        for future in build_futures:
-            run_futures += future.result()
-        for future in run_futures:
-            with lock:
-                results.append(future.result())
+    if args.report_only:
+        for build in builds.values():
+            build.ok = build.binary.exists()
+        results = [last_run(t, run_dir) for t in chosen if t.build.ok]
+    else:
+        results = build_and_run(builds, chosen, jobs, args, run_dir)
 
     failed_builds = [b.name for b in builds.values() if not b.ok]
     failed_tests = [name for name, passed, _, _ in results if not passed]
@@ -358,6 +382,9 @@ def main():
                     "--annotate-min", "1", str(merged)], check=True, cwd=ROOT,
                    stdout=subprocess.DEVNULL)
 
+    # Read again, because a long run may outlast an edit of either file
+    exclusions = read_exclusions(ROOT / args.exclusions)
+    plan = planned_points(ROOT / args.testplan)
     points = parse_dat(merged)
     line_hits, branch_hits, excluded = summarize(points, exclusions)
     rtl_files = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("*.sv"))
