@@ -23,6 +23,9 @@ tool-versions:
 # Synthesis: top, file list, SDC, output folder, threads, modules kept as black boxes
 SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(6)
 
-# Layout: the stock OpenROAD flow on the router, in folder $(1), from netlist $(2)
+# Layout: the stock OpenROAD flow on the router, in folder $(1), from netlist $(2) of module $(3)
 PNR_RUN = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  GD_NETLIST=$(2) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=4
+  GD_TOP=$(3) GD_NETLIST=$(2) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=4
+
+# Equivalence of a routed netlist: top, file list, netlist, synthesis stages, work folder
+EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
