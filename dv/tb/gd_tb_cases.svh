@@ -88,6 +88,25 @@
       step(40 * r);
     end
     drain(50000);
+
+    // Long packets read out of the same buffer while one-cell packets keep arriving
+    for (int r = 0; r < 4; r++) begin
+      int other;
+      other = dst_to(0, (o + 1 + r % 2) % NUM_PORTS);
+      env.links[o].ready_low_percent = 100;
+      for (int i = 0; i < 4; i++) begin
+        env.links[src].push(directed(src, 8 * FLIT_BYTES - r, dst, 1));
+        pushed++;
+      end
+      step(300);
+      env.links[o].ready_low_percent = 0;
+      for (int i = 0; i < 96; i++) begin
+        env.links[src].push(directed(src, MIN_PKT_BYTES + i % 30, (i % 2) ? dst : other, 0));
+        pushed++;
+      end
+      step(400);
+    end
+    drain(50000);
     final_checks('0);
     check_no_drops();
     gd_log::check(env.sb.delivered_packets == pushed + 6 * 6 * (NUM_PORTS - 2), $sformatf(
@@ -612,6 +631,90 @@
     env.links[k].answer_start = 1;
     step(1000);
     drain(200000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+  // A new multicast head gated on output a waits past its reservation threshold while an old
+  // packet for a is held there. It must reserve nothing, so traffic to its other output b
+  // flows, and it leaves on both once a has sent its token.
+  task automatic test_mc_gated();
+    int unsigned k;
+    int unsigned j;
+    int unsigned a;
+    int unsigned b;
+    int v;
+    int old_dst;
+    int old_sl;
+    int mc_sl;
+    int b_dst;
+    chmask_t masks[NUM_CH];
+    gd_packet mc;
+    longint prior;
+    logic [31:0] status;
+    bit done;
+    k = 0;
+    j = 1;
+    a = 2;
+    b = 3;
+    start_switch(1024, NUM_VLS, 2);
+    env.model.fns[1].mc_mask[0] = '0;
+    env.model.fns[1].mc_mask[0][a] = 1'b1;
+    env.model.fns[1].mc_mask[0][b] = 1'b1;
+    v = -1;
+    for (int u = 0; u < env.model.active_vls && v < 0; u++)
+      if (dst_to(0, a) >= 0 && sl_to(0, a, u) >= 0 && sl_to(1, a, u) >= 0) v = u;
+    gd_log::check(v >= 0, $sformatf("no VL of port %0d reached under both functions", a));
+    if (v < 0) return;
+    old_dst = dst_to(0, a);
+    old_sl = sl_to(0, a, v);
+    mc_sl = sl_to(1, a, v);
+    b_dst = dst_to(1, b);
+
+    env.fw.write(REG_WDOG_LIMIT, 20000);
+    env.fw.load_function(1);
+    foreach (masks[c]) masks[c] = '0;
+    for (int u = 0; u < env.model.active_vls; u++) masks[a*NUM_VLS+v][k*NUM_VLS+u] = 1'b1;
+    write_masks(masks);
+
+    // The old packet from k is held at output a
+    env.links[a].ready_low_percent = 100;
+    env.links[k].answer_start = 0;
+    env.links[k].push(directed(k, 300, old_dst, old_sl));
+    step(100);
+    env.fw.start_reconf();
+    for (int n = 0; n < 2000 && env.links[j].epoch != 1; n++) step(1);
+    step(50);
+
+    // The multicast head waits on a; unicast traffic to b must not be blocked by it
+    mc = directed(j, 200, 0, mc_sl, KIND_MC);
+    env.links[j].push(mc);
+    step(100);
+    prior = env.sb.delivered_packets;
+    for (int i = 0; i < 12; i++) env.links[j].push(directed(j, 64 + 32 * i, b_dst, i % NUM_SLS));
+    wait_delivered(prior + 12, 1000);
+    gd_log::check(env.sb.delivered_packets == prior + 12, $sformatf(
+                  "%0d of 12 packets to port %0d delivered while the multicast head was gated",
+                  env.sb.delivered_packets - prior, b));
+    gd_log::check(env.sb.expected[gd_scoreboard::key(j, mc.seq)].got_ports == '0,
+                  "multicast packet left before its gate opened");
+
+    // Release a: the old packet, the token of (a, v), then the multicast copies
+    env.links[a].ready_low_percent = 0;
+    env.links[k].start_reconf(1);
+    env.fw.wait_done(20000, done);
+    gd_log::check(done, "reconfiguration did not finish");
+    env.links[k].answer_start = 1;
+    step(300);
+    begin
+      gd_expect e;
+      e = env.sb.expected[gd_scoreboard::key(j, mc.seq)];
+      gd_log::check(e.got_ports[a] && e.got_ports[b], $sformatf(
+                    "multicast packet reached %b, expected ports %0d and %0d", e.got_ports, a, b));
+    end
+    env.fw.read(REG_IRQ_STATUS, status);
+    gd_log::check(!status[IRQ_WATCHDOG], "watchdog expired");
+    drain(50000);
     final_checks('0);
     check_no_drops();
   endtask
