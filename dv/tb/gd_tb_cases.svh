@@ -40,6 +40,19 @@
     write_masks(masks);
   endtask
 
+  // Outputs a packet has reached so far; none while its NIC still holds it
+  function automatic pmask_t got_ports(gd_packet k);
+    longint key;
+    key = gd_scoreboard::key(k.port, k.seq);
+    return env.sb.expected.exists(key) ? env.sb.expected[key].got_ports : '0;
+  endfunction
+
+  function automatic longint tail_out(gd_packet k);
+    longint key;
+    key = gd_scoreboard::key(k.port, k.seq);
+    return env.sb.expected.exists(key) ? env.sb.expected[key].t_tail_out : -1;
+  endfunction
+
   task automatic wait_delivered(longint count, int unsigned limit);
     for (int n = 0; n < limit && env.sb.delivered_packets < count; n++) step(1);
   endtask
@@ -500,9 +513,9 @@
     env.fw.wait_done(20000, done);
     gd_log::check(done, "reconfiguration did not finish after the link fell");
     step(300);
-    t_old = env.sb.expected[gd_scoreboard::key(k, old_pkt.seq)].t_tail_out;
-    t_new = env.sb.expected[gd_scoreboard::key(j, new_pkt.seq)].t_tail_out;
-    t_token = env.sb.t_token_out[1][o*NUM_VLS+v];
+    t_old = tail_out(old_pkt);
+    t_new = tail_out(new_pkt);
+    t_token = env.sb.t_token_out.exists(1) ? env.sb.t_token_out[1][o*NUM_VLS+v] : -1;
     $display("header_in_flight: port %0d vl%0d, old tail at %0d, token at %0d, new tail at %0d",
              o, v, t_old, t_token, t_new);
     gd_log::check(t_old >= 0 && t_new >= 0, "old or new packet not delivered");
@@ -696,7 +709,7 @@
     gd_log::check(env.sb.delivered_packets == prior + 12, $sformatf(
                   "%0d of 12 packets to port %0d delivered while the multicast head was gated",
                   env.sb.delivered_packets - prior, b));
-    gd_log::check(env.sb.expected[gd_scoreboard::key(j, mc.seq)].got_ports == '0,
+    gd_log::check(got_ports(mc) == '0,
                   "multicast packet left before its gate opened");
 
     // Release a: the old packet, the token of (a, v), then the multicast copies
@@ -706,15 +719,60 @@
     gd_log::check(done, "reconfiguration did not finish");
     env.links[k].answer_start = 1;
     step(300);
-    begin
-      gd_expect e;
-      e = env.sb.expected[gd_scoreboard::key(j, mc.seq)];
-      gd_log::check(e.got_ports[a] && e.got_ports[b], $sformatf(
-                    "multicast packet reached %b, expected ports %0d and %0d", e.got_ports, a, b));
-    end
+    gd_log::check(got_ports(mc)[a] && got_ports(mc)[b], $sformatf(
+                  "multicast packet reached %b, expected ports %0d and %0d", got_ports(mc), a, b));
     env.fw.read(REG_IRQ_STATUS, status);
     gd_log::check(!status[IRQ_WATCHDOG], "watchdog expired");
     drain(50000);
     final_checks('0);
     check_no_drops();
+  endtask
+
+  // Firmware leaves an input out of a dependency mask: an old packet from that input reaches
+  // its output channel after the token, is forwarded and counted as LATE_OLD on the output
+  task automatic test_late_old();
+    int unsigned k;
+    int unsigned j;
+    int o;
+    int unsigned v;
+    int dst;
+    int sl;
+    int unsigned want[NUM_PORTS];
+    gd_packet late;
+    bit done;
+    k = 1;
+    j = 2;
+    start_switch(1024, NUM_VLS, 2);
+    o = -1;
+    for (int c = 0; c < NUM_PORTS && o < 0; c++)
+      if (c != k && dst_to(0, c) >= 0) o = c;
+    dst = dst_to(0, o);
+    sl = 0;
+    v = env.model.out_vl(0, o, sl);
+
+    env.fw.load_function(1);
+    zero_masks();
+    env.links[k].answer_start = 0;
+    env.fw.start_reconf();
+    for (int n = 0; n < 2000 && env.sb.chan_epoch[o][v] != 1; n++) step(1);
+    gd_log::check(env.sb.chan_epoch[o][v] == 1, $sformatf("port %0d vl%0d sent no token", o, v));
+
+    // The scoreboard holds the channel on its old side for this one packet, because the
+    // outcome of the firmware error is to forward it after the token
+    env.sb.chan_epoch[o][v] = 0;
+    late = directed(k, 120, dst, sl);
+    env.links[k].push(late);
+    for (int n = 0; n < 500 && got_ports(late) == '0; n++) step(1);
+    env.sb.chan_epoch[o][v] = 1;
+    gd_log::check(got_ports(late)[o],
+                  "late old packet not forwarded");
+
+    env.links[k].start_reconf(1);
+    env.fw.wait_done(20000, done);
+    gd_log::check(done, "reconfiguration did not finish");
+    env.links[k].answer_start = 1;
+    drain(20000);
+    final_checks('0);
+    foreach (want[p]) want[p] = (p == o);
+    check_causes(CAUSE_LATE_OLD, want);
   endtask

@@ -924,6 +924,7 @@ module tb_top;
       "loop187": test_loop187();
       "reconf_hoq": test_reconf_hoq();
       "mc_gated": test_mc_gated();
+      "late_old": test_late_old();
       default: $fatal(1, "TEST %s: unknown test", test_name);
     endcase
     if (gd_log::failures == 0 && gd_log::checks > 0)
