@@ -16,7 +16,7 @@ FLIST_small := rtl/gd_switch_small.f
 RTL_SV := $(wildcard rtl/*.sv)
 MODELS := $(wildcard dv/model/*.m)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test coverage mutants model net net8 synth clean tool-versions
+.PHONY: all lint lint-verilator lint-slang lint-format elab test coverage formal mutants model net net8 synth clean tool-versions
 
 all: lint elab test
 
@@ -49,6 +49,21 @@ coverage:
 	@mkdir -p $(BUILD)/coverage
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs 4 \
 	  $(addprefix --skip-flist ,$(COV_SKIP))
+
+# SymbiYosys proofs at small sizes; anything but a pass fails the target
+FORMAL_SBY := $(wildcard formal/*.sby)
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@for f in $(FORMAL_SBY); do \
+	  n=$$(basename $$f .sby); \
+	  start=$$SECONDS; \
+	  ( cd formal && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/$$n $$n.sby ) \
+	    > $(BUILD)/formal/$$n.log 2>&1 \
+	    || { grep -E 'DONE|failed assertion' $(BUILD)/formal/$$n.log; echo "formal: $$n FAILED"; exit 1; }; \
+	  grep -h 'DONE' $(BUILD)/formal/$$n.log; \
+	  echo "formal: $$n passed in $$((SECONDS - start)) s"; \
+	done
 
 # Planted one-line faults, each run on its own copy of the tree
 mutants:
