@@ -8,25 +8,9 @@ do not fail the suite.
 Failing tests
 -------------
 
-* ``top_perm58_small``, ``top_perm58_net`` and ``top_reconf_full``: a one-cell read cannot yet
-  give way to a write, so back-to-back one-cell reads from one buffer bank, while the other bank is
-  full, make arriving flits overflow the two-entry skid. The lost flits show up as OVERRUN and as
-  reordered packets.
-* ``top_link_down_small``: a link that goes down in the middle of a packet is not counted as
-  LINK_TRUNC in one case.
-* ``top_link_down_full`` and ``top_reconf_link_down_full``: multicast packets whose copy set holds
-  an output that has gone down stay queued, and at full size the reconfiguration then does not
-  finish.
-
-Missed targets
---------------
-
-* Uniform random traffic at 90% of 200 Gb/s accepts 0.716 of the offered load at full size
-  (``top_uniform90_full``) and 0.866 at the small build, against at least 0.99. The reads of a
-  packet are paced at link rate by the output backlog cap, so inputs and outputs are each held for
-  about 90% of the time, which one matching round per cycle cannot fill.
-* The permutation of 58-byte packets reaches 0.989 packets per port per cycle at full size
-  (``top_perm58_full``), against one.
+* ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
+  credit loop at line rate, so 90% uniform load is not sustained there (0.82 accepted). The target
+  is met at full size.
 
 Features not yet built
 ----------------------
