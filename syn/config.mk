@@ -27,6 +27,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 40
+# Units with 1024-bit flit ports need the die perimeter for their pins rather than area
+export CORE_UTILIZATION = 25
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
