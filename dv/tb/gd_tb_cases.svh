@@ -629,7 +629,10 @@
     bit done;
     start_switch(1024, NUM_VLS, 2);
     env.fw.write(REG_HOQ_LIMIT, 4);
-    traffic(80, MIN_PKT_BYTES, 600, 10);
+
+    // Unicast only, because multicast copies would load the outputs of the full build past
+    // line rate, and then credit waits alone outlast the lifetime
+    traffic(80, MIN_PKT_BYTES, 600, 0);
     step(2000);
     k = NUM_PORTS - 1;
     e = env.fw.cur_epoch + 1;
@@ -775,4 +778,58 @@
     final_checks('0);
     foreach (want[p]) want[p] = (p == o);
     check_causes(CAUSE_LATE_OLD, want);
+  endtask
+
+  // New packets held for credit across the completion of one reconfiguration are old in the
+  // next one: the next token on their output channel must follow them
+  task automatic test_held_across_swap();
+    int unsigned k;
+    int unsigned j;
+    int o;
+    int dst;
+    int sl;
+    gd_packet burst[$];
+    int unsigned held;
+    bit done;
+    k = 0;
+    j = 1;
+    start_switch(1024, NUM_VLS, 3);
+    o = -1;
+    for (int c = 0; c < NUM_PORTS && o < 0; c++)
+      if (c != k && c != j && dst_to(1, c) >= 0) o = c;
+    dst = dst_to(1, o);
+    sl = 1 % NUM_SLS;
+
+    // First reconfiguration held ACTIVE by a silent port, with credit returns from o slowed
+    env.fw.load_function(1);
+    zero_masks();
+    env.links[o].return_delay = 4000;
+    env.links[k].answer_start = 0;
+    env.fw.start_reconf();
+    for (int n = 0; n < 2000 && env.links[j].epoch != 1; n++) step(1);
+    step(100);
+    for (int i = 0; i < 40; i++) begin
+      burst.push_back(directed(j, 200, dst, sl));
+      env.links[j].push(burst[$]);
+    end
+    step(600);
+    env.links[k].start_reconf(1);
+    env.fw.wait_done(20000, done);
+    gd_log::check(done, "first reconfiguration did not finish");
+    env.links[k].answer_start = 1;
+    env.links[o].return_delay = 2;
+    held = 0;
+    foreach (burst[i]) if (got_ports(burst[i]) == '0) held++;
+    $display("held_across_swap: %0d of %0d new packets to port %0d still held at the swap", held,
+             burst.size(), o);
+    gd_log::check(held > 0 && held < burst.size(), "the burst was not held across the swap");
+
+    // Second reconfiguration at once
+    env.fw.prepare_reconf();
+    env.fw.start_reconf();
+    env.fw.wait_done(50000, done);
+    gd_log::check(done, "second reconfiguration did not finish");
+    drain(50000);
+    final_checks('0);
+    check_no_drops();
   endtask

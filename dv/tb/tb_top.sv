@@ -925,6 +925,7 @@ module tb_top;
       "reconf_hoq": test_reconf_hoq();
       "mc_gated": test_mc_gated();
       "late_old": test_late_old();
+      "held_across_swap": test_held_across_swap();
       default: $fatal(1, "TEST %s: unknown test", test_name);
     endcase
     if (gd_log::failures == 0 && gd_log::checks > 0)
