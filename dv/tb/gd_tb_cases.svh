@@ -749,6 +749,8 @@
     o = -1;
     for (int c = 0; c < NUM_PORTS && o < 0; c++)
       if (c != k && dst_to(0, c) >= 0) o = c;
+    gd_log::check(o >= 0, "function 0 routes nothing away from the silent port");
+    if (o < 0) return;
     dst = dst_to(0, o);
     sl = 0;
     v = env.model.out_vl(0, o, sl);
