@@ -411,6 +411,22 @@ def main():
                       f" {bp:6.1f} {ex[0]:4d}/{ex[1]:<4d}")
         if lp < args.threshold or bp < args.threshold:
             low_files.append(path)
+    # Per unit, the files grouped by the word after gd_
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for path in rtl_files:
+        unit = Path(path).stem.split("_")[1]
+        lines = line_hits.get(path, {})
+        branches = branch_hits.get(path, {})
+        figures = units[unit]
+        figures[0] += sum(1 for c in lines.values() if c)
+        figures[1] += len(lines)
+        figures[2] += sum(1 for c in branches.values() if c)
+        figures[3] += len(branches)
+    unit_report = [f"{'unit':28s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}"]
+    for unit, (lh, lt, bh, bt) in sorted(units.items()):
+        if lt or bt:
+            unit_report.append(f"{unit:28s} {lh:6d}/{lt:<6d} {percent(lh, lt):6.1f} "
+                               f"{bh:6d}/{bt:<6d} {percent(bh, bt):6.1f}")
     line_total = percent(total[0], total[1])
     branch_total = percent(total[2], total[3])
     report.append(f"{'total':28s} {total[0]:6d}/{total[1]:<6d} {line_total:6.1f} "
@@ -463,6 +479,8 @@ def main():
     out.append("Line and branch coverage of rtl/ (Verilator, merged over the runs below)")
     out.append("")
     out.extend(report)
+    out.append("")
+    out.extend(unit_report)
     out.append("")
     out.append(f"builds: {', '.join(b.name for b in builds.values())}")
     out.append(f"tests run: {len(results)}, passed: {len(results) - len(failed_tests)}")
