@@ -138,9 +138,10 @@ printf 'id\tunit\tkind\tfile\tline\ttest\told\tnew\tresult\tseconds\tnote\n' >"$
 while IFS=$'\t' read -r id unit kind file line test operator old new; do
   IFS=$'\t' read -r _ result seconds note <"$BUILD/rows/$id/result" 2>/dev/null ||
     { result="error"; seconds="-"; note="no result written"; }
+  # A survivor listed as proved equivalent, waived, or open (a listed known issue)
   if [[ $result == survived ]] && grep -qE "^$id	" "$EQUIVALENT" 2>/dev/null; then
-    result="equivalent"
-    note="${note:+$note, }$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$EQUIVALENT")"
+    result=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$EQUIVALENT")
+    note="${note:+$note, }$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$EQUIVALENT")"
   fi
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
     "$id" "$unit" "$kind" "$file" "$line" "$test" "$old" "$new" "$result" "$seconds" "$note" >>"$results"
@@ -150,9 +151,12 @@ done <<<"$rows"
 count() { awk -F'\t' -v r="$1" 'NR > 1 && $9 == r' "$results" | wc -l; }
 killed=$(count killed)
 survived=$(count survived)
-equivalent=$(count equivalent)
+equivalent=$(count proved)
+waived=$(count waived)
+open=$(count open)
 left=$(($(count gone) + $(count build-error)))
 broken=$(($(count timeout) + $(count error) + $(count no-test)))
-echo "killed $killed, survived $survived, equivalent $equivalent, left the table $left, not run $broken," \
+echo "killed $killed, survived $survived, proved equivalent $equivalent, waived $waived," \
+  "open and listed $open, left the table $left, not run $broken," \
   "in $((SECONDS - start)) s; table in $results"
-[[ $survived -eq 0 && $broken -eq 0 && $killed -gt 0 ]]
+[[ $survived -eq 0 && $broken -eq 0 && $killed -gt 0 && $waived -le 2 ]]
