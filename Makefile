@@ -16,9 +16,14 @@ FLIST_small := rtl/gd_switch_small.f
 RTL_SV := $(wildcard rtl/*.sv)
 MODELS := $(wildcard dv/model/*.m)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test coverage formal mutants model net net8 synth clean tool-versions
+CI_TARGETS := lint elab test net coverage formal mutants
+
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test coverage formal mutants model net net8 synth clean tool-versions
 
 all: lint elab test
+
+# Everything CI runs on a landing
+ci: $(CI_TARGETS)
 
 lint: lint-verilator lint-slang lint-format
 
