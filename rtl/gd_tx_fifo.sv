@@ -31,6 +31,9 @@ module gd_tx_fifo #(
   logic out_valid_q;
   logic [WIDTH-1:0] out_data_q;
   logic [WIDTH-1:0] ram_rdata;
+  logic rdata_fresh_q;
+  logic [WIDTH-1:0] rdata_hold_q;
+  logic [WIDTH-1:0] read_data;
 
   logic pop;
   logic out_free;
@@ -72,14 +75,17 @@ module gd_tx_fifo #(
       rd_ptr_q       <= '0;
       ram_count_q    <= '0;
       read_pending_q <= 1'b0;
+      rdata_fresh_q  <= 1'b0;
       out_valid_q    <= 1'b0;
     end else if (flush_i) begin
       wr_ptr_q       <= '0;
       rd_ptr_q       <= '0;
       ram_count_q    <= '0;
       read_pending_q <= 1'b0;
+      rdata_fresh_q  <= 1'b0;
       out_valid_q    <= 1'b0;
     end else begin
+      rdata_fresh_q <= ram_re;
       if (ram_we) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
       end
@@ -92,10 +98,19 @@ module gd_tx_fifo #(
     end
   end
 
-  // Head data
+  // Head data. The RAM's read data is valid only in the cycle after the read, so it is held here
+  // while the head is still busy.
+  assign read_data = rdata_fresh_q ? ram_rdata : rdata_hold_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rdata_fresh_q) begin
+      rdata_hold_q <= ram_rdata;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (move) begin
-      out_data_q <= ram_rdata;
+      out_data_q <= read_data;
     end else if (bypass) begin
       out_data_q <= data_i;
     end
