@@ -18,7 +18,7 @@ MODELS := $(wildcard dv/model/*.m)
 
 CI_TARGETS := lint elab test net coverage formal mutants
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test coverage formal mutants model net net8 synth clean tool-versions
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test coverage formal mutants model net net8 synth pnr clean tool-versions
 
 all: lint elab test
 
@@ -94,6 +94,13 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(foreach u,$(SYNTH_UNITS),$(call SYNTH_RUN,$(u),syn/gd_switch_macros.f,syn/gd_switch.sdc,$(BUILD)/synth/$(u),$(SYNTH_THREADS)) &&) true
 	$(call SYNTH_RUN,gd_switch,syn/gd_switch_macros.f,syn/gd_switch.sdc,$(BUILD)/synth/gd_switch_top,$(SYNTH_THREADS),"$(SYNTH_UNITS)")
+
+# Layout and equivalence of the routed netlists, unit by unit at full size, outside CI. The
+# pin-bound units need a lower core utilization than the configuration's default.
+PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_ibuf gd_voq
+
+pnr: synth
+	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(BUILD)/synth/$(u)/$(u).v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(BUILD)/synth/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
 
 # Murphi models of the token protocol, outside CI
 model:
