@@ -1,9 +1,9 @@
 Known issues
 ============
 
-Each line is a failing test, a missed target or a feature not yet built, with its reason. The tests
-named here stay in ``make test`` and are marked as known failures in the test list, so they run but
-do not fail the suite.
+Each line is a failing test, a missed target, an open check or a feature not yet built, with its
+reason. The failing tests stay in ``make test`` and are marked as known failures in the test list,
+so they run but do not fail the suite.
 
 Failing tests
 -------------
@@ -11,6 +11,40 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.82 accepted). The target
   is met at full size.
+* ``top_reconf_hoq_full``: the token gates are held closed for 6000 cycles at 80% unicast load with
+  HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but from 1000 to 1500
+  cycles after they open, 155 packets are dropped as HOQ, 40 of which arrived after the gates
+  opened. The same load without a reconfiguration drops nothing. It is not yet known whether heads
+  are starved while the backlog drains or whether a head's timer keeps time from before the gate
+  opened.
+
+Missed targets
+--------------
+
+* Timing at 360 MHz is not closed (``make synth``, unit by unit at the slow corner). The allocator
+  misses by 809 ps between its own registers, on the path from the registered debit through the
+  credit subtract and eligibility into the multicast reservation state, and by up to 1019 ps from
+  its inputs (``done_i`` into the VL arbitration and request registers). voq, ibuf, reconf and tx
+  miss by 33 to 155 ps on paths from their inputs, which the layout estimate meets. A flat 4-port
+  build shows a 274 ps path from the allocator's dequeue into drop and the voq link RAM.
+* The full-size switch does not synthesize in one run on this machine (killed at 15.6 GB), so
+  ``make synth`` runs unit by unit and the switch-wide worst slack is not measured.
+* The layout runs unit by unit at full size. rx, route, tx, reconf and drop route clean with met
+  setup and hold at both corners and are proved equal to their RTL. ibuf is left with 288 router
+  DRC violations along a macro edge and voq with about 900, and the allocator, crossbar and
+  register file are not laid out. The reduced 4-port switch (about 520,000 cells) was not laid out.
+  The synthesized netlist has not been simulated.
+
+Open checks
+-----------
+
+* Mutants m03 (tx, reset value of the pool valid bit) and m06 (voq, reset value of the route FIFO
+  read pointer) survive. Both are equivalent at the switch level by reasoning, but neither is
+  proved, and the two waivers allowed are used by m10 and m22.
+* The formal proofs of the input buffer's cell accounting are bounded at 25 to 33 cycles with 16
+  cells, which never reaches a full buffer.
+* The network tests carry unicast traffic only, on deterministic VLs, with every link up
+  throughout.
 
 Features not yet built
 ----------------------
