@@ -82,6 +82,11 @@ EPOCH_MISMATCH and OVERRUN drops, head-of-queue discards in ``gd_drop`` (``c_hea
 ``c_merge_held``), the adaptive group choice, a table access waiting for the initialization
 sweep, a start by a reconfiguration token, and a route result that arrives before its head cell.
 
+The packages and the two structural files (``gd_switch`` and ``gd_reconf``) hold no line or
+branch point. The RAM tile wrappers (``gd_ram_sp_tiles`` and ``gd_ram_1r1w_tiles``) were in no
+build of this run, because the macro builds joined the list after it. ``make coverage`` now fails
+when a file of ``rtl/`` is in no measured build.
+
 Three units are under 90% on their own. In ``gd_drop`` no head of queue is ever marked, because
 every FAULTY and DEAD_OUT drop in the suite happens at arrival. In ``gd_route`` the indirect table
 read-back, the adaptive choice and the check of an invalid port in a written entry are not

@@ -474,6 +474,13 @@ def main():
     unplanned = sorted(set(user) - set(plan))
 
     unused = [e for e in exclusions if e.used == 0]
+    measured = set()
+    for build in builds.values():
+        if build.ok:
+            measured.update(build.sources)
+    unmeasured = [path for path in rtl_files if path not in measured]
+    no_points = [path for path in rtl_files if path in measured
+                 and path not in line_hits and path not in branch_hits]
 
     out = []
     out.append("Line and branch coverage of rtl/ (Verilator, merged over the runs below)")
@@ -489,6 +496,10 @@ def main():
     out.extend(cover_lines)
     if unplanned:
         out.append("cover points outside the test plan: " + ", ".join(unplanned))
+    if no_points:
+        out.append("files with no line or branch point: " + ", ".join(no_points))
+    if unmeasured:
+        out.append("files in no measured build: " + ", ".join(unmeasured))
     if gaps:
         out.append("")
         out.append(f"largest uncovered blocks of files under {args.threshold:.0f}%:")
@@ -509,6 +520,8 @@ def main():
         errors.append(f"line coverage {line_total:.1f}% is below {args.threshold:.0f}%")
     if branch_total < args.threshold:
         errors.append(f"branch coverage {branch_total:.1f}% is below {args.threshold:.0f}%")
+    if unmeasured:
+        errors.append(f"RTL files in no measured build: {', '.join(unmeasured)}")
     if unhit:
         errors.append(f"cover points not hit: {', '.join(unhit)}")
     if unused:
