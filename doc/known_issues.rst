@@ -21,6 +21,13 @@ Failing tests
 Missed targets
 --------------
 
+* The token delay at 80% uniform load exceeds 16 cycles on some seeds: 18 and 19 cycles at full
+  size with seeds 2 and 3 (``top_token_delay_full_s2``), 17 at the network build with seed 6
+  (``top_token_delay_net_s6``), and 31 in the Verilator run of the network build's seed 1, whose
+  random stream differs (so ``top_token_delay_net`` is listed too). Seed 1 gives 9 cycles at full
+  size. Two backlog caps were tried (640 and 768 bytes); packets of other VLs granted to the output
+  between the last old tail and the token request still go out ahead of the token.
+
 * Timing at 360 MHz is not closed (``make synth``, unit by unit at the slow corner). The allocator
   misses by 809 ps between its own registers, on the path from the registered debit through the
   credit subtract and eligibility into the multicast reservation state, and by up to 1019 ps from

@@ -322,6 +322,7 @@ def main():
     parser.add_argument("--list", default="dv/tests/list.txt")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--testplan", default="dv/coverage/testplan.rst")
+    parser.add_argument("--known-gaps", default="dv/coverage/known_gaps.txt")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--threads", type=int, default=2, help="compile jobs per build")
@@ -472,6 +473,21 @@ def main():
             if user[name] == 0:
                 unhit.append(name)
     unplanned = sorted(set(user) - set(plan))
+
+    # Cover points still unhit that the known issues list, each with its reason
+    known_gaps = {}
+    known_path = ROOT / args.known_gaps
+    if known_path.exists():
+        for raw in known_path.read_text().splitlines():
+            if raw.strip() and not raw.lstrip().startswith("#"):
+                fields = raw.split(None, 1)
+                if len(fields) < 2:
+                    sys.exit(f"coverage: known gap needs a reason: {raw}")
+                known_gaps[fields[0]] = fields[1]
+    listed = [name for name in unhit if name in known_gaps]
+    unhit = [name for name in unhit if name not in known_gaps]
+    for name in listed:
+        cover_lines.append(f"  {name:34s} known gap: {known_gaps[name]}")
 
     unused = [e for e in exclusions if e.used == 0]
     measured = set()
