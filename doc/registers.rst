@@ -151,6 +151,10 @@ reduced build in which ``NUM_VLS`` such reserves would take more than three quar
    0x6000 + 64*p + 4*k        CNT_CAUSE(p, k)     RO     0x00000000  drops and errors of cause k on port p
    ========================== =================== ====== =========== ===============================================
 
+The packet and unit counters count data packets, not tokens. A packet adds its credit charge to
+the unit counters (its length rounded up to whole flits, in 64-byte units) on the VL it arrived
+on (in) or left on (out), in the cycle of its first flit.
+
 Fields
 ~~~~~~
 
