@@ -14,7 +14,6 @@ FLIST_full := rtl/gd_switch.f
 FLIST_net := rtl/gd_switch_net.f
 FLIST_small := rtl/gd_switch_small.f
 RTL_SV := $(wildcard rtl/*.sv)
-MODELS := $(wildcard dv/model/*.m)
 
 CI_TARGETS := lint elab test net coverage formal mutants
 
@@ -102,15 +101,27 @@ PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_ibuf gd_voq
 pnr: synth
 	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(BUILD)/synth/$(u)/$(u).v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(BUILD)/synth/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
 
-# Murphi models of the token protocol, outside CI
+# Murphi models of the token protocol, outside CI. A run names its model and any constants it
+# sets, so the four-switch ring runs from the same file as the triangle.
+MODEL_RUNS := gd_token gd_token:TOPO=4 gd_token:NVL=1:NPKT=1 gd_token:TOPO=4:NVL=1:NPKT=1 gd_reconf_pipe
+
 model:
 	@mkdir -p $(BUILD)/model
-	@for m in $(MODELS); do \
-	  n=$$(basename $$m .m); \
+	@for r in $(MODEL_RUNS); do \
+	  m=$${r%%:*}; n=$$(echo $$r | tr ':=' '__'); \
+	  cp dv/model/$$m.m $(BUILD)/model/$$n.m; \
+	  for kv in $$(echo $$r | cut -s -d: -f2- | tr ':' ' '); do \
+	    sed -i "s/^\(  $${kv%%=*}: \)[0-9]*;/\1$${kv#*=};/" $(BUILD)/model/$$n.m; \
+	    grep -q "^  $${kv%%=*}: $${kv#*=};" $(BUILD)/model/$$n.m || { echo "model: cannot set $$kv"; exit 1; }; \
+	  done; \
 	  echo "model: $$n"; \
-	  rumur --threads 4 --output $(BUILD)/model/$$n.c $$m || exit 1; \
+	  rumur --threads 2 --output $(BUILD)/model/$$n.c $(BUILD)/model/$$n.m || exit 1; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
-	  timeout 300 $(BUILD)/model/$$n || exit 1; \
+	  start=$$SECONDS; \
+	  timeout 300 $(BUILD)/model/$$n > $(BUILD)/model/$$n.log 2>&1 \
+	    || { tail -n 30 $(BUILD)/model/$$n.log; echo "model: $$n FAILED"; exit 1; }; \
+	  grep -A1 'State Space Explored' $(BUILD)/model/$$n.log | tail -n 1; \
+	  echo "model: $$n passed in $$((SECONDS - start)) s"; \
 	done
 
 clean:

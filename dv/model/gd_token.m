@@ -1,100 +1,89 @@
 -- Token protocol of the dynamic reconfiguration, message level
 
--- scenario
---   TOPO 3: triangle, epoch 0 avoids link 1-2, epochs 1 and 2 avoid link 0-2,
---           and link 0-2 may fail before the first start or during it
---   TOPO 4: four-switch ring, up*/down* rooted at switch 0, then at switch 2,
---           then back at switch 0 (the union of old and new is cyclic)
--- MUTANT selects a deliberate protocol fault for checking the checks; it is
--- 0 in the shipped model
+-- Two routing functions take turns, and epochs are counted modulo 2, so the
+-- model can reconfigure forever.
+--   TOPO 3: triangle. Function 0 avoids link 1-2 and function 1 avoids link
+--           0-2. With FAIL 1, link 0-2 may fail while every switch is at
+--           epoch 0, and the fabric is repaired (restarted) once it is quiet
+--           and IDLE at epoch 1.
+--   TOPO 4: four-switch ring, up*/down* rooted at switch 0 and at switch 2
+--           (the union of the two is cyclic).
+-- LATENCY 1 makes every link between switches a FIFO. With LATENCY 0 every
+-- message goes straight into the next switch.
+-- A packet's destination is abstracted to its path: at each switch it may
+-- take any output that its function's channel dependencies allow from the
+-- input it came in on. MUTANT selects a deliberate protocol fault for
+-- checking the checks; it is 0 in the shipped model.
 const
   TOPO: 3;
+  NVL: 2;
+  NPKT: 0;
+  FAIL: 1;
+  LATENCY: 0;
   MUTANT: 0;
-  FAIL: 2;
 
   NSW: TOPO;
-  NVL: 1;
   NPORT: 3;
   CAP: 2;
-  LINKQ: 2;
-  NPKT: 1;
-  MAXEPOCH: 2;
+  NEPOCH: 2;
   DEADA: 0;
   DEADB: 2;
 
 type
   sw_t: 0..NSW-1;
   port_t: 0..NPORT-1;
-  vl_t: 0..NVL-1;
-  epoch_t: 0..MAXEPOCH;
-  pkt_t: 0..NPKT-1;
-  slot_t: 0..CAP-1;
+  vl_t: scalarset(NVL);
+  epoch_t: 0..NEPOCH-1;
   count_t: 0..CAP;
-  lslot_t: 0..LINKQ-1;
-  lcount_t: 0..LINKQ;
+  inflight_t: 0..NPKT;
+  starts_t: 0..2;
 
-  -- flat indices keep the generated verifier small
-  ch_t: 0..NSW*NPORT*NVL-1;
-  oport_t: 0..NSW*NPORT-1;
-  link_t: 0..NSW*NPORT-1;
-
-  kind_t: enum { START, TOKEN, DATA };
-
-  msg_t: record
-    kind: kind_t;
-    vl: vl_t;
-    epoch: epoch_t;
-    dest: sw_t;
-    id: pkt_t;
-  end;
-
-  entry_t: record
-    out: port_t;
-    dest: sw_t;
-    epoch: epoch_t;
-    id: pkt_t;
-    oldflag: boolean;
-  end;
+  -- packets of one VOQ, by the function that routes them
+  slot_t: enum { CUR, NXT };
 
   tok_t: enum { WAITING, DRAINING };
 
-  pstate_t: enum { FLYING, DELIVERED, DROPPED };
+  -- one direction of a link on one VL: packets ahead of the token, the
+  -- token, and packets behind it
+  lane_t: record
+    pre: count_t;
+    pre_epoch: epoch_t;
+    tok: boolean;
+    tok_epoch: epoch_t;
+    post: count_t;
+    credit: count_t;
+    tok_credit: boolean;
+  end;
 
 var
   active: array [sw_t] of boolean;
   current: array [sw_t] of epoch_t;
   start_pending: array [sw_t] of boolean;
-  inq: array [ch_t] of array [slot_t] of entry_t;
-  inq_count: array [ch_t] of count_t;
-  tok: array [ch_t] of tok_t;
-  sent: array [ch_t] of boolean;
-  tok_credit: array [ch_t] of boolean;
+  tok: array [sw_t] of array [port_t] of array [vl_t] of tok_t;
+  sent: array [sw_t] of array [port_t] of array [vl_t] of boolean;
+  voq: array [sw_t] of array [port_t] of array [vl_t] of
+         array [port_t] of array [slot_t] of count_t;
 
-  nic_active: array [sw_t] of boolean;
-  nic_current: array [sw_t] of epoch_t;
-  nic_tok_sent: array [sw_t] of array [vl_t] of boolean;
+  -- lane[s][p] is the link out of port p of switch s; port 0 is the NIC's
+  lane: array [sw_t] of array [port_t] of array [vl_t] of lane_t;
+  starts: array [sw_t] of array [port_t] of starts_t;
+  start_epoch: array [sw_t] of array [port_t] of epoch_t;
   nic_tok_credit: array [sw_t] of array [vl_t] of boolean;
+
+  nic_current: array [sw_t] of epoch_t;
   nic_rx_epoch: array [sw_t] of array [vl_t] of epoch_t;
 
-  linkq: array [link_t] of array [lslot_t] of msg_t;
-  link_count: array [link_t] of lcount_t;
-
-  pkt: array [pkt_t] of pstate_t;
-  npkt: 0..NPKT;
+  inflight: inflight_t;
   link_dead: boolean;
-  dep: array [epoch_t] of array [oport_t] of array [port_t] of boolean;
+  dep: array [epoch_t] of array [sw_t] of array [port_t] of
+         array [port_t] of boolean;
 
-function Ch(s: sw_t; p: port_t; v: vl_t): ch_t;
+function Next(e: epoch_t): epoch_t;
 begin
-  return (s * NPORT + p) * NVL + v;
+  return (e + 1) % NEPOCH;
 end;
 
-function Op(s: sw_t; p: port_t): oport_t;
-begin
-  return s * NPORT + p;
-end;
-
--- topology
+-- topology: port 1 leads to switch s+1 and port 2 to switch s-1
 function PeerSw(s: sw_t; p: port_t): sw_t;
 begin
   if p = 1 then return (s + 1) % NSW; endif;
@@ -107,6 +96,13 @@ begin
   return 1;
 end;
 
+function PortTo(s: sw_t; t: sw_t): port_t;
+begin
+  if t = s then return 0; endif;
+  if t = (s + 1) % NSW then return 1; endif;
+  return 2;
+end;
+
 function PortDead(s: sw_t; p: port_t): boolean;
 begin
   if !link_dead | p = 0 then return false; endif;
@@ -114,32 +110,27 @@ begin
 end;
 
 -- routing functions
--- Port 1 leads to switch s+1 and port 2 to switch s-1.
-function Route(e: epoch_t; s: sw_t; d: sw_t): port_t;
+function RootZero(s: sw_t; d: sw_t): port_t;
 begin
-  if d = s then return 0; endif;
-  if TOPO = 3 then
-    if e = 0 then
-      -- avoid link 1-2
-      if s = 0 then return (d = 1) ? 1 : 2; endif;
-      return (s = 1) ? 2 : 1;
-    endif;
-    -- avoid link 0-2
-    if s = 1 then return (d = 2) ? 1 : 2; endif;
-    return (s = 0) ? 1 : 2;
-  endif;
-  if e = 1 then
-    -- rooted at switch 2
-    if s = 0 then return (d = 1) ? 1 : 2; endif;
-    if s = 1 then return (d = 0) ? 2 : 1; endif;
-    if s = 2 then return (d = 1) ? 2 : 1; endif;
-    return (d = 0) ? 1 : 2;
-  endif;
-  -- rooted at switch 0
   if s = 0 then return (d = 3) ? 2 : 1; endif;
   if s = 1 then return (d = 2) ? 1 : 2; endif;
   if s = 2 then return (d = 3) ? 1 : 2; endif;
   return (d = 2) ? 2 : 1;
+end;
+
+function Route(e: epoch_t; s: sw_t; d: sw_t): port_t;
+var hub: sw_t; root: sw_t;
+begin
+  if d = s then return 0; endif;
+  -- switch e carries the traffic between the other two
+  if TOPO = 3 then
+    hub := e;
+    if s != hub & d != hub then return PortTo(s, hub); endif;
+    return PortTo(s, d);
+  endif;
+  -- the ring is the same seen from every switch, so rotate the root to 0
+  root := e * 2;
+  return RootZero((s + NSW - root) % NSW, (d + NSW - root) % NSW);
 end;
 
 -- Dependency of output port o on input port i at switch s under the routing
@@ -171,95 +162,66 @@ begin
 end;
 
 -- channel state
-function IsOld(s: sw_t; en: entry_t): boolean;
-begin
-  if MUTANT = 3 then return en.oldflag; endif;
-  return en.epoch = current[s];
-end;
-
-function OldCount(s: sw_t; c: ch_t): count_t;
-var n: count_t;
+function Buffered(s: sw_t; p: port_t; v: vl_t): count_t;
+var n: 0..NPORT*CAP*2;
 begin
   n := 0;
-  for k: slot_t do
-    if k < inq_count[c] then
-      if IsOld(s, inq[c][k]) then n := n + 1; endif;
-    endif;
+  for o: port_t do
+    n := n + voq[s][p][v][o][CUR] + voq[s][p][v][o][NXT];
   endfor;
   return n;
 end;
 
--- An inactive input channel counts as holding its token.
+function OldCount(s: sw_t; p: port_t; v: vl_t): count_t;
+var n: 0..NPORT*CAP;
+begin
+  n := 0;
+  for o: port_t do
+    n := n + voq[s][p][v][o][CUR];
+  endfor;
+  return n;
+end;
+
+-- The function that routes a packet arriving on an input channel.
+function InEpoch(s: sw_t; p: port_t; v: vl_t): epoch_t;
+begin
+  if active[s] then
+    if tok[s][p][v] = DRAINING then return Next(current[s]); endif;
+  endif;
+  return current[s];
+end;
+
+-- An input channel of a dead port counts as holding its token.
 function Processed(s: sw_t; p: port_t; v: vl_t): boolean;
 begin
-  if OldCount(s, Ch(s, p, v)) != 0 then return false; endif;
-  if tok[Ch(s, p, v)] = DRAINING then return true; endif;
+  if OldCount(s, p, v) != 0 then return false; endif;
+  if tok[s][p][v] = DRAINING then return true; endif;
   return PortDead(s, p) & MUTANT != 2;
 end;
 
+-- Every gate is open while IDLE.
 function Sent(s: sw_t; o: port_t; v: vl_t): boolean;
 begin
-  return sent[Ch(s, o, v)] | PortDead(s, o);
+  if !active[s] then return true; endif;
+  return sent[s][o][v] | PortDead(s, o);
 end;
 
 function MaskDone(s: sw_t; o: port_t; v: vl_t): boolean;
 begin
   for i: port_t do
-    if dep[current[s]][Op(s, o)][i] & !Processed(s, i, v) then
+    if dep[current[s]][s][o][i] & !Processed(s, i, v) then
       if !(MUTANT = 4 & i = 0) then return false; endif;
     endif;
   endfor;
   return true;
 end;
 
--- Link that feeds input port p of switch s.
-function InLink(s: sw_t; p: port_t): link_t;
+-- Data credit returns to the sender at once, which only adds orders.
+procedure ReturnCredit(s: sw_t; p: port_t; v: vl_t);
 begin
-  assert p != 0 "NIC links have no queue";
-  return Op(PeerSw(s, p), PeerPort(p));
-end;
-
--- Data packets in flight toward an input channel plus those buffered there,
--- which is what the sender's credit counter tracks.
-function Occupied(s: sw_t; p: port_t; v: vl_t): 0..CAP+LINKQ;
-var n: 0..CAP+LINKQ; l: link_t;
-begin
-  l := InLink(s, p);
-  n := inq_count[Ch(s, p, v)];
-  for k: lslot_t do
-    if k < link_count[l] then
-      if linkq[l][k].kind = DATA & linkq[l][k].vl = v then n := n + 1; endif;
-    endif;
-  endfor;
-  return n;
-end;
-
--- link queues
-procedure Push(l: link_t; m: msg_t);
-begin
-  assert link_count[l] < LINKQ "link queue overflow";
-  linkq[l][link_count[l]] := m;
-  link_count[l] := link_count[l] + 1;
-end;
-
-procedure Pop(l: link_t);
-begin
-  for k: lslot_t do
-    if k + 1 < link_count[l] then linkq[l][k] := linkq[l][k + 1]; endif;
-  endfor;
-  link_count[l] := link_count[l] - 1;
-  undefine linkq[l][link_count[l]];
-end;
-
-procedure LoseLink(l: link_t);
-begin
-  for k: lslot_t do
-    if k < link_count[l] then
-      if linkq[l][k].kind = DATA then pkt[linkq[l][k].id] := DROPPED; endif;
-    endif;
-  endfor;
-  link_count[l] := 0;
-  undefine linkq[l];
+  if p != 0 & !PortDead(s, p) then
+    lane[PeerSw(s, p)][PeerPort(p)][v].credit := lane[PeerSw(s, p)][PeerPort(p)][v].credit + 1;
+  endif;
 end;
 
 -- The model returns token credits at completion, later than the switch does.
@@ -269,8 +231,8 @@ procedure ReturnTokenCredit(s: sw_t; p: port_t; v: vl_t);
 begin
   if p = 0 then
     nic_tok_credit[s][v] := true;
-  else
-    tok_credit[Ch(PeerSw(s, p), PeerPort(p), v)] := true;
+  elsif !PortDead(s, p) then
+    lane[PeerSw(s, p)][PeerPort(p)][v].tok_credit := true;
   endif;
 end;
 
@@ -281,8 +243,8 @@ begin
   start_pending[s] := true;
   for p: port_t do
     for v: vl_t do
-      tok[Ch(s, p, v)] := WAITING;
-      sent[Ch(s, p, v)] := false;
+      tok[s][p][v] := WAITING;
+      sent[s][p][v] := false;
     endfor;
   endfor;
 end;
@@ -290,148 +252,149 @@ end;
 procedure Complete(s: sw_t);
 begin
   active[s] := false;
-  current[s] := current[s] + 1;
+  current[s] := Next(current[s]);
   undefine start_pending[s];
   for p: port_t do
     for v: vl_t do
-      if tok[Ch(s, p, v)] = DRAINING then ReturnTokenCredit(s, p, v); endif;
-      undefine tok[Ch(s, p, v)];
-      undefine sent[Ch(s, p, v)];
+      if tok[s][p][v] = DRAINING then ReturnTokenCredit(s, p, v); endif;
+      -- new packets queued now are routed by the current function
+      if MUTANT != 3 then
+        for o: port_t do
+          voq[s][p][v][o][CUR] := voq[s][p][v][o][NXT];
+          voq[s][p][v][o][NXT] := 0;
+        endfor;
+      endif;
     endfor;
   endfor;
+  undefine tok[s];
+  undefine sent[s];
 end;
 
-procedure Remove(c: ch_t; k: slot_t);
+
+procedure SwitchReceiveStart(s: sw_t; e: epoch_t);
 begin
-  for j: slot_t do
-    if j >= k & j + 1 < inq_count[c] then inq[c][j] := inq[c][j + 1]; endif;
-  endfor;
-  inq_count[c] := inq_count[c] - 1;
-  undefine inq[c][inq_count[c]];
-end;
-
-procedure SwitchReceive(s: sw_t; p: port_t; m: msg_t);
-var e: epoch_t; o: port_t; en: entry_t; c: ch_t;
-begin
-  switch m.kind
-  case START:
-    if !active[s] & m.epoch = current[s] + 1 then
-      Activate(s);
-    elsif active[s] & m.epoch = current[s] + 1 then
-      -- duplicate from another neighbour
-    elsif !active[s] & m.epoch = current[s] then
-      -- late duplicate after completion
-    else
-      error "start token not expected";
-    endif;
-
-  case TOKEN:
-    if !active[s] & m.epoch = current[s] + 1 & MUTANT != 1 then
-      Activate(s);
-    endif;
-    if !active[s] | m.epoch != current[s] + 1 then
-      error "reconfiguration token not expected";
-    endif;
-    c := Ch(s, p, m.vl);
-    if tok[c] != WAITING then
-      error "second token on one input channel";
-    endif;
-    tok[c] := DRAINING;
-
-  case DATA:
-    c := Ch(s, p, m.vl);
-    if active[s] & tok[c] != WAITING then
-      e := current[s] + 1;
-    else
-      e := current[s];
-    endif;
-    if m.epoch != e then
-      error "packet routed by two functions";
-    endif;
-    o := Route(e, s, m.dest);
-    if PortDead(s, o) then
-      if e != current[s] then error "new packet routed to a dead link"; endif;
-      pkt[m.id] := DROPPED;
-    else
-      assert inq_count[c] < CAP "input buffer overrun";
-      en.out := o;
-      en.dest := m.dest;
-      en.epoch := e;
-      en.id := m.id;
-      en.oldflag := (e = current[s]);
-      inq[c][inq_count[c]] := en;
-      inq_count[c] := inq_count[c] + 1;
-    endif;
-  endswitch;
-end;
-
-procedure NicReceive(n: sw_t; m: msg_t);
-begin
-  switch m.kind
-  case START:
-    if nic_active[n] | m.epoch != nic_current[n] + 1 then
-      error "start token not expected at NIC";
-    endif;
-    nic_active[n] := true;
-    for v: vl_t do
-      nic_tok_sent[n][v] := false;
-    endfor;
-
-  case TOKEN:
-    if m.epoch != nic_rx_epoch[n][m.vl] + 1 then
-      error "reconfiguration token not expected at NIC";
-    endif;
-    if !nic_active[n] & nic_current[n] < m.epoch then
-      error "reconfiguration token ahead of start token at NIC";
-    endif;
-    nic_rx_epoch[n][m.vl] := m.epoch;
-    tok_credit[Ch(n, 0, m.vl)] := true;
-
-  case DATA:
-    if m.dest != n then error "packet delivered to the wrong NIC"; endif;
-    if m.epoch != nic_rx_epoch[n][m.vl] then
-      error "old and new packets out of order on a channel";
-    endif;
-    if pkt[m.id] != FLYING then error "packet delivered twice"; endif;
-    pkt[m.id] := DELIVERED;
-  endswitch;
-end;
-
--- Links between a NIC and its switch are modelled without delay.
-procedure Send(s: sw_t; p: port_t; m: msg_t);
-begin
-  if p = 0 then
-    NicReceive(s, m);
+  if !active[s] & e = Next(current[s]) then
+    Activate(s);
+  elsif active[s] & e = Next(current[s]) then
+    -- duplicate from another neighbour
+  elsif !active[s] & e = current[s] then
+    -- late duplicate after completion
   else
-    Push(Op(s, p), m);
+    error "start token not expected";
   endif;
 end;
 
+procedure SwitchReceiveToken(s: sw_t; p: port_t; v: vl_t; e: epoch_t);
+begin
+  if !active[s] & e = Next(current[s]) & MUTANT != 1 then
+    Activate(s);
+  endif;
+  if !active[s] then
+    error "reconfiguration token not expected";
+  endif;
+  if e != Next(current[s]) then
+    error "reconfiguration token not expected";
+  endif;
+  if tok[s][p][v] != WAITING then
+    error "second token on one input channel";
+  endif;
+  tok[s][p][v] := DRAINING;
+end;
+
+-- The NIC answers the start token with its tokens on every VL at once.
+procedure NicReceiveStart(n: sw_t; e: epoch_t);
+begin
+  if e != Next(nic_current[n]) then
+    error "start token not expected at NIC";
+  endif;
+  for v: vl_t do
+    if !nic_tok_credit[n][v] then error "NIC token sent without token credit"; endif;
+    SwitchReceiveToken(n, 0, v, e);
+    nic_tok_credit[n][v] := false;
+  endfor;
+  nic_current[n] := e;
+end;
+
+-- A packet of function e arrives on input channel (s, p, v) and is queued
+-- for output o, which the caller has picked from the dependencies of e.
+procedure Arrive(s: sw_t; p: port_t; v: vl_t; e: epoch_t; o: port_t);
+var slot: slot_t;
+begin
+  if e != InEpoch(s, p, v) then
+    error "packet routed by two functions";
+  endif;
+  if e = current[s] then slot := CUR; else slot := NXT; endif;
+  if PortDead(s, o) then
+    if slot != CUR then error "new packet routed to a dead link"; endif;
+    inflight := inflight - 1;
+    ReturnCredit(s, p, v);
+  else
+    if Buffered(s, p, v) >= CAP then error "input buffer overrun"; endif;
+    voq[s][p][v][o][slot] := voq[s][p][v][o][slot] + 1;
+  endif;
+end;
+
+-- A packet of function e leaves on output channel (s, o, v), and x is its
+-- output at the next switch when links have no latency.
+procedure Depart(s: sw_t; o: port_t; v: vl_t; e: epoch_t; x: port_t);
+begin
+  if o = 0 then
+    if e != nic_rx_epoch[s][v] then
+      error "old and new packets out of order on a channel";
+    endif;
+    inflight := inflight - 1;
+  else
+    alias l: lane[s][o][v] do
+      if l.credit = 0 then error "packet sent without credit"; endif;
+      l.credit := l.credit - 1;
+      if LATENCY = 0 then
+        Arrive(PeerSw(s, o), PeerPort(o), v, e, x);
+      elsif l.tok then
+        if e != l.tok_epoch then error "old packet behind the token"; endif;
+        l.post := l.post + 1;
+      else
+        if l.pre != 0 & e != l.pre_epoch then
+          error "new packet ahead of the token";
+        endif;
+        l.pre := l.pre + 1;
+        l.pre_epoch := e;
+      endif;
+    end;
+  endif;
+end;
+
+procedure LoseLink(s: sw_t; p: port_t);
+begin
+  for v: vl_t do
+    inflight := inflight - lane[s][p][v].pre - lane[s][p][v].post;
+    undefine lane[s][p][v];
+  endfor;
+  starts[s][p] := 0;
+  undefine start_epoch[s][p];
+end;
+
+function Counted(): 0..NSW*NPORT*NVL*CAP*2;
+var n: 0..NSW*NPORT*NVL*CAP*2;
+begin
+  n := 0;
+  for s: sw_t do
+    for p: port_t do
+      for v: vl_t do
+        n := n + Buffered(s, p, v);
+        if p != 0 & !PortDead(s, p) then
+          n := n + lane[s][p][v].pre + lane[s][p][v].post;
+        endif;
+      endfor;
+    endfor;
+  endfor;
+  return n;
+end;
+
 -- scenario state
-function AllIdleAt(e: epoch_t): boolean;
+function AllIdle(): boolean;
 begin
   for s: sw_t do
-    if active[s] | current[s] != e then return false; endif;
-  endfor;
-  return true;
-end;
-
-function Quiet(): boolean;
-begin
-  for l: link_t do
-    if link_count[l] != 0 then return false; endif;
-  endfor;
-  for c: ch_t do
-    if inq_count[c] != 0 then return false; endif;
-  endfor;
-  return true;
-end;
-
-function Finished(): boolean;
-begin
-  if !AllIdleAt(MAXEPOCH) | !Quiet() | npkt < NPKT then return false; endif;
-  for n: sw_t do
-    if nic_active[n] then return false; endif;
+    if active[s] then return false; endif;
   endfor;
   return true;
 end;
@@ -439,36 +402,42 @@ end;
 procedure Init();
 begin
   undefine start_pending;
-  undefine inq;
   undefine tok;
   undefine sent;
-  undefine nic_tok_sent;
-  undefine linkq;
-  undefine pkt;
-  npkt := 0;
+  undefine start_epoch;
+  undefine lane;
+  inflight := 0;
   link_dead := false;
   for s: sw_t do
     active[s] := false;
     current[s] := 0;
-    nic_active[s] := false;
     nic_current[s] := 0;
     for v: vl_t do
       nic_tok_credit[s][v] := true;
       nic_rx_epoch[s][v] := 0;
     endfor;
-  endfor;
-  for c: ch_t do
-    inq_count[c] := 0;
-    tok_credit[c] := true;
-  endfor;
-  for l: link_t do
-    link_count[l] := 0;
+    for p: port_t do
+      starts[s][p] := 0;
+      for v: vl_t do
+        for o: port_t do
+          voq[s][p][v][o][CUR] := 0;
+          voq[s][p][v][o][NXT] := 0;
+        endfor;
+        if p != 0 then
+          lane[s][p][v].pre := 0;
+          lane[s][p][v].tok := false;
+          lane[s][p][v].post := 0;
+          lane[s][p][v].credit := CAP;
+          lane[s][p][v].tok_credit := true;
+        endif;
+      endfor;
+    endfor;
   endfor;
   for e: epoch_t do
     for s: sw_t do
       for o: port_t do
         for i: port_t do
-          dep[e][Op(s, o)][i] := Depends(e, s, i, o);
+          dep[e][s][o][i] := Depends(e, s, i, o);
         endfor;
       endfor;
     endfor;
@@ -481,153 +450,189 @@ end;
 
 -- firmware and faults
 -- Firmware starts switch 0 only. The other switches see the same start
--- tokens that any first switch would send.
-ruleset e: 1..MAXEPOCH do
-  rule "firmware start"
-    AllIdleAt(e - 1)
-  ==>
-    Activate(0);
-  end;
+-- tokens that any first switch would send. After link 0-2 has failed, only
+-- the function of epoch 1 avoids it.
+rule "firmware start"
+  AllIdle() & (!link_dead | current[0] = 0)
+==>
+  Activate(0);
 end;
 
--- FAIL 1 takes link 0-2 down before the first start, FAIL 2 at any time
--- before the first completion at either end.
 rule "link fails"
-  TOPO = 3 & FAIL != 0 & !link_dead & current[DEADA] = 0 & current[DEADB] = 0
-  & (FAIL = 2 | AllIdleAt(0))
+  TOPO = 3 & FAIL != 0 & !link_dead
+  & forall s: sw_t do current[s] = 0 end
 ==>
   link_dead := true;
-  LoseLink(Op(DEADA, 2));
-  LoseLink(Op(DEADB, 1));
+  LoseLink(DEADA, PortTo(DEADA, DEADB));
+  LoseLink(DEADB, PortTo(DEADB, DEADA));
+end;
+
+rule "link repaired"
+  link_dead & AllIdle() & inflight = 0
+  & forall s: sw_t do current[s] = 1 end
+==>
+  Init();
 end;
 
 -- NIC side
-ruleset n: sw_t; d: sw_t; v: vl_t do
+ruleset n: sw_t; v: vl_t; o: port_t do
   rule "NIC injects"
-    d != n & npkt < NPKT & inq_count[Ch(n, 0, v)] < CAP
+    inflight < NPKT & Buffered(n, 0, v) < CAP & dep[nic_current[n]][n][o][0]
   ==>
-  var m: msg_t;
   begin
-    m.kind := DATA;
-    m.vl := v;
-    m.dest := d;
-    m.id := npkt;
-    if nic_active[n] & nic_tok_sent[n][v] then
-      m.epoch := nic_current[n] + 1;
-    else
-      m.epoch := nic_current[n];
-    endif;
-    pkt[npkt] := FLYING;
-    SwitchReceive(n, 0, m);
-    npkt := npkt + 1;
+    inflight := inflight + 1;
+    Arrive(n, 0, v, nic_current[n], o);
   end;
 end;
 
-ruleset n: sw_t; v: vl_t do
-  rule "NIC sends token"
-    nic_active[n] & !nic_tok_sent[n][v]
-  ==>
-  var m: msg_t;
-  begin
-    if !nic_tok_credit[n][v] then error "NIC token sent without token credit"; endif;
-    m.kind := TOKEN;
-    m.vl := v;
-    m.epoch := nic_current[n] + 1;
-    SwitchReceive(n, 0, m);
-    nic_tok_sent[n][v] := true;
-    nic_tok_credit[n][v] := false;
-    if forall w: vl_t do nic_tok_sent[n][w] end then
-      nic_active[n] := false;
-      nic_current[n] := nic_current[n] + 1;
-      undefine nic_tok_sent[n];
-    endif;
-  end;
-end;
-
--- link delivery
-ruleset s: sw_t; p: port_t do
-  rule "switch link delivers"
-    p != 0 & link_count[Op(s, p)] > 0
-  ==>
-  var m: msg_t;
-  begin
-    m := linkq[Op(s, p)][0];
-    Pop(Op(s, p));
-    SwitchReceive(PeerSw(s, p), PeerPort(p), m);
-  end;
-
-end;
-
+-- links
 ruleset s: sw_t do
   rule "start tokens sent"
     active[s] & start_pending[s]
-    & forall p: port_t do p = 0 | PortDead(s, p) | link_count[Op(s, p)] < LINKQ end
   ==>
-  var m: msg_t;
   begin
-    m.kind := START;
-    m.epoch := current[s] + 1;
-    for p: port_t do
-      if !PortDead(s, p) then Send(s, p, m); endif;
+    for q: port_t do
+      if q = 0 then
+        NicReceiveStart(s, Next(current[s]));
+      elsif LATENCY = 0 & !PortDead(s, q) then
+        SwitchReceiveStart(PeerSw(s, q), Next(current[s]));
+      elsif !PortDead(s, q) then
+        assert starts[s][q] < 2 "start tokens pile up on a link";
+        if starts[s][q] = 0 then start_epoch[s][q] := Next(current[s]); endif;
+        starts[s][q] := starts[s][q] + 1;
+      endif;
     endfor;
     start_pending[s] := false;
   end;
 end;
 
--- switch channels
-ruleset s: sw_t; p: port_t; v: vl_t do
-  -- The start token goes first on a port, so an IDLE neighbour is started
-  -- before it sees the reconfiguration token.
-  rule "output token sent"
-    active[s] & !Sent(s, p, v) & MaskDone(s, p, v)
-    & (!start_pending[s] | MUTANT = 1)
-    & (p = 0 | link_count[Op(s, p)] < LINKQ)
+ruleset s: sw_t; p: port_t do
+  rule "link delivers a start token"
+    p != 0 & starts[s][p] > 0
   ==>
-  var m: msg_t;
+  var e: epoch_t;
   begin
-    if !tok_credit[Ch(s, p, v)] then error "token sent without token credit"; endif;
-    m.kind := TOKEN;
-    m.vl := v;
-    m.epoch := current[s] + 1;
-    sent[Ch(s, p, v)] := true;
-    tok_credit[Ch(s, p, v)] := false;
-    Send(s, p, m);
+    e := start_epoch[s][p];
+    starts[s][p] := starts[s][p] - 1;
+    if starts[s][p] = 0 then
+      undefine start_epoch[s][p];
+    else
+      start_epoch[s][p] := Next(e);
+    endif;
+    SwitchReceiveStart(PeerSw(s, p), e);
   end;
 end;
 
--- Any packet at the head of its VOQ may leave, so new packets can pass old
--- packets of the same channel that wait for another output.
-ruleset s: sw_t; p: port_t; v: vl_t; k: slot_t do
-  rule "packet forwarded"
-    k < inq_count[Ch(s, p, v)]
-    & !(exists j: slot_t do
-          j < k & inq[Ch(s, p, v)][j].out = inq[Ch(s, p, v)][k].out
-        end)
+-- The token waits behind any start token on its port, as on the real link.
+-- Packets are not ordered against start tokens, which only adds orders.
+ruleset s: sw_t; p: port_t; v: vl_t do
+  rule "link delivers a token"
+    p != 0 & !PortDead(s, p) & lane[s][p][v].tok & lane[s][p][v].pre = 0
+    & starts[s][p] = 0
   ==>
-  var en: entry_t; o: port_t; m: msg_t; blocked: boolean;
   begin
-    en := inq[Ch(s, p, v)][k];
-    o := en.out;
-    blocked := false;
-    if PortDead(s, o) then
-      if !IsOld(s, en) then error "new packet queued for a dead link"; endif;
-      pkt[en.id] := DROPPED;
+    alias l: lane[s][p][v] do
+      SwitchReceiveToken(PeerSw(s, p), PeerPort(p), v, l.tok_epoch);
+      l.tok := false;
+      l.pre := l.post;
+      if l.post != 0 then l.pre_epoch := l.tok_epoch; endif;
+      l.post := 0;
+      undefine l.tok_epoch;
+    end;
+  end;
+
+  -- The output channel's token leaves after the start tokens of the switch,
+  -- and without latency it must not pass the start token on the link.
+  rule "output token sent"
+    active[s] & !Sent(s, p, v) & MaskDone(s, p, v)
+    & (!start_pending[s] | MUTANT = 1)
+    & (LATENCY != 0 | p = 0 | starts[s][p] = 0)
+  ==>
+  begin
+    sent[s][p][v] := true;
+    if p = 0 then
+      nic_rx_epoch[s][v] := Next(nic_rx_epoch[s][v]);
+      if nic_rx_epoch[s][v] != Next(current[s]) then
+        error "reconfiguration token not expected at NIC";
+      endif;
+      if nic_current[s] != nic_rx_epoch[s][v] then
+        error "reconfiguration token ahead of start token at NIC";
+      endif;
     else
-      if !IsOld(s, en) & !Sent(s, o, v) & MUTANT != 5 then blocked := true; endif;
-      if o != 0 then
-        if link_count[Op(s, o)] >= LINKQ then blocked := true; endif;
-        if Occupied(PeerSw(s, o), PeerPort(o), v) >= CAP then blocked := true; endif;
-      endif;
-      if !blocked then
-        m.kind := DATA;
-        m.vl := v;
-        m.dest := en.dest;
-        m.epoch := en.epoch;
-        m.id := en.id;
-        Send(s, o, m);
-      endif;
+      alias l: lane[s][p][v] do
+        if !l.tok_credit then error "token sent without token credit"; endif;
+        if l.tok then error "second token on one link"; endif;
+        if l.pre != 0 & l.pre_epoch != current[s] then
+          error "token behind packets of another function";
+        endif;
+        l.tok_credit := false;
+        if LATENCY = 0 then
+          SwitchReceiveToken(PeerSw(s, p), PeerPort(p), v, Next(current[s]));
+        else
+          l.tok := true;
+          l.tok_epoch := Next(current[s]);
+        endif;
+      end;
     endif;
-    if !blocked then Remove(Ch(s, p, v), k); endif;
+  end;
+end;
+
+-- The packet routed into output o reaches the next switch and is queued
+-- for output x there.
+ruleset s: sw_t; p: port_t; v: vl_t; x: port_t do
+  rule "link delivers a packet"
+    p != 0 & !PortDead(s, p) & lane[s][p][v].pre > 0
+    & dep[InEpoch(PeerSw(s, p), PeerPort(p), v)][PeerSw(s, p)][x][PeerPort(p)]
+  ==>
+  var e: epoch_t;
+  begin
+    alias l: lane[s][p][v] do
+      e := l.pre_epoch;
+      l.pre := l.pre - 1;
+      if l.pre = 0 then undefine l.pre_epoch; endif;
+    end;
+    Arrive(PeerSw(s, p), PeerPort(p), v, e, x);
+  end;
+end;
+
+-- Every VOQ is a FIFO, and the head of any VOQ may leave, so new packets
+-- can pass old packets of the same channel that wait for another output.
+function HeadEpoch(s: sw_t; i: port_t; v: vl_t; o: port_t): epoch_t;
+begin
+  if voq[s][i][v][o][CUR] > 0 then return current[s]; endif;
+  return Next(current[s]);
+end;
+
+function NextHopOk(s: sw_t; i: port_t; v: vl_t; o: port_t; x: port_t): boolean;
+begin
+  if LATENCY != 0 | o = 0 | PortDead(s, o) then return x = 0; endif;
+  return dep[HeadEpoch(s, i, v, o)][PeerSw(s, o)][x][PeerPort(o)];
+end;
+
+ruleset s: sw_t; i: port_t; v: vl_t; o: port_t; x: port_t do
+  rule "packet forwarded"
+    (voq[s][i][v][o][CUR] > 0
+     | (voq[s][i][v][o][NXT] > 0 & (Sent(s, o, v) | PortDead(s, o) | MUTANT = 5)))
+    & (o = 0 | PortDead(s, o) | lane[s][o][v].credit > 0)
+    & NextHopOk(s, i, v, o, x)
+  ==>
+  var slot: slot_t; e: epoch_t;
+  begin
+    if voq[s][i][v][o][CUR] > 0 then
+      slot := CUR;
+      e := current[s];
+    else
+      slot := NXT;
+      e := Next(current[s]);
+    endif;
+    voq[s][i][v][o][slot] := voq[s][i][v][o][slot] - 1;
+    ReturnCredit(s, i, v);
+    if PortDead(s, o) then
+      if slot != CUR then error "new packet queued for a dead link"; endif;
+      inflight := inflight - 1;
+    else
+      Depart(s, o, v, e, x);
+    endif;
   end;
 end;
 
@@ -642,22 +647,32 @@ ruleset s: sw_t do
   end;
 end;
 
-rule "scenario restarts"
-  Finished()
-==>
-  Init();
-end;
-
 -- checks
-invariant "queued packets belong to the current or the next function"
-  forall s: sw_t do forall p: port_t do forall v: vl_t do forall k: slot_t do
-    k < inq_count[Ch(s, p, v)] ->
-      (inq[Ch(s, p, v)][k].epoch = current[s]
-       | (active[s] & inq[Ch(s, p, v)][k].epoch = current[s] + 1))
+invariant "only an ACTIVE switch queues packets of the next function"
+  forall s: sw_t do forall p: port_t do forall v: vl_t do forall o: port_t do
+    !active[s] -> voq[s][p][v][o][NXT] = 0
   end end end end;
 
-invariant "every packet accounted for when quiet"
-  Quiet() -> forall i: pkt_t do i < npkt -> pkt[i] != FLYING end;
+invariant "data credits conserved"
+  forall s: sw_t do forall p: port_t do forall v: vl_t do
+    (p != 0 & !PortDead(s, p)) ->
+      lane[s][p][v].credit + lane[s][p][v].pre + lane[s][p][v].post
+      + Buffered(PeerSw(s, p), PeerPort(p), v) = CAP
+  end end end;
+
+invariant "token credits conserved"
+  forall s: sw_t do forall p: port_t do forall v: vl_t do
+    (p != 0 & !PortDead(s, p)) ->
+      ((lane[s][p][v].tok_credit ? 1 : 0) + (lane[s][p][v].tok ? 1 : 0)
+       + ((active[PeerSw(s, p)]
+           & tok[PeerSw(s, p)][PeerPort(p)][v] = DRAINING) ? 1 : 0)) = 1
+  end end end;
+
+invariant "packets in flight counted"
+  inflight = Counted();
 
 liveness "every reconfiguration completes"
-  Finished();
+  forall s: sw_t do !active[s] end;
+
+liveness "the network drains"
+  inflight = 0;
