@@ -187,9 +187,11 @@ module gd_voq
 
   assign refill_desc = desc_t'({refill_cell_q, ram_body});
 
-  // Effective second and third entries
+  // Effective second and third entries. A queue has a fourth entry exactly when its third entry
+  // is not its tail, which we compare per queue so that deq_i only selects the result.
   qhead_t [NUM_Q-1:0] next_eff;
   cell_t  [NUM_Q-1:0] third_eff;
+  logic   [NUM_Q-1:0] more;
   logic   [NUM_Q-1:0] pop;
   logic   [NUM_Q-1:0] push;
   logic   [NUM_Q-1:0] keep_third;
@@ -204,6 +206,7 @@ module gd_voq
           third_eff[q] = ram_link;
         end
       end
+      more[q] = third_eff[q] != tail_q[q];
       pop[q]  = deq_i.valid && (deq_i.q == qidx_t'(q));
       push[q] = enq_valid && (enq_q == qidx_t'(q));
     end
@@ -211,26 +214,26 @@ module gd_voq
 
   // The read address follows deq_i in its own cycle, and for a queue popped twice in a row it is
   // the link read data of the previous cycle. This is the path that lets one queue pop every
-  // cycle, so deq_i must come early in the cycle (from the allocator's grant register).
+  // cycle, so it is kept to a one-hot select of flops with the array data added last.
   logic  pop_refill_hit;
+  cell_t pop_third_flop;
   cell_t pop_third;
-  cell_t pop_tail;
   logic  pop_more;
   logic  refill;
 
   always_comb begin
-    pop_third = '0;
-    pop_tail  = '0;
-    refill    = 1'b0;
+    pop_third_flop = '0;
+    pop_more       = 1'b0;
+    refill         = 1'b0;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
       if (pop[q]) begin
-        pop_third = pop_third | third_eff[q];
-        pop_tail  = pop_tail | tail_q[q];
-        refill    = refill | third_valid_q[q];
+        pop_third_flop = pop_third_flop | third_q[q];
+        pop_more       = pop_more | more[q];
+        refill         = refill | third_valid_q[q];
       end
     end
-    pop_more       = pop_third != pop_tail;
     pop_refill_hit = refill_valid_q && refill_link_q && (refill_q_q == deq_i.q);
+    pop_third      = pop_refill_hit ? ram_link : pop_third_flop;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,7 +261,7 @@ module gd_voq
         head_d[q]        = next_eff[q];
         next_d[q]        = next_eff[q];
         next_d[q].valid  = third_valid_q[q];
-        keep_third[q]    = third_valid_q[q] && pop_more;
+        keep_third[q]    = third_valid_q[q] && more[q];
         third_valid_d[q] = keep_third[q];
         third_d[q]       = third_eff[q];
       end else begin
@@ -306,8 +309,10 @@ module gd_voq
   assign head_o = head_q;
   assign next_o = next_eff;
 
-  // Descriptor and link arrays, written at every push; a push behind an existing third entry
-  // also links the old tail to the new packet
+  // Descriptor and link arrays, written at every push. A push behind a third entry also links
+  // the old tail to the new packet. We do that even when a pop in the same cycle leaves the new
+  // packet as the third entry in flops, because the link is true and never read then, and the
+  // write enable stays off the dequeue path.
   logic  link_we;
   cell_t link_waddr;
 
@@ -316,7 +321,7 @@ module gd_voq
     link_waddr = '0;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
       if (push[q]) begin
-        link_we    = link_we | keep_third[q];
+        link_we    = link_we | third_valid_q[q];
         link_waddr = link_waddr | tail_q[q];
       end
     end
