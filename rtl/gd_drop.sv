@@ -98,7 +98,7 @@ module gd_drop
   assign hoq_limit = {1'b0, cfg_i.hoq_limit};
 
   // Head checks
-  logic        [NUM_Q-1:0] popped_vec;
+  logic        [NUM_Q-1:0] left_marked_q;
   logic        [NUM_Q-1:0] mark_q;
   head_cause_e [NUM_Q-1:0] mark_cause_q;
   timer_t      [NUM_Q-1:0] timer_q;
@@ -120,7 +120,6 @@ module gd_drop
     assign outs_gone = checked && (head_live == '0);
     assign expired = checked && hoq_on && (timer_q[q] > hoq_limit);
     assign popped = deq_i.valid && (32'(deq_i.q) == q);
-    assign popped_vec[q] = popped;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -140,6 +139,17 @@ module gd_drop
       end
     end
 
+    // A marked head that leaves is counted from this flop in the next cycle, which keeps the
+    // dequeue out of the cause logic. Its cause stays in mark_cause_q until then, because a new
+    // mark cannot be set in the cycle of the pop.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        left_marked_q[q] <= 1'b0;
+      end else begin
+        left_marked_q[q] <= popped && mark_q[q];
+      end
+    end
+
     // The timer runs only while alloc reports the head waiting for credit or arbitration
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -152,11 +162,14 @@ module gd_drop
     end
 
     `GD_ASSERT(a_mark_has_head, mark_q[q] |-> head_i[q].valid)
+    `GD_ASSERT(a_hoq_counted,
+               (popped && mark_q[q] && (mark_cause_q[q] == HEAD_HOQ)) |-> ##2 cause_o[CAUSE_HOQ])
+    `GD_ASSERT(a_left_cause_held, left_marked_q[q] |-> $stable(mark_cause_q[q]))
   end
 
   assign hoq_discard_o = mark_q;
 
-  // Head discards are counted as they leave, so at most one per cycle
+  // Head discards are counted in the cycle after they leave, at most one per cycle
   logic        head_counted;
   head_cause_e head_cause;
 
@@ -164,7 +177,7 @@ module gd_drop
     head_counted = 1'b0;
     head_cause   = HEAD_FAULTY;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
-      if (popped_vec[q] && mark_q[q]) begin
+      if (left_marked_q[q]) begin
         head_counted = 1'b1;
         head_cause   = mark_cause_q[q];
       end
@@ -228,6 +241,7 @@ module gd_drop
              (out_up_i)) == '0 && rt_o.mask != '0))
   `GD_ASSERT(a_no_mark_discq, !mark_q[DISCQ])
   `GD_ASSERT(a_deq_valid_head, deq_i.valid |-> head_i[deq_i.q].valid)
+  `GD_ASSERT(a_one_left_marked, $onehot0(left_marked_q))
   `GD_ASSERT_KNOWN(a_rt_valid_known, rt_o.valid)
   `GD_COVER(c_head_hoq, cause_o[CAUSE_HOQ])
   `GD_COVER(c_merge_held, backlog_q[0] != '0 || backlog_q[1] != '0)
