@@ -1,4 +1,4 @@
-// Free cell list of one buffer bank: a FIFO in a 1R1W array with two prefetched heads in flops
+// Free cell list of one buffer bank: a FIFO in a 1R1W array with three prefetched heads in flops
 
 `include "gd_assert.svh"
 
@@ -18,6 +18,8 @@ module gd_ibuf_freelist #(
     output logic               init_done_o
 );
 
+  localparam int unsigned HEADS = 3;
+
   logic               init_done_q;
   logic [ ADDR_W-1:0] init_addr_q;
   logic [ ADDR_W-1:0] wr_ptr_q;
@@ -26,11 +28,11 @@ module gd_ibuf_freelist #(
   logic [COUNT_W-1:0] ram_count_d;
   logic [COUNT_W-1:0] count_q;
   logic               inflight_q;
-  logic [ ADDR_W-1:0] out_q       [2];
-  logic [ ADDR_W-1:0] out_d       [2];
+  logic [ ADDR_W-1:0] out_q       [HEADS];
+  logic [ ADDR_W-1:0] out_d       [HEADS];
   logic [        1:0] out_count_q;
   logic [        1:0] out_count_d;
-  logic [        1:0] kept;
+  logic [        2:0] held;
 
   logic               ram_we;
   logic [ ADDR_W-1:0] ram_waddr;
@@ -39,13 +41,15 @@ module gd_ibuf_freelist #(
   logic [ ADDR_W-1:0] ram_rdata;
   logic               bypass;
 
-  // Entries left in the heads after this cycle's pop, plus the one arriving from the array
-  assign kept   = out_count_q - 2'(pop_i) + 2'(inflight_q);
+  // Entries in the heads and on their way from the array. The prefetch and the bypass are
+  // decided without this cycle's pop, which arrives late from the store's bank steering, so we
+  // keep a third head slot to cover one pop per cycle.
+  assign held   = 3'(out_count_q) + 3'(inflight_q);
 
   // A freed cell skips the array when the array is empty and a head slot is open, so that it
   // can be taken again in the next cycle
-  assign bypass = init_done_q && push_i && (ram_count_q == '0) && (kept < 2'd2);
-  assign ram_re = init_done_q && (ram_count_q != '0) && (kept < 2'd2);
+  assign bypass = init_done_q && push_i && (ram_count_q == '0) && (held < 3'(HEADS));
+  assign ram_re = init_done_q && (ram_count_q != '0) && (held < 3'(HEADS));
 
   always_comb begin
     ram_we    = 1'b0;
@@ -74,15 +78,17 @@ module gd_ibuf_freelist #(
     logic [1:0] fill;
     out_d = out_q;
     if (pop_i) begin
-      out_d[0] = out_q[1];
+      for (int unsigned i = 0; i < HEADS - 1; i++) begin
+        out_d[i] = out_q[i+1];
+      end
     end
     fill = out_count_q - 2'(pop_i);
     if (inflight_q) begin
-      out_d[fill[0]] = ram_rdata;
+      out_d[fill] = ram_rdata;
       fill = fill + 1'b1;
     end
     if (bypass) begin
-      out_d[fill[0]] = push_addr_i;
+      out_d[fill] = push_addr_i;
       fill = fill + 1'b1;
     end
     out_count_d = fill;
@@ -148,7 +154,7 @@ module gd_ibuf_freelist #(
   `GD_ASSERT(a_no_access_in_init, !init_done_q |-> !pop_i && !push_i)
   `GD_ASSERT(a_count_bound, 32'(count_q) <= DEPTH)
   `GD_ASSERT(a_no_overflow, push_i |-> 32'(count_q) < DEPTH)
-  `GD_ASSERT(a_heads_bound, out_count_q <= 2'd2)
+  `GD_ASSERT(a_heads_bound, held <= 3'(HEADS))
   `GD_ASSERT(a_count_match,
              init_done_q |-> count_q == ram_count_q + COUNT_W'(out_count_q) + COUNT_W'(inflight_q))
   `GD_ASSERT(a_heads_ready,
