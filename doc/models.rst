@@ -5,8 +5,9 @@ The token protocol and the reconf pipeline are model-checked in Murphi with
 rumur before the reconf RTL is written. There are two models in dv/model.
 gd_token.m works at the message level across a small network, and
 gd_reconf_pipe.m follows one switch's reconf path cycle by cycle. Each is
-built and run as ``rumur --output X.c X.m``, ``cc -O2 -mcx16 -o X X.c
--lpthread`` and ``./X``, which is what ``make model`` does. Both use rumur's
+built and run as ``rumur --threads 2 --output X.c X.m``, ``cc -O2 -mcx16
+-o X X.c -lpthread`` and ``./X``, which is what ``make model`` does for each
+run, after setting the constants that the run names. Both use rumur's
 default deadlock detection (a state with no successor other than itself is an
 error) and a liveness property, which rumur checks as "from every reachable
 state a finished state can still be reached". A finished state restarts the
@@ -20,110 +21,185 @@ check can fail, and a run with any of them must end in the error listed below.
 Token protocol model
 --------------------
 
-Switches have a NIC on port 0 and two neighbour ports. Links between
-switches are FIFOs of two messages carrying start tokens, reconfiguration
-tokens with an epoch, and data packets tagged with the epoch of the function
-that routes them. Links between a NIC and its switch have no delay. Every
-input channel buffers two packets and its VOQs let a packet pass earlier ones
-of the same channel that wait for another output, so new packets can leave an
-input before its token is processed. Data credits are the sender's count of
-packets in flight plus those buffered. The dependency masks are computed in
-the model from the old routing table by walking every source and destination
-pair, which is what the test code does for the network tests.
+Every switch has a NIC on port 0 and two neighbour ports, and the switches form a triangle
+(``TOPO`` 3) or a four-switch ring (``TOPO`` 4). Each port has ``NVL`` VLs, which are a
+scalarset, so rumur merges states that differ only by a renaming of the VLs. The switches are not
+symmetric, because the routing functions and the firmware treat them differently.
 
-The switch follows the plan's rules: IDLE or ACTIVE toward current plus one,
-start tokens flooded on every live port, duplicates ignored, a
-reconfiguration token of epoch current plus one starting an IDLE switch, the
-start token on a port ahead of any reconfiguration token, inactive input
-channels processed once their old count is zero, dead output channels counted
-as sent, per-bank classification of queued packets (old means the current
-function), and completion swapping the roles. Firmware starts switch 0, and
-starts the next reconfiguration only when every switch is IDLE.
+Packets carry no identity and no destination. A packet is counted in the VOQ of its input
+channel and output port, in one of two slots: routed by the current function or by the next one.
+Within a VOQ the slots leave in that order, and the heads of different VOQs leave in any order,
+so a new packet can pass an old one of the same channel that waits for another output. When a
+packet arrives at a switch, it is queued for any output that the channel dependencies of its
+function allow from the input it came in on. Every path a real destination takes is one of these,
+so the model covers every destination at once, and since the dependency graph of each function
+is acyclic every such path ends at a NIC. The dependencies are computed in the model from the
+routing table by walking every source and destination pair, which is what the test code does for
+the network tests.
+
+Two routing functions take turns, so the model can reconfigure forever, and epochs are counted
+modulo 2. In the triangle, function 0 avoids link S1-S2 and function 1 avoids link S0-S2. In the
+ring they are up*/down* rooted at S0 and at S2, and their union is cyclic. ``NPKT`` bounds the
+packets in the network, and each input channel buffers two. Data credit goes back to the sender
+as soon as a packet leaves the input buffer, and token credit at the receiving switch's
+completion. With ``LATENCY`` 1 each link direction carries, per VL, the packets ahead of the
+token, the token and the packets behind it, and start tokens travel in order ahead of any token.
+With ``LATENCY`` 0 every message reaches the next switch in the step that sends it. A NIC
+answers the start token with its tokens on every VL at once.
+
+The switch follows the plan's rules: IDLE or ACTIVE toward current plus one, start tokens flooded
+on every live port, duplicates ignored, a reconfiguration token of epoch current plus one starting
+an IDLE switch, the start token on a port ahead of any reconfiguration token, dead input channels
+processed once their old count is zero, dead output channels counted as sent, per-bank
+classification of queued packets (old means the current function), and completion swapping the
+roles. Firmware starts S0 whenever every switch is IDLE. With ``FAIL`` 1, link S0-S2 of the
+triangle may fail at any time while every switch is at epoch 0, and once every switch has reached
+epoch 1 (whose function avoids the link) and the network is empty, the link is repaired and the
+scenario starts again.
 
 The checks are:
 
-- a packet routed by one function is never routed by another at a later
-  switch, which also gives old, token, new on every channel between switches;
-- at the NIC, every channel delivers old packets, then the token, then new
-  packets, with no packet delivered twice or to the wrong NIC;
-- no queued packet belongs to any function but the current one or, while
-  ACTIVE, the next;
-- every packet is delivered or dropped for a dead link once the network is
-  quiet;
-- no token is sent without its token credit;
-- any message a state does not expect (a second token on a channel, a token
-  or start of the wrong epoch) is an error;
-- no deadlock, and every reconfiguration can complete.
+- ownership: a packet arriving at a switch must carry the function that the switch uses for its
+  input channel (old before the channel's token, new after it), so no packet is routed by two
+  functions;
+- order: on every channel old packets come before the token and new packets after it, checked
+  where a packet or token enters a link and at the NIC;
+- no queued packet belongs to the next function in an IDLE switch, and no new packet is queued for
+  a dead link;
+- credits: on every live link, the sender's data credit plus the packets on the link and in the
+  receiving input buffer is the buffer size, the token credit is in exactly one place (at the
+  sender, on the link or held by the receiving input channel), and no packet or token is sent
+  without credit;
+- the packet count matches the packets in queues and on links, so none is lost or duplicated;
+- any message a state does not expect (a second token on a channel, a token or start of the wrong
+  epoch) is an error;
+- no deadlock, every reconfiguration completes (liveness: from every state, a state with every
+  switch IDLE can be reached), and the network can always drain.
 
-.. list-table:: Configurations of gd_token.m
+.. list-table:: Runs of gd_token.m
    :header-rows: 1
 
    * - TOPO
-     - functions
      - VLs
-     - packets
-     - reconfigurations
-     - link failure
+     - NPKT
+     - LATENCY
+     - FAIL
      - states
-     - time
+     - CPU time
      - result
-   * - 3 (shipped)
-     - avoid S1-S2, then avoid S0-S2 twice
-     - 1
-     - 1
+     - in ``make model``
+   * - 3
      - 2
-     - S0-S2, any time before the first completion
-     - 962,226
-     - 93 s
+     - 0
+     - 0
+     - 1
+     - 43,010
+     - 37 s
      - no error
+     - yes
    * - 3
-     - as above
      - 2
      - 1
-     - 1
-     - as above
-     - over 18.6 million
-     - over 580 s
-     - stopped, no error seen
-   * - 3
-     - as above
-     - 2
-     - 1
-     - 1
-     - none
-     - over 10.8 million
-     - over 400 s
-     - stopped, no error seen
-   * - 3
-     - as above
-     - 1
-     - 2
-     - 2
-     - as above
-     - over 11 million
-     - over 280 s
-     - stopped, no error seen
+     - 0
+     - 0
+     - 240,467
+     - 221 s
+     - no error
+     - yes
    * - 4
-     - up*/down* from S0, then from S2, then from S0
-     - 1
-     - 1
-     - 1
-     - none
-     - 1,610,693
-     - 157 s
+     - 2
+     - 0
+     - 0
+     - 0
+     - 34,892
+     - 41 s
      - no error
+     - yes
+   * - 3
+     - 1
+     - 1
+     - 0
+     - 1
+     - 8,795
+     - 3 s
+     - no error
+     - yes
+   * - 4
+     - 1
+     - 1
+     - 0
+     - 0
+     - 17,194
+     - 8 s
+     - no error
+     - yes
+   * - 3
+     - 1
+     - 1
+     - 1
+     - 1
+     - 292,265
+     - 118 s
+     - no error
+     - yes
+   * - 3
+     - 2
+     - 1
+     - 0
+     - 1
+     - over 460,000
+     - stopped at 266 s
+     - no error seen
+     - no
+   * - 4
+     - 2
+     - 1
+     - 0
+     - 0
+     - over 370,000
+     - stopped at 332 s
+     - no error seen
+     - no
 
-The figures come from the commands above with ``--threads 4`` added to rumur
-and the run timed by the shell. The shipped configuration is the largest
-with two reconfigurations that fits five minutes. The cut leaves out a second
-VL, a second packet in flight and the four-switch ring, which were only run as
-listed (set TOPO, NVL, NPKT, MAXEPOCH and FAIL at the top of the file). No run
-with two VLs finished, so per-VL token independence is checked only as far as
-those partial runs reached. Also left out are
-links that come back up, overlapping or stale starts, faulty-output drops,
-multicast, inactive VLs, and a token credit that returns later than the
-receiving switch's completion (the model returns it there, and never needed
-it earlier).
+The shipped constants are those of the first run. Each run is rumur on the model with its constants
+set, compiled as above. The CPU time is the user time of the checker. The machine was shared with
+other jobs when these were measured, so the wall-clock times were two to five times longer, and
+``make model`` applies its five-minute limit to the wall clock. The second run, for example, took
+15 minutes of wall clock on one thread under that load and would fail the limit there.
+
+How the model was cut
+~~~~~~~~~~~~~~~~~~~~~
+
+The first version named every packet, with its destination and epoch, and kept link FIFOs of two
+messages. It finished only with one VL and one packet (962,226 states for the triangle with two
+reconfigurations). The first cut counted packets per VOQ and function, routed them by channel
+dependencies, made the VLs a scalarset, left idle fields undefined, returned data credit at once
+and let three functions cycle with epochs modulo 3. On the triangle with one VL and one packet it
+still had 519,893 states (183 s of CPU time). The second cut went to two functions and epochs
+modulo 2 and had the NIC answer the start token with all its tokens. With link latency, two VLs
+and no packets it passed 210,000 states before it was stopped. Dropping the link latency of
+packets and tokens, and then of start tokens too (``LATENCY`` 0), brought the two-VL runs without
+packets within the limit, and the triangle with a packet but without the link failure. The
+triangle with a packet and the failure did not finish (over 510,000 states after 318 s of CPU time
+with start tokens in flight, over 460,000 after 266 s without).
+
+What the runs leave out
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With two VLs and a packet, only the triangle without the link failure finishes within five
+minutes of CPU time, so the failure and the four-switch ring are checked for ownership, order and
+data credit with one VL, and with two VLs only for the start and token protocol, completion, token
+credit, deadlock and termination. Only the triangle with one VL runs with link latency. Without
+latency, no message is ever in flight, so in the other runs a token or packet lost on a failing
+link, start tokens overtaken by a token, and a sender that has sent a token while the receiver has
+not yet seen it are not explored.
+
+All runs also leave out packet identity and destination (a packet may take any path its function's
+dependencies allow), more than one packet in flight, more than two functions, links that come
+back up while traffic runs (the repair restarts the scenario), failures in the ring,
+overlapping or stale starts, faulty-output drops, multicast, inactive VLs, a NIC that sends its
+tokens some time after the start token, and a token credit that returns earlier than the
+receiving switch's completion.
 
 Reconf pipeline model
 ---------------------
@@ -158,8 +234,8 @@ descriptor is granted twice, while IDLE no packet is routed by the shadow
 bank, the per-bank counts match the queues, every packet leaves exactly once,
 no deadlock, and every reconfiguration can complete.
 
-The shipped model explores 200,843 states in 30 s (same command and
-measurement as above). It leaves out multi-cell packets, more than one queue
+The shipped model explores 200,843 states in 64 s of CPU time (measured as
+above, 7.3 minutes of wall clock under the same load). It leaves out multi-cell packets, more than one queue
 per input, output credits, more than one VL, the weighted VL arbitration and
 the token delay, which a finite model cannot bound.
 
@@ -176,25 +252,26 @@ Findings
    * - token, 1
      - no start-before-token order, IDLE switch discards a token
      - S1 sends the token toward S2 before its start token, and S2 rejects
-       it (128 states)
+       it (77 states)
      - start token first on every port, and a token of epoch current plus one
        starts an IDLE switch
    * - token, 2
      - a dead input needs a token
-     - link S0-S2 fails after the start, and the network deadlocks
+     - link S0-S2 fails after the start, and the network deadlocks (6,416
+       states)
      - inactive inputs are processed at old count zero
    * - token, 3
      - one old flag per packet
      - a packet routed by the new function stays queued across completion and
-       is taken for new in an IDLE switch
+       is taken for new in an IDLE switch (3,131 states)
      - count per bank, old means the current bank
    * - token, 4
      - mask without the NIC input
-     - a packet is routed by two functions
+     - a packet is routed by two functions (252 states)
      - masks must come from every input of the old function
    * - token, 5
      - no token gate
-     - a packet is routed by two functions
+     - a packet is routed by two functions (75 states)
      - new packets wait for the token on their output
    * - pipe, 1
      - inactive taken from the link state
@@ -220,4 +297,5 @@ Findings
      - none found
      - the hold-off is kept for the token delay, which is not checked here
 
-Each counterexample is a directed case in dv/tests/cases/model_cases.rst.
+The token mutants were run on the triangle with one VL and one packet. Each
+counterexample is a directed case in dv/tests/cases/model_cases.rst.
