@@ -24,12 +24,11 @@ harness         build
 reconf          small build: 4 ports, 2 VLs, so 8 input and 8 output channels
 ibuf            4 ports, 2 VLs, 64-byte flits and ``GD_CELLS=16`` (two banks of 8
                 cells), which is below the 64-cell minimum of the build range
-free list       one bank of ``gd_ibuf_freelist`` at depth 4 and at depth 8
+free list       one bank of ``gd_ibuf_freelist``, 4 and 8 cells deep
 =============== ====================================================================
 
-The ibuf runs use 16 cells because the bounded runs start from reset, and at 64 cells the free
-lists alone take 32 cycles to fill, which is beyond the depths reached here. Packets are limited to
-5 flits (MTU 256).
+The ibuf runs use 16 cells because they are bounded, and at 64 cells the free lists alone take 32
+cycles to fill. Packets are limited to 5 flits (MTU 256).
 
 Environment of reconf
 ---------------------
@@ -56,6 +55,15 @@ flits, and rx refuses nothing (no early returns, no token credit). The VOQ grant
 ibuf has reported and not yet granted, in any order, as discard or read, as soon as the read engine
 is free or finishing. Room on the outputs is free. The VL_CAP limit is not applied, which only
 widens what the sender may do.
+
+With the parameter ``FILL`` set, the harness first drives a fixed fill. The link comes up with no
+reserve, the sender sends packets of 5, 5, 5 and 1 flits on VL 0 back to back, and the VOQ grants
+nothing until every cell is held. From the cycle after that, every input is free again as above.
+Every cell is held from cycle 32 after reset in simulation, and ``a_fill_reached`` checks that it
+is by cycle 36 in every run. A bounded run with ``FILL`` set therefore starts its free part from a
+full buffer, a sender with no credit left and 4 packets waiting.
+
+The free-list harness pops whenever a cell is offered and pushes back any cell it holds.
 
 Properties
 ----------
@@ -99,6 +107,11 @@ ibuf, ``formal/gd_ibuf_fv.sv`` and ``formal/gd_ibuf_freelist_fv.sv``:
 property              meaning
 ===================== =================================================================
 a_cells_conserved     free cells in both free lists plus cells held by packets is CELLS
+a_held_counted        the count of held cells matches the shadow's owned cells
+a_list_distinct       no cell is twice in a free list (array, read register or head slots)
+a_list_unheld         no cell in a free list is held by a packet
+a_list_shape          free-list pointers and counts agree, and during the fill after
+                      reset the array holds the cells written so far in order
 a_alloc_free_cell     a flit is never written to a cell that a packet still holds
 a_free_held_cell      a cell is freed only while a packet holds it
 a_free_in_order       the read engine frees the cells of the packet in service, in order
@@ -109,10 +122,26 @@ a_credit_covers_cells the sender's outstanding units are never below the cells h
 a_return_departed     a credit return never exceeds the charge of departed packets
 a_return_in_time      departed charge is returned within 3 cycles of the last departure
 a_no_overrun          a sender that keeps the credit rule never causes OVERRUN
+a_fill_reached        with ``FILL`` set, every cell is held by cycle 36
 a_pop_not_held        the free list never hands out a cell twice
 a_count_free          the free-list count equals the cells not handed out
 a_avail_soon          a non-empty free list offers a cell within 2 cycles
+a_wait_one            after one cycle without an offer, a cell is in the read register
+                      or offered
+a_wait_two            after two cycles without an offer, a cell is offered
 ===================== =================================================================
+
+Together with the counts (a_count_free, or a_cells_conserved for the two banks), a_list_distinct
+and a_list_unheld mean that every cell is exactly once either in its free list or held. They are
+written as pairwise checks rather than a count of copies per cell, which an induction handles far
+more easily. In the ibuf harness, a_list_shape, a_list_distinct and a_list_unheld are checked on
+both banks, with the cells
+held by packets as the shadow sees them, in the cells run with the fill. They are left out of the
+runs from reset, because the cells run from reset had not reached 25 cycles with them after six
+minutes. In the free-list harness they use the cells the harness holds. a_wait_one, a_wait_two and
+a_list_shape are the strengthening that the induction of the free list needs. The list entries
+are gathered in ``formal/gd_ibuf_freelist_inv.sv`` from the free list's own registers and array
+(three head slots), which the harness reads by hierarchical name.
 
 A packet is named in the shadow by its head cell and the parity of that cell's allocations.
 The head is freed first, so it can head a new packet while the rest of the old one is still being
@@ -121,42 +150,63 @@ read.
 Results
 -------
 
-Measured with ``make formal`` on two cores. The whole target takes about 70 seconds.
+Measured with ``make formal`` (``sby -j 2``) while the machine was shared with other jobs, so the
+wall-clock time is given with the CPU time of the run in parentheses. The whole target took
+9 minutes.
 
-======================= ========================== =================== ========== ====== ======
-run                     properties                 kind                engine     time   result
-======================= ========================== =================== ========== ====== ======
-gd_reconf               all reconf properties      full proof          abc pdr    2 s    pass
-gd_ibuf_freelist_depth4 free list, depth 4         full proof          abc pdr    12 s   pass
-gd_ibuf_freelist_depth8 free list, depth 8         bounded, 26 cycles  abc bmc3   38 s   pass
-gd_ibuf_cells           ibuf cells and credits     bounded, 25 cycles  abc bmc3   26 s   pass
-gd_ibuf_overrun         a_no_overrun               bounded, 33 cycles  abc bmc3   9 s    pass
-======================= ========================== =================== ========== ====== ======
+======================= ========================== ======================= ============ ========= ======
+run                     properties                 kind                    engine       time      result
+======================= ========================== ======================= ============ ========= ======
+gd_reconf               all reconf properties      full proof              abc pdr      5 s (3)   pass
+gd_ibuf_freelist_depth4 free list, 4 cells         full proof, k-induction smtbmc yices 1 s (1)   pass
+                                                   of length 2
+gd_ibuf_freelist_depth8 free list, 8 cells         bounded, 26 cycles      abc bmc3     377 s     pass
+                                                   from reset                           (221)
+gd_ibuf_cells           ibuf cells and credits     bounded, 25 cycles      abc bmc3     108 s     pass
+                                                   from reset                           (64)
+gd_ibuf_overrun         a_no_overrun               bounded, 33 cycles      abc bmc3     58 s (21) pass
+                                                   from reset
+gd_ibuf_full_cells      ibuf cells, credits and    bounded, 40 cycles      abc bmc3     55 s (38) pass
+                        free lists                 with the fill
+gd_ibuf_full_overrun    a_no_overrun               bounded, 46 cycles      abc bmc3     43 s (24) pass
+                                                   with the fill
+======================= ========================== ======================= ============ ========= ======
 
 A bounded depth counts cycles from reset, the reset cycle included.
 
 What the bounded runs reach
 ---------------------------
 
-The ibuf runs start from reset, and the free lists take 8 cycles to fill and the credit
-advertisement a few more, so the sender's first flit comes at about cycle 14. Within the 25 cycles of the cells run the first
-packet departs (cycle 20), the first credit returns (cycle 22) and at most 7 cells are held at
-once. No cell is yet handed out a second time as the head of a packet, and neither the buffer nor
-the skid is ever full. The bounded ibuf results therefore say nothing about a full buffer. In
-particular the known overrun with back-to-back one-cell reads from one bank (see Known issues)
-needs a nearly full buffer and lies beyond the overrun run's depth. Longer bounds grow quickly:
-a cells run of 26 cycles had not finished after two minutes.
+The free list of 4 cells is proved for every reachable state, so it never loses, duplicates or
+hands out a held cell, however long the run. The logic is the same at 8 cells apart from the
+widths, but there the inductions of length 2 and 4 were stopped without an answer after 7 and
+11 minutes of wall clock, so the free list of 8 cells is bounded. Its 26 cycles cover the fill
+(8 cycles) and 17 cycles of pops and pushes. The ibuf properties are not proved either. A
+k-induction of length 3 of the ibuf harness, with the free-list invariants added, fails in its induction step on
+``a_return_in_time``. Its start state was not analysed, and closing the induction would take
+invariants that tie the read engine, the link and count arrays and the credit manager to the
+shadow, which were not written.
 
-The free list of 8 cells is bounded for the same reason, but the same harness proves the free list
-fully at depth 4, where the logic is the same apart from the counter widths.
+The runs from reset cover the fill of the free lists (8 cycles), the credit advertisement and the
+first packets. The sender's first flit comes at about cycle 14, the first packet departs at cycle
+20, and at most 7 cells are held at once. The runs with the fill start their free part from a full
+buffer, a sender with no credit left and 4 packets waiting (three of 5 flits and one of 1). The
+cells run then has about 7 free cycles and the overrun run about 13. From the latencies of the
+read engine and the credit manager, that leaves room for the first grants, reads and frees, the
+first credit returns and, in the overrun run, the sender's next flits into freed cells while the
+buffer is nearly full. A whole drain and refill of the buffer is not reached. Longer bounds grow
+quickly: the overrun run took about 7 minutes of solver time to reach 49 cycles, and the cells run
+3 minutes to reach 42.
 
 Random simulation of the harnesses
 ----------------------------------
 
-``formal/tb_fv.sv`` drives both harnesses from random inputs, so that every property also runs as
-concurrent SVA in the simulator, together with the RTL's own assertions. It runs 20,000 cycles
-with a reset in the middle, from ``formal/tb_fv.f`` with top ``tb_fv``, and fails if an assertion
-fires or if no start, completion, token, departure or discard was seen. With ``+bank_run`` the VOQ
-prefers one-cell packets of bank 0 and the sender sends every cycle, which aims at the known
-overrun. Seeds 1 to 6 passed without it and seeds 1 to 4 with it, and none of them overran
-16 cells.
+``formal/tb_fv.sv`` drives the harnesses from random inputs, so that every property also runs as
+concurrent SVA in the simulator, together with the RTL's own assertions. It runs the reconf
+harness, the ibuf harness, a second ibuf harness with ``FILL`` set on the same inputs, and the
+free-list harness at 8 cells. It runs 20,000 cycles with a reset in the middle, from
+``formal/tb_fv.f`` with top ``tb_fv`` (``formal_harness_small`` in ``make test``), and fails if an
+assertion fires, if no start, completion, token, departure, discard or free-list pop was seen, or
+if the fill did not complete after each reset. With ``+bank_run`` the VOQ prefers one-cell packets
+of bank 0 and the sender sends every cycle. With seed 1 the buffer is full from cycle 32 after
+reset, and 7,979 packets depart from the filled harness.

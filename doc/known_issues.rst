@@ -48,8 +48,15 @@ Open checks
 * Mutants m03 (tx, reset value of the pool valid bit) and m06 (voq, reset value of the route FIFO
   read pointer) survive. Both are equivalent at the switch level by reasoning, but neither is
   proved, and the two waivers allowed are used by m10 and m22.
-* The formal proofs of the input buffer's cell accounting are bounded at 25 to 33 cycles with 16
-  cells, which never reaches a full buffer.
+* The input buffer's cell accounting and overrun checks are bounded, with 16 cells: 25 and 33
+  cycles from reset, and 40 and 46 cycles with a harness that fills the buffer first, which leaves
+  about 7 and 13 cycles of free inputs from a full buffer. Only the free list is proved for every
+  reachable state, and only at 4 cells, because the induction at 8 cells gave no answer within the
+  time limit. A k-induction of the whole ibuf harness fails in its
+  induction step and would need invariants of the read engine and the credit manager.
+* The token protocol model runs two VLs with a packet only on the triangle without the link
+  failure. The failure and the four-switch ring are model-checked for ownership, order and data
+  credit with one VL. Only the triangle with one VL runs with link latency.
 * Eleven cover points of the coverage test plan are not reached by the regression and are listed
   with their reasons as known gaps of ``make coverage``: table access blocked by a lookup, adaptive
   choice, the EPOCH_MISMATCH, HOQ, LATE_OLD, OVERRUN and TOKEN_EPOCH counters at the switch level,

@@ -1,5 +1,5 @@
-# Free cell list of one ibuf bank: a full proof 4 cells deep and a bounded one 8 cells deep
-# (the bank of a 16-cell buffer), 26 cycles from reset
+# Free cell list of one ibuf bank: a full proof by k-induction 4 cells deep, and a bounded one 8
+# cells deep (the bank of a 16-cell buffer), 26 cycles from reset
 
 [tasks]
 depth4
@@ -7,16 +7,17 @@ depth8
 
 [options]
 depth4: mode prove
+depth4: depth 2
 depth8: mode bmc
 depth8: depth 26
 
 [engines]
-depth4: abc pdr
+depth4: smtbmc yices
 depth8: abc bmc3
 
 [script]
-depth4: read_slang -D SYNTHESIS -D FORMAL -D GD_CELLS=16 -I . gd_pkg.sv gd_ram_1r1w.sv gd_ibuf_freelist.sv gd_ibuf_freelist_fv.sv --top gd_ibuf_freelist_fv -G DEPTH=4
-depth8: read_slang -D SYNTHESIS -D FORMAL -D GD_CELLS=16 -I . gd_pkg.sv gd_ram_1r1w.sv gd_ibuf_freelist.sv gd_ibuf_freelist_fv.sv --top gd_ibuf_freelist_fv -G DEPTH=8
+depth4: read_slang -D SYNTHESIS -D FORMAL -D GD_CELLS=16 -I . gd_pkg.sv gd_ram_1r1w.sv gd_ibuf_freelist.sv gd_ibuf_freelist_inv.sv gd_ibuf_freelist_fv.sv --top gd_ibuf_freelist_fv -G DEPTH=4
+depth8: read_slang -D SYNTHESIS -D FORMAL -D GD_CELLS=16 -I . gd_pkg.sv gd_ram_1r1w.sv gd_ibuf_freelist.sv gd_ibuf_freelist_inv.sv gd_ibuf_freelist_fv.sv --top gd_ibuf_freelist_fv -G DEPTH=8
 prep -top gd_ibuf_freelist_fv
 
 [files]
@@ -25,4 +26,5 @@ prep -top gd_ibuf_freelist_fv
 ../rtl/gd_ram_1r1w.sv
 ../rtl/gd_ibuf_freelist.sv
 gd_fv.svh
+gd_ibuf_freelist_inv.sv
 gd_ibuf_freelist_fv.sv

@@ -86,4 +86,37 @@ module gd_ibuf_freelist_fv #(
   end
   `GD_FV_CHECK(a_avail_soon, 1'b1, wait_q <= 2'd2)
 
+  // Strengthening for induction
+  `GD_FV_CHECK(a_wait_one, wait_q == 2'd1, avail || u_dut.inflight_q)
+  `GD_FV_CHECK(a_wait_two, wait_q == 2'd2, avail)
+
+  // Every cell once: in the array, in the read register, in a head slot or held
+  logic distinct;
+  logic unheld;
+  logic shape;
+
+  gd_ibuf_freelist_inv #(
+      .DEPTH(DEPTH)
+  ) u_inv (
+      .init_done_i(u_dut.init_done_q),
+      .init_addr_i(u_dut.init_addr_q),
+      .wr_ptr_i   (u_dut.wr_ptr_q),
+      .rd_ptr_i   (u_dut.rd_ptr_q),
+      .ram_count_i(u_dut.ram_count_q),
+      .count_i    (u_dut.count_q),
+      .inflight_i (u_dut.inflight_q),
+      .rdata_i    (u_dut.ram_rdata),
+      .out_i      (u_dut.out_q),
+      .out_count_i(u_dut.out_count_q),
+      .mem_i      (u_dut.u_ram.g_flop.mem_q),
+      .held_i     (held_q),
+      .distinct_o (distinct),
+      .unheld_o   (unheld),
+      .shape_o    (shape)
+  );
+
+  `GD_FV_CHECK(a_list_shape, 1'b1, shape)
+  `GD_FV_CHECK(a_list_distinct, 1'b1, distinct)
+  `GD_FV_CHECK(a_list_unheld, 1'b1, unheld)
+
 endmodule

@@ -5,7 +5,9 @@
 
 module gd_ibuf_fv
   import gd_pkg::*;
-(
+#(
+    parameter bit FILL = 1'b0
+) (
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic                 link_up_i,
@@ -65,6 +67,18 @@ module gd_ibuf_fv
   logic                             send_sop;
   logic                             send_flit;
 
+  // Fill phase
+  logic                             full_seen_q;
+  logic                             filling;
+  logic       [              5:0]   cycle_q;
+  logic                             link_up;
+  logic       [              3:0]   reserve;
+  logic       [      VLCNT_W-1:0]   vls;
+  logic                             send;
+  logic       [              2:0]   send_flits;
+  vl_t                              send_vl;
+  logic                             grant_req;
+
   // VOQ
   logic       [        CELLS-1:0]   queued_q;
   logic                             serving_q;
@@ -109,15 +123,38 @@ module gd_ibuf_fv
 
   assign ret = '0;
 
+  // With FILL set, the sender fills the buffer with packets of 5, 5, 5 and 1 flits on VL 0 and
+  // the VOQ grants nothing until every cell is held. The inputs are free from then on.
+  assign filling = FILL && !full_seen_q;
+
+  always_comb begin
+    link_up    = link_up_i;
+    reserve    = reserve_i;
+    vls        = vls_i;
+    send       = send_i;
+    send_flits = send_flits_i;
+    send_vl    = send_vl_i;
+    grant_req  = grant_i;
+    if (filling) begin
+      link_up    = 1'b1;
+      reserve    = '0;
+      vls        = VLCNT_W'(NUM_VLS);
+      send       = 1'b1;
+      send_flits = (out_total + SUM_W'(PKT_MAX) <= SUM_W'(CELLS)) ? 3'(PKT_MAX) : 3'd1;
+      send_vl    = '0;
+      grant_req  = 1'b0;
+    end
+  end
+
   // Credit rule of the sender for the packet it may start now
   always_comb begin
-    new_flits = send_flits_i;
+    new_flits = send_flits;
     if (new_flits == '0) begin
       new_flits = 3'd1;
     end else if (32'(new_flits) > PKT_MAX) begin
       new_flits = 3'(PKT_MAX);
     end
-    new_vl = (32'(send_vl_i) < 32'(vls_q)) ? send_vl_i : '0;
+    new_vl = (32'(send_vl) < 32'(vls_q)) ? send_vl : '0;
     committed = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       logic [SUM_W-1:0] amount;
@@ -130,8 +167,8 @@ module gd_ibuf_fv
     may_start = link_q && pool_seen_q && (committed <= pool_q);
   end
 
-  assign send_sop  = send_i && !open_q && may_start;
-  assign send_flit = send_i && (open_q || may_start);
+  assign send_sop  = send && !open_q && may_start;
+  assign send_flit = send && (open_q || may_start);
 
   always_comb begin
     wr       = '0;
@@ -145,7 +182,7 @@ module gd_ibuf_fv
   end
 
   // VOQ grants any packet reported and not yet granted, while the read engine is free
-  assign grant_ok = grant_i && queued_q[grant_cell_i] && (!serving_q || done);
+  assign grant_ok = grant_req && queued_q[grant_cell_i] && (!serving_q || done);
 
   always_comb begin
     grant         = '0;
@@ -219,10 +256,10 @@ module gd_ibuf_fv
       end
     end else begin
       if (!link_q) begin
-        link_q    <= link_up_i;
-        reserve_q <= reserve_i;
-        if ((vls_i != '0) && (32'(vls_i) <= NUM_VLS)) begin
-          vls_q <= vls_i;
+        link_q    <= link_up;
+        reserve_q <= reserve;
+        if ((vls != '0) && (32'(vls) <= NUM_VLS)) begin
+          vls_q <= vls;
         end
       end
 
@@ -346,6 +383,60 @@ module gd_ibuf_fv
     end
   end
 
+  // Fill phase: every cell is held by cycle FILL_BY
+  localparam int unsigned FILL_BY = 36;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_seen_q <= 1'b0;
+      cycle_q     <= '0;
+    end else begin
+      if (held_q == CNT_W'(CELLS)) begin
+        full_seen_q <= 1'b1;
+      end
+      if (cycle_q != '1) begin
+        cycle_q <= cycle_q + 1'b1;
+      end
+    end
+  end
+
+  `GD_FV_CHECK(a_fill_reached, FILL && 32'(cycle_q) == FILL_BY, full_seen_q)
+
+  // Free lists: each bank's cells are in its list or held by a packet, each exactly once
+  localparam int unsigned BANK_CELLS = CELLS / 2;
+
+  for (genvar b = 0; b < 2; b++) begin : g_list
+    logic distinct;
+    logic unheld;
+    logic shape;
+
+    gd_ibuf_freelist_inv #(
+        .DEPTH(BANK_CELLS)
+    ) u_inv (
+        .init_done_i(u_dut.u_store.g_bank[b].u_free.init_done_q),
+        .init_addr_i(u_dut.u_store.g_bank[b].u_free.init_addr_q),
+        .wr_ptr_i   (u_dut.u_store.g_bank[b].u_free.wr_ptr_q),
+        .rd_ptr_i   (u_dut.u_store.g_bank[b].u_free.rd_ptr_q),
+        .ram_count_i(u_dut.u_store.g_bank[b].u_free.ram_count_q),
+        .count_i    (u_dut.u_store.g_bank[b].u_free.count_q),
+        .inflight_i (u_dut.u_store.g_bank[b].u_free.inflight_q),
+        .rdata_i    (u_dut.u_store.g_bank[b].u_free.ram_rdata),
+        .out_i      (u_dut.u_store.g_bank[b].u_free.out_q),
+        .out_count_i(u_dut.u_store.g_bank[b].u_free.out_count_q),
+        .mem_i      (u_dut.u_store.g_bank[b].u_free.u_ram.g_flop.mem_q),
+        .held_i     (owned_q[b*BANK_CELLS+:BANK_CELLS]),
+        .distinct_o (distinct),
+        .unheld_o   (unheld),
+        .shape_o    (shape)
+    );
+
+`ifndef GD_FV_NO_LIST
+    `GD_FV_CHECK(a_list_shape, 1'b1, shape)
+    `GD_FV_CHECK(a_list_distinct, 1'b1, distinct)
+    `GD_FV_CHECK(a_list_unheld, 1'b1, unheld)
+`endif
+  end
+
 `ifdef FORMAL
   // Reset in the first cycle only
   logic reset_done_q = 1'b0;
@@ -358,6 +449,7 @@ module gd_ibuf_fv
 `ifndef GD_FV_NO_CELLS
   // Cells: none lost or duplicated
   `GD_FV_CHECK(a_cells_conserved, init_done, free_total + held_q == CNT_W'(CELLS))
+  `GD_FV_CHECK(a_held_counted, 1'b1, 32'(held_q) == $countones(owned_q))
   `GD_FV_CHECK(a_alloc_free_cell, commit, !owned_q[commit_cell])
   `GD_FV_CHECK(a_free_held_cell, free, owned_q[free_cell])
 

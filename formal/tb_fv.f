@@ -20,5 +20,7 @@ rtl/gd_ibuf_read.sv
 rtl/gd_ibuf_credit.sv
 rtl/gd_ibuf.sv
 formal/gd_reconf_fv.sv
+formal/gd_ibuf_freelist_inv.sv
+formal/gd_ibuf_freelist_fv.sv
 formal/gd_ibuf_fv.sv
 formal/tb_fv.sv

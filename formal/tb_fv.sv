@@ -38,6 +38,12 @@ module tb_fv;
   logic                      ib_bank;
   pmask_t                    ib_mask;
   pmask_t                    ib_room;
+  cell_t                     ib_fill_grant_cell;
+
+  // Free-list harness inputs
+  logic                      fl_pop;
+  logic                      fl_push;
+  logic    [            2:0] fl_push_addr;
 
   // Activity seen
   int unsigned               starts;
@@ -46,6 +52,11 @@ module tb_fv;
   int unsigned               departures;
   int unsigned               discards;
   int unsigned               overruns;
+  int unsigned               fills;
+  int unsigned               fill_departures;
+  int unsigned               list_pops;
+  int unsigned               cycle;
+  int unsigned               full_at;
   bit                        bank_run;
 
   gd_reconf_fv u_reconf (
@@ -79,6 +90,36 @@ module tb_fv;
       .bank_i      (ib_bank),
       .mask_i      (ib_mask),
       .room_i      (ib_room)
+  );
+
+  // The same stimulus again on a harness that fills the buffer first
+  gd_ibuf_fv #(
+      .FILL(1'b1)
+  ) u_ibuf_fill (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .link_up_i   (ib_link_up),
+      .reserve_i   (ib_reserve),
+      .vls_i       (ib_vls),
+      .send_i      (ib_send),
+      .send_flits_i(ib_send_flits),
+      .send_vl_i   (ib_send_vl),
+      .grant_i     (ib_grant),
+      .grant_cell_i(ib_fill_grant_cell),
+      .discard_i   (ib_discard),
+      .bank_i      (ib_bank),
+      .mask_i      (ib_mask),
+      .room_i      (ib_room)
+  );
+
+  gd_ibuf_freelist_fv #(
+      .DEPTH(8)
+  ) u_freelist (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .pop_i      (fl_pop),
+      .push_i     (fl_push),
+      .push_addr_i(fl_push_addr)
   );
 
   function automatic logic chance(int unsigned percent);
@@ -155,10 +196,26 @@ module tb_fv;
     end
     ib_grant      <= chance(bank_run ? 85 : 80);
     ib_grant_cell <= cell_t'(pick);
+    queued = u_ibuf_fill.queued_q;
+    start  = $urandom % CELLS;
+    pick   = start;
+    for (int unsigned k = 0; k < CELLS; k++) begin
+      if (queued[(CELLS+start-k)%CELLS]) begin
+        pick = (CELLS + start - k) % CELLS;
+      end
+    end
+    ib_fill_grant_cell <= cell_t'(pick);
     ib_discard    <= chance(10);
     ib_bank       <= chance(50);
     ib_mask       <= pmask_t'($urandom);
     ib_room       <= chance(80) ? '1 : pmask_t'($urandom);
+  end
+
+  // Free-list stimulus: pops and pushes of any cell, which the harness limits to legal ones
+  always @(negedge clk) begin
+    fl_pop       <= chance(50);
+    fl_push      <= chance(50);
+    fl_push_addr <= 3'($urandom);
   end
 
   // Activity counts
@@ -172,6 +229,14 @@ module tb_fv;
         else departures++;
       end
       if (u_ibuf.cause[CAUSE_OVERRUN]) overruns++;
+      cycle++;
+      if (32'(u_ibuf_fill.held_q) == CELLS && !u_ibuf_fill.full_seen_q) begin
+        if (fills == 0) full_at = cycle;
+        fills++;
+      end
+      if (u_ibuf_fill.done && !u_ibuf_fill.u_dut.u_read.discard_q) fill_departures++;
+      if (u_ibuf_fill.cause[CAUSE_OVERRUN]) overruns++;
+      if (u_freelist.pop) list_pops++;
     end
   end
 
@@ -186,7 +251,11 @@ module tb_fv;
     repeat (CYCLES - RESET_AT) @(negedge clk);
     $display("tb_fv: %0d starts, %0d completions, %0d tokens, %0d departures, %0d discards, %0d overruns",
              starts, completions, tokens, departures, discards, overruns);
-    if (starts == 0 || completions == 0 || tokens == 0 || departures == 0 || discards == 0) begin
+    $display("tb_fv: %0d buffer fills (the first full at cycle %0d), %0d departures after a fill",
+             fills, full_at, fill_departures);
+    $display("tb_fv: %0d free-list pops", list_pops);
+    if (starts == 0 || completions == 0 || tokens == 0 || departures == 0 || discards == 0 ||
+        fills != 2 || fill_departures == 0 || list_pops == 0) begin
       $error("tb_fv: the stimulus did not reach every property");
     end else begin
       $display("tb_fv passed");
