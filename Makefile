@@ -121,7 +121,7 @@ model:
 	  start=$$SECONDS; \
 	  timeout 300 $(BUILD)/model/$$n > $(BUILD)/model/$$n.log 2>&1 \
 	    || { tail -n 30 $(BUILD)/model/$$n.log; echo "model: $$n FAILED"; exit 1; }; \
-	  grep -A1 'State Space Explored' $(BUILD)/model/$$n.log | tail -n 1; \
+	  grep -E '^\s+[0-9]+ states,' $(BUILD)/model/$$n.log; \
 	  echo "model: $$n passed in $$((SECONDS - start)) s"; \
 	done
 
