@@ -86,6 +86,7 @@ class gd_link;
   bit            mirror_have_pool;
   bit            mirror_token[NUM_VLS];
   bit            pin_in_packet;
+  vl_t           pin_vl;
   int unsigned   pin_remaining;
   longint        pin_first_valid;
   bit            pin_waiting;
@@ -96,6 +97,7 @@ class gd_link;
   longint        offered_bytes;
   longint        recv_packets;
   longint        tokens_sent;
+  longint        tokens_inside;
 
   // Drives for the next cycle
   flit_t         drive_flit;
@@ -127,6 +129,7 @@ class gd_link;
     offered_bytes = 0;
     recv_packets = 0;
     tokens_sent = 0;
+    tokens_inside = 0;
     drop_at_flit_valid = 0;
     link_down_clear();
     drive_flit = '0;
@@ -270,10 +273,27 @@ class gd_link;
     if (tx_flit.valid && ready_q) begin
       timed_flit_t f;
       hdr_t h;
-      if (tx_flit.sop) begin
-        h = hdr_t'(tx_flit.data[HDR_W-1:0]);
+      bit side_token;
+      side_token = 0;
+      if (tx_flit.sop) h = hdr_t'(tx_flit.data[HDR_W-1:0]);
+
+      // A one-flit token may sit between two flits of another VL's packet
+      if (tx_flit.sop && pin_in_packet && tx_flit.eop &&
+          (h.kind == KIND_TOKEN || h.kind == KIND_START)) begin
+        side_token = 1;
+        gd_log::check(h.kind == KIND_START || h.vl != pin_vl, $sformatf(
+                      "port %0d vl%0d token inside a packet of its own vl", port, h.vl));
+        if (h.kind == KIND_TOKEN) begin
+          gd_log::check(mirror_token[h.vl], $sformatf(
+                        "port %0d switch sent a token on vl%0d without its token credit", port,
+                        h.vl));
+          mirror_token[h.vl] = 0;
+        end
+        tokens_inside++;
+      end else if (tx_flit.sop) begin
         gd_log::check(!pin_in_packet, $sformatf("port %0d sop inside a packet", port));
         pin_in_packet = 1;
+        pin_vl = h.vl;
         pin_remaining = (h.kind == KIND_UC || h.kind == KIND_MC) ? h.length : FLIT_BYTES;
         if (h.kind == KIND_UC || h.kind == KIND_MC) begin
           int unsigned c;
@@ -291,14 +311,18 @@ class gd_link;
       end else begin
         gd_log::check(pin_in_packet, $sformatf("port %0d flit outside a packet", port));
       end
-      if (tx_flit.eop) pin_in_packet = 0;
+      if (tx_flit.eop && !side_token) pin_in_packet = 0;
       f.t = t + cable_cycles;
       f.t_pin = t - 1;
       f.t_first = pin_first_valid;
       f.flit = tx_flit;
       flits_to_nic.push_back(f);
-      recv_bucket -= 1152 * ((pin_remaining < FLIT_BYTES) ? pin_remaining : FLIT_BYTES);
-      pin_remaining = (pin_remaining > FLIT_BYTES) ? pin_remaining - FLIT_BYTES : 0;
+      if (side_token) begin
+        recv_bucket -= 1152 * FLIT_BYTES;
+      end else begin
+        recv_bucket -= 1152 * ((pin_remaining < FLIT_BYTES) ? pin_remaining : FLIT_BYTES);
+        pin_remaining = (pin_remaining > FLIT_BYTES) ? pin_remaining - FLIT_BYTES : 0;
+      end
       if (tx_flit.sop) pin_waiting = 0;
     end
     if (rx_credit.valid) begin
@@ -352,6 +376,23 @@ class gd_link;
   // Flit from the switch reaches our receiver
   function void nic_flit(longint t, flit_t f, longint t_pin, longint t_first);
     hdr_t h;
+
+    // Token between two flits of another packet: off to its own channel
+    if (f.sop && f.eop && incoming != null) begin
+      h = hdr_t'(f.data[HDR_W-1:0]);
+      if (h.kind == KIND_TOKEN || h.kind == KIND_START) begin
+        gd_rx_packet r;
+        r = new();
+        r.port = port;
+        r.t_sop = t_first;
+        r.t_eop = t_pin;
+        r.closed = 0;
+        r.flits.push_back(f.data);
+        nic_token(t, r);
+        return;
+      end
+    end
+
     if (f.sop) begin
       if (incoming != null) begin
         gd_log::check(0, $sformatf("port %0d new packet before eop", port));
@@ -382,16 +423,12 @@ class gd_link;
     if (!f.eop) return;
     incoming.t_eop = t_pin;
     h = incoming.header();
-    if (h.kind == KIND_TOKEN) begin
-      timed_return_t r;
-      r.t = t + return_delay;
-      r.vl = h.vl;
-      r.num_units = 0;
-      r.token = 1;
-      returns.push_back(r);
-    end else if (h.kind == KIND_START) begin
-      if (answer_start) start_reconf(h.epoch);
-    end else begin
+    if (h.kind == KIND_TOKEN || h.kind == KIND_START) begin
+      nic_token(t, incoming);
+      incoming = null;
+      return;
+    end
+    begin
       timed_return_t r;
       r.t = t + return_delay;
       r.vl = incoming_vl;
@@ -403,6 +440,23 @@ class gd_link;
     end
     sb.received(incoming);
     incoming = null;
+  endfunction
+
+  // Token at our receiver: return its credit or answer the start
+  function void nic_token(longint t, gd_rx_packet r);
+    hdr_t h;
+    h = r.header();
+    if (h.kind == KIND_TOKEN) begin
+      timed_return_t ret;
+      ret.t = t + return_delay;
+      ret.vl = h.vl;
+      ret.num_units = 0;
+      ret.token = 1;
+      returns.push_back(ret);
+    end else if (answer_start) begin
+      start_reconf(h.epoch);
+    end
+    sb.received(r);
   endfunction
 
   function int unsigned adv_reserve_of(int unsigned v);

@@ -928,6 +928,12 @@ module tb_top;
       "held_across_swap": test_held_across_swap();
       default: $fatal(1, "TEST %s: unknown test", test_name);
     endcase
+    begin
+      longint between;
+      between = 0;
+      foreach (env.links[i]) between += env.links[i].tokens_inside;
+      $display("tokens sent between two flits of another packet: %0d", between);
+    end
     if (gd_log::failures == 0 && gd_log::checks > 0)
       $display("TEST %s: PASSED (%0d checks)", test_name, gd_log::checks);
     else
