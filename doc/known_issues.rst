@@ -21,6 +21,13 @@ Failing tests
 Missed targets
 --------------
 
+* Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
+  cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
+  per cycle and all of them enter, but over a window of 3000 cycles the outputs carry 47,936 of
+  48,000 packets at full size (0.9987), 14,958 of 15,000 at the network build (0.9972) and 11,973 of
+  12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
+  window, so at least 2998 per port.
+
 * The token delay at 80% uniform load exceeds 16 cycles on some seeds: 18 and 19 cycles at full
   size with seeds 2 and 3 (``top_token_delay_full_s2``), 17 at the network build with seed 6
   (``top_token_delay_net_s6``), and 31 in the Verilator run of the network build's seed 1, whose

@@ -39,6 +39,8 @@ class gd_link;
   int unsigned   up_delay;
   bit            enable;
   bit            answer_start;
+  bit            echo_start;       // send the start back, as a neighbour switch floods it
+  bit            insert_tokens;    // send a token between two flits of another VL's packet
 
   // Link state
   bit            link_up;
@@ -64,6 +66,8 @@ class gd_link;
   int            send_bucket;
   int unsigned   next_vl;
   int unsigned   epoch;
+  int unsigned   echoed_epoch;
+  longint        start_arrivals[$];
   bit            drop_at_flit_valid;
   int unsigned   drop_at_flit;
 
@@ -76,6 +80,9 @@ class gd_link;
   int unsigned   return_units[NUM_VLS];
   bit            return_token[NUM_VLS];
   int unsigned   advertise_step;
+  bit            log_arrivals;
+  gd_rx_packet   arrival_log[$];
+  bit            arrival_inside[$];
   int            recv_bucket;
   bit            ready_q;
 
@@ -98,6 +105,7 @@ class gd_link;
   longint        recv_packets;
   longint        tokens_sent;
   longint        tokens_inside;
+  longint        tokens_inserted;
 
   // Drives for the next cycle
   flit_t         drive_flit;
@@ -123,13 +131,18 @@ class gd_link;
     up_delay = 4;
     enable = 0;
     answer_start = 1;
+    echo_start = 0;
+    insert_tokens = 0;
+    log_arrivals = 0;
     epoch = 0;
+    echoed_epoch = 0;
     sent_packets = 0;
     sent_bytes = 0;
     offered_bytes = 0;
     recv_packets = 0;
     tokens_sent = 0;
     tokens_inside = 0;
+    tokens_inserted = 0;
     drop_at_flit_valid = 0;
     link_down_clear();
     drive_flit = '0;
@@ -388,6 +401,10 @@ class gd_link;
         r.t_eop = t_pin;
         r.closed = 0;
         r.flits.push_back(f.data);
+        if (log_arrivals) begin
+          arrival_log.push_back(r);
+          arrival_inside.push_back(1'b1);
+        end
         nic_token(t, r);
         return;
       end
@@ -405,6 +422,10 @@ class gd_link;
       incoming.closed = 0;
       incoming_vl = h.vl;
       incoming_charge = 0;
+      if (log_arrivals) begin
+        arrival_log.push_back(incoming);
+        arrival_inside.push_back(1'b0);
+      end
       if (h.kind == KIND_UC || h.kind == KIND_MC) begin
         int unsigned s;
         incoming_charge = units_of(h.length);
@@ -453,8 +474,12 @@ class gd_link;
       ret.num_units = 0;
       ret.token = 1;
       returns.push_back(ret);
-    end else if (answer_start) begin
-      start_reconf(h.epoch);
+    end else begin
+      if (echo_start && h.epoch == epoch_t'(echoed_epoch + 1)) begin
+        echoed_epoch = h.epoch;
+        start_queue.push_back(gd_packet::token(KIND_START, '0, h.epoch));
+      end
+      if (answer_start) start_reconf(h.epoch);
     end
     sb.received(r);
   endfunction
@@ -544,7 +569,23 @@ class gd_link;
       if (send_bucket > int'(FLIT_BYTES * 1152)) send_bucket = FLIT_BYTES * 1152;
     end
     if (current == null) pick(t);
-    if (current != null && (send_rate == 0 || send_bucket > 0)) begin
+    if (insert_tokens && current != null && current.is_data() && current_flit > 0 &&
+        (send_rate == 0 || send_bucket > 0)) begin
+      gd_packet k;
+      k = side_token(current.vl);
+      if (k != null) begin
+        f.valid = 1'b1;
+        f.sop = 1'b1;
+        f.eop = 1'b1;
+        f.data = k.flit(0);
+        if (send_rate != 0) send_bucket -= int'(FLIT_BYTES * 1152);
+        k.t_in = t + cable_cycles;
+        sb.token_in(port, k.vl, k.epoch, t + cable_cycles);
+        tokens_sent++;
+        tokens_inserted++;
+      end
+    end
+    if (!f.valid && current != null && (send_rate == 0 || send_bucket > 0)) begin
       int unsigned last;
       int unsigned bytes;
       last = current.send_flits + current.extra_flits - 1;
@@ -559,6 +600,7 @@ class gd_link;
       if (send_rate != 0) send_bucket -= int'(bytes * 1152);
       if (current_flit == 0) begin
         current.t_in = t + cable_cycles;
+        if (current.kind == KIND_START) start_arrivals.push_back(t + cable_cycles);
         if (current.is_data()) begin
           sent_packets++;
           sent_bytes += current.length;
@@ -592,6 +634,17 @@ class gd_link;
       tf = flits_to_switch.pop_front();
       drive_flit = tf.flit;
     end
+  endfunction
+
+  // Token at the head of another VL's queue, with its token credit
+  function gd_packet side_token(vl_t busy_vl);
+    for (int v = 0; v < NUM_VLS; v++) begin
+      if (v == busy_vl || queue[v].size() == 0) continue;
+      if (queue[v][0].kind != KIND_TOKEN || !token_credit[v]) continue;
+      token_credit[v] = 0;
+      return queue[v].pop_front();
+    end
+    return null;
   endfunction
 
   // Start tokens first, then the VL queues in turn; a head waits for its credit

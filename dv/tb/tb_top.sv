@@ -447,6 +447,8 @@ module tb_top;
   task automatic test_perm58();
     int unsigned window;
     real figure;
+    longint sent_before[NUM_PORTS];
+    longint sent_in;
     start_switch(1024, NUM_VLS, 1);
     for (int p = 0; p < NUM_PORTS; p++) begin
       env.sources[p].pattern = PATTERN_PERMUTATION;
@@ -461,12 +463,21 @@ module tb_top;
     window = 3000;
     env.sb.window_start = env.now;
     env.sb.window_end = env.now + longint'(window);
-    step(window + 200);
+    foreach (sent_before[p]) sent_before[p] = env.links[p].sent_packets;
+    step(window);
+    sent_in = 0;
+    foreach (sent_before[p]) sent_in += env.links[p].sent_packets - sent_before[p];
+    $display("permutation: %0d packets entered in the window", sent_in);
+    step(200);
     drain(20000);
     final_checks('0);
+    // One-flit packets, one per port per cycle: only the packet at each edge of the window
+    // may fall outside it
     figure = real'(env.sb.window_packets) / real'(NUM_PORTS * window);
-    $display("permutation: 58-byte packets, %0.3f packets per port per cycle (target 1)", figure);
-    gd_log::check(figure >= 0.99, $sformatf("permutation rate %0.3f below one per cycle", figure));
+    $display("permutation: 58-byte packets, %0d in %0d cycles on %0d ports, %0.4f packets per port per cycle (target 1, at least %0d packets)",
+             env.sb.window_packets, window, NUM_PORTS, figure, NUM_PORTS * (window - 2));
+    gd_log::check(env.sb.window_packets >= NUM_PORTS * (window - 2), $sformatf(
+                  "permutation rate %0.4f below one per port per cycle", figure));
     check_no_drops();
   endtask
 
@@ -881,6 +892,7 @@ module tb_top;
   endtask
 
   `include "gd_tb_cases.svh"
+  `include "gd_tb_cases_reconf.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -926,7 +938,11 @@ module tb_top;
       "mc_gated": test_mc_gated();
       "late_old": test_late_old();
       "held_across_swap": test_held_across_swap();
-      default: $fatal(1, "TEST %s: unknown test", test_name);
+      default: begin
+        bit found;
+        reconf_cases(test_name, found);
+        if (!found) $fatal(1, "TEST %s: unknown test", test_name);
+      end
     endcase
     begin
       longint between;
