@@ -96,6 +96,22 @@
     return env.sb.t_token_out[e][c] - ref_t;
   endfunction
 
+  // Multicast packets delivered whole to two or more outputs, per routing function
+  function automatic void multicast_summary(string name);
+    int unsigned count[int];
+    string line;
+    foreach (env.sb.expected[k]) begin
+      gd_expect e;
+      e = env.sb.expected[k];
+      if (e.pkt.kind != KIND_MC || e.got_fn < 0 || $countones(e.got_ports) < 2) continue;
+      if (!count.exists(e.got_fn)) count[e.got_fn] = 0;
+      count[e.got_fn]++;
+    end
+    line = "";
+    foreach (count[f]) line = {line, $sformatf(" %0d of function %0d", count[f], f)};
+    $display("%s: multicast packets on two or more outputs,%s", name, line);
+  endfunction
+
   // Position of a packet or token in a port's arrival log, or -1
   function automatic int logged_packet(int unsigned o, gd_packet k);
     foreach (env.links[o].arrival_log[i]) begin
@@ -338,11 +354,413 @@
                     "NIC %0d vl%0d token credit not returned", 2 % NUM_PORTS, v));
   endtask
 
+
+  // A token reaches the input of a multicast cut-through packet while its copies still stream
+  // to two slow outputs. Every copy must end ahead of its output channel's token, and a new
+  // packet of the same group must follow the tokens.
+  task automatic test_token_mc_stream();
+    int unsigned j;
+    int unsigned sl;
+    int unsigned vin;
+    int g;
+    int a;
+    int b;
+    int unsigned va;
+    int unsigned vb;
+    chmask_t masks[NUM_CH];
+    gd_packet old_pkt;
+    gd_packet new_pkt;
+    pmask_t old_set;
+    pmask_t new_set;
+    bit a_busy;
+    bit b_busy;
+    bit done;
+    start_switch(MTU_MAX, NUM_VLS, 2);
+    j = 0;
+    sl = 0;
+    vin = env.model.nic_vl(sl);
+    g = -1;
+    for (int c = 0; c < env.model.fns[0].num_groups && g < 0; c++) begin
+      old_set = env.model.fns[0].out_set(KIND_MC, c, j);
+      new_set = env.model.fns[1].out_set(KIND_MC, c, j);
+      if ($countones(old_set) >= 2 && new_set != '0) g = c;
+    end
+    gd_log::check(g >= 0, "no multicast group with two outputs under function 0");
+    if (g < 0) return;
+    a = -1;
+    b = -1;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (!old_set[o]) continue;
+      if (a < 0) a = o;
+      else if (b < 0) b = o;
+    end
+    va = env.model.out_vl(0, a, sl);
+    vb = env.model.out_vl(0, b, sl);
+
+    // Slow outputs keep the copies on the wire long after the input has ended
+    env.links[a].recv_rate = link_rate_fixed(25);
+    env.links[b].recv_rate = link_rate_fixed(25);
+
+    env.fw.load_function(1);
+    foreach (masks[c]) masks[c] = '0;
+    foreach (old_set[o]) begin
+      if (!old_set[o]) continue;
+      masks[o*NUM_VLS+env.model.out_vl(0, o, sl)][j*NUM_VLS+vin] = 1'b1;
+      env.links[o].log_arrivals = 1;
+    end
+    write_masks(masks);
+    env.links[j].answer_start = 0;
+    env.fw.start_reconf();
+    wait_epoch(1, j, 2000);
+    step(50);
+    gd_log::check(env.sb.chan_epoch[a][va] == 0 && env.sb.chan_epoch[b][vb] == 0,
+                  "output tokens sent before the multicast input was processed");
+
+    // Old copy set, the input token, then a new packet of the same group
+    old_pkt = directed(j, MAX_PKT_BYTES, g, sl, KIND_MC);
+    env.links[j].push(old_pkt);
+    env.links[j].start_reconf(1);
+    env.links[j].answer_start = 1;
+    new_pkt = directed(j, 300, g, sl, KIND_MC);
+    env.links[j].push(new_pkt);
+    a_busy = 0;
+    b_busy = 0;
+    for (int n = 0; n < 5000; n++) begin
+      step(1);
+      if (env.sb.t_token_in.exists(1) && env.sb.t_token_in[1][j*NUM_VLS+vin] > 0) begin
+        a_busy = env.links[a].pin_in_packet;
+        b_busy = env.links[b].pin_in_packet;
+        break;
+      end
+    end
+    $display("token_mc_stream: group %0d from port %0d to ports %0d and %0d, copies on the wire when the token came: %0d %0d",
+             g, j, a, b, a_busy, b_busy);
+    gd_log::check(a_busy && b_busy, "the copies were not streaming when the token arrived");
+
+    env.fw.wait_done(50000, done);
+    gd_log::check(done, "reconfiguration did not finish");
+    step(200);
+    expect_tokens(1, "after the multicast");
+    wait_delivered(env.sb.delivered_packets + 1, 20000);
+    drain(50000);
+
+    // Whole copy sets under one function each, and each copy on its side of the token
+    gd_log::check(got_ports(old_pkt) == old_set, $sformatf("old copies on %b, expected %b",
+                                                           got_ports(old_pkt), old_set));
+    gd_log::check(got_ports(new_pkt) == env.model.fns[1].out_set(KIND_MC, g, j), $sformatf(
+                  "new copies on %b, expected %b", got_ports(new_pkt),
+                  env.model.fns[1].out_set(KIND_MC, g, j)));
+    foreach (old_set[o]) begin
+      int unsigned v;
+      int at_old;
+      int at_token;
+      int at_new;
+      if (!old_set[o]) continue;
+      v = env.model.out_vl(0, o, sl);
+      at_old = logged_packet(o, old_pkt);
+      at_token = logged_token(o, v, 1);
+      at_new = logged_packet(o, new_pkt);
+      gd_log::check(at_old >= 0 && at_token > at_old, $sformatf(
+                    "port %0d: old copy at %0d, token of vl%0d at %0d in arrival order", o,
+                    at_old, v, at_token));
+      if (at_new >= 0 && env.model.out_vl(1, o, sl) == v)
+        gd_log::check(at_new > at_token, $sformatf("port %0d: new copy at %0d before the token at %0d",
+                                                   o, at_new, at_token));
+    end
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+  // Token delay at 80% uniform load with the given packet lengths
+  task automatic token_delay_run(int unsigned mtu, int unsigned min_length, int unsigned max_length);
+    bit done;
+    int unsigned e;
+    chmask_t masks[NUM_CH];
+    longint worst;
+    real sum;
+    int unsigned count;
+    int unsigned empty;
+    links_at_line_rate(36);
+    start_switch(mtu, NUM_VLS, 1);
+    traffic(80, min_length, max_length, 0);
+    step(3000);
+    e = env.fw.cur_epoch + 1;
+    env.model.dep_masks(env.fw.cur_epoch, masks);
+    reconfigure(100000, done);
+    step(1000);
+    drain(100000);
+    final_checks('0);
+    worst = 0;
+    sum = 0;
+    count = 0;
+    empty = 0;
+    if (done) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        longint delay;
+        if (c % NUM_VLS >= env.model.active_vls) continue;
+        if (masks[c] == '0) begin
+          empty++;
+          continue;
+        end
+        delay = token_delay_of(e, c, masks[c]);
+        if (delay > worst) worst = delay;
+        sum += real'(delay);
+        count++;
+      end
+    end
+    $display("token delay at 80%% load, %0d to %0d bytes, MTU %0d: %0d output channels, max %0d cycles, mean %0.1f (target 16), %0d with empty masks",
+             min_length, max_length, mtu, count, worst, (count > 0) ? sum / real'(count) : 0.0,
+             empty);
+    gd_log::check(count > 0, "no token delay measured");
+    gd_log::check(worst <= 16, $sformatf("token delay %0d cycles over the target of 16", worst));
+  endtask
+
+  // The last old one-cell packet of input channel (j, u) leaves on the token's own output
+  // channel (o, v); its tail read makes the channel processed, so the token request follows it
+  // by a cycle. The tail must still leave first. Three rounds, the last with other VLs busy.
+  task automatic test_token_last_tail();
+    bit done;
+    start_switch(1024, NUM_VLS, 4);
+    for (int r = 0; r < 3; r++) begin
+      int unsigned e;
+      int unsigned j;
+      int o;
+      int dst;
+      int unsigned sl;
+      int unsigned u;
+      int unsigned v;
+      chmask_t masks[NUM_CH];
+      gd_packet last;
+      longint t_tail;
+      longint t_token;
+      longint delay;
+      e = env.fw.cur_epoch + 1;
+      j = (r + 1) % NUM_PORTS;
+      sl = r % env.model.sls_used;
+      u = env.model.nic_vl(sl);
+      o = -1;
+      for (int c = 0; c < NUM_PORTS && o < 0; c++)
+        if (c != j && dst_to(e - 1, (c + r) % NUM_PORTS) >= 0 && (c + r) % NUM_PORTS != j)
+          o = (c + r) % NUM_PORTS;
+      gd_log::check(o >= 0, "no output reached from the old function");
+      if (o < 0) return;
+      dst = dst_to(e - 1, o);
+      v = env.model.out_vl(e - 1, o, sl);
+
+      env.fw.load_function(e);
+      foreach (masks[c]) masks[c] = '0;
+      masks[o*NUM_VLS+v][j*NUM_VLS+u] = 1'b1;
+      write_masks(masks);
+      env.links[j].answer_start = 0;
+      env.fw.start_reconf();
+      wait_epoch(e, j, 2000);
+      step(50);
+      if (r == 2) begin
+        traffic(40, MIN_PKT_BYTES, 600, 0);
+        env.sources[j].rate = 0;
+        step(500);
+      end
+      gd_log::check(token_at(e, o, v) < 0, $sformatf("round %0d: token on port %0d vl%0d before its input was processed",
+                                                     r, o, v));
+
+      last = directed(j, FLIT_BYTES - 8, dst, sl);
+      env.links[j].push(last);
+      env.links[j].start_reconf(e);
+      env.links[j].answer_start = 1;
+      env.fw.wait_done(50000, done);
+      gd_log::check(done, $sformatf("round %0d: reconfiguration did not finish", r));
+      if (!done) return;
+      step(200);
+      t_tail = tail_out(last);
+      t_token = token_at(e, o, v);
+      delay = token_delay_of(e, o * NUM_VLS + v, masks[o*NUM_VLS+v]);
+      $display("token_last_tail: round %0d, port %0d vl%0d, last old tail at %0d, token at %0d, delay %0d cycles (target 16)",
+               r, o, v, t_tail, t_token, delay);
+      gd_log::check(t_tail >= 0 && t_token > t_tail, $sformatf(
+                    "round %0d: the last old tail did not leave ahead of the token", r));
+      gd_log::check(delay >= 0 && delay <= 16, $sformatf(
+                    "round %0d: token delay %0d cycles over the target of 16", r, delay));
+      env.traffic_off();
+      drain(50000);
+    end
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+  // Output o carries long new packets of VL v1 to a slow receiver. Meanwhile the last old
+  // packet of input channel (j, u), on which output channel (o, v0) depends, leaves on output
+  // o2. The token of (o, v0) must not wait for the long packets: with two of them it
+  // goes ahead of the second (overtake), with one it goes between two of its flits (mid packet).
+  task automatic token_past_long(bit between);
+    int unsigned j;
+    int unsigned i;
+    int o;
+    int o2;
+    int unsigned sl_old;
+    int unsigned sl_long;
+    int unsigned u;
+    int unsigned v0;
+    int unsigned v1;
+    chmask_t masks[NUM_CH];
+    gd_packet first;
+    gd_packet second;
+    gd_packet last;
+    longint delay;
+    int at_first;
+    int at_second;
+    int at_token;
+    bit done;
+    start_switch(MTU_MAX, NUM_VLS, 2);
+    j = 0;
+    i = 1;
+    o = -1;
+    o2 = -1;
+    for (int c = 2; c < NUM_PORTS; c++) begin
+      if (o < 0 && dst_to(1, c) >= 0) o = c;
+      else if (o2 < 0 && dst_to(0, c) >= 0) o2 = c;
+    end
+    gd_log::check(o >= 0 && o2 >= 0, "no pair of outputs for the case");
+    if (o < 0 || o2 < 0) return;
+    sl_long = 0;
+    v1 = env.model.out_vl(1, o, sl_long);
+    v0 = (v1 + 1) % env.model.active_vls;
+    sl_old = 1 % env.model.sls_used;
+    u = env.model.nic_vl(sl_old);
+
+    env.fw.load_function(1);
+    foreach (masks[c]) masks[c] = '0;
+    masks[o*NUM_VLS+v0][j*NUM_VLS+u] = 1'b1;
+    masks[o2*NUM_VLS+env.model.out_vl(0, o2, sl_old)][j*NUM_VLS+u] = 1'b1;
+    write_masks(masks);
+    env.links[o].recv_rate = link_rate_fixed(100);
+    env.links[o].log_arrivals = 1;
+    env.links[j].answer_start = 0;
+    env.fw.start_reconf();
+    wait_epoch(1, j, 2000);
+    step(50);
+
+    // Long packets on the wire, then the last old packet and the token
+    first = directed(i, MAX_PKT_BYTES, dst_to(1, o), sl_long);
+    env.links[i].push(first);
+    second = null;
+    if (!between) begin
+      second = directed(i, MAX_PKT_BYTES, dst_to(1, o), sl_long);
+      env.links[i].push(second);
+    end
+    for (int n = 0; n < 2000 && !env.links[o].pin_in_packet; n++) step(1);
+    gd_log::check(env.links[o].pin_in_packet, "the long packet did not start");
+    last = directed(j, FLIT_BYTES - 8, dst_to(0, o2), sl_old);
+    env.links[j].push(last);
+    env.links[j].start_reconf(1);
+    env.links[j].answer_start = 1;
+    env.fw.wait_done(50000, done);
+    gd_log::check(done, "reconfiguration did not finish");
+    if (!done) return;
+    drain(50000);
+
+    delay = token_delay_of(1, o * NUM_VLS + v0, masks[o*NUM_VLS+v0]);
+    at_first = logged_packet(o, first);
+    at_second = between ? -1 : logged_packet(o, second);
+    at_token = logged_token(o, v0, 1);
+    $display("token_%s: port %0d vl%0d behind vl%0d, last old tail at %0d on port %0d, token at %0d, delay %0d cycles (target 16), arrival positions %0d %0d %0d, between flits %0d",
+             between ? "mid_packet" : "overtake", o, v0, v1, tail_out(last), o2, token_at(1, o, v0),
+             delay, at_first, at_second, at_token,
+             (at_token >= 0) ? env.links[o].arrival_inside[at_token] : 0);
+    gd_log::check(at_token > at_first, "the token left before the first long packet started");
+    if (between)
+      gd_log::check(at_token >= 0 && env.links[o].arrival_inside[at_token], $sformatf(
+                    "port %0d: the token did not go between two flits of the long packet", o));
+    else
+      gd_log::check(at_token >= 0 && at_token < at_second, $sformatf(
+                    "port %0d: the token did not overtake the second long packet", o));
+    gd_log::check(delay >= 0 && delay <= 16, $sformatf("token delay %0d cycles over the target of 16",
+                                                       delay));
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+
+  // NIC j puts its tokens of the other VLs between two flits of its own long old packet, which
+  // the switch cuts through to output o. The packet must arrive whole and uncounted, and the
+  // output channel that depends only on a token's VL may send its token before the packet ends.
+  task automatic test_token_into_packet();
+    int unsigned j;
+    int o;
+    int o2;
+    int unsigned sl_long;
+    int unsigned u1;
+    int unsigned u0;
+    int sl_short;
+    int unsigned w;
+    chmask_t masks[NUM_CH];
+    gd_packet long_pkt;
+    longint t_token;
+    bit done;
+    start_switch(MTU_MAX, NUM_VLS, 2);
+    j = 0;
+    o = -1;
+    o2 = -1;
+    for (int c = 1; c < NUM_PORTS; c++) begin
+      if (o < 0 && dst_to(0, c) >= 0) o = c;
+      else if (o2 < 0) o2 = c;
+    end
+    gd_log::check(o >= 0 && o2 >= 0, "no pair of outputs for the case");
+    if (o < 0 || o2 < 0) return;
+    sl_long = 0;
+    u1 = env.model.nic_vl(sl_long);
+    u0 = (u1 + 1) % env.model.active_vls;
+    w = 0;
+
+    env.fw.load_function(1);
+    foreach (masks[c]) masks[c] = '0;
+    masks[o*NUM_VLS+env.model.out_vl(0, o, sl_long)][j*NUM_VLS+u1] = 1'b1;
+    masks[o2*NUM_VLS+w][j*NUM_VLS+u0] = 1'b1;
+    write_masks(masks);
+    env.links[j].answer_start = 0;
+    env.links[j].insert_tokens = 1;
+    env.links[o].log_arrivals = 1;
+    env.fw.start_reconf();
+    wait_epoch(1, j, 2000);
+    step(50);
+
+    long_pkt = directed(j, MAX_PKT_BYTES, dst_to(0, o), sl_long);
+    env.links[j].push(long_pkt);
+    for (int n = 0; n < 200 && env.links[j].current != long_pkt; n++) step(1);
+    step(2);
+    env.links[j].start_reconf(1);
+    env.links[j].answer_start = 1;
+    env.fw.wait_done(50000, done);
+    gd_log::check(done, "reconfiguration did not finish");
+    if (!done) return;
+    drain(50000);
+
+    t_token = token_at(1, o2, w);
+    $display("token_into_packet: %0d tokens put inside the packet, token on port %0d vl%0d at %0d, packet tail on port %0d at %0d",
+             env.links[j].tokens_inserted, o2, w, t_token, o, tail_out(long_pkt));
+    gd_log::check(env.links[j].tokens_inserted == env.model.active_vls - 1, $sformatf(
+                  "%0d tokens put inside the packet, expected %0d", env.links[j].tokens_inserted,
+                  env.model.active_vls - 1));
+    gd_log::check(t_token > 0 && t_token < tail_out(long_pkt), $sformatf(
+                  "token on port %0d vl%0d did not leave before the packet around its input token ended",
+                  o2, w));
+    final_checks('0);
+    check_no_drops();
+    for (int v = 0; v < env.model.active_vls; v++)
+      gd_log::check(env.links[j].token_credit[v], $sformatf("NIC %0d vl%0d token credit not returned",
+                                                            j, v));
+  endtask
+
   task automatic reconf_cases(string name, output bit found);
     found = 1;
     case (name)
       "watchdog": test_watchdog();
       "start_overlap": test_start_overlap();
+      "token_mc_stream": test_token_mc_stream();
+      "token_delay_long": token_delay_run(MTU_MAX, 276, MAX_PKT_BYTES);
+      "token_last_tail": test_token_last_tail();
+      "token_overtake": token_past_long(0);
+      "token_mid_packet": token_past_long(1);
+      "token_into_packet": test_token_into_packet();
       default: found = 0;
     endcase
   endtask

@@ -552,6 +552,7 @@ module tb_top;
       gd_log::check(value == points, $sformatf("CNT_RECONF_DONE %0d, expected %0d", value, points));
     end
     $display("reconf: %0d reconfigurations under load", points);
+    multicast_summary("reconf");
   endtask
 
   task automatic test_token_delay();
@@ -889,6 +890,7 @@ module tb_top;
     env.fw.read(REG_CNT_RECONF_DONE, value);
     gd_log::check(value == count, $sformatf("CNT_RECONF_DONE %0d, expected %0d", value, count));
     $display("reconf_back_to_back: %0d reconfigurations", count);
+    multicast_summary("reconf_back_to_back");
   endtask
 
   `include "gd_tb_cases.svh"
