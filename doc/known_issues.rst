@@ -18,8 +18,27 @@ Failing tests
   are starved while the backlog drains or whether a head's timer keeps time from before the gate
   opened.
 
+* ``top_token_into_packet_full`` and ``top_token_into_packet_net``: a NIC puts its tokens of the
+  other VLs between two flits of its own long old packet. The switch processes the tokens but ends
+  the packet at the flit before the first token and counts it as EARLY_EOP, so the packet leaves
+  with 3 of its 33 (full) or 65 (network) flits. This follows the interface specification, which
+  treats any sop inside an open packet that way, while the design allows a token of another VL
+  there. The specification has to settle which holds.
+* ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
+  units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
+  size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New
+  packets held at closed token gates keep the shared pool, so an old packet of another VL gets no
+  credit at its NIC, and the token behind it, on which those gates wait, never arrives. At full
+  size the reserve holds a whole packet and the case cannot arise.
+
 Missed targets
 --------------
+
+* A token waits for the end of a packet of another VL that is already on the link, so it leaves
+  41 cycles (full size) or 100 cycles (network build) after the last old tail of its input when a
+  packet of 4116 bytes goes to a receiver at line rate (``top_token_overtake_*`` and
+  ``top_token_mid_packet_*``), and up to 63 cycles in the token delay test at 80% load with
+  packets of 276 to 4116 bytes (``top_token_delay_long_full``). The target is 16 cycles.
 
 * Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
   cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
