@@ -70,9 +70,11 @@ module tb_loopback;
       env.sources[p].limit = 400;
     end
     env.links[0].answer_start = 0;
-    step(3000);
+    env.links[1].insert_tokens = 1;
+    step(500);
 
-    // Port 0 starts a reconfiguration; port 1 answers with its tokens
+    // Port 0 starts a reconfiguration while port 1 still sends; port 1 answers with its tokens,
+    // which may go between two flits of its packets
     env.links[0].push(gd_packet::token(KIND_START, '0, 8'd1));
     env.sb.start_epoch[0] = 1;
     step(20000);
@@ -89,8 +91,13 @@ module tb_loopback;
                   "tokens of port 1 not seen at port 0");
     env.sb.final_check('0);
     for (int p = 0; p < 2; p++) env.links[p].check_balance();
-    $display("loopback: %0d and %0d packets, %0d tokens", env.links[0].sent_packets,
-             env.links[1].sent_packets, env.links[1].tokens_sent);
+    gd_log::check(env.links[1].tokens_inserted > 0, "no token went between two flits");
+    gd_log::check(env.links[0].tokens_inside == env.links[1].tokens_inserted,
+                  $sformatf("port 0 saw %0d tokens inside packets, port 1 put in %0d",
+                            env.links[0].tokens_inside, env.links[1].tokens_inserted));
+    $display("loopback: %0d and %0d packets, %0d tokens, %0d of them between two flits",
+             env.links[0].sent_packets, env.links[1].sent_packets, env.links[1].tokens_sent,
+             env.links[1].tokens_inserted);
     if (gd_log::failures == 0 && gd_log::checks > 0)
       $display("TEST loopback: PASSED (%0d checks)", gd_log::checks);
     else $fatal(1, "TEST loopback: FAILED (%0d of %0d checks)", gd_log::failures, gd_log::checks);
