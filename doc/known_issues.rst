@@ -47,12 +47,19 @@ Missed targets
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
 
-* The token delay at 80% uniform load exceeds 16 cycles on some seeds: 18 and 19 cycles at full
-  size with seeds 2 and 3 (``top_token_delay_full_s2``), 17 at the network build with seed 6
-  (``top_token_delay_net_s6``), and 31 in the Verilator run of the network build's seed 1, whose
-  random stream differs (so ``top_token_delay_net`` is listed too). Seed 1 gives 9 cycles at full
-  size. Two backlog caps were tried (640 and 768 bytes); packets of other VLs granted to the output
-  between the last old tail and the token request still go out ahead of the token.
+* The token delay at 80% uniform load exceeds 16 cycles on five of the ten seeds at full size and
+  on one of ten at the network build (``top_token_delay_full_s*``, ``top_token_delay_net_s*``,
+  worst delay per seed below). It was 31 cycles in the Verilator run of the network build's seed 1,
+  whose random stream differs, so ``top_token_delay_net`` is listed too. Two backlog caps were
+  tried (640 and 768 bytes). Packets of other VLs granted to the output between the last old tail
+  and the token request still go out ahead of the token.
+
+  ============ == == == == == == == == == ==
+  seed         1  2  3  4  5  6  7  8  9  10
+  ============ == == == == == == == == == ==
+  full size    9  18 19 17 25 12 10 20 14 16
+  network      14 10 6  11 9  17 9  12 12 9
+  ============ == == == == == == == == == ==
 
 * Timing at 360 MHz is not closed (``make synth``, unit by unit at the slow corner). The allocator
   misses by 809 ps between its own registers, on the path from the registered debit through the
