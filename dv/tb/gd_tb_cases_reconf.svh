@@ -750,6 +750,57 @@
                                                             j, v));
   endtask
 
+
+  // NIC k ignores the credit rule and floods a stalled output, so its flits find no free cell.
+  // Which packets survive is not specified, only that lost flits are counted as OVERRUN. The
+  // port must come back to normal service after its link is cycled.
+  task automatic test_credit_overrun();
+    int unsigned k;
+    int o;
+    int dst;
+    logic [31:0] count;
+    longint prior;
+    k = 1;
+    start_switch(1024, NUM_VLS, 1);
+    o = -1;
+    for (int c = 0; c < NUM_PORTS && o < 0; c++) if (c != k && dst_to(0, c) >= 0) o = c;
+    gd_log::check(o >= 0, "no output for the flood");
+    if (o < 0) return;
+    dst = dst_to(0, o);
+
+    env.links[o].ready_low_percent = 100;
+    env.links[k].ignore_credit = 1;
+    for (int i = 0; i < 3 * BUF_UNITS / CELL_UNITS / 2; i++)
+      env.links[k].push(directed(k, 2 * FLIT_BYTES - 8, dst, i % env.model.sls_used));
+    for (int n = 0; n < 20000 && env.links[k].queued() != 0; n++) step(1);
+    step(100);
+    env.fw.read_cause(k, CAUSE_OVERRUN, count);
+    $display("credit_overrun: port %0d OVERRUN count %0d", k, count);
+    gd_log::check(count > 0, "no flit was counted as OVERRUN");
+
+    // Release the output, then cycle the faulty sender's link to clear both ends' credit state
+    env.sb.allow_loss_from(k);
+    env.links[o].ready_low_percent = 0;
+    step(3000);
+    env.links[k].ignore_credit = 0;
+    env.links[k].enable = 0;
+    for (int n = 0; n < 200 && env.links[k].link_up; n++) step(1);
+    step(200);
+    env.links[k].enable = 1;
+    wait_links(ALL_PORTS, 5000);
+
+    prior = env.sb.delivered_packets;
+    for (int i = 0; i < 8; i++) env.links[k].push(directed(k, 300, dst, i % env.model.sls_used));
+    wait_delivered(prior + 8, 5000);
+    gd_log::check(env.sb.delivered_packets >= prior + 8, $sformatf(
+                  "port %0d delivered %0d of 8 packets after the overrun", k,
+                  env.sb.delivered_packets - prior));
+    traffic(30, MIN_PKT_BYTES, 600, 10);
+    step(2000);
+    drain(100000);
+    final_checks('0);
+  endtask
+
   task automatic reconf_cases(string name, output bit found);
     found = 1;
     case (name)
@@ -761,6 +812,7 @@
       "token_overtake": token_past_long(0);
       "token_mid_packet": token_past_long(1);
       "token_into_packet": test_token_into_packet();
+      "credit_overrun": test_credit_overrun();
       default: found = 0;
     endcase
   endtask

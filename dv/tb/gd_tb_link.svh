@@ -41,6 +41,7 @@ class gd_link;
   bit            answer_start;
   bit            echo_start;       // send the start back, as a neighbour switch floods it
   bit            insert_tokens;    // send a token between two flits of another VL's packet
+  bit            ignore_credit;    // a faulty sender that breaks the credit rule
 
   // Link state
   bit            link_up;
@@ -133,6 +134,7 @@ class gd_link;
     answer_start = 1;
     echo_start = 0;
     insert_tokens = 0;
+    ignore_credit = 0;
     log_arrivals = 0;
     epoch = 0;
     echoed_epoch = 0;
@@ -664,7 +666,7 @@ class gd_link;
         if (!token_credit[v]) continue;
         token_credit[v] = 0;
       end else begin
-        if (!credit_fits(v, p.charge())) continue;
+        if (!ignore_credit && !credit_fits(v, p.charge())) continue;
         out[v] += p.charge();
         sb.sent(p);
       end
