@@ -70,11 +70,6 @@
     for (int p = 0; p < NUM_PORTS; p++) env.links[p].start_arrivals.delete();
   endfunction
 
-  function automatic int sl_for_vl(int unsigned v);
-    for (int s = 0; s < env.model.sls_used; s++) if (env.model.nic_vl(s) == v) return s;
-    return -1;
-  endfunction
-
   function automatic longint token_at(int unsigned e, int unsigned o, int unsigned v);
     if (!env.sb.t_token_out.exists(e) || env.sb.t_token_out[e][o*NUM_VLS+v] <= 0) return -1;
     return env.sb.t_token_out[e][o*NUM_VLS+v];
@@ -108,8 +103,11 @@
       count[e.got_fn]++;
     end
     line = "";
-    foreach (count[f]) line = {line, $sformatf(" %0d of function %0d", count[f], f)};
-    $display("%s: multicast packets on two or more outputs,%s", name, line);
+    foreach (count[f]) begin
+      if (line != "") line = {line, ", "};
+      line = {line, $sformatf("%0d of function %0d", count[f], f)};
+    end
+    $display("%s: multicast packets on two or more outputs: %s", name, line);
   endfunction
 
   // Position of a packet or token in a port's arrival log, or -1
@@ -135,8 +133,8 @@
     return -1;
   endfunction
 
-  // Watchdog: NIC k holds its tokens, so its input channels and every output channel that
-  // depends on them stay open. The watchdog reports them once, forces nothing, and the
+  // NIC k holds its tokens, so its input channels and every output channel that depends on
+  // them stay open. The watchdog reports them once, forces nothing, and the
   // reconfiguration ends without loss when the tokens come.
   task automatic test_watchdog();
     int unsigned k;
