@@ -26,11 +26,12 @@ Failing tests
   there. The specification has to settle which holds.
 * ``top_credit_overrun_net`` and ``top_credit_overrun_full``: a NIC that ignores the credit rule
   floods a stalled output until its flits find no free cell. The flits are counted as OVERRUN (246
-  at the network build), but the ibuf assertions ``a_no_overrun`` and ``a_head_kept`` and the voq
-  assertion ``a_rt_fifo_no_overflow`` fail, and after the output is released and the NIC's link
-  is cycled, packets from that port leave on outputs and VLs outside their output sets and the
-  switch returns more credit than the NIC holds. The interface specification has a lost flit
-  counted and nothing else disturbed.
+  at the network build, 1018 at full size), but assertions fail in ibuf (``a_no_overrun``,
+  ``a_head_kept``, ``a_receiver_invariant``), the read engine (``a_within_length``), voq
+  (``a_rt_fifo_no_overflow``) and the downstream credit counters (``a_return_covered``). After
+  the output is released and the NIC's link is cycled, packets from that port leave on outputs
+  and VLs outside their output sets and the switch returns more credit than the NIC holds. The
+  interface specification has a lost flit counted and nothing else disturbed.
 * ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
   units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
   size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New
