@@ -20,56 +20,21 @@ module tb_top;
   logic    [NUM_PORTS-1:0] link_up;
   logic    [NUM_PORTS-1:0] port_en;
 
-  logic                  awvalid;
-  logic                  awready;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic                  wvalid;
-  logic                  wready;
-  logic [          31:0] wdata;
-  logic                  bvalid;
-  logic                  bready;
-  logic [           1:0] bresp;
-  logic                  arvalid;
-  logic                  arready;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic                  rvalid;
-  logic                  rready;
-  logic [          31:0] rdata;
-  logic [           1:0] rresp;
   logic                  irq;
 
-  gd_switch #(
+  gd_tb_harness #(
       .AXI_ADDR_W(AXI_ADDR_W)
-  ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .rx_flit_i      (rx_flit),
-      .rx_credit_o    (rx_credit),
-      .tx_flit_o      (tx_flit),
-      .tx_ready_i     (tx_ready),
-      .tx_credit_i    (tx_credit),
-      .link_up_i      (link_up),
-      .port_en_o      (port_en),
-      .s_axi_awvalid_i(awvalid),
-      .s_axi_awready_o(awready),
-      .s_axi_awaddr_i (awaddr),
-      .s_axi_awprot_i (3'b000),
-      .s_axi_wvalid_i (wvalid),
-      .s_axi_wready_o (wready),
-      .s_axi_wdata_i  (wdata),
-      .s_axi_wstrb_i  (4'hf),
-      .s_axi_bvalid_o (bvalid),
-      .s_axi_bready_i (bready),
-      .s_axi_bresp_o  (bresp),
-      .s_axi_arvalid_i(arvalid),
-      .s_axi_arready_o(arready),
-      .s_axi_araddr_i (araddr),
-      .s_axi_arprot_i (3'b000),
-      .s_axi_rvalid_o (rvalid),
-      .s_axi_rready_i (rready),
-      .s_axi_rdata_o  (rdata),
-      .s_axi_rresp_o  (rresp),
-      .irq_o          (irq)
+  ) u_harness (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .rx_flit_i  (rx_flit),
+      .rx_credit_o(rx_credit),
+      .tx_flit_o  (tx_flit),
+      .tx_ready_i (tx_ready),
+      .tx_credit_i(tx_credit),
+      .link_up_i  (link_up),
+      .port_en_o  (port_en),
+      .irq_o      (irq)
   );
 
   gd_env  env;
@@ -102,15 +67,7 @@ module tb_top;
       env.now = cycle;
       gd_log::cycle = cycle;
       env.generate_traffic();
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        env.links[p].tick(cycle, tx_flit[p], rx_credit[p], port_en[p]);
-        rx_flit[p] <= env.links[p].drive_flit;
-        tx_credit[p] <= env.links[p].drive_credit;
-        tx_ready[p] <= env.links[p].drive_ready;
-        link_up[p] <= env.links[p].drive_link_up;
-      end
-      env.fw.irq = irq;
-      ->env.fw.tick;
+      u_harness.tick(cycle);
     end
     if (cycle > max_cycles) $fatal(1, "TEST %s: watchdog, no end after %0d cycles", test_name, cycle);
   end
@@ -118,7 +75,8 @@ module tb_top;
   // Nothing may be accepted or sent while the block is in reset
   always @(posedge clk) begin
     if (in_reset) begin
-      gd_log::check(!awready && !wready && !arready, "AXI ready high in reset");
+      gd_log::check(!u_harness.awready && !u_harness.wready && !u_harness.arready,
+                    "AXI ready high in reset");
       gd_log::check(port_en == '0, "port enable high in reset");
       for (int p = 0; p < NUM_PORTS; p++) begin
         gd_log::check(!tx_flit[p].valid, $sformatf("port %0d flit valid in reset", p));
@@ -127,82 +85,11 @@ module tb_top;
     end
   end
 
-  // AXI4-Lite master serving the firmware model
-  task automatic axi_write(gd_axi_req r);
-    bit aw_done;
-    bit w_done;
-    int unsigned n;
-    @(posedge clk);
-    awvalid <= 1'b1;
-    awaddr <= r.addr;
-    wvalid <= 1'b1;
-    wdata <= r.data;
-    bready <= 1'b1;
-    aw_done = 0;
-    w_done = 0;
-    n = 0;
-    do begin
-      @(posedge clk);
-      if (!aw_done && awready) begin
-        aw_done = 1;
-        awvalid <= 1'b0;
-      end
-      if (!w_done && wready) begin
-        w_done = 1;
-        wvalid <= 1'b0;
-      end
-      n++;
-    end while (!(aw_done && w_done) && n < 10000);
-    gd_log::check(aw_done && w_done, $sformatf("AXI write %h not accepted", r.addr));
-    do begin
-      @(posedge clk);
-      n++;
-    end while (!bvalid && n < 20000);
-    gd_log::check(bvalid, $sformatf("AXI write %h got no response", r.addr));
-    r.resp = bresp;
-    bready <= 1'b0;
-  endtask
-
-  task automatic axi_read(gd_axi_req r);
-    int unsigned n;
-    @(posedge clk);
-    arvalid <= 1'b1;
-    araddr <= r.addr;
-    rready <= 1'b1;
-    n = 0;
-    do begin
-      @(posedge clk);
-      n++;
-    end while (!arready && n < 10000);
-    gd_log::check(arready, $sformatf("AXI read %h not accepted", r.addr));
-    arvalid <= 1'b0;
-    do begin
-      @(posedge clk);
-      n++;
-    end while (!rvalid && n < 20000);
-    gd_log::check(rvalid, $sformatf("AXI read %h got no response", r.addr));
-    r.data = rdata;
-    r.resp = rresp;
-    rready <= 1'b0;
-  endtask
-
+  // Firmware and link models into the harness
   initial begin
-    awvalid = 1'b0;
-    awaddr = '0;
-    wvalid = 1'b0;
-    wdata = '0;
-    bready = 1'b0;
-    arvalid = 1'b0;
-    araddr = '0;
-    rready = 1'b0;
     wait (env != null);
-    forever begin
-      gd_axi_req r;
-      env.fw.requests.get(r);
-      if (r.write) axi_write(r);
-      else axi_read(r);
-      env.fw.responses.put(r);
-    end
+    u_harness.fw = env.fw;
+    for (int p = 0; p < NUM_PORTS; p++) u_harness.attach(p, env.links[p]);
   end
 
   // Helpers of the tests
@@ -623,11 +510,11 @@ module tb_top;
     // Access in the first cycle after reset: a write held until taken, then a read back
     @(posedge clk);
     rst_n <= 1'b1;
-    awvalid <= 1'b1;
-    awaddr <= REG_MTU;
-    wvalid <= 1'b1;
-    wdata <= 32'd512;
-    bready <= 1'b1;
+    u_harness.awvalid <= 1'b1;
+    u_harness.awaddr <= REG_MTU;
+    u_harness.wvalid <= 1'b1;
+    u_harness.wdata <= 32'd512;
+    u_harness.bready <= 1'b1;
     in_reset = 1'b0;
     n = 0;
     begin
@@ -637,13 +524,13 @@ module tb_top;
       w_done = 0;
       do begin
         @(posedge clk);
-        if (!aw_done && awready) begin
+        if (!aw_done && u_harness.awready) begin
           aw_done = 1;
-          awvalid <= 1'b0;
+          u_harness.awvalid <= 1'b0;
         end
-        if (!w_done && wready) begin
+        if (!w_done && u_harness.wready) begin
           w_done = 1;
-          wvalid <= 1'b0;
+          u_harness.wvalid <= 1'b0;
         end
         n++;
       end while (!(aw_done && w_done) && n < 1000);
@@ -651,9 +538,9 @@ module tb_top;
       do begin
         @(posedge clk);
         n++;
-      end while (!bvalid && n < 2000);
-      gd_log::check(bvalid && bresp == 2'b00, "write after reset got no OKAY");
-      bready <= 1'b0;
+      end while (!u_harness.bvalid && n < 2000);
+      gd_log::check(u_harness.bvalid && u_harness.bresp == 2'b00, "write after reset got no OKAY");
+      u_harness.bready <= 1'b0;
     end
     $display("reset: first access after reset accepted after %0d cycles", n);
     env.fw.read(REG_MTU, value);
