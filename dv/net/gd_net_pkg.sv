@@ -9,24 +9,43 @@ package gd_net_pkg;
   localparam int unsigned HOST = 4;
   localparam int unsigned NEIGHBOUR_PORTS = 4;
 
-  // One injected packet: its function, its destination and how far it has come
+  // One injected packet: its function, where it has to go and how far it has come
   class gd_net_record;
     gd_packet    pkt;
     int unsigned src;
     int unsigned dst;
     int          fn;
+    bit          multicast;
     int unsigned at;
+    int unsigned in_port;
     int unsigned hops;
     longint      t_made;
+    longint      t_at;
+
+    // Multicast: links the copy set must cross (switch * 4 + port) and member hosts
+    bit          want_wire[int];
+    bit          seen_wire[int];
+    bit          want_host[int];
+    bit          got_host[int];
+
+    // Cut by the failed link: hosts whose copy may be missing, or arrive with fewer flits
+    bit          may_miss[int];
+    int          cut_flits;
+    int          cut_link;
+    int unsigned cut_hops;
 
     function new(gd_packet p, int unsigned src_i, int unsigned dst_i, longint t);
       pkt = p;
       src = src_i;
       dst = dst_i;
       fn = p.fn;
+      multicast = (p.kind == KIND_MC);
       at = src_i;
+      in_port = HOST;
       hops = 0;
       t_made = t;
+      t_at = t;
+      cut_flits = -1;
     endfunction
   endclass
 
@@ -47,6 +66,7 @@ package gd_net_pkg;
     int unsigned   active_vls;
 
     bit            up;
+    bit            failed;
     int unsigned   up_count;
     timed_flit_t   flits[$];
     timed_credit_t credits[$];
@@ -66,6 +86,10 @@ package gd_net_pkg;
     int unsigned   token_count[NUM_VLS];
     longint        packets;
 
+    // Packet whose flits are entering the downstream switch, and how many have
+    longint        entering;
+    int unsigned   entered_flits;
+
     flit_t         drive_flit;
     credit_t       drive_credit;
     bit            drive_ready;
@@ -80,8 +104,11 @@ package gd_net_pkg;
       expect_reserve = RESERVE_DEFAULT;
       active_vls = NUM_VLS;
       up = 0;
+      failed = 0;
       up_count = 0;
       start_epoch = 0;
+      entering = -1;
+      entered_flits = 0;
       packets = 0;
       for (int v = 0; v < NUM_VLS; v++) begin
         chan_epoch[v] = 0;
@@ -158,20 +185,42 @@ package gd_net_pkg;
     endfunction
   endclass
 
+
   class gd_net;
     int unsigned  num_switches;
     int unsigned  active_vls;
+    vmask_t       adaptive_vls;
+    int unsigned  num_groups;
+    int           failed_switch;
+    int           failed_port;
     int           neighbour[][NEIGHBOUR_PORTS];
     int           far_port[][NEIGHBOUR_PORTS];
+    logic [31:0]  uc_image[2][];
     int unsigned  route[2][];
+    pmask_t       group_ports[2][];
+    pmask_t       mc_mask[2][];
     int unsigned  path_len[2][];
     chmask_t      masks[][NUM_CH];
+    int unsigned  members[][$];
+    int unsigned  groups_of[][$];
     gd_net_wire   wires[];
     gd_net_record records[longint];
+    gd_scoreboard boards[];
+    longint       last_seq[longint];
     longint       now;
+
+    // Packets cut by the failed link: some flits entered the far switch, or none did
+    int unsigned  cut_partial;
+    int unsigned  cut_whole;
+
+    // Hops on adaptive VLs that left by a group port other than the primary one
+    int unsigned  detours;
 
     function new();
       now = 0;
+      cut_partial = 0;
+      cut_whole = 0;
+      detours = 0;
     endfunction
 
     // Case file written by the route generator: hex words, comment lines start with //
@@ -181,6 +230,7 @@ package gd_net_pkg;
       string line;
       logic [31:0] words[$];
       int unsigned k;
+      int unsigned n;
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot open %s", path);
       while (!$feof(fd)) begin
@@ -196,31 +246,52 @@ package gd_net_pkg;
 
       num_switches = words[0];
       active_vls = words[1];
-      if (num_switches != expect_switches)
-        $fatal(1, "%s holds %0d switches, this build has %0d", path, num_switches,
-               expect_switches);
+      adaptive_vls = vmask_t'(words[3]);
+      num_groups = words[4];
+      failed_switch = (words[5] == 32'hffff_ffff) ? -1 : int'(words[5] >> 8);
+      failed_port = (words[5] == 32'hffff_ffff) ? -1 : int'(words[5] & 8'hff);
+      n = num_switches;
+      if (n != expect_switches)
+        $fatal(1, "%s holds %0d switches, this build has %0d", path, n, expect_switches);
       if (words[2] != NUM_CH) $fatal(1, "%s has %0d channels a switch, the build %0d", path,
                                      words[2], NUM_CH);
-      if (words.size() != 3 + num_switches * (NEIGHBOUR_PORTS + 2 * num_switches + NUM_CH))
+      if (active_vls > NUM_VLS || num_groups > MC_GROUPS)
+        $fatal(1, "%s needs %0d VLs and %0d groups", path, active_vls, num_groups);
+      if (words.size() != 6 + n * (NEIGHBOUR_PORTS + 2 * n + 2 * num_groups + NUM_CH))
         $fatal(1, "%s has %0d words", path, words.size());
 
-      neighbour = new[num_switches];
-      far_port = new[num_switches];
-      masks = new[num_switches];
+      neighbour = new[n];
+      far_port = new[n];
+      masks = new[n];
+      members = new[num_groups];
+      groups_of = new[n];
       for (int f = 0; f < 2; f++) begin
-        route[f] = new[num_switches * num_switches];
-        path_len[f] = new[num_switches * num_switches];
+        uc_image[f] = new[n * n];
+        route[f] = new[n * n];
+        group_ports[f] = new[n * n];
+        path_len[f] = new[n * n];
+        mc_mask[f] = new[n * num_groups];
       end
-      k = 3;
-      for (int s = 0; s < num_switches; s++) begin
+      k = 6;
+      for (int s = 0; s < n; s++) begin
         for (int p = 0; p < NEIGHBOUR_PORTS; p++) begin
           neighbour[s][p] = (words[k] == 32'hffff_ffff) ? -1 : int'(words[k] >> 8);
           far_port[s][p] = (words[k] == 32'hffff_ffff) ? -1 : int'(words[k] & 8'hff);
           k++;
         end
         for (int f = 0; f < 2; f++)
-          for (int d = 0; d < num_switches; d++) begin
-            route[f][s*num_switches+d] = words[k];
+          for (int d = 0; d < n; d++) begin
+            logic [31:0] w;
+            w = words[k];
+            uc_image[f][s*n+d] = w;
+            route[f][s*n+d] = w[7:4];
+            group_ports[f][s*n+d] = '0;
+            for (int i = 0; i <= int'(w[9:8]); i++) group_ports[f][s*n+d][w[12+4*i+:4]] = 1'b1;
+            k++;
+          end
+        for (int f = 0; f < 2; f++)
+          for (int g = 0; g < num_groups; g++) begin
+            mc_mask[f][s*num_groups+g] = pmask_t'(words[k]);
             k++;
           end
         for (int c = 0; c < NUM_CH; c++) begin
@@ -229,34 +300,49 @@ package gd_net_pkg;
         end
       end
 
-      // Path lengths, following the tables. A loop or a bad port means a broken case file.
+      // Members host a copy under both functions
+      for (int g = 0; g < num_groups; g++)
+        for (int s = 0; s < n; s++) begin
+          if (mc_mask[0][s*num_groups+g][HOST] != mc_mask[1][s*num_groups+g][HOST])
+            $fatal(1, "%s: group %0d changes members", path, g);
+          if (mc_mask[0][s*num_groups+g][HOST]) begin
+            members[g].push_back(s);
+            groups_of[s].push_back(g);
+          end
+        end
+
+      // Path lengths along the primary ports. A loop or a bad port means a broken case file.
       for (int f = 0; f < 2; f++)
-        for (int src = 0; src < num_switches; src++)
-          for (int dst = 0; dst < num_switches; dst++) begin
+        for (int src = 0; src < n; src++)
+          for (int dst = 0; dst < n; dst++) begin
             int unsigned s;
-            int unsigned n;
+            int unsigned hops;
             s = src;
-            n = 0;
+            hops = 0;
             while (s != dst) begin
               int unsigned p;
-              p = route[f][s*num_switches+dst];
-              if (p >= NEIGHBOUR_PORTS || neighbour[s][p] < 0 || n > num_switches)
+              p = route[f][s*n+dst];
+              if (p >= NEIGHBOUR_PORTS || neighbour[s][p] < 0 || hops > n)
                 $fatal(1, "%s: function %0d does not reach %0d from %0d", path, f, dst, src);
               s = neighbour[s][p];
-              n++;
+              hops++;
             end
-            if (route[f][dst*num_switches+dst] != HOST)
+            if (route[f][dst*n+dst] != HOST)
               $fatal(1, "%s: switch %0d does not eject its own host", path, dst);
-            path_len[f][src*num_switches+dst] = n;
+            path_len[f][src*n+dst] = hops;
           end
 
-      wires = new[num_switches * NEIGHBOUR_PORTS];
-      for (int s = 0; s < num_switches; s++)
+      wires = new[n * NEIGHBOUR_PORTS];
+      for (int s = 0; s < n; s++)
         for (int p = 0; p < NEIGHBOUR_PORTS; p++)
           if (neighbour[s][p] >= 0) begin
             wires[s*NEIGHBOUR_PORTS+p] = new(s, p, neighbour[s][p], far_port[s][p]);
             wires[s*NEIGHBOUR_PORTS+p].active_vls = active_vls;
           end
+    endfunction
+
+    function bit adaptive(int unsigned vl);
+      return vl < NUM_VLS && adaptive_vls[vl];
     endfunction
 
     function pmask_t used_ports(int unsigned s);
@@ -267,22 +353,178 @@ package gd_net_pkg;
       return m;
     endfunction
 
-    // Unicast table of one switch for function f, as the firmware model loads it
+    // Tables of one switch for function f, as the scoreboard of its host port reads them
     function gd_route_fn table_of(int unsigned s, int unsigned f);
       gd_route_fn t;
       t = new();
       t.num_dst = num_switches;
-      t.num_groups = 0;
+      t.num_groups = num_groups;
       t.uc_valid = new[num_switches];
       t.uc_port = new[num_switches];
-      t.mc_mask = new[0];
+      t.mc_mask = new[num_groups];
       for (int d = 0; d < num_switches; d++) begin
         t.uc_valid[d] = 1'b1;
         t.uc_port[d] = route[f][s*num_switches+d];
       end
+      for (int g = 0; g < num_groups; g++) t.mc_mask[g] = mc_mask[f][s*num_groups+g];
       for (int o = 0; o < NUM_PORTS; o++)
         for (int sl = 0; sl < NUM_SLS; sl++) t.sl2vl[o][sl] = sl % active_vls;
       return t;
+    endfunction
+
+    // Copy set of a multicast packet: every link and member host its function's tree reaches
+    function void plan_copies(gd_net_record r);
+      int unsigned at_q[$];
+      int unsigned in_q[$];
+      int unsigned g;
+      g = r.pkt.dst_id;
+      at_q.push_back(r.src);
+      in_q.push_back(HOST);
+      while (at_q.size() > 0) begin
+        int unsigned s;
+        int unsigned inport;
+        pmask_t m;
+        s = at_q.pop_back();
+        inport = in_q.pop_back();
+        m = mc_mask[r.fn][s*num_groups+g];
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          if (o == inport || !m[o]) continue;
+          if (o == HOST) begin
+            r.want_host[s] = 1;
+          end else begin
+            r.want_wire[s*NEIGHBOUR_PORTS+o] = 1;
+            at_q.push_back(neighbour[s][o]);
+            in_q.push_back(far_port[s][o]);
+          end
+        end
+      end
+    endfunction
+
+    // Hosts and links of a copy set past one link, or every host with no link given
+    function void copies_past(gd_net_record r, int link, ref bit hosts[int], ref bit links[int]);
+      int unsigned at_q[$];
+      int unsigned in_q[$];
+      bit past_q[$];
+      at_q.push_back(r.src);
+      in_q.push_back(HOST);
+      past_q.push_back(link < 0);
+      while (at_q.size() > 0) begin
+        int unsigned s;
+        int unsigned inport;
+        bit past;
+        pmask_t m;
+        s = at_q.pop_back();
+        inport = in_q.pop_back();
+        past = past_q.pop_back();
+        m = mc_mask[r.fn][s*num_groups+r.pkt.dst_id];
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          if (o == inport || !m[o]) continue;
+          if (o == HOST) begin
+            if (past) hosts[s] = 1;
+          end else begin
+            bit beyond;
+            beyond = past || int'(s * NEIGHBOUR_PORTS + o) == link;
+            if (beyond) links[s*NEIGHBOUR_PORTS+o] = 1;
+            at_q.push_back(neighbour[s][o]);
+            in_q.push_back(far_port[s][o]);
+            past_q.push_back(beyond);
+          end
+        end
+      end
+    endfunction
+
+    // Wire index of each direction of the failed link
+    function int failed_wire(int unsigned direction);
+      if (failed_switch < 0) return -1;
+      if (direction == 0) return failed_switch * NEIGHBOUR_PORTS + failed_port;
+      return neighbour[failed_switch][failed_port] * NEIGHBOUR_PORTS +
+          far_port[failed_switch][failed_port];
+    endfunction
+
+    function bit on_failed_link(int link);
+      return failed_switch >= 0 && (link == failed_wire(0) || link == failed_wire(1));
+    endfunction
+
+    // A unicast packet at switch s can still take the failed link on its way
+    function bit may_cross_failed(gd_net_record r, int unsigned s);
+      bit seen[int];
+      int unsigned q[$];
+      if (failed_switch < 0) return 0;
+      q.push_back(s);
+      while (q.size() > 0) begin
+        int unsigned at;
+        pmask_t ports;
+        at = q.pop_front();
+        if (seen.exists(at) || at == r.dst) continue;
+        seen[at] = 1;
+        ports = adaptive(r.pkt.vl) ? group_ports[r.fn][at*num_switches+r.dst] :
+            pmask_t'(1 << route[r.fn][at*num_switches+r.dst]);
+        for (int p = 0; p < NEIGHBOUR_PORTS; p++) begin
+          if (!ports[p]) continue;
+          if (on_failed_link(at * NEIGHBOUR_PORTS + p)) return 1;
+          q.push_back(neighbour[at][p]);
+        end
+      end
+      return 0;
+    endfunction
+
+    // A copy for host h may be missing: the failed link cut it, or it never crossed the link
+    // and its old route needed it
+    function bit excused(gd_net_record r, int unsigned h);
+      bit hosts[int];
+      bit links[int];
+      if (r.may_miss.exists(h)) return 1;
+      if (failed_switch < 0 || r.fn != 0) return 0;
+      if (!r.multicast) return r.at != r.dst && may_cross_failed(r, r.at);
+      for (int d = 0; d < 2; d++) begin
+        if (r.seen_wire.exists(failed_wire(d))) continue;
+        hosts.delete();
+        copies_past(r, failed_wire(d), hosts, links);
+        if (hosts.exists(h)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Where the switches must count a drop of r, as switch * NUM_PORTS + arrival port, or -1: a
+    // unicast packet that the failed link stopped, or a multicast packet whose only way on from
+    // the near switch was that link
+    function int dead_drop(gd_net_record r);
+      if (failed_switch < 0 || r.fn != 0 || r.cut_flits >= 0) return -1;
+      if (!r.multicast)
+        return (r.got_host.size() == 0 && excused(r, r.dst)) ? r.at * NUM_PORTS + r.in_port : -1;
+      for (int d = 0; d < 2; d++) begin
+        int link;
+        int unsigned s;
+        int unsigned o;
+        int unsigned inport;
+        pmask_t m;
+        link = failed_wire(d);
+        if (!r.want_wire.exists(link) || r.seen_wire.exists(link)) continue;
+        s = link / NEIGHBOUR_PORTS;
+        o = link % NEIGHBOUR_PORTS;
+        m = mc_mask[r.fn][s*num_groups+r.pkt.dst_id];
+        inport = HOST;
+        for (int i = 0; i < NEIGHBOUR_PORTS; i++)
+          if (neighbour[s][i] >= 0 &&
+              r.want_wire.exists(neighbour[s][i] * NEIGHBOUR_PORTS + far_port[s][i]))
+            inport = i;
+        m[inport] = 1'b0;
+        if (m == pmask_t'(1 << o)) return s * NUM_PORTS + inport;
+      end
+      return -1;
+    endfunction
+
+    // Switches that took in r truncated by the failed link, each of which counts EARLY_EOP
+    function int unsigned truncated_hops(gd_net_record r);
+      bit hosts[int];
+      bit links[int];
+      int unsigned n;
+      if (r.cut_flits <= 0) return 0;
+      if (!r.multicast) return r.hops - r.cut_hops;
+      copies_past(r, r.cut_link, hosts, links);
+      n = 0;
+      foreach (links[i]) if (i != r.cut_link && r.seen_wire.exists(i)) n++;
+      return n;
     endfunction
 
     // A flit seen at the pins of an upstream switch, on its way into the cable
@@ -328,12 +570,13 @@ package gd_net_pkg;
       gd_net_record r;
       longint k;
       int unsigned c;
-      int unsigned want;
+      int unsigned index;
 
       c = units_of(h.length);
-      gd_log::check(h.kind == KIND_UC && int'(h.vl) < NUM_VLS, $sformatf(
-                    "%s packet of kind %0d on vl%0d", w.name(), h.kind, h.vl));
-      if (int'(h.vl) >= NUM_VLS) return;
+      if (int'(h.vl) >= NUM_VLS) begin
+        gd_log::check(0, $sformatf("%s packet on vl%0d", w.name(), h.vl));
+        return;
+      end
       gd_log::check(w.fits(h.vl, c), $sformatf("%s %0d units on vl%0d without credit (out %0d)",
                                                w.name(), c, h.vl, w.out[h.vl]));
       w.out[h.vl] += c;
@@ -345,25 +588,116 @@ package gd_net_pkg;
         return;
       end
       r = records[k];
-      want = route[r.fn][w.from_switch*num_switches+r.dst];
-      gd_log::check(r.at == w.from_switch && want == w.from_port, $sformatf(
-                    "%s carries %s of function %0d, expected at switch %0d port %0d", w.name(),
-                    r.pkt.describe(), r.fn, r.at, route[r.fn][r.at*num_switches+r.dst]));
+      index = w.from_switch * num_switches + r.dst;
+      if (r.multicast) begin
+        int link;
+        link = w.from_switch * NEIGHBOUR_PORTS + w.from_port;
+        gd_log::check(h.kind == KIND_MC && r.want_wire.exists(link) && !r.seen_wire.exists(link),
+                      $sformatf("%s carries %s of function %0d outside its copy set%s", w.name(),
+                                r.pkt.describe(), r.fn,
+                                r.seen_wire.exists(link) ? " a second time" : ""));
+        r.seen_wire[link] = 1;
+      end else begin
+        gd_log::check(h.kind == KIND_UC && r.at == w.from_switch && (adaptive(h.vl) ?
+                      group_ports[r.fn][index][w.from_port] :
+                      route[r.fn][index] == w.from_port), $sformatf(
+                      "%s carries %s of function %0d, expected at switch %0d port %0d%s",
+                      w.name(), r.pkt.describe(), r.fn, r.at,
+                      route[r.fn][r.at*num_switches+r.dst], adaptive(h.vl) ? " or its group" : ""));
+        if (route[r.fn][index] != w.from_port) detours++;
+        r.at = w.to_switch;
+        r.in_port = w.to_port;
+      end
       gd_log::check(int'(h.vl) == r.pkt.sl % active_vls, $sformatf(
                     "%s carries %s on vl%0d", w.name(), r.pkt.describe(), h.vl));
       gd_log::check(w.chan_epoch[h.vl] == r.fn, $sformatf(
                     "%s vl%0d carries %s of function %0d after the token of epoch %0d", w.name(),
                     h.vl, r.pkt.describe(), r.fn, w.chan_epoch[h.vl]));
-      r.at = w.to_switch;
       r.hops++;
+      r.t_at = now + w.cable_cycles;
     endfunction
 
-    // One clock edge of a wire. Inputs are the switch outputs just before the edge.
+    // A packet leaving switch s on its host port. Order holds per source, target, VL and
+    // function on deterministic VLs.
+    function void deliver(int unsigned s, flit_t f);
+      hdr_t h;
+      gd_net_record r;
+      longint k;
+      longint flow;
+      h = hdr_t'(f.data[HDR_W-1:0]);
+      if (!f.sop || !(h.kind == KIND_UC || h.kind == KIND_MC)) return;
+      k = tag_key(h);
+      if (!records.exists(k)) return;
+      r = records[k];
+      if (r.multicast)
+        gd_log::check(r.want_host.exists(s) && !r.got_host.exists(s), $sformatf(
+                      "host %0d gets %s of function %0d %s", s, r.pkt.describe(), r.fn,
+                      r.got_host.exists(s) ? "twice" : "outside its copy set"));
+      else
+        gd_log::check(r.dst == s && r.at == s, $sformatf(
+                      "host %0d gets %s from %0d to %0d, last seen at %0d", s, r.pkt.describe(),
+                      r.src, r.dst, r.at));
+      r.got_host[s] = 1;
+      if (adaptive(h.vl)) return;
+      flow = ((((longint'(r.src) * 4096 + r.pkt.dst_id) * 8 + h.vl) * 2 + r.multicast) * 2 +
+              r.fn) * 4096 + s;
+      if (last_seq.exists(flow))
+        gd_log::check(longint'(r.pkt.seq) > last_seq[flow], $sformatf(
+                      "host %0d gets %s after #%0d of its flow", s, r.pkt.describe(),
+                      last_seq[flow]));
+      last_seq[flow] = r.pkt.seq;
+    endfunction
+
+    // The failed link goes down: packets in its cable are cut, either with some flits in the
+    // far switch (which forwards them truncated) or with none (lost past the link)
+    function void fail_link();
+      for (int d = 0; d < 2; d++) begin
+        gd_net_wire w;
+        w = wires[failed_wire(d)];
+        if (w.entering >= 0) cut(w, w.entering, w.entered_flits);
+        foreach (w.flits[i]) begin
+          hdr_t h;
+          h = hdr_t'(w.flits[i].flit.data[HDR_W-1:0]);
+          if (w.flits[i].flit.sop && (h.kind == KIND_UC || h.kind == KIND_MC))
+            cut(w, tag_key(h), 0);
+        end
+        w.failed = 1;
+      end
+    endfunction
+
+    function void cut(gd_net_wire w, longint k, int unsigned flits);
+      gd_net_record r;
+      bit hosts[int];
+      bit links[int];
+      if (!records.exists(k)) return;
+      r = records[k];
+      r.cut_flits = flits;
+      r.cut_link = w.from_switch * NEIGHBOUR_PORTS + w.from_port;
+      r.cut_hops = r.hops;
+      if (flits > 0) cut_partial++;
+      else cut_whole++;
+      if (r.multicast) copies_past(r, w.from_switch * NEIGHBOUR_PORTS + w.from_port, hosts, links);
+      else hosts[r.dst] = 1;
+      foreach (hosts[h]) begin
+        if (flits == 0) begin
+          r.may_miss[h] = 1;
+        end else begin
+          gd_packet clipped;
+          clipped = new r.pkt;
+          clipped.send_flits = flits;
+          if (boards[h].expected.exists(k)) boards[h].expected[k].pkt = clipped;
+        end
+      end
+      if (flits == 0) foreach (links[i]) r.seen_wire[i] = 1;
+    endfunction
+
+    // One clock edge of a link. Inputs are the switch outputs just before the edge.
     function void tick_wire(gd_net_wire w, bit ends_enabled, flit_t tx_flit, credit_t credit);
-      if (!ends_enabled) begin
+      if (!ends_enabled || w.failed) begin
         if (w.up) w.clear();
         w.up = 0;
         w.up_count = 0;
+        w.entering = -1;
       end else if (!w.up) begin
         w.up_count++;
         if (w.up_count >= w.up_delay) w.up = 1;
@@ -385,7 +719,17 @@ package gd_net_pkg;
           tc.credit = credit;
           w.credits.push_back(tc);
         end
-        if (w.flits.size() > 0 && w.flits[0].t <= now) w.drive_flit = w.flits.pop_front().flit;
+        if (w.flits.size() > 0 && w.flits[0].t <= now) begin
+          hdr_t h;
+          w.drive_flit = w.flits.pop_front().flit;
+          h = hdr_t'(w.drive_flit.data[HDR_W-1:0]);
+          if (w.drive_flit.sop) begin
+            w.entering = (h.kind == KIND_UC || h.kind == KIND_MC) ? tag_key(h) : -1;
+            w.entered_flits = 0;
+          end
+          w.entered_flits++;
+          if (w.drive_flit.eop) w.entering = -1;
+        end
         if (w.credits.size() > 0 && w.credits[0].t <= now) begin
           w.drive_credit = w.credits.pop_front().credit;
           w.upstream_credit(w.drive_credit);

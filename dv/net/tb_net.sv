@@ -1,4 +1,4 @@
-// Network testbench: switches wired into a mesh or torus, reconfigured under uniform traffic
+// Network testbench: switches wired into a mesh or torus, reconfigured under traffic
 
 `ifndef GD_NET_SWITCHES
 `define GD_NET_SWITCHES 16
@@ -16,6 +16,7 @@ module tb_net;
   localparam int unsigned MTU = 256;
   localparam logic [15:0] REG_STUCK_IN = 16'h0800;
   localparam logic [15:0] REG_STUCK_OUT = 16'h0880;
+  localparam int unsigned TAG_BASE = 8;
 
   logic clk;
   logic rst_n;
@@ -28,6 +29,7 @@ module tb_net;
   logic    [NUM_PORTS-1:0] link_up  [NUM_SW];
   logic    [NUM_PORTS-1:0] port_en  [NUM_SW];
   logic                    irq      [NUM_SW];
+  event                    ports_tick;
 
   gd_net        net;
   gd_model      models[NUM_SW];
@@ -45,6 +47,7 @@ module tb_net;
   int unsigned  load_percent;
   int unsigned  cable;
   int unsigned  reconf_limit;
+  int unsigned  mc_percent;
 
   // Traffic sources, one per host
   int           budget[NUM_SW];
@@ -53,136 +56,33 @@ module tb_net;
   bit           traffic_on;
   int unsigned  queue_cap;
 
-  // Switches
+  // Switches, each with its host and idle end nodes as link models
   for (genvar g = 0; g < NUM_SW; g++) begin : g_switch
-    logic                  awvalid;
-    logic                  awready;
-    logic [AXI_ADDR_W-1:0] awaddr;
-    logic                  wvalid;
-    logic                  wready;
-    logic [          31:0] wdata;
-    logic                  bvalid;
-    logic                  bready;
-    logic [           1:0] bresp;
-    logic                  arvalid;
-    logic                  arready;
-    logic [AXI_ADDR_W-1:0] araddr;
-    logic                  rvalid;
-    logic                  rready;
-    logic [          31:0] rdata;
-    logic [           1:0] rresp;
-
-    gd_switch #(
-        .AXI_ADDR_W(AXI_ADDR_W)
-    ) u_switch (
-        .clk_i          (clk),
-        .rst_ni         (rst_n),
-        .rx_flit_i      (rx_flit[g]),
-        .rx_credit_o    (rx_credit[g]),
-        .tx_flit_o      (tx_flit[g]),
-        .tx_ready_i     (tx_ready[g]),
-        .tx_credit_i    (tx_credit[g]),
-        .link_up_i      (link_up[g]),
-        .port_en_o      (port_en[g]),
-        .s_axi_awvalid_i(awvalid),
-        .s_axi_awready_o(awready),
-        .s_axi_awaddr_i (awaddr),
-        .s_axi_awprot_i (3'b000),
-        .s_axi_wvalid_i (wvalid),
-        .s_axi_wready_o (wready),
-        .s_axi_wdata_i  (wdata),
-        .s_axi_wstrb_i  (4'hf),
-        .s_axi_bvalid_o (bvalid),
-        .s_axi_bready_i (bready),
-        .s_axi_bresp_o  (bresp),
-        .s_axi_arvalid_i(arvalid),
-        .s_axi_arready_o(arready),
-        .s_axi_araddr_i (araddr),
-        .s_axi_arprot_i (3'b000),
-        .s_axi_rvalid_o (rvalid),
-        .s_axi_rready_i (rready),
-        .s_axi_rdata_o  (rdata),
-        .s_axi_rresp_o  (rresp),
-        .irq_o          (irq[g])
+    gd_tb_harness #(
+        .AXI_ADDR_W(AXI_ADDR_W),
+        .INDEX     (g)
+    ) u_harness (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .rx_flit_i  (rx_flit[g]),
+        .rx_credit_o(rx_credit[g]),
+        .tx_flit_o  (tx_flit[g]),
+        .tx_ready_i (tx_ready[g]),
+        .tx_credit_i(tx_credit[g]),
+        .link_up_i  (link_up[g]),
+        .port_en_o  (port_en[g]),
+        .irq_o      (irq[g])
     );
 
-    // AXI4-Lite master of this switch's firmware model
-    task automatic axi_write(gd_axi_req r);
-      int unsigned n;
-      bit aw_done;
-      bit w_done;
-      @(posedge clk);
-      awvalid <= 1'b1;
-      awaddr <= r.addr;
-      wvalid <= 1'b1;
-      wdata <= r.data;
-      bready <= 1'b1;
-      aw_done = 0;
-      w_done = 0;
-      n = 0;
-      do begin
-        @(posedge clk);
-        if (!aw_done && awready) begin
-          aw_done = 1;
-          awvalid <= 1'b0;
-        end
-        if (!w_done && wready) begin
-          w_done = 1;
-          wvalid <= 1'b0;
-        end
-        n++;
-      end while (!(aw_done && w_done) && n < 10000);
-      gd_log::check(aw_done && w_done, $sformatf("switch %0d write %h not accepted", g, r.addr));
-      do begin
-        @(posedge clk);
-        n++;
-      end while (!bvalid && n < 20000);
-      gd_log::check(bvalid, $sformatf("switch %0d write %h got no response", g, r.addr));
-      r.resp = bresp;
-      bready <= 1'b0;
-    endtask
-
-    task automatic axi_read(gd_axi_req r);
-      int unsigned n;
-      @(posedge clk);
-      arvalid <= 1'b1;
-      araddr <= r.addr;
-      rready <= 1'b1;
-      n = 0;
-      do begin
-        @(posedge clk);
-        n++;
-      end while (!arready && n < 10000);
-      gd_log::check(arready, $sformatf("switch %0d read %h not accepted", g, r.addr));
-      arvalid <= 1'b0;
-      do begin
-        @(posedge clk);
-        n++;
-      end while (!rvalid && n < 20000);
-      gd_log::check(rvalid, $sformatf("switch %0d read %h got no response", g, r.addr));
-      r.data = rdata;
-      r.resp = rresp;
-      rready <= 1'b0;
-    endtask
-
     initial begin
-      awvalid = 1'b0;
-      awaddr = '0;
-      wvalid = 1'b0;
-      wdata = '0;
-      bready = 1'b0;
-      arvalid = 1'b0;
-      araddr = '0;
-      rready = 1'b0;
       wait (ready);
-      forever begin
-        gd_axi_req r;
-        firmware[g].requests.get(r);
-        if (r.write) axi_write(r);
-        else axi_read(r);
-        firmware[g].responses.put(r);
-      end
+      u_harness.fw = firmware[g];
+      u_harness.attach(HOST, hosts[g]);
+      for (int p = 0; p < NEIGHBOUR_PORTS; p++)
+        if (stubs[g][p] != null) u_harness.attach(p, stubs[g][p]);
     end
+
+    always @(ports_tick) u_harness.tick(cycle);
   end
 
   // Clock of 360 MHz
@@ -203,7 +103,7 @@ module tb_net;
     end
   end
 
-  // Links, hosts and traffic, once per edge
+  // Traffic and switch-to-switch links, then the link models of every switch, once per edge
   always @(posedge clk) begin
     cycle = cycle + 1;
     gd_log::cycle = cycle;
@@ -211,68 +111,57 @@ module tb_net;
       net.now = cycle;
       if (traffic_on) make_traffic();
       for (int s = 0; s < NUM_SW; s++) begin
-        flit_t   rx_next  [NUM_PORTS];
-        credit_t cr_next  [NUM_PORTS];
-        logic    [NUM_PORTS-1:0] ready_next;
-        logic    [NUM_PORTS-1:0] up_next;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          rx_next[p] = '0;
-          cr_next[p] = '0;
-        end
-        ready_next = '0;
-        up_next = '0;
-
-        hosts[s].tick(cycle, tx_flit[s][HOST], rx_credit[s][HOST], port_en[s][HOST]);
-        rx_next[HOST] = hosts[s].drive_flit;
-        cr_next[HOST] = hosts[s].drive_credit;
-        ready_next[HOST] = hosts[s].drive_ready;
-        up_next[HOST] = hosts[s].drive_link_up;
+        if (tx_flit[s][HOST].valid && hosts[s].ready_q) net.deliver(s, tx_flit[s][HOST]);
+        free_flow(s);
 
         // A wire carries flits from s and credits back to s from its far end
         for (int p = 0; p < NEIGHBOUR_PORTS; p++) begin
           gd_net_wire w;
           w = net.wires[s*NEIGHBOUR_PORTS+p];
-          if (w == null && stubs[s][p] != null) begin
-            stubs[s][p].tick(cycle, tx_flit[s][p], rx_credit[s][p], port_en[s][p]);
-            rx_next[p] = stubs[s][p].drive_flit;
-            cr_next[p] = stubs[s][p].drive_credit;
-            ready_next[p] = stubs[s][p].drive_ready;
-            up_next[p] = stubs[s][p].drive_link_up;
-          end
           if (w == null) continue;
           net.tick_wire(w, port_en[s][p] && port_en[w.to_switch][w.to_port], tx_flit[s][p],
                         rx_credit[w.to_switch][w.to_port]);
-          cr_next[p] = w.drive_credit;
-          ready_next[p] = w.drive_ready;
-          up_next[p] = w.up;
+          tx_credit[s][p] <= w.drive_credit;
+          tx_ready[s][p] <= w.drive_ready;
+          link_up[s][p] <= w.up;
+          rx_flit[w.to_switch][w.to_port] <= w.drive_flit;
         end
-        for (int p = 0; p < NUM_PORTS; p++) tx_credit[s][p] <= cr_next[p];
-        tx_ready[s] <= ready_next;
-        link_up[s] <= up_next;
-        for (int p = 0; p < NEIGHBOUR_PORTS; p++) begin
-          gd_net_wire w;
-          w = net.wires[s*NEIGHBOUR_PORTS+p];
-          if (w != null) rx_flit[w.to_switch][w.to_port] <= w.drive_flit;
-        end
-        rx_flit[s][HOST] <= rx_next[HOST];
-        for (int p = 0; p < NEIGHBOUR_PORTS; p++)
-          if (stubs[s][p] != null) rx_flit[s][p] <= rx_next[p];
-        firmware[s].irq = irq[s];
-        ->firmware[s].tick;
       end
+      ->ports_tick;
     end
     if (cycle > max_cycles)
       $fatal(1, "TEST %s: cycle watchdog, no end after %0d cycles", scenario, cycle);
   end
 
-  // Uniform random unicast between hosts, as a byte budget per cycle
+  // The host scoreboard checks order on every flow of a source. Multicast and adaptive packets
+  // may pass each other by right, so their flow entry is cleared just before each one reaches
+  // it, and the network model checks their order where it holds.
+  function automatic void free_flow(int unsigned s);
+    flit_t f[$];
+    if (hosts[s].flits_to_nic.size() > 0 && hosts[s].flits_to_nic[0].t <= cycle)
+      f.push_back(hosts[s].flits_to_nic[0].flit);
+    if (tx_flit[s][HOST].valid && hosts[s].ready_q) f.push_back(tx_flit[s][HOST]);
+    foreach (f[i]) begin
+      hdr_t h;
+      h = hdr_t'(f[i].data[HDR_W-1:0]);
+      if (!f[i].sop || !(h.kind == KIND_MC || h.kind == KIND_UC && net.adaptive(h.vl))) continue;
+      boards[s].last_seq.delete(((int'(h.rsvd3[23:16]) * NUM_VLS + int'(h.vl)) * NUM_PORTS + HOST)
+                                * 2 + (h.kind == KIND_MC));
+    end
+  endfunction
+
+  // Uniform random traffic between hosts as a byte budget per cycle, with a share of multicast
+  // to the groups the host belongs to
   function automatic void make_traffic();
     for (int s = 0; s < NUM_SW; s++) begin
       budget[s] += int'(link_rate_fixed(load_percent));
       if (budget[s] > int'(4 * MAX_PKT_BYTES * 1152)) budget[s] = 4 * MAX_PKT_BYTES * 1152;
       while (budget[s] >= int'(next_length[s] * 1152) && hosts[s].queued() < queue_cap &&
              hosts[s].link_up) begin
-        inject(s, $urandom_range(NUM_SW - 2, 0), next_length[s]);
+        if (net.groups_of[s].size() > 0 && $urandom_range(99, 0) < mc_percent)
+          inject(s, KIND_MC, net.groups_of[s][$urandom_range(net.groups_of[s].size() - 1, 0)],
+                 next_length[s]);
+        else inject(s, KIND_UC, $urandom_range(NUM_SW - 2, 0), next_length[s]);
         budget[s] -= int'(next_length[s] * 1152);
         next_length[s] = $urandom_range(MTU + MIN_PKT_BYTES, MIN_PKT_BYTES);
       end
@@ -280,15 +169,18 @@ module tb_net;
   endfunction
 
   // The packet is tagged with its source and sequence, and takes the host's epoch as its
-  // function. The destination's scoreboard expects it. The source's NIC also registers it with
-  // its own scoreboard when sent, where nothing reads it back.
-  function automatic void inject(int unsigned s, int unsigned pick, int unsigned length);
+  // function. The scoreboard of every destination host expects it. The source's NIC also
+  // registers it with its own scoreboard when sent, where nothing reads it back. The tag port
+  // starts past the switch ports, because the scoreboard takes it as the arrival port and
+  // would strike the host from a multicast mask.
+  function automatic void inject(int unsigned s, kind_e kind, int unsigned pick,
+                                 int unsigned length);
     gd_packet     p;
     gd_net_record r;
     int unsigned  dst;
-    dst = (pick >= s) ? pick + 1 : pick;
+    dst = (kind == KIND_UC && pick >= s) ? pick + 1 : pick;
     p = new();
-    p.kind = KIND_UC;
+    p.kind = kind;
     p.sl = sl_t'($urandom_range(NUM_SLS - 1, 0));
     p.vl = vl_t'(models[s].nic_vl(p.sl));
     p.flags = 7'($urandom);
@@ -298,18 +190,37 @@ module tb_net;
     p.length = length;
     p.epoch = epoch_t'(hosts[s].epoch);
     p.fn = hosts[s].epoch;
-    p.port = s;
+    p.port = s + TAG_BASE;
     p.seq = next_seq[s];
     next_seq[s]++;
     p.build();
     r = new(p, s, dst, cycle);
-    net.records[gd_scoreboard::key(s, p.seq)] = r;
-    boards[dst].sent(p);
+    net.records[gd_scoreboard::key(p.port, p.seq)] = r;
+    if (kind == KIND_MC) begin
+      net.plan_copies(r);
+      foreach (r.want_host[h]) boards[h].sent(p);
+    end else begin
+      r.want_host[dst] = 1;
+      boards[dst].sent(p);
+    end
     hosts[s].push(p);
   endfunction
 
   task automatic step(int unsigned n);
     repeat (n) @(posedge clk);
+  endtask
+
+  // Unicast entries with their adaptive groups, multicast masks and SL-to-VL maps of one
+  // function into the shadow bank
+  task automatic load_tables(int unsigned s, int unsigned f);
+    gd_firmware fw;
+    fw = firmware[s];
+    for (int d = 0; d < NUM_SW; d++) fw.table_write(TBL_UC, d, net.uc_image[f][s*NUM_SW+d]);
+    for (int g = 0; g < net.num_groups; g++)
+      fw.table_write(TBL_MC, g, 32'(net.mc_mask[f][s*net.num_groups+g]));
+    for (int o = 0; o < NUM_PORTS; o++)
+      for (int sl = 0; sl < NUM_SLS; sl++)
+        fw.table_write(TBL_SL2VL, o * NUM_SLS + sl, sl % net.active_vls);
   endtask
 
   // Sweep, configuration, Rold swapped in, ports up
@@ -318,14 +229,20 @@ module tb_net;
     fw = firmware[s];
     fw.wait_init();
     fw.set_config(MTU, net.active_vls, RESERVE_DEFAULT, VL_CAP_DEFAULT);
+    fw.write(REG_ADAPTIVE_VLS, 32'(net.adaptive_vls));
     fw.write(REG_WDOG_LIMIT, reconf_limit / 2);
-    fw.bring_up((stub_ports || $test$plusargs("ALL_PORTS_EN")) ? pmask_t'('1) :
-                                                                  net.used_ports(s));
+    fw.write(REG_IRQ_ENABLE, IRQ_ALL);
+    load_tables(s, 0);
+    fw.write(REG_BANK_SWAP, 1);
+    fw.cur_bank = ~fw.cur_bank;
+    fw.check_state();
+    fw.enable_ports((stub_ports || $test$plusargs("ALL_PORTS_EN")) ? pmask_t'('1) :
+                                                                   net.used_ports(s));
   endtask
 
   // Rnew into the shadow bank, and the masks of Rold
   task automatic prepare(int unsigned s);
-    firmware[s].load_function(1);
+    load_tables(s, 1);
     for (int c = 0; c < NUM_CH; c++)
       for (int w = 0; w < (NUM_CH + 31) / 32; w++)
         firmware[s].write(dep_mask_addr(c, w), 32'(net.masks[s][c] >> (32 * w)));
@@ -343,13 +260,22 @@ module tb_net;
     return 1;
   endfunction
 
+  function automatic bit host_got(longint k, int unsigned h);
+    return boards[h].expected.exists(k) && boards[h].expected[k].got_ports == pmask_t'(1 << HOST);
+  endfunction
+
+  // Packets with a copy still due, leaving out those the failed link may have taken
   function automatic int unsigned undelivered();
     int unsigned n;
     n = 0;
     foreach (net.records[k]) begin
       gd_net_record r;
       r = net.records[k];
-      if (!boards[r.dst].expected.exists(k) || boards[r.dst].expected[k].got_ports == '0) n++;
+      foreach (r.want_host[h])
+        if (!host_got(k, h) && !net.excused(r, h)) begin
+          n++;
+          break;
+        end
     end
     return n;
   endfunction
@@ -386,34 +312,78 @@ module tb_net;
     int unsigned old_count;
     int unsigned new_count;
     int unsigned old_late;
+    int unsigned multicast;
     int unsigned lost;
+    int unsigned excused;
+    int unsigned dead_expected;
+    int unsigned early_expected;
+    int unsigned counted[NUM_SW][NUM_CAUSES];
+    int unsigned dead_port[NUM_SW][NUM_PORTS];
+    int unsigned dead_at[int];
     old_count = 0;
     new_count = 0;
     old_late = 0;
+    multicast = 0;
     lost = 0;
+    excused = 0;
+    dead_expected = 0;
+    early_expected = 0;
 
     foreach (net.records[k]) begin
       gd_net_record r;
-      gd_expect e;
-      bit delivered;
+      bit ok;
+      bit late;
+      bit links[int];
       r = net.records[k];
-      delivered = boards[r.dst].expected.exists(k);
-      if (delivered) begin
-        e = boards[r.dst].expected[k];
-        delivered = e.got_ports == pmask_t'(1 << HOST);
+      ok = 1;
+      late = 0;
+      foreach (r.want_host[h]) begin
+        if (!host_got(k, h)) begin
+          if (net.excused(r, h)) begin
+            excused++;
+            $display("  %s from %0d, function %0d, copy for host %0d lost to the failed link (at switch %0d port %0d since %0d, %s, %0d flits across, %0d counted)",
+                     r.pkt.describe(), r.src, r.fn, h, r.at, r.in_port, r.t_at,
+                     (r.cut_flits < 0) ? "stopped before it" : "cut on it",
+                     (r.cut_flits < 0) ? 0 : r.cut_flits, net.dead_drop(r) >= 0);
+          end else begin
+            ok = 0;
+          end
+          continue;
+        end
+        if (boards[h].expected[k].t_tail_out > t_start) late = 1;
       end
+
+      // Every link of the copy set crossed, but those past the failed link that it never crossed
+      if (r.multicast) begin
+        for (int d = 0; d < 2 && r.fn == 0 && net.failed_switch >= 0; d++) begin
+          bit hosts[int];
+          if (!r.seen_wire.exists(net.failed_wire(d)))
+            net.copies_past(r, net.failed_wire(d), hosts, links);
+        end
+        foreach (r.want_wire[i]) if (!r.seen_wire.exists(i) && !links.exists(i)) ok = 0;
+        if (r.seen_wire.size() != r.want_wire.size() && links.size() == 0) ok = 0;
+      end else if (host_got(k, r.dst)) begin
+        ok &= r.at == r.dst && r.hops == net.path_len[r.fn][r.src*NUM_SW+r.dst];
+      end
+      early_expected += net.truncated_hops(r);
+      if (net.dead_drop(r) >= 0) begin
+        dead_expected++;
+        dead_at[net.dead_drop(r)]++;
+      end
+
       gd_log::checks++;
-      if (!delivered || r.at != r.dst || r.hops != net.path_len[r.fn][r.src*NUM_SW+r.dst]) begin
+      if (!ok) begin
         lost++;
         if (lost <= 10)
-          $error("%s from %0d to %0d of function %0d: delivered %0d, reached switch %0d after %0d hops of %0d",
-                 r.pkt.describe(), r.src, r.dst, r.fn, delivered, r.at, r.hops,
-                 net.path_len[r.fn][r.src*NUM_SW+r.dst]);
+          $error("%s from %0d of function %0d: hosts %p of %p, links %0d of %0d, at switch %0d after %0d hops of %0d",
+                 r.pkt.describe(), r.src, r.fn, r.got_host, r.want_host, r.seen_wire.size(),
+                 r.want_wire.size(), r.at, r.hops, net.path_len[r.fn][r.src*NUM_SW+r.dst]);
         continue;
       end
+      if (r.multicast) multicast++;
       if (r.fn == 0) begin
         old_count++;
-        if (e.t_tail_out > t_start) old_late++;
+        if (late) old_late++;
       end else begin
         new_count++;
       end
@@ -422,12 +392,13 @@ module tb_net;
       gd_log::failures++;
       $error("%0d packets lost, duplicated or off their path", lost);
     end
-    $display("TEST %s: %0d old packets (%0d delivered after the start), %0d new packets",
-             scenario, old_count, old_late, new_count);
-    gd_log::check(old_late > 0 && new_count > 0,
-                  "no old packet crossed the start or no new packet was sent");
+    $display("TEST %s: %0d old packets (%0d delivered after the start), %0d new packets, %0d of them multicast, %0d adaptive detours",
+             scenario, old_count, old_late, new_count, multicast, net.detours);
+    gd_log::check(old_late > 0 && new_count > 0 && multicast > 0,
+                  "no old packet crossed the start, or no new or multicast packet was sent");
 
-    // Exactly one start token and one token per active channel, credits home
+    // Exactly one start token and one token per active channel, credits home. The failed link
+    // carried its start tokens, and it may have lost tokens in its cable.
     for (int s = 0; s < NUM_SW; s++) begin
       for (int p = 0; p < NEIGHBOUR_PORTS; p++) begin
         gd_net_wire w;
@@ -438,8 +409,9 @@ module tb_net;
         for (int v = 0; v < NUM_VLS; v++) begin
           int unsigned want;
           want = (v < net.active_vls) ? 1 : 0;
-          gd_log::check(w.token_count[v] == want, $sformatf("%s vl%0d carried %0d tokens",
-                                                            w.name(), v, w.token_count[v]));
+          if (!w.failed)
+            gd_log::check(w.token_count[v] == want, $sformatf("%s vl%0d carried %0d tokens",
+                                                              w.name(), v, w.token_count[v]));
           gd_log::check(w.out[v] == 0, $sformatf("%s vl%0d holds %0d units after drain",
                                                  w.name(), v, w.out[v]));
           gd_log::check(w.token_credit[v], $sformatf("%s vl%0d token credit not home", w.name(),
@@ -466,7 +438,7 @@ module tb_net;
       end
     end
 
-    // Nothing dropped or misclassified, one completion per switch
+    // One completion per switch, and the drop counters
     for (int s = 0; s < NUM_SW; s++) begin
       fork
         automatic int unsigned k = s;
@@ -474,22 +446,83 @@ module tb_net;
           logic [31:0] count;
           firmware[k].read(REG_CNT_RECONF_DONE, count);
           gd_log::check(count == 1, $sformatf("switch %0d CNT_RECONF_DONE %0d", k, count));
-          for (int p = 0; p < NUM_PORTS; p++)
-            for (int c = 0; c < NUM_CAUSES; c++) begin
+          for (int c = 0; c < NUM_CAUSES; c++) begin
+            counted[k][c] = 0;
+            for (int p = 0; p < NUM_PORTS; p++) begin
               firmware[k].read_cause(p, cause_e'(c), count);
-              gd_log::check(count == 0, $sformatf("switch %0d port %0d cause %0d counted %0d", k,
-                                                  p, c, count));
+              counted[k][c] += count;
+              if (c == int'(CAUSE_DEAD_OUT)) dead_port[k][p] = count;
             end
+          end
         end
       join_none
     end
     wait fork;
+
+    // Only the failed link may cost packets: old ones that needed it, each counted as DEAD_OUT
+    // where it stopped, and those it cut, counted as LINK_TRUNC if part of them got across and
+    // then as EARLY_EOP by every later switch. A packet cut on the wire may or may not be
+    // counted by the near switch as well.
+    begin
+      int unsigned dead;
+      int unsigned trunc;
+      int unsigned early;
+      dead = 0;
+      trunc = 0;
+      early = 0;
+      for (int s = 0; s < NUM_SW; s++)
+        for (int c = 0; c < NUM_CAUSES; c++) begin
+          if (counted[s][c] != 0)
+            $display("  switch %0d counted %0d of %s", s, counted[s][c], cause_e'(c).name());
+          if (c == int'(CAUSE_DEAD_OUT)) dead += counted[s][c];
+          else if (c == int'(CAUSE_LINK_TRUNC)) trunc += counted[s][c];
+          else if (c == int'(CAUSE_EARLY_EOP)) early += counted[s][c];
+          else
+            gd_log::check(counted[s][c] == 0, $sformatf("switch %0d cause %s counted %0d", s,
+                                                         cause_e'(c).name(), counted[s][c]));
+        end
+      $display("TEST %s: %0d copies excused by the failed link, %0d packets cut on it (%0d in part), DEAD_OUT %0d (expected %0d to %0d), LINK_TRUNC %0d, EARLY_EOP %0d",
+               scenario, excused, net.cut_partial + net.cut_whole, net.cut_partial, dead,
+               dead_expected, dead_expected + net.cut_partial + net.cut_whole, trunc, early);
+      for (int s = 0; s < NUM_SW; s++)
+        for (int p = 0; p < NUM_PORTS; p++)
+          if (dead_port[s][p] != (dead_at.exists(s * NUM_PORTS + p) ? dead_at[s*NUM_PORTS+p] : 0))
+            $display("  switch %0d port %0d counted %0d of DEAD_OUT, %0d predicted", s, p,
+                     dead_port[s][p], dead_at.exists(s * NUM_PORTS + p) ?
+                     dead_at[s*NUM_PORTS+p] : 0);
+      gd_log::check(dead >= dead_expected && dead <= dead_expected + net.cut_partial +
+                    net.cut_whole, $sformatf("DEAD_OUT counted %0d, expected %0d to %0d", dead,
+                                             dead_expected, dead_expected + net.cut_partial +
+                                             net.cut_whole));
+      gd_log::check(trunc == net.cut_partial, $sformatf("LINK_TRUNC counted %0d, expected %0d",
+                                                        trunc, net.cut_partial));
+      gd_log::check(early == early_expected, $sformatf("EARLY_EOP counted %0d, expected %0d",
+                                                       early, early_expected));
+    end
+  endtask
+
+  // Take the failed link down once both ends are ACTIVE (the start token has crossed it both
+  // ways) and a few cycles more, and say whether the reconfiguration was still running there
+  task automatic fail_link(int unsigned delay, output longint t_fail);
+    gd_net_wire there;
+    gd_net_wire back;
+    there = net.wires[net.failed_wire(0)];
+    back = net.wires[net.failed_wire(1)];
+    while (!(there.start_epoch == 1 && back.start_epoch == 1)) step(1);
+    step(delay);
+    t_fail = cycle;
+    net.fail_link();
+    $display("[%0d] link %0d.%0d fails, %0d packets in its cable, %0d of them in part across",
+             cycle, net.failed_switch, net.failed_port, net.cut_partial + net.cut_whole,
+             net.cut_partial);
   endtask
 
   initial begin
     longint t_start;
     longint t_done[NUM_SW];
     longint t_last;
+    longint t_fail;
+    int unsigned fail_delay;
     int unsigned start_switch;
     int unsigned warmup;
     int unsigned after;
@@ -503,6 +536,8 @@ module tb_net;
     if (!$value$plusargs("AFTER=%d", after)) after = 2000;
     if (!$value$plusargs("RECONF_LIMIT=%d", reconf_limit)) reconf_limit = 20000;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("MC=%d", mc_percent)) mc_percent = 10;
+    if (!$value$plusargs("FAIL_DELAY=%d", fail_delay)) fail_delay = 20;
     queue_cap = 16;
     stub_ports = $test$plusargs("STUB_PORTS");
 
@@ -533,9 +568,11 @@ module tb_net;
         stubs[s][p].enable = 1;
       end
     end
+    net.boards = new[NUM_SW];
+    foreach (boards[s]) net.boards[s] = boards[s];
     foreach (net.wires[i]) if (net.wires[i] != null) net.wires[i].cable_cycles = cable;
-    $display("TEST %s: %0d switches, load %0d%%, cable %0d cycles, start at switch %0d%s",
-             scenario, NUM_SW, load_percent, cable, start_switch,
+    $display("TEST %s: %0d switches, load %0d%%, %0d%% multicast, cable %0d cycles, start at switch %0d%s",
+             scenario, NUM_SW, load_percent, mc_percent, cable, start_switch,
              stub_ports ? ", idle end nodes on open ports" : "");
 
     // Reset and bring-up of every switch at once
@@ -573,6 +610,11 @@ module tb_net;
     t_start = cycle;
     $display("[%0d] RECONF_START at switch %0d", cycle, start_switch);
     firmware[start_switch].start_reconf();
+    t_fail = -1;
+    if (net.failed_switch >= 0)
+      fork
+        fail_link(fail_delay, t_fail);
+      join_none
     for (int s = 0; s < NUM_SW; s++)
       fork
         automatic int unsigned k = s;
@@ -598,6 +640,13 @@ module tb_net;
     end
     $display("[%0d] RECONF_DONE on every switch, %0d cycles after the start", cycle,
              t_last - t_start);
+    if (net.failed_switch >= 0) begin
+      int unsigned far;
+      far = net.neighbour[net.failed_switch][net.failed_port];
+      gd_log::check(t_fail >= 0 && t_done[net.failed_switch] > t_fail && t_done[far] > t_fail,
+                    $sformatf("link fell at %0d, not while switches %0d and %0d were ACTIVE",
+                              t_fail, net.failed_switch, far));
+    end
 
     // More traffic under Rnew, then drain
     step(after);
