@@ -18,6 +18,16 @@ Failing tests
   are starved while the backlog drains or whether a head's timer keeps time from before the gate
   opened.
 
+* ``net_mesh4_ud_fail``, ``net_mesh4_ud_fail_load70`` and ``net_mesh4_ud_fail_cut``: when a link
+  fails in the middle of a reconfiguration, an old packet that reached the near switch shortly
+  before the fall and was routed to that link is dropped, but no drop counter of any switch counts
+  it. In ``net_mesh4_ud_fail`` a unicast packet on adaptive VL 2 reached switch 6 eight cycles
+  before the link to switch 5 fell, never left switch 6, and every counter of switch 6 reads zero.
+  DEAD_OUT falls one short of the prediction in each of the three runs (two and three short with
+  seeds 2 and 5, which are not in the list). Every other packet arrives intact and every
+  reconfiguration terminates. The specification says that a packet already granted to an output
+  whose link goes down is dropped there, but not under which cause it is counted.
+
 Missed targets
 --------------
 
@@ -55,8 +65,8 @@ Open checks
   choice, the EPOCH_MISMATCH, HOQ, LATE_OLD, OVERRUN and TOKEN_EPOCH counters at the switch level,
   a head-of-queue discard, a marker waiting for its head cell, two drops of one cause in one cycle,
   and a reconfiguration token starting an IDLE switch.
-* The network tests carry unicast traffic only, on deterministic VLs, with every link up
-  throughout.
+* The network tests do not exercise the FAULTY mask, and they check order only on deterministic
+  VLs.
 
 Features not yet built
 ----------------------

@@ -2,9 +2,10 @@ Network tests
 =============
 
 The network tests wire several switches of the network build (five ports, 64-byte flits, 128 cells,
-four VLs) into a torus or mesh and replace the routing function while uniform traffic flows. They
-run the five reconfiguration scenarios of Lysne et al., "Simple Deadlock-Free Dynamic Network
-Reconfiguration", section 3.2 (Table 1).
+four VLs) into a torus or mesh and replace the routing function while unicast and multicast traffic
+flows on four VLs, two of them adaptive. They run the five reconfiguration scenarios of Lysne et
+al., "Simple Deadlock-Free Dynamic Network Reconfiguration", section 3.2 (Table 1), and one more in
+which a link that the old function uses fails in the middle of the reconfiguration.
 
 Testbench
 ---------
@@ -13,30 +14,62 @@ Switch *s* sits at column ``s % W`` and row ``s / W`` of a W x W network, so swi
 left corner. Ports 0 to 3 lead east, west, south and north, and port 4 holds the host. Every host
 has destination ID *s*, and every switch has a unicast entry for each host.
 
-``dv/net/routes.py`` computes both routing functions of a scenario with NumPy, follows every
-source and destination pair through the tables, builds the channel dependency graph on VL 0 and
-fails if it holds a cycle. The dependency mask of an output channel is the set of input channels of
-that switch (host port included) through which some path of Rold enters the switch and leaves on
-that output channel. We run two active VLs. The NIC puts service level *sl* on VL ``sl % 2`` and
-every SL-to-VL map keeps it there, so VL 1 carries the same routes and masks as VL 0. The generator
-writes one case file a scenario into ``dv/tests/cases/`` and, with ``--check``, only compares them.
+Each switch sits in the same harness module as the top-level testbench's switch, which holds its
+AXI4-Lite master and drives the link models on its host port and idle end nodes. ``dv/net/tb_net.sv``
+connects the switches port to port through wire models with a configurable cable delay (8 cycles
+unless ``+CABLE`` says otherwise). One firmware model per switch loads Rold over the AXI port and
+swaps it in with BANK_SWAP. Traffic then starts, Rnew and the Rold masks are written into every
+switch, and RECONF_START goes to one switch picked by the seed. Traffic continues until every
+switch has raised RECONF_DONE and for 2,000 cycles after that, and then the network drains.
+
+Routing functions
+~~~~~~~~~~~~~~~~~
+
+``dv/net/routes.py`` computes both functions of a scenario with NumPy and writes one case file a
+scenario into ``dv/tests/cases/``. With ``--check`` it only compares them. A function has three
+parts per switch:
+
+* a primary port per destination, used on deterministic VLs;
+* an adaptive group per destination, holding the primary port and the other ports the function
+  allows, used on adaptive VLs;
+* a multicast mask per group, taken from a spanning tree of the function pruned to the group's
+  members, with the host port set on every member.
 
 Up*/down* takes its link directions from a breadth-first search from the root. The up end of a
 link is the switch with the lower (level, switch index). A switch that can reach the destination
-over down links alone always does so, so a packet that has turned down never meets an entry that
-sends it up again. Otherwise it goes up toward the neighbour with the shortest remaining legal path.
-Ties go to the lowest port number. XY and YX are the usual dimension-order routes of a mesh.
+over down links alone always does so, and otherwise it goes up toward a neighbour with the shortest
+remaining legal path. The primary port is the lowest such port, and the group holds all of them.
+The multicast tree is the breadth-first tree of the root, each switch joined to its parent of lowest
+rank, so every turn in it is a legal up*/down* turn.
 
-``dv/net/tb_net.sv`` connects the switches port to port through wire models with a configurable
-cable delay (8 cycles unless ``+CABLE`` says otherwise) and puts the testbench NIC model on every
-host port. One firmware model per switch loads Rold over the AXI port and swaps it in with
-BANK_SWAP. Traffic then starts, Rnew and the Rold masks are written into every switch, and
-RECONF_START goes to one switch picked by the seed. Traffic continues until every switch has
-raised RECONF_DONE and for 2,000 cycles after that, and then the network drains.
+XY and YX are the usual dimension-order routes of a mesh. Their groups follow the minimal turn
+models that contain them: west-first for XY (a packet bound west goes west alone, otherwise it may
+take any productive port) and north-first for YX. The XY tree is column 0 with every row, and the
+YX tree row 0 with every column, so the tree's turns are among those the turn model allows.
 
-Every packet carries its source, a sequence number and the epoch of its host at injection, which
-tells the function that must route it. The wire models watch every switch-to-switch link at the
-sending pins.
+Six multicast groups of three to six members (three to ten on the 8 x 8 mesh) are drawn once per
+scenario with a fixed seed and listed in the case file's header. A copy set reaches every member
+but the source, each link of the pruned tree exactly once.
+
+The generator follows every packet from every source host through the tables, for every choice in
+the adaptive groups and from every member of every group, and builds one channel dependency graph
+for a deterministic VL (primary ports and multicast trees) and one for an adaptive VL (groups and
+trees), for both functions. It fails if a graph holds a cycle. The dependency mask of an output
+channel is the set of input channels of that switch (host port included) through which some hop of
+Rold of that VL's kind enters the switch and leaves on that output channel. The NIC puts service
+level *sl* on VL ``sl % 4``, every SL-to-VL map keeps it there, and VLs 2 and 3 are marked in
+ADAPTIVE_VLS.
+
+Traffic
+~~~~~~~
+
+Every host offers uniform random traffic at the load of ``+LOAD`` (30% unless given) with lengths
+from 20 to 276 bytes (MTU 256). A share of ``+MC`` percent (10% unless given) is multicast to a
+group the host belongs to, and the rest is unicast to another host. The service level is drawn at
+random, so every VL carries both kinds. Every packet carries its source, a sequence number and the
+epoch of its host at injection, which tells the function that must route it. The wire models watch
+every switch-to-switch link at the sending pins, and the host ports are watched at the switch pins
+and by the host scoreboard.
 
 Checks
 ------
@@ -44,9 +77,12 @@ Checks
 ====================================== ================================================================
 invariant                              how it is checked
 ====================================== ================================================================
-single function per packet             at every hop, the output port is the one the packet's own
-                                       function gives at that switch, and at the end the packet is at
-                                       its destination after exactly that function's hop count
+single function per packet             at every hop, a unicast packet leaves by its own function's
+                                       primary port (deterministic VL) or by a port of its group
+                                       (adaptive VL), and reaches its destination after exactly that
+                                       function's hop count. A multicast packet crosses exactly the
+                                       links of its own function's tree, each once, and one copy
+                                       reaches every member but the source
 old, token, new on every channel       on every link and host channel a packet of function *f* needs
                                        the channel at epoch *f*, a token must raise the epoch by one,
                                        and the port's start token must come first
@@ -58,15 +94,49 @@ termination                            every switch raises RECONF_DONE within 20
 credits                                every sender keeps the credit rule at its pins, no return goes
                                        below zero, and after the drain every link has all data and
                                        token credit home
-delivery                               every packet leaves its destination host port exactly once,
-                                       with its header (apart from the VL) and payload intact
-order                                  packets of one source, destination and VL arrive in injection
-                                       order, across the change of function
-no drops                               every drop and error counter of every port reads zero
+delivery                               every copy leaves at its host port exactly once, with its
+                                       header (apart from the VL) and payload intact
+order                                  on deterministic VLs, packets of one source, destination or
+                                       group, VL and function arrive at a host in injection order.
+                                       The host scoreboard also holds unicast packets of one source
+                                       and VL to injection order across the change of function.
+                                       Adaptive VLs are not checked for order
+drops                                  every drop and error counter of every port reads zero, but for
+                                       the failed link (see below)
 ====================================== ================================================================
 
 A run that checks nothing useful fails too: at least one old packet must be delivered after the
-start and at least one new packet must be sent.
+start, and at least one new packet and one multicast packet must be sent. Each run reports the
+number of hops on adaptive VLs that left by a group port other than the primary one.
+
+Failed link
+-----------
+
+In ``mesh4_ud_fail`` the link between switch 5 and switch 6 fails. Rold (up*/down* rooted at
+switch 0) uses it, and Rnew (up*/down* rooted at switch 15) is computed on the mesh without it,
+as a fabric manager reroutes around a failed link. The dependency masks are those of Rold on the
+whole mesh. Once the start token has crossed the link both ways, and ``+FAIL_DELAY`` cycles later
+(20 unless given), both directions of the wire go down for good. The test checks that both ends
+complete after the fall.
+
+Only old packets may be lost, and only when the failed link takes them. The testbench predicts
+them from what the wire models saw:
+
+* a packet in the cable when the link falls is cut. If some of its flits had entered the far
+  switch, that switch forwards it truncated (LINK_TRUNC), every later switch on its way counts it
+  as EARLY_EOP, and every copy past the link must arrive with exactly those flits (and perhaps one
+  closing flit of zero data). If none had, every copy past the link may be missing;
+* an old unicast packet that never crossed the link may be missing if some port of its function
+  (its group on an adaptive VL) can take it from the last switch it was seen at across the link.
+  Such a packet must be dropped and counted as DEAD_OUT;
+* an old multicast packet that never crossed the link may miss the copies past it. It is counted
+  as DEAD_OUT only where the link was the only output left of its copy set at the near switch.
+
+Every other copy, every new packet included, must arrive intact and exactly once. Over the whole
+network, LINK_TRUNC must count the packets cut in part, and EARLY_EOP the switches that took in a
+truncated packet after the far one. The DEAD_OUT count must be at least the number of predicted
+drops and at most that number plus the number of cut packets, since the near switch may or may not
+count a packet that the link lost while it was on the wire. No other drop cause may count.
 
 Scenarios
 ---------
@@ -79,6 +149,8 @@ scenario               network      Rold                        Rnew
 ``mesh8_ud``           8 x 8 mesh   up*/down*, root 0           up*/down*, root 63
 ``mesh4_xy_ud``        4 x 4 mesh   XY                          up*/down*, root 0
 ``mesh4_xy_yx``        4 x 4 mesh   XY                          YX
+``mesh4_ud_fail``      4 x 4 mesh   up*/down*, root 0           up*/down*, root 15, without
+                                                                the link from 5 to 6
 ====================== ============ =========================== ===========================
 
 A 4 x 4 torus has no single center switch, and we take switch 10 (column 2, row 2).
@@ -88,42 +160,60 @@ as processed from the start. Each mesh scenario also runs with ``+STUB_PORTS``, 
 idle NIC on every open port, so that every link of every switch is up. Such a NIC carries no
 traffic and only answers the start token with its own tokens.
 
-The network tests send unicast packets on deterministic VLs with every link up throughout. Multicast,
-adaptive VLs, faulty outputs and links that go down during a reconfiguration are not exercised
-here.
+Faulty outputs (the FAULTY mask) are not exercised here.
 
-``make net`` runs the 4 x 4 scenarios and three heavier variants, and ``make net8`` runs the 8 x 8
-mesh, which takes longer. Both first check that the case files match the generator. The heavier
-variants offer 70% to 100% of the line rate, with cables of 0 or 20 cycles.
+``make net`` runs the 4 x 4 scenarios, three heavier variants and two failed-link runs, and
+``make net8`` runs the 8 x 8 mesh, which takes longer. Both first check that the case files match
+the generator. The heavier variants offer 70% to 100% of the line rate, with cables of 0 or 20
+cycles.
 
 Results
 -------
 
-The figures below were measured with ``make net`` (the first ten runs) and ``make net8`` (the
-8 x 8 runs), with the seeds of the test lists. The load is the share of the 200 Gb/s line rate
-offered by every host. The reconfiguration time runs from the RECONF_START write to the last
-RECONF_DONE. Run times are wall-clock with two simulations in parallel, so ``make net`` takes about
-2.5 minutes and ``make net8`` about 3.5 minutes. Every run passed.
+The figures below were measured with ``make net`` (the 4 x 4 runs) and ``make net8`` (the 8 x 8
+runs), with the seeds of the test lists. The load is the share of the 200 Gb/s line rate offered
+by every host. The reconfiguration time runs from the RECONF_START write to the last RECONF_DONE.
+"Old late" counts old packets delivered after the start, which shows how much old traffic was
+still in the network when the switches began to change function. "Detours" counts hops on adaptive
+VLs that left by a group port other than the primary one. Run times are wall-clock with two
+simulations in parallel, on a machine that other jobs kept busy (load average near 50 on eight
+cores), so ``make net`` took 662 s. Earlier, on a quieter machine, twelve of these runs took 345 s.
 
 .. table:: Scenario results
 
-   ========================= =============== ======= ============== ======== ========= =========
-   run                       load            result  reconf cycles  packets  old late  run time
-   ========================= =============== ======= ============== ======== ========= =========
-   net_torus4_ud             30%, cable 8    PASS    262            7021     136       28 s
-   net_mesh4_ud              30%, cable 8    PASS    311            7112     175       28 s
-   net_mesh4_xy_ud           30%, cable 8    PASS    269            7001     165       32 s
-   net_mesh4_xy_yx           30%, cable 8    PASS    269            6925     165       27 s
-   net_mesh4_ud_stub         30%, cable 8    PASS    319            7036     159       23 s
-   net_mesh4_xy_ud_stub      30%, cable 8    PASS    263            6926     182       33 s
-   net_mesh4_xy_yx_stub      30%, cable 8    PASS    263            6994     182       37 s
-   net_torus4_ud_load70      70%, cable 0    PASS    163            15978    183       33 s
-   net_mesh4_ud_load100      100%, cable 20  PASS    1614           23927    1553      38 s
-   net_mesh4_xy_yx_load100   100%, cable 20  PASS    466            23983    984       23 s
-   net_mesh8_ud              30%, cable 8    PASS    678            31893    1162      83 s
-   net_mesh8_ud_stub         30%, cable 8    PASS    700            31773    1144      72 s
-   net_mesh8_ud_load80       80%, cable 20   PASS    4990           56612    8130      133 s
-   ========================= =============== ======= ============== ======== ========= =========
+   ========================= =============== ====== ======= ======= ========= ======= ========
+   run                       load            result reconf  packets multicast old     run time
+                                                    cycles                    late
+   ========================= =============== ====== ======= ======= ========= ======= ========
+   net_torus4_ud             30%, cable 8    PASS   280     7066    628       150     46 s
+   net_mesh4_ud              30%, cable 8    PASS   366     7122    622       155     44 s
+   net_mesh4_xy_ud           30%, cable 8    PASS   475     7245    619       167     55 s
+   net_mesh4_xy_yx           30%, cable 8    PASS   519     7387    778       182     62 s
+   net_mesh4_ud_stub         30%, cable 8    PASS   362     7152    622       164     73 s
+   net_mesh4_xy_ud_stub      30%, cable 8    PASS   503     7262    560       171     86 s
+   net_mesh4_xy_yx_stub      30%, cable 8    PASS   482     7383    743       178     103 s
+   net_torus4_ud_load70      70%, cable 0    PASS   366     16658   1479      273     97 s
+   net_mesh4_ud_load100      100%, cable 20  PASS   1849    23423   2053      1939    174 s
+   net_mesh4_xy_yx_load100   100%, cable 20  PASS   2245    22171   2213      1750    169 s
+   net_mesh4_ud_fail         30%, cable 8    known  340     7170    667       183     87 s
+   net_mesh4_ud_fail_load70  70%, cable 8    known  931     17895   1500      669     124 s
+   net_mesh4_ud_fail_cut     100%, cable 20  known  2222    21984   1855      1772    124 s
+   net_mesh4_ud_fail_s6      70%, cable 20   PASS   1282    18625   1597      1008    71 s
+   ========================= =============== ====== ======= ======= ========= ======= ========
 
-"Old late" counts old packets delivered after the start, which shows how much old traffic was
-still in the network when the switches began to change function.
+Every 4 x 4 run shows between 141 and 2,332 detours. The failed-link runs lose only packets the
+link took, and the three marked known fail one check each: DEAD_OUT counts one packet fewer than
+predicted (see the known issues).
+
+.. table:: Failed-link results
+
+   ========================= ======= ========= ========== ============= ========== =========
+   run                       fall    copies    cut on the DEAD_OUT      LINK_TRUNC EARLY_EOP
+                             (cycle) excused   link (in   (predicted)
+                                               part)
+   ========================= ======= ========= ========== ============= ========== =========
+   net_mesh4_ud_fail         5341    5         3 (0)      1 (2 to 5)    0          0
+   net_mesh4_ud_fail_load70  5360    24        0 (0)      23 (24)       0          0
+   net_mesh4_ud_fail_cut     5430    73        12 (1)     61 (62 to 74) 1          3
+   net_mesh4_ud_fail_s6      5394    37        8 (0)      29 (29 to 37) 0          0
+   ========================= ======= ========= ========== ============= ========== =========
