@@ -117,7 +117,8 @@ switch 0) uses it, and Rnew (up*/down* rooted at switch 15) is computed on the m
 as a fabric manager reroutes around a failed link. The dependency masks are those of Rold on the
 whole mesh. Once the start token has crossed the link both ways, and ``+FAIL_DELAY`` cycles later
 (20 unless given), both directions of the wire go down for good. The test checks that both ends
-complete after the fall.
+complete after the fall. The failed link is left out of the one-token-per-channel check, because a
+token may be in its cable when it falls.
 
 Only old packets may be lost, and only when the failed link takes them. The testbench predicts
 them from what the wire models saw:
@@ -177,7 +178,8 @@ by every host. The reconfiguration time runs from the RECONF_START write to the 
 still in the network when the switches began to change function. "Detours" counts hops on adaptive
 VLs that left by a group port other than the primary one. Run times are wall-clock with two
 simulations in parallel, on a machine that other jobs kept busy (load average near 50 on eight
-cores), so ``make net`` took 662 s. Earlier, on a quieter machine, twelve of these runs took 345 s.
+cores), so ``make net`` took 662 s and ``make net8`` 1007 s. Earlier, on a quieter machine, twelve
+of the 4 x 4 runs took 345 s.
 
 .. table:: Scenario results
 
@@ -199,9 +201,13 @@ cores), so ``make net`` took 662 s. Earlier, on a quieter machine, twelve of the
    net_mesh4_ud_fail_load70  70%, cable 8    known  931     17895   1500      669     124 s
    net_mesh4_ud_fail_cut     100%, cable 20  known  2222    21984   1855      1772    124 s
    net_mesh4_ud_fail_s6      70%, cable 20   PASS   1282    18625   1597      1008    71 s
+   net_mesh8_ud              30%, cable 8    PASS   915     33037   1647      1285    365 s
+   net_mesh8_ud_stub         30%, cable 8    PASS   845     32641   1689      1297    445 s
+   net_mesh8_ud_load80       80%, cable 20   PASS   4828    54128   2759      9351    640 s
    ========================= =============== ====== ======= ======= ========= ======= ========
 
-Every 4 x 4 run shows between 141 and 2,332 detours. The failed-link runs lose only packets the
+Every run shows adaptive detours, between 141 and 2,332 on the 4 x 4 networks and between
+4,164 and 12,901 on the 8 x 8 mesh. The failed-link runs lose only packets the
 link took, and the three marked known fail one check each: DEAD_OUT counts one packet fewer than
 predicted (see the known issues).
 
