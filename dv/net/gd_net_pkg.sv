@@ -216,6 +216,9 @@ package gd_net_pkg;
     // Hops on adaptive VLs that left by a group port other than the primary one
     int unsigned  detours;
 
+    // Packets a switch put on its pins toward the failed link after it fell, by first cycle
+    longint       offered_dead[longint];
+
     function new();
       now = 0;
       cut_partial = 0;
@@ -693,6 +696,12 @@ package gd_net_pkg;
 
     // One clock edge of a link. Inputs are the switch outputs just before the edge.
     function void tick_wire(gd_net_wire w, bit ends_enabled, flit_t tx_flit, credit_t credit);
+      if (w.failed && tx_flit.valid && tx_flit.sop) begin
+        hdr_t h;
+        h = hdr_t'(tx_flit.data[HDR_W-1:0]);
+        if ((h.kind == KIND_UC || h.kind == KIND_MC) && !offered_dead.exists(tag_key(h)))
+          offered_dead[tag_key(h)] = now;
+      end
       if (!ends_enabled || w.failed) begin
         if (w.up) w.clear();
         w.up = 0;

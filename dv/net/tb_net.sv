@@ -345,6 +345,9 @@ module tb_net;
                      r.pkt.describe(), r.src, r.fn, h, r.at, r.in_port, r.t_at,
                      (r.cut_flits < 0) ? "stopped before it" : "cut on it",
                      (r.cut_flits < 0) ? 0 : r.cut_flits, net.dead_drop(r) >= 0);
+            if (net.offered_dead.exists(k))
+              $display("    put on the pins toward the failed link at %0d, after it fell",
+                       net.offered_dead[k]);
           end else begin
             ok = 0;
           end
