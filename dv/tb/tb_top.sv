@@ -85,7 +85,8 @@ module tb_top;
     end
   end
 
-  // Firmware and link models into the harness
+  // Firmware and link models into the harness. Processes take their random seeds in the
+  // order they appear, so moving this block changes what every seed of the test list runs.
   initial begin
     wait (env != null);
     u_harness.fw = env.fw;
