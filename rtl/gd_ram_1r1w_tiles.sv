@@ -1,6 +1,8 @@
 // Two-port RAM tiled from the PDK's one-read one-write register file macros
 
-module gd_ram_1r1w_tiles #(
+module gd_ram_1r1w_tiles
+  import gd_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 512,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -15,52 +17,17 @@ module gd_ram_1r1w_tiles #(
     input  logic [ WIDTH-1:0] wdata_i
 );
 
-  // Macro choice, with the same 300 um2 charge per macro as the single-port tiles
-  localparam int unsigned NUM_KINDS = 3;
-  localparam int unsigned MACRO_COST = 300;
+  // Macro choice, in the order of the instances below
+  localparam macro_table_t MACROS = '{
+      0: '{depth: 32, width: 46, area: 82},
+      1: '{depth: 64, width: 64, area: 229},
+      2: '{depth: 128, width: 64, area: 275},
+      default: '0
+  };
 
-  function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_width(int unsigned kind);
-    case (kind)
-      0: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_area(int unsigned kind);
-    case (kind)
-      0: return 82;
-      1: return 229;
-      default: return 275;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_cost(int unsigned kind);
-    int unsigned rows = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
-    int unsigned cols = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
-    return rows * cols * (kind_area(kind) + MACRO_COST);
-  endfunction
-
-  function automatic int unsigned best_kind();
-    int unsigned best = 0;
-    for (int unsigned k = 1; k < NUM_KINDS; k++) begin
-      if (kind_cost(k) < kind_cost(best)) begin
-        best = k;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = best_kind();
-  localparam int unsigned M_DEPTH = kind_depth(KIND);
-  localparam int unsigned M_WIDTH = kind_width(KIND);
+  localparam int unsigned KIND = best_macro(MACROS, DEPTH, WIDTH);
+  localparam int unsigned M_DEPTH = MACROS[KIND].depth;
+  localparam int unsigned M_WIDTH = MACROS[KIND].width;
   localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
   localparam int unsigned ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
   localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;

@@ -1,6 +1,8 @@
 // Single-port RAM tiled from the PDK's one-port SRAM macros
 
-module gd_ram_sp_tiles #(
+module gd_ram_sp_tiles
+  import gd_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 4096,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -14,61 +16,19 @@ module gd_ram_sp_tiles #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  // Macro choice
-  // Each macro is charged a fixed 300 um2 on top of its own area for its halo and its read mux
-  // input, so that a wide or deep array is not split into dozens of tiny macros.
-  localparam int unsigned NUM_KINDS = 5;
-  localparam int unsigned MACRO_COST = 300;
+  // Macro choice, in the order of the instances below
+  localparam macro_table_t MACROS = '{
+      0: '{depth: 256, width: 256, area: 2752},
+      1: '{depth: 64, width: 256, area: 1517},
+      2: '{depth: 2048, width: 39, area: 3354},
+      3: '{depth: 256, width: 32, area: 344},
+      4: '{depth: 128, width: 64, area: 344},
+      default: '0
+  };
 
-  function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0: return 256;
-      1: return 64;
-      2: return 2048;
-      3: return 256;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_width(int unsigned kind);
-    case (kind)
-      0: return 256;
-      1: return 256;
-      2: return 39;
-      3: return 32;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_area(int unsigned kind);
-    case (kind)
-      0: return 2752;
-      1: return 1517;
-      2: return 3354;
-      3: return 344;
-      default: return 344;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_cost(int unsigned kind);
-    int unsigned rows = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
-    int unsigned cols = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
-    return rows * cols * (kind_area(kind) + MACRO_COST);
-  endfunction
-
-  function automatic int unsigned best_kind();
-    int unsigned best = 0;
-    for (int unsigned k = 1; k < NUM_KINDS; k++) begin
-      if (kind_cost(k) < kind_cost(best)) begin
-        best = k;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = best_kind();
-  localparam int unsigned M_DEPTH = kind_depth(KIND);
-  localparam int unsigned M_WIDTH = kind_width(KIND);
+  localparam int unsigned KIND = best_macro(MACROS, DEPTH, WIDTH);
+  localparam int unsigned M_DEPTH = MACROS[KIND].depth;
+  localparam int unsigned M_WIDTH = MACROS[KIND].width;
   localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
   localparam int unsigned ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
   localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;

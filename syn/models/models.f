@@ -1,10 +1,3 @@
 syn/models/gd_model_sram_sp.sv
 syn/models/gd_model_regfile.sv
-syn/models/fakeram7_256x256.sv
-syn/models/fakeram7_64x256.sv
-syn/models/fakeram7_2048x39.sv
-syn/models/fakeram7_256x32.sv
-syn/models/fakeram7_128x64.sv
-syn/models/fakeregfile_32x46.sv
-syn/models/fakeregfile_64x64.sv
-syn/models/fakeregfile_128x64.sv
+syn/models/gd_model_macros.sv
