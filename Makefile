@@ -18,7 +18,7 @@ MODELS := $(wildcard dv/model/*.m)
 
 CI_TARGETS := lint elab test net coverage formal mutants
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test coverage formal mutants model net net8 synth pnr clean tool-versions
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test coverage formal mutants model net net8 synth pnr netlist-sim clean tool-versions
 
 all: lint elab test
 
@@ -101,6 +101,10 @@ PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_ibuf gd_voq
 
 pnr: synth
 	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(BUILD)/synth/$(u)/$(u).v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(BUILD)/synth/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
+
+# Top-level tests on the synthesized netlist of the reduced switch, started from X, outside CI
+netlist-sim:
+	$(call NETLIST_SIM,$(BUILD)/netlist)
 
 # Murphi models of the token protocol, outside CI
 model:
