@@ -1,5 +1,7 @@
 // Two-port RAM tiled from the PDK's one-read one-write register file macros
 
+`include "gd_assert.svh"
+
 module gd_ram_1r1w_tiles
   import gd_ram_pkg::*;
 #(
@@ -134,5 +136,37 @@ module gd_ram_1r1w_tiles
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // Words last written with known data. A read of one of them must give known data in the next
+  // cycle, which fails when the wrong row is enabled or selected. A read of the word written in
+  // the same cycle sees the record before the write, as it sees the old data. Reset clears the
+  // record only.
+  logic [DEPTH-1:0] known_q;
+  logic             expect_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q        <= '0;
+      expect_known_q <= 1'b0;
+    end else begin
+      expect_known_q <= re_i && known_q[raddr_i];
+      if (we_i) begin
+        known_q[waddr_i] <= !$isunknown(wdata_i);
+      end
+    end
+  end
+`endif
+
+  `GD_ASSERT_KNOWN(a_re_known, re_i)
+  `GD_ASSERT_KNOWN(a_we_known, we_i)
+  `GD_ASSERT(a_raddr_in_range, re_i |-> (32'(raddr_i) < DEPTH))
+  `GD_ASSERT(a_waddr_in_range, we_i |-> (32'(waddr_i) < DEPTH))
+  `GD_ASSERT(a_one_read_row, re_i |-> $onehot(row_re))
+  `GD_ASSERT(a_one_write_row, we_i |-> $onehot(row_we))
+  `GD_ASSERT(a_idle_rows, (re_i || row_re == '0) && (we_i || row_we == '0))
+  `GD_ASSERT(a_read_row_kept, re_i |=> (rrow_q == $past(rrow)))
+  `GD_ASSERT(a_read_row_in_range, 32'(rrow_q) < ROWS)
+  `GD_ASSERT(a_read_data_known, expect_known_q |-> !$isunknown(rdata_o))
 
 endmodule

@@ -1,5 +1,7 @@
 // Single-port RAM tiled from the PDK's one-port SRAM macros
 
+`include "gd_assert.svh"
+
 module gd_ram_sp_tiles
   import gd_ram_pkg::*;
 #(
@@ -133,5 +135,33 @@ module gd_ram_sp_tiles
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // Words last written with known data. A read of one of them must give known data in the next
+  // cycle, which fails when the wrong row is enabled or selected. Reset clears the record only.
+  logic [DEPTH-1:0] known_q;
+  logic             expect_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q        <= '0;
+      expect_known_q <= 1'b0;
+    end else begin
+      expect_known_q <= req_i && !we_i && known_q[addr_i];
+      if (req_i && we_i) begin
+        known_q[addr_i] <= !$isunknown(wdata_i);
+      end
+    end
+  end
+`endif
+
+  `GD_ASSERT_KNOWN(a_req_known, req_i)
+  `GD_ASSERT(a_we_known, req_i |-> !$isunknown(we_i))
+  `GD_ASSERT(a_addr_in_range, req_i |-> (32'(addr_i) < DEPTH))
+  `GD_ASSERT(a_one_row, req_i |-> $onehot(row_ce))
+  `GD_ASSERT(a_idle_rows, !req_i |-> (row_ce == '0))
+  `GD_ASSERT(a_read_row_kept, (req_i && !we_i) |=> (row_q == $past(row)))
+  `GD_ASSERT(a_read_row_in_range, 32'(row_q) < ROWS)
+  `GD_ASSERT(a_read_data_known, expect_known_q |-> !$isunknown(rdata_o))
 
 endmodule
