@@ -1,0 +1,192 @@
+// Downstream credit unit testbench, with resets and link drops between credit sessions
+
+module tb_tx_credit;
+  import gd_pkg::*;
+
+  localparam int unsigned CAP = 200;
+  localparam int unsigned RESERVE = 16;
+  localparam int unsigned POOL = RESERVE * NUM_VLS + 100;
+  localparam int unsigned SETTLE = 12;
+
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  logic rst_n;
+  logic link_up;
+  debit_t debit;
+  credit_t credit;
+  units_t [NUM_VLS-1:0] avail;
+  vmask_t tok_credit;
+
+  gd_tx_credit dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .link_up_i   (link_up),
+      .vl_cap_i    (units_t'(CAP)),
+      .debit_i     (debit),
+      .credit_i    (credit),
+      .tok_take_i  ('0),
+      .avail_o     (avail),
+      .tok_credit_o(tok_credit)
+  );
+
+  // Sender state of the credit rule, as the receiver advertised it
+  int unsigned out[NUM_VLS];
+  int unsigned res[NUM_VLS];
+  int unsigned pool;
+  bit pool_seen;
+  int unsigned checks = 0;
+  int unsigned failures = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      if (failures <= 20) $error("tx_credit: %s", what);
+    end
+  endfunction
+
+  // Largest charge that VL v may start under the credit rule, or zero before POOL
+  function automatic int unsigned allowed(int unsigned v);
+    int others;
+    int room;
+    if (!pool_seen) return 0;
+    others = 0;
+    for (int unsigned u = 0; u < NUM_VLS; u++)
+    if (u != v) others += (out[u] > res[u]) ? out[u] : res[u];
+    room = int'(pool) - others - int'(out[v]);
+    if (int'(CAP) - int'(out[v]) < room) room = int'(CAP) - int'(out[v]);
+    return (room > 0) ? room : 0;
+  endfunction
+
+  function automatic void clear_session();
+    foreach (out[v]) out[v] = 0;
+    foreach (res[v]) res[v] = 0;
+    pool = 0;
+    pool_seen = 0;
+  endfunction
+
+  task automatic send(cr_op_e op, int unsigned vl, int unsigned amount);
+    credit = '{valid: 1'b1, op: op, vl: vl_t'(vl), num_units: units_t'(amount), token: 1'b0};
+    @(negedge clk);
+    credit = '0;
+    case (op)
+      CR_RESERVE: res[vl] = amount;
+      CR_POOL: begin
+        pool = amount;
+        pool_seen = 1;
+      end
+      default: out[vl] -= amount;
+    endcase
+  endtask
+
+  // Every VL's credit against the rule once nothing has moved for a while
+  task automatic settle_and_check(string when);
+    repeat (SETTLE) @(negedge clk);
+    for (int unsigned v = 0; v < NUM_VLS; v++)
+      check(int'(avail[v]) == int'(allowed(v)), $sformatf(
+            "%s: vl%0d credit %0d, expected %0d", when, v, avail[v], allowed(v)));
+    check(tok_credit == '1, $sformatf("%s: token credits %b", when, tok_credit));
+  endtask
+
+  // RESERVE for every VL, then POOL, starting in the cycle after the call
+  task automatic advertise(string when);
+    for (int unsigned v = 0; v < NUM_VLS; v++) send(CR_RESERVE, v, RESERVE);
+    settle_and_check({when, ", reserves only"});
+    send(CR_POOL, 0, POOL);
+    settle_and_check({when, ", after POOL"});
+  endtask
+
+  // Random packets that keep the rule, with their charge returned a few cycles later
+  task automatic traffic(int unsigned cycles);
+    int unsigned due[$];
+    int unsigned due_vl[$];
+    int unsigned due_units[$];
+    int unsigned sent;
+    sent = 0;
+    for (int unsigned t = 0; t < cycles || due.size() != 0; t++) begin
+      debit = '0;
+      credit = '0;
+      if (due.size() != 0 && due[0] <= t) begin
+        credit = '{
+            valid: 1'b1,
+            op: CR_RETURN,
+            vl: vl_t'(due_vl[0]),
+            num_units: units_t'(due_units[0]),
+            token: 1'b0
+        };
+        out[due_vl[0]] -= due_units[0];
+        void'(due.pop_front());
+        void'(due_vl.pop_front());
+        void'(due_units.pop_front());
+      end
+      if (t < cycles && t % 8 == 0) begin
+        int unsigned v;
+        int unsigned amount;
+        v = $urandom_range(NUM_VLS - 1, 0);
+        amount = $urandom_range(8, 1);
+        check(int'(avail[v]) <= int'(allowed(v)), $sformatf(
+              "vl%0d credit %0d above the rule's %0d", v, avail[v], allowed(v)));
+        if (amount <= avail[v]) begin
+          debit = '{valid: 1'b1, vl: vl_t'(v), num_units: units_t'(amount)};
+          out[v] += amount;
+          due.push_back(t + $urandom_range(40, 10));
+          due_vl.push_back(v);
+          due_units.push_back(amount);
+          sent++;
+        end
+      end
+      @(negedge clk);
+    end
+    debit = '0;
+    credit = '0;
+    check(sent >= cycles / 16, $sformatf("only %0d packets sent in %0d cycles", sent, cycles));
+  endtask
+
+  task automatic reset_pulse();
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    link_up = 1'b0;
+    debit   = '0;
+    credit  = '0;
+    clear_session();
+    reset_pulse();
+    repeat (2) @(negedge clk);
+
+    // Link-up, advertisement and traffic
+    link_up = 1'b1;
+    @(negedge clk);
+    advertise("first session");
+    traffic(400);
+    settle_and_check("first session, after traffic");
+
+    // Reset while the link stays up, with the peer's advertisement arriving in the first cycle
+    // after it, as when the reset comes just after link-up and the link layer drops the link
+    // only later. Nothing may be sent before POOL.
+    reset_pulse();
+    clear_session();
+    advertise("reset with the link up");
+    traffic(200);
+    settle_and_check("reset with the link up, after traffic");
+
+    // Link drop, then a fresh session
+    link_up = 1'b0;
+    clear_session();
+    repeat (3) @(negedge clk);
+    settle_and_check("link down");
+    link_up = 1'b1;
+    @(negedge clk);
+    advertise("second link-up");
+    traffic(200);
+    settle_and_check("second link-up, after traffic");
+
+    if (failures != 0) $fatal(1, "TEST tx_credit: FAILED (%0d of %0d checks)", failures, checks);
+    $display("TEST tx_credit: PASSED (%0d checks)", checks);
+    $finish;
+  end
+
+endmodule
