@@ -3,23 +3,23 @@
 module gd_known_check
   import gd_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input credit_t    [NUM_PORTS-1:0] rx_credit_o,
-    input flit_t      [NUM_PORTS-1:0] tx_flit_o,
-    input logic       [NUM_PORTS-1:0] port_en_o,
-    input logic                           s_axi_awready_o,
-    input logic                           s_axi_wready_o,
-    input logic                           s_axi_bvalid_o,
-    input logic       [            1:0] s_axi_bresp_o,
-    input logic                           s_axi_arready_o,
-    input logic                           s_axi_rvalid_o,
-    input logic       [            1:0] s_axi_rresp_o,
-    input logic                           irq_o
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input credit_t [NUM_PORTS-1:0] rx_credit_o,
+    input flit_t   [NUM_PORTS-1:0] tx_flit_o,
+    input logic    [NUM_PORTS-1:0] port_en_o,
+    input logic                    s_axi_awready_o,
+    input logic                    s_axi_wready_o,
+    input logic                    s_axi_bvalid_o,
+    input logic    [          1:0] s_axi_bresp_o,
+    input logic                    s_axi_arready_o,
+    input logic                    s_axi_rvalid_o,
+    input logic    [          1:0] s_axi_rresp_o,
+    input logic                    irq_o
 );
 
   // We start checking at the first edge with rst_ni low, because every control flop has an
-  // asynchronous reset and must be known from then on, and stop counting failures at 20 lines.
+  // asynchronous reset and must be known from then on. Only the first 20 failures are printed.
   bit          armed = 0;
   bit          released = 0;
   longint      checked = 0;
@@ -36,17 +36,20 @@ module gd_known_check
     if (armed) begin
       checked++;
       if ($isunknown(port_en_o)) fail("port_en_o");
-      if ($isunknown({s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o, s_axi_arready_o,
-                      s_axi_rvalid_o}))
+      if ($isunknown(
+              {s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o, s_axi_arready_o, s_axi_rvalid_o}
+          ))
         fail("an AXI ready or valid");
       if (s_axi_bvalid_o === 1'b1 && $isunknown(s_axi_bresp_o)) fail("s_axi_bresp_o");
       if (s_axi_rvalid_o === 1'b1 && $isunknown(s_axi_rresp_o)) fail("s_axi_rresp_o");
       if ($isunknown(irq_o)) fail("irq_o");
       for (int p = 0; p < NUM_PORTS; p++) begin
         if ($isunknown(rx_credit_o[p].valid)) fail($sformatf("rx_credit_o[%0d].valid", p));
-        else if (rx_credit_o[p].valid && $isunknown({rx_credit_o[p].op, rx_credit_o[p].vl,
+        else if (rx_credit_o[p].valid && $isunknown(
+                {rx_credit_o[p].op, rx_credit_o[p].vl,
                                                      rx_credit_o[p].num_units,
-                                                     rx_credit_o[p].token}))
+                                                     rx_credit_o[p].token}
+            ))
           fail($sformatf("a field of rx_credit_o[%0d]", p));
         if ($isunknown(tx_flit_o[p].valid)) fail($sformatf("tx_flit_o[%0d].valid", p));
         else if (tx_flit_o[p].valid && $isunknown({tx_flit_o[p].sop, tx_flit_o[p].eop}))
