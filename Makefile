@@ -47,8 +47,8 @@ test:
 	python3 dv/unit/csr/check_regs.py
 	SIM="$(SIM)" BUILD="$(BUILD)/test" JOBS="$(JOBS)" bash dv/run_tests.sh dv/tests/list.txt
 
-# Line, branch and cover point coverage in Verilator; the full-size top-level build is left out
-COV_SKIP := dv/tb/tb_full.f
+# Line, branch and cover point coverage in Verilator; the full-size top-level builds are left out
+COV_SKIP := dv/tb/tb_full.f dv/tb/tb_full_macros.f
 
 coverage:
 	@mkdir -p $(BUILD)/coverage

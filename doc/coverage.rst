@@ -22,8 +22,9 @@ itself reports case items as lines, and we count them as branches as well, becau
 decision outcome. Instances and builds are merged by source line, so a line of ``gd_rx`` counts
 once however many ports the build has.
 
-The full-size top-level build (``dv/tb/tb_full.f``) is left out of ``make coverage`` because its
-C++ compile takes several minutes, so the top level is measured at the small and network sizes.
+The full-size top-level builds (``dv/tb/tb_full.f``, and ``dv/tb/tb_full_macros.f`` with the SRAM
+macros) are left out of ``make coverage`` because their C++ compile takes several minutes, so the
+top level is measured at the small and network sizes.
 The unit testbenches run at every size the list gives them. ``make coverage COV_SKIP=`` takes the
 full-size top-level tests as well.
 
