@@ -317,8 +317,27 @@ Current state
 -------------
 
 After the first run, new directed tests were added for the test gaps, and the rows m11, m14, m15,
-m17, m18, m26 and m28 now name the test that kills them. ``make mutants`` at the current commit
-gives 25 killed, one proved equivalent, two waived and two open:
+m17, m18, m26 and m28 now name the test that kills them. The last two rows that stayed open were
+then closed with unit tests of their own:
+
+- m06 (voq). At the switch level a route result comes out of route and drop four cycles after
+  its header leaves rx, while the head cell reaches voq one or two cycles after the same flit, so
+  the route FIFO of voq never holds an entry there. ``voq_small`` drives voq alone with route
+  results and head cells on their own schedules, a head cell up to six cycles late or three
+  cycles early, and compares every queue head with the descriptors it sent. When the first route
+  result waits for its head cell, the mutant pops a FIFO slot that was never written, and the head
+  checks fail, as does the known-value assertion on the descriptor array's write enable.
+- m03 (tx). ``tx_credit_small`` drives ``gd_tx_credit`` alone and resets it while the link stays
+  up, with the receiver's RESERVE messages arriving in the first cycle after the reset and POOL
+  a few cycles later, as happens when a reset comes just after link-up and the link layer drops
+  the link only later. The mutant fails the ``a_pool_rule`` assertion from the first RESERVE
+  until POOL. Its outputs are the same as the design's (the credit stays at zero until POOL in
+  both, as the reasoning above predicted), so this row is killed by the assertion and not by the
+  testbench's credit checks. The equivalence checker of the flow (``tools/``), run on the
+  synthesized mutant of ``gd_tx_credit`` against the original from reset, gave no answer within
+  its 900 s budget, so the row was not proved either way.
+
+``make mutants`` at commit 86c7f99 gives 27 killed, one proved equivalent and two waived:
 
 .. list-table::
    :header-rows: 1
@@ -339,11 +358,3 @@ gives 25 killed, one proved equivalent, two waived and two open:
      - waived
      - ``pool_q`` is read only while ``pool_valid_q`` is set, and every write that sets the valid
        bit also loads ``pool_q``.
-   * - m03
-     - open
-     - Equivalent at the switch level by the reasoning above. The miter of ``gd_tx_credit`` did not
-       finish in 20 minutes, and a third waiver is not allowed.
-   * - m06
-     - open
-     - The case needs a route result ahead of its head cell, which the switch pipeline does not
-       produce. It needs a voq unit test.
