@@ -335,7 +335,7 @@ then closed with unit tests of their own:
   both, as the reasoning above predicted), so this row is killed by the assertion and not by the
   testbench's credit checks. The equivalence checker of the flow (``tools/``), run on the
   synthesized mutant of ``gd_tx_credit`` against the original from reset, gave no answer within
-  its 900 s budget, so the row was not proved either way.
+  a budget of 900 s, nor of 2,400 s in a second run, so the row was not proved either way.
 
 ``make mutants`` at commit 86c7f99 gives 27 killed, one proved equivalent and two waived:
 
