@@ -216,14 +216,21 @@ HOQ            head of a queue waited longer than HOQ_LIMIT for credit or       
 TOKEN_EPOCH    reconfiguration token with an unexpected epoch                   discarded
 LATE_OLD       old packet sent on an output channel after its token             forwarded
 EPOCH_MISMATCH data packet whose epoch field disagrees with its classification  forwarded
-OVERRUN        flit arrived with no free cell (the sender broke the credit      flit lost
-               rule)
+OVERRUN        data packet whose charge does not fit the credit left on its VL  dropped
+               (the sender broke the credit rule)
 ============== ================================================================ ===========
 
 A sop that arrives while a packet is still open closes the open packet as EARLY_EOP and drops the
 new packet as MTU, with its charge returned. A data packet whose VL field is not below the build's
 VL count is dropped as MTU with no return, since no such VL holds credit. Flits outside a packet,
 and any flit in the first cycle after link-up, are ignored and not counted.
+
+The credit left on a VL is checked at the first flit of each data packet, by the same rule the
+sender must keep. The switch takes the reserves and the pool it advertised, less the charges of
+the packets it accepted in this link session and has not yet returned. Before the advertisement
+starts no credit is left. A packet whose charge does not fit is dropped whole as OVERRUN and its
+charge is returned, so the sender is never owed more than it was charged. Because it is dropped
+before it takes a cell, the cells and the credit of every other packet are not affected.
 
 A truncated packet is forwarded with the flits that arrived, ending at the last of them. When that
 flit had already been sent on, the switch closes the packet with one extra flit that has ``eop``
@@ -349,7 +356,7 @@ RECONF_START while ACTIVE or with a stale epoch  counted as overlapping or stale
 start token with a stale or overlapping epoch    counted as stale or overlapping
 reconfiguration token with an unexpected epoch   discarded, TOKEN_EPOCH counted on its port
 packet errors                                    see Drops
-credit overrun by a sender                       flit lost, OVERRUN counted
+credit overrun by a sender                       packet dropped, OVERRUN counted
 ================================================ ============================================
 
 Requests that meet

@@ -24,14 +24,6 @@ Failing tests
   with 3 of its 33 (full) or 65 (network) flits. This follows the interface specification, which
   treats any sop inside an open packet that way, while the design allows a token of another VL
   there. The specification has to settle which holds.
-* ``top_credit_overrun_net`` and ``top_credit_overrun_full``: a NIC that ignores the credit rule
-  floods a stalled output until its flits find no free cell. The flits are counted as OVERRUN (246
-  at the network build, 1018 at full size), but assertions fail in ibuf (``a_no_overrun``,
-  ``a_head_kept``, ``a_receiver_invariant``), the read engine (``a_within_length``), voq
-  (``a_rt_fifo_no_overflow``) and the downstream credit counters (``a_return_covered``). After
-  the output is released and the NIC's link is cycled, packets from that port leave on outputs
-  and VLs outside their output sets and the switch returns more credit than the NIC holds. The
-  interface specification has a lost flit counted and nothing else disturbed.
 * ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
   units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
   size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New

@@ -165,6 +165,7 @@ module gd_ibuf_fv
       .link_up_i  (link_q),
       .wr_i       (wr),
       .ret_i      (ret),
+      .cnt_i      ('0),
       .tok_ret_i  ('0),
       .hcell_o    (hcell),
       .grant_i    (grant),
@@ -175,6 +176,7 @@ module gd_ibuf_fv
       .depart_o   (depart),
       .credit_o   (credit),
       .cause_o    (cause),
+      .room_o     (),
       .init_done_o(init_done)
   );
 

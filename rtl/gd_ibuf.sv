@@ -5,26 +5,28 @@
 module gd_ibuf
   import gd_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // Only the reserve and the active VL count are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t       cfg_i,
+    input  cfg_t                     cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       link_up_i,
-    input  wr_t        wr_i,
-    input  ret_t       ret_i,
-    input  vmask_t     tok_ret_i,
-    output hcell_t     hcell_o,
-    input  grant_t     grant_i,
-    input  pmask_t     room_i,
-    output rd_flit_t   rd_o,
-    output rd_issue_t  issue_o,
-    output logic       done_o,
-    output depart_t    depart_o,
-    output credit_t    credit_o,
-    output cause_vec_t cause_o,
-    output logic       init_done_o
+    input  logic                     link_up_i,
+    input  wr_t                      wr_i,
+    input  ret_t                     ret_i,
+    input  cnt_evt_t                 cnt_i,
+    input  vmask_t                   tok_ret_i,
+    output hcell_t                   hcell_o,
+    input  grant_t                   grant_i,
+    input  pmask_t                   room_i,
+    output rd_flit_t                 rd_o,
+    output rd_issue_t                issue_o,
+    output logic                     done_o,
+    output depart_t                  depart_o,
+    output credit_t                  credit_o,
+    output cause_vec_t               cause_o,
+    output units_t     [NUM_VLS-1:0] room_o,
+    output logic                     init_done_o
 );
 
   // Store and read engine
@@ -58,6 +60,7 @@ module gd_ibuf
 
   // Credit manager
   logic                     credit_up;
+  logic                     credit_open;
   units_t     [NUM_VLS-1:0] reserve;
 
   gd_ibuf_store u_store (
@@ -136,6 +139,7 @@ module gd_ibuf
       .tok_ret_i   (tok_ret_i),
       .credit_o    (credit_o),
       .up_o        (credit_up),
+      .open_o      (credit_open),
       .reserve_o   (reserve)
   );
 
@@ -145,6 +149,82 @@ module gd_ibuf
   end
 
   assign init_done_o = store_init_done;
+
+  // Sender's credit as seen here
+  //
+  // rx swallows a packet whose charge the sender could not have held, so a sender that breaks the
+  // credit rule never takes a cell from another packet. We keep the charge of every accepted
+  // packet until its done return and give rx the room left for each VL under the sender's own
+  // rule. A return here precedes the sender's, so a conforming sender always finds room.
+  units_t [NUM_VLS-1:0] owed_q;
+  units_t [NUM_VLS-1:0] owed_d;
+  units_t [NUM_VLS-1:0] spare_q;
+  units_t [NUM_VLS-1:0] spare_d;
+  units_t [NUM_VLS-1:0] room_q;
+  units_t [NUM_VLS-1:0] room_d;
+
+  always_comb begin
+    logic [UNITS_W+4:0] held_sum;
+    logic [UNITS_W+4:0] room_wide;
+    held_sum = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      owed_d[v] = owed_q[v];
+      if (cnt_i.valid && (32'(cnt_i.vl) == v)) begin
+        owed_d[v] = owed_d[v] + cnt_i.num_units;
+      end
+      if (credit_up && link_up_i && done_ret.valid && (32'(done_ret.vl) == v)) begin
+        owed_d[v] = (owed_d[v] > done_ret.num_units) ? owed_d[v] - done_ret.num_units : '0;
+      end
+      if (!credit_open || !link_up_i) begin
+        owed_d[v] = '0;
+      end
+      spare_d[v] = (reserve[v] > owed_d[v]) ? reserve[v] - owed_d[v] : '0;
+      held_sum   = held_sum + (UNITS_W + 5)'(owed_d[v]) + (UNITS_W + 5)'(spare_d[v]);
+    end
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(spare_d[v]);
+      room_d[v] = (room_wide > held_sum) ? units_t'(room_wide - held_sum) : '0;
+      if (!credit_open || !link_up_i) begin
+        room_d[v] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q  <= '0;
+      spare_q <= '0;
+      room_q  <= '0;
+    end else begin
+      owed_q  <= owed_d;
+      spare_q <= spare_d;
+      room_q  <= room_d;
+    end
+  end
+
+  // Take off the packet accepted in the previous cycle, which room_q does not hold yet. It costs
+  // its own VL its whole charge and the others whatever it takes beyond its VL's spare reserve.
+  always_comb begin
+    units_t spare_used;
+    units_t step;
+    spare_used = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (32'(cnt_i.vl) == v) begin
+        spare_used = spare_q[v];
+      end
+    end
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      step = '0;
+      if (cnt_i.valid) begin
+        if (32'(cnt_i.vl) == v) begin
+          step = cnt_i.num_units;
+        end else if (cnt_i.num_units > spare_used) begin
+          step = cnt_i.num_units - spare_used;
+        end
+      end
+      room_o[v] = (room_q[v] > step) ? room_q[v] - step : '0;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Receiver invariant: every VL's reserve stays free for it while the link session runs

@@ -20,6 +20,7 @@ module gd_ibuf_credit
     input  vmask_t                tok_ret_i,
     output credit_t               credit_o,
     output logic                  up_o,
+    output logic                  open_o,
     output units_t  [NUM_VLS-1:0] reserve_o
 );
 
@@ -168,6 +169,7 @@ module gd_ibuf_credit
   end
 
   assign up_o      = state_q == ST_UP;
+  assign open_o    = (state_q == ST_ADVERTISE) || (state_q == ST_UP);
   assign reserve_o = reserve_q;
 
   `GD_ASSERT(a_silent_when_down, !link_up_i |-> !credit_o.valid)

@@ -9,21 +9,22 @@
 module gd_rx
   import gd_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // Broadcast structs, of which only a few fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t       cfg_i,
-    input  rc_state_t  rc_i,
+    input  cfg_t                     cfg_i,
+    input  rc_state_t                rc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  flit_t      flit_i,
-    input  logic       link_up_i,
-    output wr_t        wr_o,
-    output ret_t       ret_o,
-    output hp_t        hp_o,
-    output start_t     start_o,
-    output cnt_evt_t   cnt_o,
-    output cause_vec_t cause_o
+    input  flit_t                    flit_i,
+    input  logic                     link_up_i,
+    input  units_t     [NUM_VLS-1:0] room_i,
+    output wr_t                      wr_o,
+    output ret_t                     ret_o,
+    output hp_t                      hp_o,
+    output start_t                   start_o,
+    output cnt_evt_t                 cnt_o,
+    output cause_vec_t               cause_o
 );
 
   typedef enum logic [1:0] {
@@ -70,6 +71,7 @@ module gd_rx
   logic             length_ok;
   logic             vl_ok;
   logic             epoch_ok;
+  logic             fits;
   flits_t           hdr_flits;
   units_t           hdr_units;
   epoch_t           next_epoch;
@@ -83,6 +85,15 @@ module gd_rx
   assign epoch_ok = rc_i.active ? (hdr.epoch == rc_i.target_epoch) : (hdr.epoch == next_epoch);
   assign hdr_flits = pkt_flits(hdr.length);
   assign hdr_units = pkt_units(hdr.length);
+
+  always_comb begin
+    fits = 1'b0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (32'(hdr.vl) == v) begin
+        fits = hdr_units <= room_i[v];
+      end
+    end
+  end
 
   // A flit in the first cycle of link-up is ignored, because the sender cannot have credit or a
   // start request yet, and that keeps the link-up marker alone in its cycle.
@@ -160,7 +171,7 @@ module gd_rx
 
       case (hdr.kind)
         KIND_UC, KIND_MC: begin
-          if (length_ok && vl_ok && !open_cut) begin
+          if (length_ok && vl_ok && !open_cut && fits) begin
             wr_d.valid      = 1'b1;
             wr_d.sop        = 1'b1;
             wr_d.eop        = flit_eop_q || (hdr_flits == flits_t'(1));
@@ -190,10 +201,14 @@ module gd_rx
             end
           end else begin
             // Swallowed: return the charge the sender took for it
-            ret_d.valid        = vl_ok;
-            ret_d.vl           = hdr.vl;
-            ret_d.num_units    = hdr_units;
-            cause_d[CAUSE_MTU] = 1'b1;
+            ret_d.valid     = vl_ok;
+            ret_d.vl        = hdr.vl;
+            ret_d.num_units = hdr_units;
+            if (length_ok && vl_ok && !open_cut) begin
+              cause_d[CAUSE_OVERRUN] = 1'b1;
+            end else begin
+              cause_d[CAUSE_MTU] = 1'b1;
+            end
           end
         end
 
@@ -352,5 +367,6 @@ module gd_rx
   `GD_COVER(c_late_eop, cause_o[CAUSE_LATE_EOP])
   `GD_COVER(c_early_eop, cause_o[CAUSE_EARLY_EOP])
   `GD_COVER(c_link_trunc, cause_o[CAUSE_LINK_TRUNC])
+  `GD_COVER(c_overrun, cause_o[CAUSE_OVERRUN])
 
 endmodule

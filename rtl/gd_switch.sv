@@ -69,6 +69,7 @@ module gd_switch
   // Per-port wiring
   wr_t [NUM_PORTS-1:0] ib_wr;
   ret_t [NUM_PORTS-1:0] rx_ret;
+  units_t [NUM_PORTS-1:0][NUM_VLS-1:0] rx_room;
   hp_t [NUM_PORTS-1:0] hp;
   start_t [NUM_PORTS-1:0] rx_start;
   cnt_evt_t [NUM_PORTS-1:0] cnt_in;
@@ -129,6 +130,7 @@ module gd_switch
         .rc_i     (rc_state),
         .flit_i   (rx_flit_i[p]),
         .link_up_i(link_up_i[p]),
+        .room_i   (rx_room[p]),
         .wr_o     (ib_wr[p]),
         .ret_o    (rx_ret[p]),
         .hp_o     (hp[p]),
@@ -191,6 +193,7 @@ module gd_switch
         .link_up_i  (link_up_i[p]),
         .wr_i       (ib_wr[p]),
         .ret_i      (rx_ret[p]),
+        .cnt_i      (cnt_in[p]),
         .tok_ret_i  (tok_ret[p]),
         .hcell_o    (ib_hcell[p]),
         .grant_i    (grant[p]),
@@ -201,6 +204,7 @@ module gd_switch
         .depart_o   (ib_depart[p]),
         .credit_o   (rx_credit_o[p]),
         .cause_o    (ib_cause[p]),
+        .room_o     (rx_room[p]),
         .init_done_o(ibuf_init_done[p])
     );
 

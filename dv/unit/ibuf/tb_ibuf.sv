@@ -17,6 +17,7 @@ module tb_ibuf;
       .link_up_i  (bus.link_up),
       .wr_i       (bus.wr),
       .ret_i      (bus.ret),
+      .cnt_i      ('0),
       .tok_ret_i  (bus.tok_ret),
       .hcell_o    (bus.hcell),
       .grant_i    (bus.grant),
@@ -27,6 +28,7 @@ module tb_ibuf;
       .depart_o   (bus.depart),
       .credit_o   (bus.credit),
       .cause_o    (bus.cause),
+      .room_o     (),
       .init_done_o(bus.init_done)
   );
 
