@@ -1,8 +1,9 @@
 // Receiver of one port. Flits are registered on arrival and classified at each first flit: a
 // legal data packet is written to the input buffer and sends one header-path entry, tokens turn
-// into start events or in-order token markers, and a malformed packet is swallowed with its credit
-// charge returned at once. The packet ends where its eop or its length comes first, and a link that
-// falls closes the open packet and sends a link-down marker behind every earlier entry.
+// into start events or in-order token markers, and a malformed packet, or one whose charge exceeds
+// the credit ibuf reports left on its VL, is swallowed with its charge returned at once. The
+// packet ends where its eop or its length comes first, and a link that falls closes the open
+// packet and sends a link-down marker behind every earlier entry.
 
 `include "gd_assert.svh"
 
