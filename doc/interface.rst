@@ -75,7 +75,10 @@ register bit, held low until the initialization sweep has ended and while the po
 service during a reconfiguration (see below). When ``link_up_i`` falls, both ends clear their
 credit state. Flits and credit messages of a port whose link is down are ignored. Every packet
 already granted to an output whose link goes down is dropped there, including its flits that
-arrive after the link is back up, because its credit belonged to the earlier link session.
+arrive after the link is back up, because its credit belonged to the earlier link session. Such a
+packet is counted as DEAD_OUT on its input port when none of its copies has put its first flit
+into an output queue, because its output died after the arrival and head checks had passed it.
+A multicast packet with a copy on a live output is not counted.
 
 Packet format
 -------------

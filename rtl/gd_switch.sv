@@ -91,6 +91,9 @@ module gd_switch
   rd_issue_t [NUM_PORTS-1:0] rd_issue;
   xb_flit_t [NUM_PORTS-1:0] xb_flit;
   xb_issue_t [NUM_PORTS-1:0] xb_issue;
+  pmask_t [NUM_PORTS-1:0] xb_src;
+  pmask_t tx_head_lost;
+  pmask_t out_lost;
   pmask_t tx_room;
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
   debit_t [NUM_PORTS-1:0] debit;
@@ -166,6 +169,7 @@ module gd_switch
         .head_i       (voq_head[p]),
         .deq_i        (deq[p]),
         .hol_wait_i   (hol_wait[p]),
+        .out_lost_i   (out_lost[p]),
         .hoq_discard_o(hoq_discard[p]),
         .cause_o      (drop_cause[p])
     );
@@ -242,8 +246,28 @@ module gd_switch
       .rd_i   (rd_flit),
       .issue_i(rd_issue),
       .flit_o (xb_flit),
+      .src_o  (xb_src),
       .issue_o(xb_issue)
   );
+
+  // A packet granted to outputs whose links have since gone down is dropped by their tx units. It
+  // counts as DEAD_OUT on its input only when no output took its first flit, because a multicast
+  // copy that went out elsewhere is not a dropped packet.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      logic lost;
+      logic taken;
+      lost  = 1'b0;
+      taken = 1'b0;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (xb_src[o][i] && xb_flit[o].valid && xb_flit[o].sop) begin
+          lost  = lost | tx_head_lost[o];
+          taken = taken | !tx_head_lost[o];
+        end
+      end
+      out_lost[i] = lost & !taken;
+    end
+  end
 
   // Output side, one slice per port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_out
@@ -270,6 +294,7 @@ module gd_switch
         .tx_credit_i (tx_credit_i[p]),
         .tx_flit_o   (tx_flit_o[p]),
         .port_en_o   (port_en_o[p]),
+        .head_lost_o (tx_head_lost[p]),
         .cnt_o       (cnt_out[p])
     );
   end

@@ -35,6 +35,7 @@ module gd_tx
     input  credit_t                              tx_credit_i,
     output flit_t                                tx_flit_o,
     output logic                                 port_en_o,
+    output logic                                 head_lost_o,
     output cnt_evt_t                             cnt_o
 );
 
@@ -142,6 +143,7 @@ module gd_tx
   assign arrive_drop = !link_up_i | (flit_i.sop ? (dead_q != '0) :
                                                   (arrival_open_q & arrival_drop_q));
   assign accept = arrive & !arrive_drop;
+  assign head_lost_o = arrive_head & arrive_drop;
   assign granted_d = granted_q + PKT_CNT_W'(debit_i.valid) - PKT_CNT_W'(arrive_head);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
