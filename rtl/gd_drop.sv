@@ -26,7 +26,7 @@ module gd_drop
     /* verilator lint_on UNUSEDSIGNAL */
     input  deq_t                   deq_i,
     input  logic       [NUM_Q-1:0] hol_wait_i,
-    input  logic                   out_lost_i,
+    input  logic       [ PORT_W:0] out_lost_i,
     output logic       [NUM_Q-1:0] hoq_discard_o,
     output cause_vec_t             cause_o
 );
@@ -188,23 +188,23 @@ module gd_drop
 
   // A FAULTY or DEAD_OUT pulse can come from the arrival filter, from a head and, for DEAD_OUT,
   // from tx in one cycle, so all but one are held back and sent in later free cycles.
-  logic     [1:0] event_arrival;
-  logic     [1:0] event_head;
-  logic     [1:0] event_out;
-  logic           out_lost_q;
-  backlog_t [1:0] backlog_q;
-  logic     [1:0] merged;
+  logic     [     1:0] event_arrival;
+  logic     [     1:0] event_head;
+  backlog_t [     1:0] event_out;
+  logic     [PORT_W:0] out_lost_q;
+  backlog_t [     1:0] backlog_q;
+  logic     [     1:0] merged;
 
   assign event_arrival[0] = is_pkt && all_faulty;
   assign event_arrival[1] = is_pkt && all_dead;
   assign event_head[0] = head_counted && head_cause == HEAD_FAULTY;
   assign event_head[1] = head_counted && head_cause == HEAD_DEAD;
-  assign event_out[0] = 1'b0;
-  assign event_out[1] = out_lost_q;
+  assign event_out[0] = '0;
+  assign event_out[1] = backlog_t'(out_lost_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_lost_q <= 1'b0;
+      out_lost_q <= '0;
     end else begin
       out_lost_q <= out_lost_i;
     end
@@ -214,7 +214,7 @@ module gd_drop
     backlog_t total;
 
     assign total = backlog_q[c] + backlog_t'(event_arrival[c]) + backlog_t'(event_head[c]) +
-        backlog_t'(event_out[c]);
+        event_out[c];
     assign merged[c] = (total != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -93,7 +93,9 @@ module gd_switch
   xb_issue_t [NUM_PORTS-1:0] xb_issue;
   pmask_t [NUM_PORTS-1:0] xb_src;
   pmask_t tx_head_lost;
-  pmask_t out_lost;
+  pmask_t [NUM_PORTS-1:0] tx_flushed;
+  pmask_t [NUM_PORTS-1:0] sole_src;
+  logic [NUM_PORTS-1:0][PORT_W:0] out_lost;
   pmask_t tx_room;
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
   debit_t [NUM_PORTS-1:0] debit;
@@ -253,19 +255,37 @@ module gd_switch
   // A packet granted to outputs whose links have since gone down is dropped by their tx units. It
   // counts as DEAD_OUT on its input only when no output took its first flit, because a multicast
   // copy that went out elsewhere is not a dropped packet.
+  // A head that tx had queued but not sent when the link fell is counted in the same way, but
+  // only for a packet with no other output, since its copies are no longer tracked together.
   always_comb begin
+    pmask_t multi;
+    pmask_t seen;
+    multi = '0;
+    seen  = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      if (xb_flit[o].valid) begin
+        multi = multi | (seen & xb_src[o]);
+        seen  = seen | xb_src[o];
+      end
+    end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      sole_src[o] = (xb_flit[o].valid && xb_flit[o].sop) ? (xb_src[o] & ~multi) : '0;
+    end
+
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       logic lost;
       logic taken;
-      lost  = 1'b0;
-      taken = 1'b0;
+      lost        = 1'b0;
+      taken       = 1'b0;
+      out_lost[i] = '0;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         if (xb_src[o][i] && xb_flit[o].valid && xb_flit[o].sop) begin
           lost  = lost | tx_head_lost[o];
           taken = taken | !tx_head_lost[o];
         end
+        out_lost[i] = out_lost[i] + (PORT_W + 1)'(tx_flushed[o][i]);
       end
-      out_lost[i] = lost & !taken;
+      out_lost[i] = out_lost[i] + (PORT_W + 1)'(lost & !taken);
     end
   end
 
@@ -280,6 +300,7 @@ module gd_switch
         .sl2vl_i     ({sl2vl[1][p], sl2vl[0][p]}),
         .epoch_i     (rc_state.target_epoch),
         .flit_i      (xb_flit[p]),
+        .sole_src_i  (sole_src[p]),
         .issue_i     (xb_issue[p]),
         .room_o      (tx_room[p]),
         .debit_i     (debit[p]),
@@ -295,6 +316,7 @@ module gd_switch
         .tx_flit_o   (tx_flit_o[p]),
         .port_en_o   (port_en_o[p]),
         .head_lost_o (tx_head_lost[p]),
+        .flushed_o   (tx_flushed[p]),
         .cnt_o       (cnt_out[p])
     );
   end

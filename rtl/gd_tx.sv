@@ -21,6 +21,7 @@ module gd_tx
     input  vl_t       [        1:0][NUM_SLS-1:0] sl2vl_i,
     input  epoch_t                               epoch_i,
     input  xb_flit_t                             flit_i,
+    input  pmask_t                               sole_src_i,
     input  xb_issue_t                            issue_i,
     output logic                                 room_o,
     input  debit_t                               debit_i,
@@ -36,6 +37,7 @@ module gd_tx
     output flit_t                                tx_flit_o,
     output logic                                 port_en_o,
     output logic                                 head_lost_o,
+    output pmask_t                               flushed_o,
     output cnt_evt_t                             cnt_o
 );
 
@@ -58,6 +60,8 @@ module gd_tx
 
   typedef struct packed {
     fbytes_t    bytes;
+    logic       sole;
+    port_t      src;
     logic       sop;
     logic       eop;
     flit_data_t data;
@@ -117,6 +121,7 @@ module gd_tx
 
   logic push;
   entry_t push_entry;
+  port_t src_port;
 
   assign issue = issue_i.valid;
   assign arrive = flit_i.valid;
@@ -233,6 +238,8 @@ module gd_tx
       push_entry.data[HDR_W-1:0] = token_hdr;
     end else begin
       push_entry.bytes = arrive_bytes;
+      push_entry.sole  = flit_i.sop && (sole_src_i != '0);
+      push_entry.src   = src_port;
       push_entry.sop   = flit_i.sop;
       push_entry.eop   = flit_i.eop;
       push_entry.data  = rewritten;
@@ -255,6 +262,55 @@ module gd_tx
       .data_o (head),
       .count_o(fifo_count)
   );
+
+  // Heads of packets with no other output, queued here but not sent, are dropped with the FIFO
+  // when the link falls. We keep their count per input and report them one per cycle, so that drop
+  // counts each as DEAD_OUT on its input.
+  logic [NUM_PORTS-1:0][FIFO_CNT_W-1:0] queued_q;
+  logic [NUM_PORTS-1:0][FIFO_CNT_W-1:0] flushed_q;
+
+  always_comb begin
+    src_port = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (sole_src_i[i]) begin
+        src_port = port_t'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q  <= '0;
+      flushed_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        logic [FIFO_CNT_W-1:0] queued;
+        queued = queued_q[i];
+        if (accept && push_entry.sole && (32'(src_port) == i)) begin
+          queued = queued + 1'b1;
+        end
+        if (send && head.sole && (32'(head.src) == i)) begin
+          queued = queued - 1'b1;
+        end
+        if (flushed_q[i] != '0) begin
+          flushed_q[i] <= flushed_q[i] - 1'b1;
+        end
+        if (!link_up_i) begin
+          queued = '0;
+          if (queued_q[i] != '0) begin
+            flushed_q[i] <= flushed_q[i] + queued_q[i] - FIFO_CNT_W'(flushed_q[i] != '0);
+          end
+        end
+        queued_q[i] <= queued;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      flushed_o[i] = flushed_q[i] != '0;
+    end
+  end
 
   assign tx_flit_o.valid = head_valid;
   assign tx_flit_o.sop   = head.sop;
@@ -385,6 +441,8 @@ module gd_tx
   `GD_ASSERT(a_header_was_granted, arrive_head |-> (granted_q != '0))
   `GD_ASSERT(a_granted_no_overflow, debit_i.valid |-> (granted_q != '1 || arrive_head))
   `GD_ASSERT(a_fifo_no_overflow, push |-> (32'(fifo_count) < FIFO_DEPTH))
+  `GD_ASSERT(a_sole_head_queued, send && head.sole |-> queued_q[head.src] != '0)
+  `GD_ASSERT(a_sole_one_input, $onehot0(sole_src_i))
   `GD_ASSERT(a_token_at_boundary, token_write |-> !arrival_open_q)
   `GD_ASSERT(a_token_has_credit, tok_write |-> ((tok_pick & ~tok_credit) == '0))
   `GD_ASSERT(a_start_before_token, tok_write |-> (start_seen_q && start_epoch_q == epoch_i))
