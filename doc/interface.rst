@@ -72,13 +72,15 @@ Link state
 The link layer brings a link up only while both of its ends assert their port enable, so
 ``link_up_i`` of a port rises only while ``port_en_o`` is high. ``port_en_o`` is the PORT_EN
 register bit, held low until the initialization sweep has ended and while the port is held out of
-service during a reconfiguration (see below). When ``link_up_i`` falls, both ends clear their
-credit state. Flits and credit messages of a port whose link is down are ignored. Every packet
-already granted to an output whose link goes down is dropped there, including its flits that
-arrive after the link is back up, because its credit belonged to the earlier link session. Such a
-packet is counted as DEAD_OUT on its input port when none of its copies has put its first flit
-into an output queue, because its output died after the arrival and head checks had passed it.
-A multicast packet with a copy on a live output is not counted.
+service during a reconfiguration (see below). When ``link_up_i`` falls, both ends clear their credit
+state. Flits and credit messages of a port whose link is down are ignored. Every packet already
+granted to an output whose link goes down is dropped there, including its flits that arrive after
+the link is back up, because its credit belonged to the earlier link session. Such a packet is
+counted as DEAD_OUT on its input port when its first flit has not gone onto any link, because its
+output died after the arrival and head checks had passed it. A multicast packet with more than one
+output is counted only when the first flit of every copy is dropped as it reaches its output, so a
+copy that is already queued at an output when that link falls is lost without a count, and so is a
+packet whose other copies leave.
 
 Packet format
 -------------
@@ -213,7 +215,8 @@ LATE_EOP       length reached before eop; later flits of the packet ignored     
 LINK_TRUNC     input link down in the middle of a packet                        truncated
 NO_ROUTE       invalid unicast entry or empty multicast mask                    dropped
 FAULTY         old packet whose outputs are all in the FAULTY mask              dropped
-DEAD_OUT       every output of the packet has its link down                     dropped
+DEAD_OUT       every output of the packet has its link down, before or after    dropped
+               its grant (see Link state)
 HOQ            head of a queue waited longer than HOQ_LIMIT for credit or       dropped
                arbitration
 TOKEN_EPOCH    reconfiguration token with an unexpected epoch                   discarded

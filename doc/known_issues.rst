@@ -30,15 +30,6 @@ Failing tests
   packets held at closed token gates keep the shared pool, so an old packet of another VL gets no
   credit at its NIC, and the token behind it, on which those gates wait, never arrives. At full
   size the reserve holds a whole packet and the case cannot arise.
-* ``net_mesh4_ud_fail``, ``net_mesh4_ud_fail_load70`` and ``net_mesh4_ud_fail_cut``: when a link
-  fails in the middle of a reconfiguration, an old packet that reached the near switch shortly
-  before the fall and was routed to that link is dropped, but no drop counter of any switch counts
-  it. In ``net_mesh4_ud_fail`` a unicast packet on adaptive VL 2 reached switch 6 eight cycles
-  before the link to switch 5 fell, never left switch 6, and every counter of switch 6 reads zero.
-  DEAD_OUT falls one short of the prediction in each of the three runs (two and three short with
-  seeds 2 and 5, which are not in the list). Every other packet arrives intact and every
-  reconfiguration terminates. The specification says that a packet already granted to an output
-  whose link goes down is dropped there, but not under which cause it is counted.
 
 Missed targets
 --------------

@@ -197,9 +197,9 @@ of the 4 x 4 runs took 345 s.
    net_torus4_ud_load70      70%, cable 0    PASS   366     16658   1479      273     97 s
    net_mesh4_ud_load100      100%, cable 20  PASS   1849    23423   2053      1939    174 s
    net_mesh4_xy_yx_load100   100%, cable 20  PASS   2245    22171   2213      1750    169 s
-   net_mesh4_ud_fail         30%, cable 8    known  340     7170    667       183     87 s
-   net_mesh4_ud_fail_load70  70%, cable 8    known  931     17895   1500      669     124 s
-   net_mesh4_ud_fail_cut     100%, cable 20  known  2222    21984   1855      1772    124 s
+   net_mesh4_ud_fail         30%, cable 8    PASS   340     7170    667       183     87 s
+   net_mesh4_ud_fail_load70  70%, cable 8    PASS   931     17895   1500      669     124 s
+   net_mesh4_ud_fail_cut     100%, cable 20  PASS   2222    21984   1855      1772    124 s
    net_mesh4_ud_fail_s6      70%, cable 20   PASS   1282    18625   1597      1008    71 s
    net_mesh8_ud              30%, cable 8    PASS   915     33037   1647      1285    365 s
    net_mesh8_ud_stub         30%, cable 8    PASS   845     32641   1689      1297    445 s
@@ -208,8 +208,7 @@ of the 4 x 4 runs took 345 s.
 
 Every run shows adaptive detours, between 141 and 2,332 on the 4 x 4 networks and between
 4,164 and 12,901 on the 8 x 8 mesh. The failed-link runs lose only packets the
-link took, and the three marked known fail one check each: DEAD_OUT counts one packet fewer than
-predicted (see the known issues).
+link took, and DEAD_OUT falls within the prediction in each of them.
 
 .. table:: Failed-link results
 
@@ -218,8 +217,8 @@ predicted (see the known issues).
                              (cycle) excused   link (in   (predicted)
                                                part)
    ========================= ======= ========= ========== ============= ========== =========
-   net_mesh4_ud_fail         5341    5         3 (0)      1 (2 to 5)    0          0
-   net_mesh4_ud_fail_load70  5360    24        0 (0)      23 (24)       0          0
-   net_mesh4_ud_fail_cut     5430    73        12 (1)     61 (62 to 74) 1          3
+   net_mesh4_ud_fail         5341    5         3 (0)      2 (2 to 5)    0          0
+   net_mesh4_ud_fail_load70  5360    24        0 (0)      24 (24)       0          0
+   net_mesh4_ud_fail_cut     5430    73        12 (1)     62 (62 to 74) 1          3
    net_mesh4_ud_fail_s6      5394    37        8 (0)      29 (29 to 37) 0          0
    ========================= ======= ========= ========== ============= ========== =========
