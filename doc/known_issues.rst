@@ -78,6 +78,14 @@ Missed targets
 Open checks
 -----------
 
+* The credit check at the first flit of a data packet has not been synthesized. rx compares the
+  charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the
+  previous cycle off a registered room, so about three adder levels sit in front of rx's packet
+  state. The per-VL room itself is a sum over the VLs within one cycle in ibuf.
+* A multicast packet with several outputs can be lost without a count when their links fall
+  while the first flit of one copy is queued in tx and that of another is still on its way. The
+  interface specification allows this (see Link state), but it is a lost packet that no counter
+  shows, and no test makes the case.
 * Mutants m03 (tx, reset value of the pool valid bit) and m06 (voq, reset value of the route FIFO
   read pointer) survive. Both are equivalent at the switch level by reasoning, but neither is
   proved, and the two waivers allowed are used by m10 and m22.
