@@ -252,11 +252,13 @@ module gd_switch
       .issue_o(xb_issue)
   );
 
+  // DEAD_OUT after the grant
+  //
   // A packet granted to outputs whose links have since gone down is dropped by their tx units. It
-  // counts as DEAD_OUT on its input only when no output took its first flit, because a multicast
-  // copy that went out elsewhere is not a dropped packet.
-  // A head that tx had queued but not sent when the link fell is counted in the same way, but
-  // only for a packet with no other output, since its copies are no longer tracked together.
+  // counts on its input only when no output took its first flit, because a multicast copy that
+  // went out elsewhere is not a dropped packet. A head that tx had queued but not sent when the
+  // link fell is counted too, but only for a packet with no other output, because the copies of a
+  // multicast packet are not tracked together once they are queued.
   always_comb begin
     pmask_t multi;
     pmask_t seen;
