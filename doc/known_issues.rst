@@ -24,29 +24,12 @@ Failing tests
   with 3 of its 33 (full) or 65 (network) flits. This follows the interface specification, which
   treats any sop inside an open packet that way, while the design allows a token of another VL
   there. The specification has to settle which holds.
-* ``top_credit_overrun_net`` and ``top_credit_overrun_full``: a NIC that ignores the credit rule
-  floods a stalled output until its flits find no free cell. The flits are counted as OVERRUN (246
-  at the network build, 1018 at full size), but assertions fail in ibuf (``a_no_overrun``,
-  ``a_head_kept``, ``a_receiver_invariant``), the read engine (``a_within_length``), voq
-  (``a_rt_fifo_no_overflow``) and the downstream credit counters (``a_return_covered``). After
-  the output is released and the NIC's link is cycled, packets from that port leave on outputs
-  and VLs outside their output sets and the switch returns more credit than the NIC holds. The
-  interface specification has a lost flit counted and nothing else disturbed.
 * ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
   units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
   size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New
   packets held at closed token gates keep the shared pool, so an old packet of another VL gets no
   credit at its NIC, and the token behind it, on which those gates wait, never arrives. At full
   size the reserve holds a whole packet and the case cannot arise.
-* ``net_mesh4_ud_fail``, ``net_mesh4_ud_fail_load70`` and ``net_mesh4_ud_fail_cut``: when a link
-  fails in the middle of a reconfiguration, an old packet that reached the near switch shortly
-  before the fall and was routed to that link is dropped, but no drop counter of any switch counts
-  it. In ``net_mesh4_ud_fail`` a unicast packet on adaptive VL 2 reached switch 6 eight cycles
-  before the link to switch 5 fell, never left switch 6, and every counter of switch 6 reads zero.
-  DEAD_OUT falls one short of the prediction in each of the three runs (two and three short with
-  seeds 2 and 5, which are not in the list). Every other packet arrives intact and every
-  reconfiguration terminates. The specification says that a packet already granted to an output
-  whose link goes down is dropped there, but not under which cause it is counted.
 
 Missed targets
 --------------
@@ -95,6 +78,14 @@ Missed targets
 Open checks
 -----------
 
+* The credit check at the first flit of a data packet has not been synthesized. rx compares the
+  charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the
+  previous cycle off a registered room, so about three adder levels sit in front of rx's packet
+  state. The per-VL room itself is a sum over the VLs within one cycle in ibuf.
+* A multicast packet with several outputs can be lost without a count when their links fall
+  while the first flit of one copy is queued in tx and that of another is still on its way. The
+  interface specification allows this (see Link state), but it is a lost packet that no counter
+  shows, and no test makes the case.
 * Mutants m03 (tx, reset value of the pool valid bit) and m06 (voq, reset value of the route FIFO
   read pointer) survive. Both are equivalent at the switch level by reasoning, but neither is
   proved, and the two waivers allowed are used by m10 and m22.
