@@ -22,6 +22,14 @@ tool-versions:
 
 # Synthesis: top, file list, SDC, output folder, threads, modules kept as black boxes
 SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(6)
+SYNTH_SCRIPTS := tools/synth.tcl tools/common.tcl
+
+# Timing of netlists linked under a top: top, SDC, output folder, netlists
+TIMING_RUN = gatesyn tools/timing.tcl $(1) $(2) $(3) $(4)
+TIMING_SCRIPTS := tools/timing.tcl tools/common.tcl
+
+# Reader of the timing reports: the switch-wide folder first, whose negative slack fails
+TIMING_CHECK = python3 tools/check_timing.py
 
 # Layout: the stock OpenROAD flow on the router, in folder $(1), from netlist $(2) of module $(3)
 PNR_RUN = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
