@@ -86,21 +86,36 @@ net8:
 	@mkdir -p $(BUILD)/net8
 	SIM="$(SIM)" BUILD="$(BUILD)/net8" JOBS=2 bash dv/run_tests.sh dv/net/list_8x8.txt
 
-# Full-size synthesis, unit by unit and then the top with the units as black boxes
+# Full-size synthesis, unit by unit and then the top with the units as black boxes. The unit
+# netlists are then linked under the top netlist and timed as one switch, and the check fails
+# on that run's negative setup slack or on any report it cannot read.
 SYNTH_UNITS := gd_rx gd_route gd_drop gd_voq gd_ibuf gd_alloc gd_xbar gd_tx gd_reconf gd_csr
 SYNTH_THREADS ?= 4
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_INPUTS := $(RTL_SV) rtl/gd_assert.svh syn/gd_switch.sdc syn/gd_switch_macros.f $(SYNTH_SCRIPTS)
+SYNTH_NETLISTS := $(SYNTH_DIR)/gd_switch_top/netlist.v \
+  $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)
 
-synth:
-	@mkdir -p $(BUILD)/synth
-	$(foreach u,$(SYNTH_UNITS),$(call SYNTH_RUN,$(u),syn/gd_switch_macros.f,syn/gd_switch.sdc,$(BUILD)/synth/$(u),$(SYNTH_THREADS)) &&) true
-	$(call SYNTH_RUN,gd_switch,syn/gd_switch_macros.f,syn/gd_switch.sdc,$(BUILD)/synth/gd_switch_top,$(SYNTH_THREADS),"$(SYNTH_UNITS)")
+synth: $(SYNTH_DIR)/switch/wns.rpt
+	$(TIMING_CHECK) $(addprefix $(SYNTH_DIR)/,switch switch/ideal_broadcast $(SYNTH_UNITS) gd_switch_top)
+
+$(SYNTH_DIR)/%/netlist.v: $(SYNTH_INPUTS)
+	$(call SYNTH_RUN,$*,syn/gd_switch_macros.f,syn/gd_switch.sdc,$(SYNTH_DIR)/$*,$(SYNTH_THREADS))
+
+$(SYNTH_DIR)/gd_switch_top/netlist.v: $(SYNTH_INPUTS)
+	$(call SYNTH_RUN,gd_switch,syn/gd_switch_macros.f,syn/gd_switch.sdc,$(SYNTH_DIR)/gd_switch_top,$(SYNTH_THREADS),"$(SYNTH_UNITS)")
+
+TIMING_SDC := syn/gd_switch.sdc syn/gd_switch_prelayout.sdc
+
+$(SYNTH_DIR)/switch/wns.rpt: $(SYNTH_NETLISTS) $(TIMING_SDC) $(TIMING_SCRIPTS)
+	$(call TIMING_RUN,gd_switch,"$(TIMING_SDC)",$(SYNTH_DIR)/switch,$(SYNTH_NETLISTS))
 
 # Layout and equivalence of the routed netlists, unit by unit at full size, outside CI. The
 # pin-bound units need a lower core utilization than the configuration's default.
 PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_ibuf gd_voq
 
-pnr: synth
-	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(BUILD)/synth/$(u)/$(u).v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(BUILD)/synth/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
+pnr: $(foreach u,$(PNR_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)
+	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(SYNTH_DIR)/$(u)/netlist.v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(SYNTH_DIR)/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
 
 # Murphi models of the token protocol, outside CI
 model:
