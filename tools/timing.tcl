@@ -26,8 +26,19 @@ foreach sdc_file $sdc_files {
   read_sdc $sdc_file
 }
 
+# Slew and load limits are left out, since nets between units have no buffers yet
+proc write_path_reports {out_dir} {
+  report_checks -path_count 20 -group_path_count 20 -format full -digits 1 > $out_dir/timing.rpt
+  report_checks -path_count 200 -format end > $out_dir/endpoints.rpt
+  report_checks -from [all_registers] -to [all_registers] -path_count 20 -format full -digits 1 \
+    > $out_dir/reg2reg.rpt
+  report_worst_slack -max > $out_dir/wns.rpt
+  report_wns >> $out_dir/wns.rpt
+  report_tns >> $out_dir/wns.rpt
+}
+
 report_cell_usage > $out_dir/cells.rpt
-write_timing_reports $out_dir
+write_path_reports $out_dir
 
 # Top nets that one unit drives into many others have no buffer tree before layout, so the same
 # reports are written again with those nets ideal. The truth lies between the two, and only the
@@ -57,4 +68,4 @@ foreach net [get_nets *] {
 puts "timing: [llength $broadcast] nets from one unit to others with a fan-out over 64"
 set_ideal_net $broadcast
 file mkdir $out_dir/ideal_broadcast
-write_timing_reports $out_dir/ideal_broadcast
+write_path_reports $out_dir/ideal_broadcast
