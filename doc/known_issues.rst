@@ -28,14 +28,22 @@ Missed targets
   size. Two backlog caps were tried (640 and 768 bytes); packets of other VLs granted to the output
   between the last old tail and the token request still go out ahead of the token.
 
-* Timing at 360 MHz is not closed (``make synth``, unit by unit at the slow corner). The allocator
-  misses by 809 ps between its own registers, on the path from the registered debit through the
-  credit subtract and eligibility into the multicast reservation state, and by up to 1019 ps from
-  its inputs (``done_i`` into the VL arbitration and request registers). voq, ibuf, reconf and tx
-  miss by 33 to 155 ps on paths from their inputs, which the layout estimate meets. A flat 4-port
-  build shows a 274 ps path from the allocator's dequeue into drop and the voq link RAM.
-* The full-size switch does not synthesize in one run on this machine (killed at 15.6 GB), so
-  ``make synth`` runs unit by unit and the switch-wide worst slack is not measured.
+* Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
+  switch at the slow corner, and its worst setup slack is -7647 ps. That path runs from the
+  reconfiguration state's current bank, which one cell in reconf drives into 709 pins of 50 units,
+  into the drop counters. Nets between units get their buffer trees only in layout, so this figure
+  overstates the miss.
+* With the 52 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
+  is -1688 ps. That path runs from the read engine's done (1.2 ns deep in ibuf) through the
+  allocator's matching stage, whose dequeue reaches voq 3.2 ns after the clock edge, into the
+  queue flops of voq. The dequeue into voq and drop and the grant into the ibuf count array are
+  one-cycle paths by design, because a queue granted in every cycle needs its refill read in the
+  cycle of the dequeue. A register on the dequeue needs an allocator that judges the third entry
+  of a queue and steps past the grants of the two cycles before.
+* Unit by unit, with the switch's port budgets on every port, the allocator misses by 1019 ps from
+  ``done_i`` and by 809 ps between its own registers, tx by 929 ps from ``link_up_i`` into its
+  FIFO count, and reconf by 104 ps from ``start_i`` into the done counter. voq, ibuf and drop meet
+  with 472, 117 and 216 ps to spare.
 * The layout runs unit by unit at full size. rx, route, tx, reconf and drop route clean with met
   setup and hold at both corners and are proved equal to their RTL. ibuf is left with 288 router
   DRC violations along a macro edge and voq with about 900, and the allocator, crossbar and
