@@ -72,6 +72,7 @@ package gd_net_pkg;
     timed_credit_t credits[$];
     bit            ready_q;
     bit            in_packet;
+    vl_t           in_vl;
 
     // Sender state of the upstream switch as seen at its pins
     int            out[NUM_VLS];
@@ -538,9 +539,17 @@ package gd_net_pkg;
         if (f.eop) w.in_packet = 0;
         return;
       end
-      gd_log::check(!w.in_packet, $sformatf("%s sop inside a packet", w.name()));
-      w.in_packet = !f.eop;
       h = hdr_t'(f.data[HDR_W-1:0]);
+
+      // A one-flit token may go between two flits of another VL's packet
+      if (w.in_packet && f.eop && (h.kind == KIND_TOKEN || h.kind == KIND_START)) begin
+        gd_log::check(h.kind == KIND_START || h.vl != w.in_vl, $sformatf(
+                      "%s vl%0d token inside a packet of its own vl", w.name(), h.vl));
+      end else begin
+        gd_log::check(!w.in_packet, $sformatf("%s sop inside a packet", w.name()));
+        w.in_packet = !f.eop;
+        w.in_vl = h.vl;
+      end
 
       case (h.kind)
         KIND_START: begin
