@@ -18,24 +18,65 @@ Failing tests
   are starved while the backlog drains or whether a head's timer keeps time from before the gate
   opened.
 
+* ``top_token_into_packet_full`` and ``top_token_into_packet_net``: a NIC puts its tokens of the
+  other VLs between two flits of its own long old packet. The switch processes the tokens but ends
+  the packet at the flit before the first token and counts it as EARLY_EOP, so the packet leaves
+  with 3 of its 33 (full) or 65 (network) flits. This follows the interface specification, which
+  treats any sop inside an open packet that way, while the design allows a token of another VL
+  there. The specification has to settle which holds.
+* ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
+  units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
+  size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New
+  packets held at closed token gates keep the shared pool, so an old packet of another VL gets no
+  credit at its NIC, and the token behind it, on which those gates wait, never arrives. At full
+  size the reserve holds a whole packet and the case cannot arise.
+
 Missed targets
 --------------
 
-* The token delay at 80% uniform load exceeds 16 cycles on some seeds: 18 and 19 cycles at full
-  size with seeds 2 and 3 (``top_token_delay_full_s2``), 17 at the network build with seed 6
-  (``top_token_delay_net_s6``), and 31 in the Verilator run of the network build's seed 1, whose
-  random stream differs (so ``top_token_delay_net`` is listed too). Seed 1 gives 9 cycles at full
-  size. Two backlog caps were tried (640 and 768 bytes); packets of other VLs granted to the output
-  between the last old tail and the token request still go out ahead of the token.
+* A token waits for the end of a packet of another VL that is already on the link, so it leaves
+  41 cycles (full size) or 100 cycles (network build) after the last old tail of its input when a
+  packet of 4116 bytes goes to a receiver at line rate (``top_token_overtake_*`` and
+  ``top_token_mid_packet_*``), and up to 63 cycles in the token delay test at 80% load with
+  packets of 276 to 4116 bytes (``top_token_delay_long_full``). The target is 16 cycles.
 
-* Timing at 360 MHz is not closed (``make synth``, unit by unit at the slow corner). The allocator
-  misses by 809 ps between its own registers, on the path from the registered debit through the
-  credit subtract and eligibility into the multicast reservation state, and by up to 1019 ps from
-  its inputs (``done_i`` into the VL arbitration and request registers). voq, ibuf, reconf and tx
-  miss by 33 to 155 ps on paths from their inputs, which the layout estimate meets. A flat 4-port
-  build shows a 274 ps path from the allocator's dequeue into drop and the voq link RAM.
-* The full-size switch does not synthesize in one run on this machine (killed at 15.6 GB), so
-  ``make synth`` runs unit by unit and the switch-wide worst slack is not measured.
+* Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
+  cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
+  per cycle and all of them enter, but over a window of 3000 cycles the outputs carry 47,936 of
+  48,000 packets at full size (0.9987), 14,958 of 15,000 at the network build (0.9972) and 11,973 of
+  12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
+  window, so at least 2998 per port.
+
+* The token delay at 80% uniform load exceeds 16 cycles on five of the ten seeds at full size and
+  on one of ten at the network build (``top_token_delay_full_s*``, ``top_token_delay_net_s*``,
+  worst delay per seed below). It was 31 cycles in the Verilator run of the network build's seed 1,
+  whose random stream differs, so ``top_token_delay_net`` is listed too. Two backlog caps were
+  tried (640 and 768 bytes). Packets of other VLs granted to the output between the last old tail
+  and the token request still go out ahead of the token.
+
+  ============ == == == == == == == == == ==
+  seed         1  2  3  4  5  6  7  8  9  10
+  ============ == == == == == == == == == ==
+  full size    9  18 19 17 25 12 10 20 14 16
+  network      14 10 6  11 9  17 9  12 12 9
+  ============ == == == == == == == == == ==
+
+* Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
+  switch at the slow corner, and its worst setup slack is -7647 ps. That path runs from the
+  reconfiguration state's current bank, which one cell in reconf drives into 709 pins of 50 units,
+  into the drop counters. Nets between units get their buffer trees only in layout, so this figure
+  overstates the miss.
+* With the 52 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
+  is -1688 ps. That path runs from the read engine's done (1.2 ns deep in ibuf) through the
+  allocator's matching stage, whose dequeue reaches voq 3.2 ns after the clock edge, into the
+  queue flops of voq. The dequeue into voq and drop and the grant into the ibuf count array are
+  one-cycle paths by design, because a queue granted in every cycle needs its refill read in the
+  cycle of the dequeue. A register on the dequeue needs an allocator that judges the third entry
+  of a queue and steps past the grants of the two cycles before.
+* Unit by unit, with the switch's port budgets on every port, the allocator misses by 1019 ps from
+  ``done_i`` and by 809 ps between its own registers, tx by 929 ps from ``link_up_i`` into its
+  FIFO count, and reconf by 104 ps from ``start_i`` into the done counter. voq, ibuf and drop meet
+  with 472, 117 and 216 ps to spare.
 * The layout runs unit by unit at full size. rx, route, tx, reconf and drop route clean with met
   setup and hold at both corners and are proved equal to their RTL. ibuf is left with 288 router
   DRC violations along a macro edge and voq with about 900, and the allocator, crossbar and
@@ -45,6 +86,14 @@ Missed targets
 Open checks
 -----------
 
+* The credit check at the first flit of a data packet has not been synthesized. rx compares the
+  charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the
+  previous cycle off a registered room, so about three adder levels sit in front of rx's packet
+  state. The per-VL room itself is a sum over the VLs within one cycle in ibuf.
+* A multicast packet with several outputs can be lost without a count when their links fall
+  while the first flit of one copy is queued in tx and that of another is still on its way. The
+  interface specification allows this (see Link state), but it is a lost packet that no counter
+  shows, and no test makes the case.
 * Mutants m03 (tx, reset value of the pool valid bit) and m06 (voq, reset value of the route FIFO
   read pointer) survive. Both are equivalent at the switch level by reasoning, but neither is
   proved, and the two waivers allowed are used by m10 and m22.
@@ -62,8 +111,8 @@ Open checks
   choice, the EPOCH_MISMATCH, HOQ, LATE_OLD, OVERRUN and TOKEN_EPOCH counters at the switch level,
   a head-of-queue discard, a marker waiting for its head cell, two drops of one cause in one cycle,
   and a reconfiguration token starting an IDLE switch.
-* The network tests carry unicast traffic only, on deterministic VLs, with every link up
-  throughout.
+* The network tests do not exercise the FAULTY mask, and they check order only on deterministic
+  VLs.
 
 Features not yet built
 ----------------------
