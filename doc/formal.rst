@@ -51,7 +51,8 @@ Environment of ibuf
 The sender keeps the credit rule of the Credits section against the RESERVE and POOL messages
 that ibuf itself advertises. The reserve (0 to 15 units) and the VL count are set before the link
 comes up, and the link then stays up. Packets are complete, with a length that matches their
-flits, and rx refuses nothing (no early returns, no token credit). The VOQ grants any packet that
+flits, and rx refuses nothing (no early returns, no token credit, no packet count events, and the
+room that ibuf reports to rx is not used). The VOQ grants any packet that
 ibuf has reported and not yet granted, in any order, as discard or read, as soon as the read engine
 is free or finishing. Room on the outputs is free. The VL_CAP limit is not applied, which only
 widens what the sender may do.
@@ -171,6 +172,10 @@ gd_ibuf_full_cells      ibuf cells, credits and    bounded, 40 cycles      abc b
 gd_ibuf_full_overrun    a_no_overrun               bounded, 46 cycles      abc bmc3     43 s (24) pass
                                                    with the fill
 ======================= ========================== ======================= ============ ========= ======
+
+The ibuf and reconf runs were repeated after ibuf gained its packet-level credit check (the room
+reported to rx) and passed again, in 57 s (cells), 24 s (overrun), 36 s (full cells) and 28 s
+(full overrun) on a quieter machine. The free list was not changed by it.
 
 A bounded depth counts cycles from reset, the reset cycle included.
 

@@ -194,12 +194,15 @@ latency, no message is ever in flight, so in the other runs a token or packet lo
 link, start tokens overtaken by a token, and a sender that has sent a token while the receiver has
 not yet seen it are not explored.
 
-All runs also leave out packet identity and destination (a packet may take any path its function's
-dependencies allow), more than one packet in flight, more than two functions, links that come
-back up while traffic runs (the repair restarts the scenario), failures in the ring,
-overlapping or stale starts, faulty-output drops, multicast, inactive VLs, a NIC that sends its
-tokens some time after the start token, and a token credit that returns earlier than the
-receiving switch's completion.
+All runs also leave out a buffer pool shared by the VLs (every input channel has its own two
+packets of buffer, so new packets held at a closed gate never take credit from another VL), packet
+identity and destination (a packet may take any path its function's dependencies allow), more
+than one packet in flight, more than two functions, links that come back up while traffic runs
+(the repair restarts the scenario), failures in the ring, overlapping or stale starts,
+faulty-output drops, multicast, inactive VLs, a NIC that sends its tokens some time after the
+start token, and a token credit that returns earlier than the receiving switch's completion. The
+deadlock of ``top_token_delay_long_net`` (see Known issues) needs the shared pool and is outside
+what the model can find.
 
 Reconf pipeline model
 ---------------------
