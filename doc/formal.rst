@@ -52,9 +52,8 @@ The sender keeps the credit rule of the Credits section against the RESERVE and 
 that ibuf itself advertises. The reserve (0 to 15 units) and the VL count are set before the link
 comes up, and the link then stays up. Packets are complete, with a length that matches their
 flits, and rx refuses nothing (no early returns, no token credit, no packet count events, and the
-room that ibuf reports to rx is not used). The VOQ grants any packet that
-ibuf has reported and not yet granted, in any order, as discard or read, as soon as the read engine
-is free or finishing. Room on the outputs is free. The VL_CAP limit is not applied, which only
+room that ibuf reports to rx is not used). The VOQ grants any packet that ibuf has reported and not
+yet granted, in any order, as discard or read, as soon as the read engine is free or finishing. Room on the outputs is free. The VL_CAP limit is not applied, which only
 widens what the sender may do.
 
 With the parameter ``FILL`` set, the harness first drives a fixed fill. The link comes up with no
@@ -64,7 +63,8 @@ Every cell is held from cycle 32 after reset in simulation, and ``a_fill_reached
 is by cycle 36 in every run. A bounded run with ``FILL`` set therefore starts its free part from a
 full buffer, a sender with no credit left and 4 packets waiting.
 
-The free-list harness pops whenever a cell is offered and pushes back any cell it holds.
+Once the free list has filled after reset, its harness may pop in any cycle in which a cell is
+offered and push back any cell it holds.
 
 Properties
 ----------
