@@ -10,9 +10,10 @@ of the next, and a second-round grant commits only where that first round, its d
 the multicast reservation leave its input and outputs alone. Every register that a grant changes
 is written from the commits of both rounds, so the next cycle sees all of them.
 
-The design has exactly two rounds, so ``GD_ALLOC_ITERS`` becomes 2 and other values are refused
-at elaboration. This document describes the design to be built. The current RTL runs one round
-in one cycle and is described only where we measure it.
+The design has exactly two rounds, so ``GD_ALLOC_ITERS`` is 2 and other values will be refused
+at elaboration. This document describes the design to be built. The current RTL still matches in
+one cycle, now with both rounds in that cycle (``GD_ALLOC_ITERS`` = 2 in every shipped build), and
+is described under Current RTL.
 
 Terms
 -----
@@ -93,16 +94,25 @@ its own input committed to the same output in *t-1*:
 * If the request's own queue was committed in *t-1*, M1 grants the queue's next entry, and E has
   already judged that entry as fitting after the head, with
   ``charge(head) + charge(next) <= credit_e[o][outvl(next)]``. This is exact.
-* If another queue or a multicast of the same input took the output in *t-1*, the request is void
-  in this round. The pair is requested again one cycle later from state that includes the
-  commit.
+* If another queue of the same input took the output in *t-1* with a one-cell packet, the
+  request is granted only if its head fits after one more cell (``head_fit_after``, judged in E
+  against ``credit_e``). The commit of *t-1* took at most one cell from every VL of the output,
+  so this is safe, and it is exact except when the credit is within one unit of the charge.
+* If another queue took the output in *t-1* with a longer packet, or a multicast of the same
+  input took it, the request is void in this round. The pair is requested again one cycle later
+  from state that includes the commit. The output is held by that longer packet anyway.
 * A multicast request is void when its own input committed to any output of its mask in *t-1*.
+
+M1 knows which queue its input committed in *t-1* from the ``deq_o`` register, and whether that
+packet was one cell from a one-bit register written beside it.
 
 M2 grants only on inputs and outputs that had no commit in *t-1* or *t* (see Rounds), so the
 judgement of E is exact there without a bypass. No compare anywhere uses a worst-case MTU margin.
 
-The ``a_credit_not_negative`` assertion stays as it is: ``debit_o`` never exceeds ``avail_i`` on
-its VL in the cycle it is presented. This relies on tx never lowering ``avail_i`` by more than
+``debit_o`` is masked with the live ``out_up_i``. tx clears the counters of an output whose link
+goes down, while the commits of the two cycles before still carry credit from before, and their
+debits must not reach the cleared counters. The ``a_credit_not_negative`` assertion checks, while
+the link is up, that ``debit_o`` never exceeds ``avail_i`` on its VL in the cycle it is presented. This relies on tx never lowering ``avail_i`` by more than
 the debits presented since, which is how tx builds the figure (returns only add to it).
 
 Eligibility and requests (E)
@@ -121,8 +131,8 @@ discard). Like ``head_i`` and ``next_i``, it must reflect every dequeue presente
 before. The select is a 2-to-1 mux ahead of the judgement, driven from a register.
 
 For each output, the request carries the picked queue, whether its head and its next entry are
-ready and fit (the next one after the head's charge), their output VLs and whether each is on the
-output's chosen VL. The stand-in queue of the current RTL (``alt``) is dropped, because its fit
+ready and fit (the next one after the head's charge), whether the head also fits after one more
+cell (``head_fit_after``), their output VLs and whether each is on the output's chosen VL. The stand-in queue of the current RTL (``alt``) is dropped, because its fit
 after the picked head would need an add after the pick. E judges only the head of a multicast
 queue and of the discard slot. E forms no such request for a queue committed in the cycle before
 it, and M1 voids one whose queue was committed in the cycle before M1, so a multicast or discard
@@ -159,11 +169,16 @@ holder's multicast only. Its accepts go through the late checks and commit.
 **M2 (cycle t+1).** Round 2 uses the same requests of allocation *n*, held for one more cycle. It
 runs over the inputs and outputs that meet all of these:
 
-* not matched in round 1 of allocation *n* (whether or not that match committed);
+* not matched in round 1 of allocation *n*, or matched by an accept that the late checks killed;
 * no commit in cycle *t-1* or *t* on that input or output;
 * allowed by the hold state of cycle *t+1* (the same free and late-check rules as M1);
 * for an output, not reserved, unless the request is the holder's multicast, by the reservation
   that M1 of allocation *n+1* uses in *t+1*.
+
+An input whose round-1 accept was killed takes part in round 2 without the outputs of that
+accept, which are still held. Without this, an input whose accept pointer rests on an output
+that is about to free would accept it in every round 1, see it killed, and sit out every round 2
+while its packet for an idle output waits.
 
 In the same cycle M1 of allocation *n+1* runs. A round-2 accept commits only if its input and
 every one of its outputs are untouched by M1's accepts and by M1's discard slot in *t+1*. The
@@ -208,13 +223,25 @@ An input is offered to the rounds when its pending slot is empty, or its read en
 by *j*'s own packets (flits of one input leave in order, so they cannot collide), or held only by
 the packet in service on another input *k* with ``serv_end_q[k]`` set.
 
+An input that keeps its output busy with a stream of packets would keep it for as long as the
+stream lasts, because its own next packet is always offered first. Each output therefore has a
+registered flag ``refused_q``, set when an allocation found a request from another input on the
+output that the hold alone kept out, and cleared when the output commits to an input other than
+the holder. While it is set, the output is not offered to the holder's own packets. The holder's
+last packet then ends, the output goes through the ordinary round robin, whose pointer has passed
+the holder, and the other input wins it at the cost of the idle cycle of a handover.
+
 The late checks kill an accept, after the round and before the commit registers, when any of
 these holds:
 
 * its input has a pending grant, the read engine is busy and ``done_i`` of that input is low;
 * one of its outputs was offered through ``serv_end_q[k]`` and ``done_i[k]`` is low;
+* one of its outputs has ``out_up_i`` low in this cycle;
 * it is a data grant of a queue that drop marks (``hoq_discard_i``) in this cycle;
 * it is a round-2 accept that the filter above removes.
+
+The first check applies to the discard slot as well. A discard that committed over a pending grant
+not yet taken would overwrite it, and the packet behind it would never be read.
 
 A killed accept leaves no trace, and its request is formed again in the next E. When ``done_i``
 comes while ``serv_end_q`` is still clear (a packet cut short at arrival ends early), the ports
@@ -270,7 +297,7 @@ Discard slot
 A head marked by drop, or any entry on the discard queue, goes to the discard slot of its input.
 E picks one per input (the discard queue first, then the lowest marked queue), and a pending
 discard holds back the other requests of that input. M1 grants it ahead of round 1 whenever the
-input is offered. A discard takes the input's pending slot and the read engine, and no output. M2
+input is offered and the first late check passes. A discard takes the input's pending slot and the read engine, and no output. M2
 has no discard slot.
 
 ``deq_t`` gains a ``discard`` bit. drop sets a mark from its registered view of the heads and
@@ -357,6 +384,39 @@ or 5 is not made. When H commits at *c*, R sees it in the ``deq_o`` register at 
 the reservation, which M1 stops applying at *c+3*. H's outputs are held by H's own packet from
 *c+1* anyway.
 
+**A stream and a waiting input.** Input 3 sends a steady stream of one-cell packets to output 5,
+one commit per cycle. Head Q of input 7, also for output 5, is first judged in E at *h*.
+
+=====  ===========================================================================================
+Cycle  Events
+=====  ===========================================================================================
+h+1    M1: output 5 is held by input 3's packet committed at *h*, so it is offered to input 3
+       only, and input 3's next packet commits. Input 7's request was kept out by the hold, so
+       ``refused_q[5]`` is set for *h+2*.
+h+2    M1: output 5 is not offered to input 3, and input 7 still meets input 3's pending packet.
+       Nothing commits on output 5. Input 3's last packet is taken by its read engine.
+h+3    That packet is in service with ``serv_end_q[3]`` set, so output 5 is offered to input 7
+       alone. ``done_i[3]`` confirms the last flit and Q commits. ``refused_q[5]`` clears.
+=====  ===========================================================================================
+
+Q is presented at *h+4*, four cycles after it reached the head, and output 5 is idle for one
+cycle. Input 3 is offered output 5 again from the next allocation and competes in the round
+robin. With longer packets in the stream Q waits, in addition, for the flits of the holder's
+packet in service and of its pending packet.
+
+**A discard behind a pending grant.** Input 2 has grant Q pending (committed at *c-2*) while its
+read engine serves the one-cell packet P, so ``serv_end_q[2]`` is set and input 2 is offered.
+E forms a discard request D. In *c* tx has little room, P does not issue and ``done_i[2]`` is low,
+so Q is not taken. The first late check kills D, which would otherwise overwrite Q. In *c+1* P
+issues, Q is taken and D is requested again.
+
+**Two VLs from one input to one output.** Input 0 has queues A (VL0) and B (VL1) of one-cell
+packets, both for output 2, and each VL may send one packet per turn. M1 at *t* commits A's head
+and V turns to VL1, so E at *t* requests B. M1 at *t+1* finds that input 0 committed A to output 2
+in *t* with a one-cell packet, and B's head fits after one more cell, so B commits. At *t+2* the
+same holds the other way round for A. Output 2 gets one packet per cycle, alternating between the
+VLs.
+
 **Reset in mid-traffic.** Reset clears every register in the allocator, read engines, voq and tx
 at once. In the first cycle after reset nothing is presented. A head already valid in that cycle
 is judged in E in the second cycle, once ``credit_q`` holds the first ``avail_i``, and commits in
@@ -372,7 +432,7 @@ Port              Change
                   SL, bank, discard)
 ``deq_o``         from a register, one cycle after the commit, with a new ``discard`` bit
 ``grant_o``       fields from the pending grant register, ``valid`` as given under Holds
-``debit_o``       unchanged (from a register, the commits of the cycle before)
+``debit_o``       from a register (the commits of the cycle before), masked with ``out_up_i``
 ``busy_o``        from the hold state registers: outputs held by a pending or in-service packet
 ``done_i``        read only by the hold state registers and the late checks
 ================  ==========================================================================
@@ -461,6 +521,11 @@ These follow from the design by reasoning and are not yet measured.
 * The VL choice counts the commits it cannot yet see as one cell each, so over two cycles the
   weighted shares can drift from the rule by up to one packet per turn.
 * A multicast holder that stops being eligible keeps its outputs closed for up to three cycles.
+* A request behind a one-cell commit of another queue of its input is judged with one cell taken
+  off, so it can wait one cycle when the credit is within one unit of its charge.
+* ``refused_q`` takes an output from a streaming input as soon as another input waits, at the
+  cost of one idle cycle per handover. Two inputs that both stream to one output therefore share
+  it with an idle cycle between their turns.
 
 Departures from the plan
 ------------------------
@@ -481,8 +546,14 @@ plan, and what they cost:
 * The multicast holder drops its reservation up to three cycles after it stops being eligible
   everywhere, not in the same cycle, because the reservation reads registered readiness.
 * The credit compare subtracts the actual charge of every commit, as planned. A request whose
-  input gave the same output to another of its queues in the cycle before is not granted in that
-  cycle and is judged again in the next one. No compare uses a margin.
+  input gave the same output to another of its queues in the cycle before is granted only when
+  that commit was one cell and its head fits after one more cell, and otherwise judged again in
+  the next cycle. No compare uses an MTU margin.
+* An output held by one input's stream of packets is taken from that input once another input's
+  request is kept out (``refused_q``), which the plan does not need because it frees outputs in
+  the cycle of ``done_i``.
+* ``debit_o`` is masked with the live ``out_up_i``, and a commit to an output whose link is down in
+  that cycle is killed, because the credit seen by E is up to two cycles old.
 * voq shows three entries of each unicast queue instead of two, because the dequeue leaves from a
   register and a queue that is granted in every cycle is then popped one cycle later.
 * A multicast queue or the discard queue of an input is granted at most every third cycle.

@@ -2,7 +2,9 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had no part in it and who worked
-concrete cases through it. A second review of the plan added the cases S1 to S6. Each row gives the
+concrete cases through it. A second review of the plan added the cases S1 to S6. After the
+first build a review of the changed plan revised DR1 and added DR12 and DR13, and a review of the
+allocator design added A1 to A5. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
@@ -100,3 +102,43 @@ named here runs in ``make test``, and a name ending in ``*`` runs at several bui
      - A five-flit backlog cap throttles one-cell packets, while eight flits miss the token delay.
      - Room means one flit under a cap of 10 flits or 768 bytes, whichever is reached first.
      - top_perm58_*, top_uniform90_full, top_token_delay_*
+   * - DR1, second
+     - high
+     - One round per allocation is not the iterative allocator asked for, and the one-round allocator still missed 360 MHz by about 0.8 ns on the loop from the registered debit through the credit compare into the multicast reservation.
+     - Two rounds per allocation (ALLOC_ITERS 2), the second in the next stage over the ports still free, with the credit and the multicast readiness registered between the debit and the reservation.
+     - alloc unit test (a pair that only the second round matches), make synth on gd_alloc, top_perm58_*, top_uniform90_*, top_latency_*; the current RTL runs both rounds in one cycle and misses timing (see the known issues)
+   * - DR12
+     - high
+     - A pipelined second round gives output 5 to input 1 while the next allocation's first round gives it to input 0, so output 5 has two sources and its credit is debited twice after one compare.
+     - A second-round grant commits only where the first round beside it, the discard slot and the reservation leave its input and outputs untouched, and both rounds' commits feed the next cycle's bypass.
+     - alloc unit test (two sources for output 5), a_one_grant_per_output and a_credit_not_negative under random traffic
+   * - DR13
+     - medium
+     - A credit compare with an MTU margin never passes a 4 KB head on a channel that one-cell packets keep busy, and its lifetime then drops it.
+     - The compare takes off the actual charge of the commit in flight.
+     - alloc unit test (a long head behind a one-cell stream), top_loop187_full
+   * - A1
+     - high
+     - An input streaming one-cell packets to an output keeps it, because its own next packet is always offered first, so another input's head on that output waits until its lifetime drops it.
+     - A flag per output, set when another input's request is kept out by the hold, stops the output being offered to the holder until it commits to someone else.
+     - alloc unit test (a stream and a waiting input)
+   * - A2
+     - medium
+     - A first-round accept killed by the late check keeps its input out of the second round, so its packet for an idle output waits for the late tail on the busy one.
+     - An input whose first-round accept was killed takes part in the second round without the outputs of that accept.
+     - alloc unit test (a packet for an idle output beside a late tail)
+   * - A3
+     - high
+     - A discard commits over a pending grant that the read engine has not taken, so that packet is never read, its cells leak and the reconfiguration waits on its old count forever.
+     - The late check on a pending grant, a busy read engine and done_i low applies to the discard slot too.
+     - alloc unit test, random traffic with discards and read stalls; the current RTL has no pending grant register
+   * - A4
+     - medium
+     - With two VLs from one input to one output, a request behind another queue's commit is void, so one-cell packets run at w/(w+1) per cycle for w packets per turn.
+     - Behind a one-cell commit of its own input, a request is granted when its head fits after one more cell.
+     - alloc unit test (two VLs from one input to one output)
+   * - A5
+     - medium
+     - When an output's link goes down, commits made on credit from before present debits to counters that tx has cleared, so a counter underflows.
+     - debit_o is masked with the live link state, a commit to an output whose link is down is killed, and a_credit_not_negative is checked while the link is up.
+     - top_link_down_*, alloc unit test random traffic with link drops
