@@ -28,7 +28,7 @@ GD_CELLS       512       128       64        64 to 512, power of two
 GD_NUM_VLS     8         4         2         2 to 8
 GD_UC_ENTRIES  4096      256       64        64 to 4096, power of two
 GD_MC_GROUPS   1024      64        16        16 to 1024, power of two
-GD_ALLOC_ITERS 1         1         1         1 to 3
+GD_ALLOC_ITERS 2         2         2         1 to 3
 ============== ========= ========= ========= ==========================================
 
 A cell holds one flit. One credit unit is 64 bytes, so a cell is ``CELL_UNITS = FLIT_BYTES / 64``

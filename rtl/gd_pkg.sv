@@ -19,7 +19,7 @@
 `define GD_MC_GROUPS 1024
 `endif
 `ifndef GD_ALLOC_ITERS
-`define GD_ALLOC_ITERS 1
+`define GD_ALLOC_ITERS 2
 `endif
 
 package gd_pkg;
