@@ -88,6 +88,8 @@ module gd_alloc
   // Request stage
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_elig
     gd_alloc_elig u_elig (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
         .cur_bank_i   (rc_i.cur_bank),
         .faulty_i     (cfg_i.faulty),
         .sl2vl_i      (sl2vl_i),
@@ -392,13 +394,15 @@ module gd_alloc
   assign occupancy_o = occupancy_q;
   assign hol_wait_o  = hol_wait_q;
 
-  // One grant per output, grants only where they are allowed, no credit below zero
+  // One grant per output, grants only where they are allowed, no credit below zero. tx clears its
+  // counters while the link is down and ignores debits then, so the credit check holds only
+  // while the link is up.
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check_out
     `GD_ASSERT(a_one_grant_per_output, $onehot0(out_grant[o]))
     `GD_ASSERT(a_grant_output_open,
                debit_d[o].valid |-> (room_i[o] && out_up_i[o] && !tok_hold_i[o] && out_free[o]))
     `GD_ASSERT(a_credit_not_negative,
-               debit_o[o].valid |-> (32'(debit_o[o].vl) < NUM_VLS &&
+               (debit_o[o].valid && out_up_i[o]) |-> (32'(debit_o[o].vl) < NUM_VLS &&
                                      debit_o[o].num_units <= avail_i[o][debit_o[o].vl[VL_IDX_W-1:0]]))
   end
 

@@ -3,10 +3,17 @@
 // A head on the discard queue or flagged by drop goes to the discard slot instead. A multicast
 // head leaves out the outputs whose link is down and, when it is old, the faulty ones.
 
+`include "gd_assert.svh"
+
 module gd_alloc_elig
   import gd_pkg::*;
   import gd_alloc_pkg::*;
 (
+    // Clock and reset serve the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     cur_bank_i,
     input  pmask_t                   faulty_i,
     input  sl2vl_t                   sl2vl_i,
@@ -85,6 +92,11 @@ module gd_alloc_elig
           cur_bank_i
       );
       assign wait_o[Q] = uc_head_o[Q].ready;
+
+      `GD_ASSERT(
+          a_ready_head_valid,
+          uc_head_o[Q].ready |-> (head_i[Q].valid && !hoq_discard_i[Q] && !head_desc.discard))
+      `GD_ASSERT(a_fit_after_implies_fit, uc_head_o[Q].fit_after |-> uc_head_o[Q].fit)
     end
   end
 
@@ -119,6 +131,11 @@ module gd_alloc_elig
         (copies != '0) && ((copies & ~(ready_out & fit_out)) == '0);
     assign wait_o[Q] = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard &&
         (copies != '0) && ((copies & ~gated_out) == '0);
+
+    // A ready multicast copies only to live outputs of its own mask
+    `GD_ASSERT(a_mc_copies_in_mask,
+               mc_head_o[v].ready |-> (mc_head_o[v].mask != '0 &&
+                                       (mc_head_o[v].mask & ~(desc.mask & out_up_i)) == '0))
   end
 
   // Discard slot: the discard queue first, then the lowest flagged head
@@ -145,5 +162,9 @@ module gd_alloc_elig
       end
     end
   end
+
+  `GD_ASSERT(a_discard_pick_valid, disc_o.valid |-> head_i[disc_o.q].valid)
+  `GD_ASSERT(a_discard_pick_marked,
+             disc_o.valid |-> (disc_o.q == qidx_t'(DISCQ) || hoq_discard_i[disc_o.q]))
 
 endmodule

@@ -5,6 +5,8 @@
 // no second entry ready, the head of the request's stand-in queue is offered instead. An output
 // takes a request off its chosen VL only when no request on that VL reaches it.
 
+`include "gd_assert.svh"
+
 module gd_alloc_match
   import gd_pkg::*;
   import gd_alloc_pkg::*;
@@ -107,9 +109,11 @@ module gd_alloc_match
       gd_alloc_rr #(
           .N(NUM_PORTS)
       ) u_out_rr (
-          .req_i(request[o]),
-          .ptr_i(out_ptr_q[o]),
-          .gnt_o(out_grant[r][o])
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .req_i (request[o]),
+          .ptr_i (out_ptr_q[o]),
+          .gnt_o (out_grant[r][o])
       );
     end
 
@@ -124,9 +128,11 @@ module gd_alloc_match
       gd_alloc_rr #(
           .N(NUM_PORTS)
       ) u_in_rr (
-          .req_i(uc_cand),
-          .ptr_i(in_ptr_q[i]),
-          .gnt_o(uc_pick)
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .req_i (uc_cand),
+          .ptr_i (in_ptr_q[i]),
+          .gnt_o (uc_pick)
       );
 
       assign uc_take[r][i] = mc_take[r][i] ? '0 : uc_pick;
@@ -210,6 +216,44 @@ module gd_alloc_match
       out_ptr_q <= out_ptr_d;
       in_ptr_q  <= in_ptr_d;
     end
+  end
+
+  // Each input takes one unicast output or one whole multicast, and the rounds commit disjoint
+  // inputs and outputs
+  pmask_t [ALLOC_ITERS-1:0] in_taken;
+  pmask_t [ALLOC_ITERS-1:0] out_taken_by;
+
+  always_comb begin
+    for (int unsigned r = 0; r < ALLOC_ITERS; r++) begin
+      out_taken_by[r] = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        in_taken[r][i] = mc_take[r][i] || (uc_take[r][i] != '0);
+        out_taken_by[r] |= uc_take[r][i] | (mc_take[r][i] ? mc_req_i[i].mask : '0);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < ALLOC_ITERS; r++) begin : g_check_round
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+      `GD_ASSERT(a_uc_take_onehot, $onehot0(uc_take[r][i]))
+      `GD_ASSERT(a_uc_take_granted, (uc_take[r][i] & ~g_round[r].granted_to[i]) == '0)
+      `GD_ASSERT(a_mc_take_whole,
+                 mc_take[r][i] |-> ((mc_req_i[i].mask & ~g_round[r].granted_to[i]) == '0))
+      `GD_ASSERT(a_take_on_open_input, in_taken[r][i] |-> in_open[r][i])
+    end
+    `GD_ASSERT(a_take_on_open_output, (out_taken_by[r] & ~out_open[r]) == '0)
+    for (genvar q = r + 1; q < ALLOC_ITERS; q++) begin : g_later
+      `GD_ASSERT(a_rounds_disjoint_inputs, (in_taken[r] & in_taken[q]) == '0)
+      `GD_ASSERT(a_rounds_disjoint_outputs, (out_taken_by[r] & out_taken_by[q]) == '0)
+    end
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check_in
+    `GD_ASSERT(a_in_ptr_in_range, 32'(in_ptr_q[i]) < NUM_PORTS)
+    `GD_ASSERT(a_out_ptr_in_range, 32'(out_ptr_q[i]) < NUM_PORTS)
+    `GD_ASSERT(a_discard_on_free_input, disc_live[i] |-> in_free_i[i])
+    `GD_ASSERT(a_uc_accept_one_output, (accept_o[i].kind == ACC_UC) |-> $onehot(accept_o[i].mask))
+    `GD_ASSERT(a_no_accept_on_held_input, (accept_o[i].kind != ACC_NONE) |-> in_free_i[i])
   end
 
 endmodule

@@ -52,9 +52,11 @@ module gd_alloc_mcres
   gd_alloc_rr #(
       .N(NUM_MCQ_ALL)
   ) u_rr (
-      .req_i(cand),
-      .ptr_i(ptr_q),
-      .gnt_o(pick)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (cand),
+      .ptr_i (ptr_q),
+      .gnt_o (pick)
   );
 
   // Holder
@@ -105,5 +107,21 @@ module gd_alloc_mcres
   assign res_vl_o = res_vl_q;
 
   `GD_ASSERT(a_res_mask_only_when_valid, !res_q.valid |-> (res_q.mask == '0))
+
+  // The holder is a real multicast queue with a mask, taken only when there was none, and kept
+  // while its head stays ready and is not dequeued
+  slot_t held_slot;
+  assign held_slot = slot_t'(32'(res_q.port) * NUM_VLS + 32'(res_q.vl));
+
+  `GD_ASSERT(
+      a_holder_in_range,
+      res_q.valid |-> (32'(res_q.port) < NUM_PORTS && 32'(res_q.vl) < NUM_VLS && res_q.mask != '0))
+  `GD_ASSERT(a_holder_ready_when_taken,
+             (!res_q.valid && res_d.valid) |-> cand[slot_t'(32'(res_d.port)*NUM_VLS+32'(res_d.vl))])
+  `GD_ASSERT(a_holder_kept,
+             (res_q.valid && ready[held_slot] && !popped[held_slot]) |-> (res_d == res_q))
+  `GD_ASSERT(a_holder_released,
+             (res_q.valid && (!ready[held_slot] || popped[held_slot])) |-> !res_d.valid)
+  `GD_ASSERT(a_res_ptr_in_range, 32'(ptr_q) < NUM_MCQ_ALL)
 
 endmodule

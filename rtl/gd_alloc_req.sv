@@ -4,6 +4,8 @@
 // granted in the previous cycle, with the head of another candidate queue as a stand-in. One
 // multicast head and one discard are picked alongside, and a waiting discard holds back the rest.
 
+`include "gd_assert.svh"
+
 module gd_alloc_req
   import gd_pkg::*;
   import gd_alloc_pkg::*;
@@ -60,9 +62,11 @@ module gd_alloc_req
     gd_alloc_rr #(
         .N(NUM_VLS)
     ) u_rr (
-        .req_i(cand),
-        .ptr_i(uc_ptr_q[o]),
-        .gnt_o(pick)
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .req_i (cand),
+        .ptr_i (uc_ptr_q[o]),
+        .gnt_o (pick)
     );
 
     always_comb begin
@@ -115,9 +119,11 @@ module gd_alloc_req
   gd_alloc_rr #(
       .N(NUM_VLS)
   ) u_mc_rr (
-      .req_i(mc_cand),
-      .ptr_i(mc_ptr_q),
-      .gnt_o(mc_pick)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (mc_cand),
+      .ptr_i (mc_ptr_q),
+      .gnt_o (mc_pick)
   );
 
   always_comb begin
@@ -166,5 +172,19 @@ module gd_alloc_req
   assign uc_req_o   = uc_req_q;
   assign mc_req_o   = mc_req_q;
   assign disc_req_o = disc_req_q;
+
+  // Pointers in range, the holder asks only for its reserved queue, a discard holds back the rest
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check
+    `GD_ASSERT(a_uc_ptr_in_range, 32'(uc_ptr_q[o]) < NUM_VLS)
+    uc_eval_t picked;
+    assign picked = uc_head_i[uc_queue(o, uc_req_d[o].vl)];
+    `GD_ASSERT(a_uc_pick_ready, uc_req_d[o].head |-> (picked.ready && picked.fit))
+    `GD_ASSERT(a_uc_none_with_discard, disc_i.valid |-> !uc_req_d[o].head)
+  end
+
+  `GD_ASSERT(a_mc_ptr_in_range, 32'(mc_ptr_q) < NUM_VLS)
+  `GD_ASSERT(a_holder_asks_reserved, (holder_i && mc_req_d.valid) |-> (mc_req_d.vl == holder_vl_i))
+  `GD_ASSERT(a_mc_none_with_discard, disc_i.valid |-> !mc_req_d.valid)
+  `GD_ASSERT(a_mc_pick_ready, mc_req_d.valid |-> mc_head_i[mc_req_d.vl[VL_IDX_W-1:0]].ready)
 
 endmodule

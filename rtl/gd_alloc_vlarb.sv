@@ -4,6 +4,8 @@
 // The choice is made while the previous choice is being granted, so it counts that grant ahead
 // as one cell whenever the output is open.
 
+`include "gd_assert.svh"
+
 module gd_alloc_vlarb
   import gd_pkg::*;
   import gd_alloc_pkg::*;
@@ -101,9 +103,11 @@ module gd_alloc_vlarb
   gd_alloc_rr #(
       .N(NUM_VLS)
   ) u_rr (
-      .req_i(class_req),
-      .ptr_i(rotate_ptr),
-      .gnt_o(rotated)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (class_req),
+      .ptr_i (rotate_ptr),
+      .gnt_o (rotated)
   );
 
   always_comb begin
@@ -173,5 +177,11 @@ module gd_alloc_vlarb
       new_turn_q <= choice_new_turn;
     end
   end
+
+  // Choice in range, forced onto the reservation, on a requested VL when there is one
+  `GD_ASSERT(a_vl_in_range, 32'(vl_o) < NUM_VLS)
+  `GD_ASSERT(a_turn_in_range, 32'(turn_vl_q[0]) < NUM_VLS && 32'(turn_vl_q[1]) < NUM_VLS)
+  `GD_ASSERT(a_forced_vl, force_i |-> (vl_o == force_vl_i))
+  `GD_ASSERT(a_vl_requested, (!force_i && req_i != '0) |-> req_i[vl_o[VL_IDX_W-1:0]])
 
 endmodule
