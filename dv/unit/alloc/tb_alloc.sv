@@ -9,6 +9,8 @@ module tb_alloc;
   localparam int unsigned MAX_CYCLES = 60000;
   localparam int unsigned RATE_WARMUP = 20;
   localparam int unsigned RATE_WINDOW = 1000;
+  localparam int unsigned WAITER_BOUND = 4;
+  localparam int unsigned LONG_HEAD_BOUND = 8;
 
   logic                                   clk = 1'b0;
   logic                                   rst_n = 1'b0;
@@ -482,6 +484,239 @@ module tb_alloc;
     env.now.rc.active = 1'b0;
   endtask
 
+  // Waits until queue q of input i is empty and gives the cycles from its head showing to its
+  // grant, the packet having been added in the cycle before
+  task automatic wait_granted(int unsigned i, int unsigned q, int unsigned limit,
+                              output int unsigned delay);
+    int unsigned waited = 0;
+    while (env.queue[i][q].size() != 0 && waited < limit) begin
+      step(1);
+      waited++;
+    end
+    delay = (waited == 0) ? 0 : waited - 1;
+  endtask
+
+  // Keeps queue (o, in_vl) of input i supplied with one-cell packets of service level sl
+  function automatic void feed_queue(int unsigned i, int unsigned o, int unsigned in_vl,
+                                     int unsigned sl);
+    if (env.queue[i][o*NUM_VLS+in_vl].size() < 3) begin
+      void'(env.add_unicast(i, o, in_vl, sl_t'(sl), len_t'(58), 1'b0));
+    end
+  endfunction
+
+  // Inputs 0 and 1 both want outputs 0 and 1, and the heads show together right after a reset,
+  // when every round-robin pointer is at zero. The first round gives both outputs to input 0,
+  // which takes output 0, and leaves input 1 and output 1 free. Two rounds always match both
+  // inputs of such a pair, so both must be granted in the first cycle that grants at all.
+  task automatic test_second_round();
+    int unsigned start_total;
+    int unsigned start0;
+    int unsigned start1;
+    int unsigned waited = 0;
+    quiet_knobs();
+    fresh_credit(1024, 0, 1024);
+    rst_n = 1'b0;
+    step(2);
+    env.reset_engines();
+    done = '0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      for (int unsigned o = 0; o < 2; o++) begin
+        void'(env.add_unicast(i, o, 0, '0, len_t'(58), 1'b0));
+      end
+    end
+    env.drive_heads();
+    start_total = env.grants_total;
+    start0 = env.grants_per_input[0];
+    start1 = env.grants_per_input[1];
+    rst_n = 1'b1;
+    while (env.grants_total == start_total && waited < 10) begin
+      step(1);
+      waited++;
+    end
+    $display("alloc: second round: first grant cycle gave %0d grants",
+             env.grants_total - start_total);
+    env.check(env.grants_per_input[0] == start0 + 1 && env.grants_per_input[1] == start1 + 1,
+              "second round: the pair left free by the first round was not matched");
+    drain("second round", 50);
+  endtask
+
+  // Input 0 has one-cell packets for outputs 2 and 5, input 1 for output 5. The checks on every
+  // grant catch a second source on an output; here we also want every queue to keep moving.
+  task automatic test_two_sources();
+    int unsigned out_a = 2 % NUM_PORTS;
+    int unsigned out_b = 5 % NUM_PORTS;
+    int unsigned start_a;
+    int unsigned start_b;
+    int unsigned start0;
+    int unsigned start1;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    for (int unsigned n = 0; n < 20; n++) begin
+      feed_queue(0, out_a, 0, 0);
+      feed_queue(0, out_b, 0, 0);
+      feed_queue(1, out_b, 0, 0);
+      step(1);
+    end
+    start_a = env.data_grants_to[out_a];
+    start_b = env.data_grants_to[out_b];
+    start0  = env.grants_per_input[0];
+    start1  = env.grants_per_input[1];
+    for (int unsigned n = 0; n < 400; n++) begin
+      feed_queue(0, out_a, 0, 0);
+      feed_queue(0, out_b, 0, 0);
+      feed_queue(1, out_b, 0, 0);
+      step(1);
+    end
+    $display("alloc: two sources: output %0d %0d and output %0d %0d grants in 400 cycles", out_a,
+             env.data_grants_to[out_a] - start_a, out_b, env.data_grants_to[out_b] - start_b);
+    env.check(env.grants_per_input[0] - start0 >= 100 && env.grants_per_input[1] - start1 >= 100,
+              "two sources: an input starved");
+    env.check(env.data_grants_to[out_a] - start_a >= 100, "two sources: output 2 starved");
+    drain("two sources", 200);
+  endtask
+
+  // A maximum-length head on the channel that a stream of one-cell packets keeps busy, either from
+  // another input or from another queue of the streaming input. Credit is always there, so the
+  // head must go within a few cycles.
+  task automatic test_long_behind_stream(bit same_input);
+    int unsigned streamer = 3 % NUM_PORTS;
+    int unsigned other = (streamer == 0) ? 1 : 0;
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned source = same_input ? streamer : other;
+    int unsigned in_vl = same_input ? 1 % NUM_VLS : 0;
+    int unsigned delay;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    for (int unsigned n = 0; n < 20; n++) begin
+      feed_queue(streamer, out, 0, 0);
+      step(1);
+    end
+    void'(env.add_unicast(source, out, in_vl, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    fork
+      wait_granted(source, out * NUM_VLS + in_vl, 200, delay);
+      while (env.queue[source][out*NUM_VLS+in_vl].size() != 0 && env.cycle < 60000) begin
+        feed_queue(streamer, out, 0, 0);
+        @(posedge clk);
+        #1;
+      end
+    join
+    $display("alloc: long head behind a stream (%s): granted %0d cycles after reaching the head",
+             same_input ? "same input" : "other input", delay);
+    env.check(delay <= LONG_HEAD_BOUND, $sformatf(
+              "long head behind a stream: granted after %0d cycles", delay));
+    drain("long behind stream", 400);
+  endtask
+
+  // A waiting input's head on an output that another input streams to. The design bound for a
+  // stream of one-cell packets is four cycles from reaching the head to the grant.
+  task automatic test_stream_and_waiter();
+    int unsigned streamer = 3 % NUM_PORTS;
+    int unsigned waiter = (7 % NUM_PORTS == streamer) ? 0 : 7 % NUM_PORTS;
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned worst = 0;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    for (int unsigned n = 0; n < 20; n++) begin
+      feed_queue(streamer, out, 0, 0);
+      step(1);
+    end
+    for (int unsigned k = 0; k < 8; k++) begin
+      int unsigned delay;
+      void'(env.add_unicast(waiter, out, 0, '0, len_t'(58), 1'b0));
+      fork
+        wait_granted(waiter, out * NUM_VLS, 100, delay);
+        while (env.queue[waiter][out*NUM_VLS].size() != 0 && env.cycle < 60000) begin
+          feed_queue(streamer, out, 0, 0);
+          @(posedge clk);
+          #1;
+        end
+      join
+      if (delay > worst) worst = delay;
+      for (int unsigned n = 0; n < 5 + k; n++) begin
+        feed_queue(streamer, out, 0, 0);
+        step(1);
+      end
+    end
+    $display("alloc: stream and a waiting input: worst %0d cycles from head to grant", worst);
+    env.check(worst <= WAITER_BOUND, $sformatf(
+              "stream and a waiting input: head waited %0d cycles", worst));
+    drain("stream and waiter", 200);
+  endtask
+
+  // The first-round accept of input 1 rests on an output whose packet ends late, and its packet
+  // for an idle output must not wait for that tail
+  task automatic test_idle_beside_late_tail();
+    int unsigned busy_out = 1 % NUM_PORTS;
+    int unsigned idle_out = 2 % NUM_PORTS;
+    int unsigned start_count;
+    int unsigned waited = 0;
+    int unsigned delay;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    env.knobs.jumbo_stall = 30;
+    fresh_credit(60000, 0, 60000);
+    start_count = env.data_grants_to[busy_out];
+    void'(env.add_unicast(0, busy_out, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    while (env.data_grants_to[busy_out] == start_count && waited < 20) begin
+      step(1);
+      waited++;
+    end
+    step(4);
+    void'(env.add_unicast(1, busy_out, 0, '0, len_t'(58), 1'b0));
+    void'(env.add_unicast(1, idle_out, 0, '0, len_t'(58), 1'b0));
+    wait_granted(1, idle_out * NUM_VLS, 200, delay);
+    $display("alloc: packet for an idle output beside a late tail: granted after %0d cycles", delay);
+    env.check(delay <= WAITER_BOUND, $sformatf(
+              "idle output beside a late tail: waited %0d cycles", delay));
+    drain("late tail", 400);
+    env.knobs.jumbo_stall = 0;
+  endtask
+
+  // Two VLs from one input to one output, each VL sending one packet per turn, must still make
+  // one grant per cycle
+  task automatic test_two_vls_one_output();
+    int unsigned out = 2 % NUM_PORTS;
+    int unsigned in_vl_b = 1 % NUM_VLS;
+    int unsigned start;
+    int unsigned start_vl[2];
+    int unsigned got;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    env.cfg.vl_weight[0] = 8'(CELL_UNITS);
+    env.cfg.vl_weight[1] = 8'(CELL_UNITS);
+    for (int unsigned n = 0; n < 20; n++) begin
+      feed_queue(0, out, 0, 0);
+      feed_queue(0, out, in_vl_b, 1);
+      step(1);
+    end
+    start = env.grants_per_input[0];
+    start_vl[0] = env.queue_pops[0][out*NUM_VLS];
+    start_vl[1] = env.queue_pops[0][out*NUM_VLS+in_vl_b];
+    for (int unsigned n = 0; n < RATE_WINDOW; n++) begin
+      feed_queue(0, out, 0, 0);
+      feed_queue(0, out, in_vl_b, 1);
+      step(1);
+    end
+    got = env.grants_per_input[0] - start;
+    $display("alloc: two VLs to one output: %0d grants in %0d cycles (VL 0 %0d, VL 1 %0d)", got,
+             RATE_WINDOW, env.queue_pops[0][out*NUM_VLS] - start_vl[0],
+             env.queue_pops[0][out*NUM_VLS+in_vl_b] - start_vl[1]);
+    env.check(got >= RATE_WINDOW - 2, $sformatf(
+              "two VLs to one output: %0d grants in %0d cycles", got, RATE_WINDOW));
+    env.check(env.queue_pops[0][out*NUM_VLS] - start_vl[0] >= RATE_WINDOW * 45 / 100 &&
+              env.queue_pops[0][out*NUM_VLS+in_vl_b] - start_vl[1] >= RATE_WINDOW * 45 / 100,
+              "two VLs to one output: the VLs do not share the output evenly");
+    drain("two VLs", 200);
+    env.sl2vl = '0;
+    env.cfg.vl_weight = '1;
+  endtask
+
   initial begin
     int unsigned seed;
     env = new();
@@ -496,6 +731,13 @@ module tb_alloc;
 
     test_single();
     test_reset_first_cycle();
+    test_second_round();
+    test_two_sources();
+    test_long_behind_stream(1'b0);
+    test_long_behind_stream(1'b1);
+    test_stream_and_waiter();
+    test_idle_beside_late_tail();
+    test_two_vls_one_output();
     test_permutation(1);
     test_permutation(NUM_PORTS / 2);
     test_one_credit();

@@ -161,6 +161,7 @@ package tb_alloc_pkg;
     int unsigned checks;
     int unsigned errors;
     int unsigned grants_per_input[NUM_PORTS];
+    int unsigned queue_pops      [NUM_PORTS] [NUM_Q];
     int unsigned grants_total;
     int unsigned data_grants_to  [NUM_PORTS];
     int unsigned mc_grants;
@@ -184,6 +185,7 @@ package tb_alloc_pkg;
         debit_valid[i] = 0;
         debit_due[i] = '0;
         grants_per_input[i] = 0;
+        foreach (queue_pops[i][q]) queue_pops[i][q] = 0;
         data_grants_to[i] = 0;
       end
       checks = 0;
@@ -478,6 +480,7 @@ package tb_alloc_pkg;
         check(in_busy_until[i] <= cycle, $sformatf("input %0d granted while its packet runs", i));
         pop_q[i] = q;
         pop_valid[i] = 1;
+        queue_pops[i][q]++;
         if (trace) begin
           $display("cycle %0d: input %0d queue %0d cell %0d length %0d mask %b%s", cycle, i, q,
                    g.hcell, g.length, g.mask, g.discard ? " discard" : "");
