@@ -109,11 +109,14 @@ packet was one cell from a one-bit register written beside it.
 M2 grants only on inputs and outputs that had no commit in *t-1* or *t* (see Rounds), so the
 judgement of E is exact there without a bypass. No compare anywhere uses a worst-case MTU margin.
 
-``debit_o`` is masked with the live ``out_up_i``. tx clears the counters of an output whose link
-goes down, while the commits of the two cycles before still carry credit from before, and their
-debits must not reach the cleared counters. The ``a_credit_not_negative`` assertion checks, while
-the link is up, that ``debit_o`` never exceeds ``avail_i`` on its VL in the cycle it is presented. This relies on tx never lowering ``avail_i`` by more than
-the debits presented since, which is how tx builds the figure (returns only add to it).
+When an output's link goes down, tx clears its counters, and the commits of the two cycles before
+still carry credit from before. Their debits are presented all the same, because tx counts the
+granted headers on its link from ``debit_o``, and tx leaves a debit out of its counters while the
+link is down. The allocator kills a commit to an output whose ``out_up_i`` is low in that cycle, so
+no new packet follows. The ``a_credit_not_negative`` assertion checks, while the link is up, that
+``debit_o`` never exceeds ``avail_i`` on its VL in the cycle it is presented. This relies on tx
+never lowering ``avail_i`` by more than the debits presented since, which is how tx builds the
+figure (returns only add to it).
 
 Eligibility and requests (E)
 ----------------------------
@@ -132,11 +135,12 @@ before. The select is a 2-to-1 mux ahead of the judgement, driven from a registe
 
 For each output, the request carries the picked queue, whether its head and its next entry are
 ready and fit (the next one after the head's charge), whether the head also fits after one more
-cell (``head_fit_after``), their output VLs and whether each is on the output's chosen VL. The stand-in queue of the current RTL (``alt``) is dropped, because its fit
-after the picked head would need an add after the pick. E judges only the head of a multicast
-queue and of the discard slot. E forms no such request for a queue committed in the cycle before
-it, and M1 voids one whose queue was committed in the cycle before M1, so a multicast or discard
-queue is granted at most every third cycle.
+cell (``head_fit_after``), their output VLs and whether each is on the output's chosen VL. The
+stand-in queue of the current RTL (``alt``) is dropped, because its fit after the picked head would
+need an add after the pick. E judges only the head of a multicast queue and of the discard slot. E
+forms no such request for a queue committed in the cycle before it, and M1 voids one whose queue
+was committed in the cycle before M1, so a multicast or discard queue is granted at most every
+third cycle.
 
 E also registers the VL request vector of each output for V and the readiness of every multicast
 head (``mc_ready_q``, ready and fitting on every output of its mask) for R. Both leave E from
@@ -294,11 +298,11 @@ and a holder that stops being eligible keeps its outputs closed for at most thos
 Discard slot
 ------------
 
-A head marked by drop, or any entry on the discard queue, goes to the discard slot of its input.
-E picks one per input (the discard queue first, then the lowest marked queue), and a pending
-discard holds back the other requests of that input. M1 grants it ahead of round 1 whenever the
-input is offered and the first late check passes. A discard takes the input's pending slot and the read engine, and no output. M2
-has no discard slot.
+A head marked by drop, or any entry on the discard queue, goes to the discard slot of its input. E
+picks one per input (the discard queue first, then the lowest marked queue), and a pending discard
+holds back the other requests of that input. M1 grants it ahead of round 1 whenever the input is
+offered and the first late check passes. A discard takes the input's pending slot and the read
+engine, and no output. M2 has no discard slot.
 
 ``deq_t`` gains a ``discard`` bit. drop sets a mark from its registered view of the heads and
 learns of a dequeue only from ``deq_o``, one cycle after the commit, so it can mark a head in the
@@ -432,10 +436,35 @@ Port              Change
                   SL, bank, discard)
 ``deq_o``         from a register, one cycle after the commit, with a new ``discard`` bit
 ``grant_o``       fields from the pending grant register, ``valid`` as given under Holds
-``debit_o``       from a register (the commits of the cycle before), masked with ``out_up_i``
+``debit_o``       unchanged (from a register, the commits of the cycle before)
 ``busy_o``        from the hold state registers: outputs held by a pending or in-service packet
 ``done_i``        read only by the hold state registers and the late checks
 ================  ==========================================================================
+
+Current RTL
+-----------
+
+The RTL does not have the stages above yet. It judges the heads and registers one request per input
+and output in one stage, and in the next cycle runs both rounds, the bypass of the previous cycle's
+grants and the commit. The grant and the dequeue are presented in the cycle of the commit, the
+debit a cycle later from a register. An input and its outputs are held from the grant until
+``done_i`` and are free for the matching of that same cycle, so an output changes source without an
+idle cycle. When the queue picked for an output was granted in the cycle before and has no second
+entry ready, the head of another queue of the same input stands in. There is no pending grant
+register, no third entry, no ``refused_q`` and no late check on ``done_i``, and none is needed in
+this timing, because an output frees in the cycle of ``done_i`` and its round robin then passes
+over the input that just had it. The review cases A1, A2 and A4, DR12 and DR13 run in the allocator
+unit test against the bounds given there, and pass.
+
+=============================================  ===========================  ====================
+Measurement (``make test``)                    Result                       Target
+=============================================  ===========================  ====================
+``top_latency_*``, unloaded, header in to out  15 cycles at every size      at most 20 cycles
+``top_perm58_full``, ``_net``, ``_small``      0.999, 0.997 and 0.998       1 packet per port
+                                               packet per port per cycle    per cycle
+``top_uniform90_full``, ``top_uniform90_net``  0.9998 and 0.9992 of         at least 0.99, no
+                                               offered accepted, no drops   drops
+=============================================  ===========================  ====================
 
 Timing
 ------
@@ -552,8 +581,8 @@ plan, and what they cost:
 * An output held by one input's stream of packets is taken from that input once another input's
   request is kept out (``refused_q``), which the plan does not need because it frees outputs in
   the cycle of ``done_i``.
-* ``debit_o`` is masked with the live ``out_up_i``, and a commit to an output whose link is down in
-  that cycle is killed, because the credit seen by E is up to two cycles old.
+* A commit to an output whose link is down in that cycle is killed, because the credit seen by E
+  is up to two cycles old.
 * voq shows three entries of each unicast queue instead of two, because the dequeue leaves from a
   register and a queue that is granted in every cycle is then popped one cycle later.
 * A multicast queue or the discard queue of an input is granted at most every third cycle.

@@ -140,5 +140,5 @@ named here runs in ``make test``, and a name ending in ``*`` runs at several bui
    * - A5
      - medium
      - When an output's link goes down, commits made on credit from before present debits to counters that tx has cleared, so a counter underflows.
-     - debit_o is masked with the live link state, a commit to an output whose link is down is killed, and a_credit_not_negative is checked while the link is up.
+     - A commit to an output whose link is down in that cycle is killed, and a_credit_not_negative is checked only while the link is up. The debits of earlier commits still go to tx, which counts granted headers with them and leaves them out of its cleared counters.
      - top_link_down_*, alloc unit test random traffic with link drops
