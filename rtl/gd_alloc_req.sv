@@ -176,9 +176,10 @@ module gd_alloc_req
   // Pointers in range, the holder asks only for its reserved queue, a discard holds back the rest
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check
     `GD_ASSERT(a_uc_ptr_in_range, 32'(uc_ptr_q[o]) < NUM_VLS)
-    uc_eval_t picked;
-    assign picked = uc_head_i[uc_queue(o, uc_req_d[o].vl)];
-    `GD_ASSERT(a_uc_pick_ready, uc_req_d[o].head |-> (picked.ready && picked.fit))
+    qidx_t picked;
+    assign picked = uc_queue(o, uc_req_d[o].vl);
+    `GD_ASSERT(a_uc_pick_ready,
+               uc_req_d[o].head |-> (uc_head_i[picked].ready && uc_head_i[picked].fit))
     `GD_ASSERT(a_uc_none_with_discard, disc_i.valid |-> !uc_req_d[o].head)
   end
 
