@@ -466,6 +466,9 @@ Measurement (``make test``)                    Result                       Targ
                                                offered accepted, no drops   drops
 =============================================  ===========================  ====================
 
+The current RTL has not yet been synthesized to the end with two rounds, so the figures under
+Timing below are of the one-round build.
+
 Timing
 ------
 

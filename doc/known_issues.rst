@@ -31,7 +31,9 @@ Missed targets
 * Timing at 360 MHz is not closed (``make synth``, unit by unit at the slow corner). The allocator
   misses by 809 ps between its own registers, on the path from the registered debit through the
   credit subtract and eligibility into the multicast reservation state, and by up to 1019 ps from
-  its inputs (``done_i`` into the VL arbitration and request registers). voq, ibuf, reconf and tx
+  its inputs (``done_i`` into the VL arbitration and request registers). These allocator figures
+  are of the build with one round. The build with two rounds in one cycle has not been synthesized
+  to the end, and its paths through the rounds will be longer. voq, ibuf, reconf and tx
   miss by 33 to 155 ps on paths from their inputs, which the layout estimate meets. A flat 4-port
   build shows a 274 ps path from the allocator's dequeue into drop and the voq link RAM.
 * The full-size switch does not synthesize in one run on this machine (killed at 15.6 GB), so
@@ -44,6 +46,12 @@ Missed targets
 
 Open checks
 -----------
+
+* Three allocator assertions have not been seen to fire on a planted fault, because no build
+  reaches their fault: ``a_uc_ptr_in_range`` and ``a_mc_ptr_in_range`` in the request stage and
+  ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
+  two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
+  holder on the last queue of the network build.
 
 * Mutants m03 (tx, reset value of the pool valid bit) and m06 (voq, reset value of the route FIFO
   read pointer) survive. Both are equivalent at the switch level by reasoning, but neither is
@@ -60,6 +68,11 @@ Open checks
 
 Features not yet built
 ----------------------
+
+* The allocator is not yet built to its design (see the allocator design, Current RTL). The
+  pipelined second round, the pending grant register, the third queue entry, ``refused_q`` and the
+  late checks on ``done_i`` are missing, so voq does not show a third entry and ``deq_t`` has no
+  discard bit. The RTL runs both rounds in one cycle.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
