@@ -47,7 +47,7 @@ Missed targets
 Open checks
 -----------
 
-* Three allocator assertions have not been seen to fire on a planted fault, because no build
+* Four allocator assertions have not been seen to fire on a planted fault, because no build
   reaches their fault: ``a_uc_ptr_in_range`` and ``a_mc_ptr_in_range`` in the request stage and
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
