@@ -168,11 +168,41 @@ module gd_alloc
     );
   end
 
+  // The reservation reads registered readiness and dequeues, which keeps the credit compare and
+  // the matching rounds off its paths. It therefore takes and lets go of its outputs a cycle later.
+  // A head whose copy set has emptied since its readiness was registered is not a candidate.
+  logic     [NUM_PORTS-1:0][NUM_VLS-1:0] mc_ready_q;
+  deq_t     [NUM_PORTS-1:0]              res_deq_q;
+  mc_eval_t [NUM_PORTS-1:0][NUM_VLS-1:0] mc_res_view;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_ready_q <= '0;
+      res_deq_q  <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned v = 0; v < NUM_VLS; v++) begin
+          mc_ready_q[i][v] <= mc_head[i][v].ready;
+        end
+      end
+      res_deq_q <= deq_o;
+    end
+  end
+
+  always_comb begin
+    mc_res_view = mc_head;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        mc_res_view[i][v].ready = mc_ready_q[i][v] && (mc_head[i][v].mask != '0);
+      end
+    end
+  end
+
   gd_alloc_mcres u_mcres (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .mc_head_i(mc_head),
-      .deq_i    (deq_o),
+      .mc_head_i(mc_res_view),
+      .deq_i    (res_deq_q),
       .res_o    (res),
       .res_vl_o (res_vl)
   );
