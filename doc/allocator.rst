@@ -453,8 +453,10 @@ idle cycle. When the queue picked for an output was granted in the cycle before 
 entry ready, the head of another queue of the same input stands in. There is no pending grant
 register, no third entry, no ``refused_q`` and no late check on ``done_i``, and none is needed in
 this timing, because an output frees in the cycle of ``done_i`` and its round robin then passes
-over the input that just had it. The review cases A1, A2 and A4, DR12 and DR13 run in the allocator
-unit test against the bounds given there, and pass.
+over the input that just had it. The multicast reservation already reads registered readiness and
+the registered dequeue, as R does, so it takes and lets go of its outputs a cycle later than the
+rest of the allocator sees them. The review cases A1, A2 and A4, DR12 and DR13 run in the
+allocator unit test against the bounds given there, and pass.
 
 =============================================  ===========================  ====================
 Measurement (``make test``)                    Result                       Target
