@@ -2,7 +2,8 @@
 // outputs of old packets, outputs whose link is down) and marks for discard a packet left with no
 // output or no route. At the head of every queue it marks a packet whose outputs have since died
 // or become faulty, or that has waited past the head-of-queue lifetime, until alloc dequeues it.
-// Each drop is counted once on this port, a head discard in the cycle it is dequeued.
+// Each drop is counted once on this port, a head discard in the cycle it is dequeued, and a
+// packet that every tx of its grant dropped for a dead link one cycle after they drop it.
 
 `include "gd_assert.svh"
 
@@ -25,6 +26,7 @@ module gd_drop
     /* verilator lint_on UNUSEDSIGNAL */
     input  deq_t                   deq_i,
     input  logic       [NUM_Q-1:0] hol_wait_i,
+    input  logic       [ PORT_W:0] out_lost_i,
     output logic       [NUM_Q-1:0] hoq_discard_o,
     output cause_vec_t             cause_o
 );
@@ -98,7 +100,7 @@ module gd_drop
   assign hoq_limit = {1'b0, cfg_i.hoq_limit};
 
   // Head checks
-  logic        [NUM_Q-1:0] popped_vec;
+  logic        [NUM_Q-1:0] left_marked_q;
   logic        [NUM_Q-1:0] mark_q;
   head_cause_e [NUM_Q-1:0] mark_cause_q;
   timer_t      [NUM_Q-1:0] timer_q;
@@ -120,7 +122,6 @@ module gd_drop
     assign outs_gone = checked && (head_live == '0);
     assign expired = checked && hoq_on && (timer_q[q] > hoq_limit);
     assign popped = deq_i.valid && (32'(deq_i.q) == q);
-    assign popped_vec[q] = popped;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -140,6 +141,17 @@ module gd_drop
       end
     end
 
+    // A marked head that leaves is counted from this flop in the next cycle, which keeps the
+    // dequeue out of the cause logic. Its cause stays in mark_cause_q until then, because a new
+    // mark cannot be set in the cycle of the pop.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        left_marked_q[q] <= 1'b0;
+      end else begin
+        left_marked_q[q] <= popped && mark_q[q];
+      end
+    end
+
     // The timer runs only while alloc reports the head waiting for credit or arbitration
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -152,11 +164,14 @@ module gd_drop
     end
 
     `GD_ASSERT(a_mark_has_head, mark_q[q] |-> head_i[q].valid)
+    `GD_ASSERT(a_hoq_counted,
+               (popped && mark_q[q] && (mark_cause_q[q] == HEAD_HOQ)) |-> ##2 cause_o[CAUSE_HOQ])
+    `GD_ASSERT(a_left_cause_held, left_marked_q[q] |-> $stable(mark_cause_q[q]))
   end
 
   assign hoq_discard_o = mark_q;
 
-  // Head discards are counted as they leave, so at most one per cycle
+  // Head discards are counted in the cycle after they leave, at most one per cycle
   logic        head_counted;
   head_cause_e head_cause;
 
@@ -164,29 +179,42 @@ module gd_drop
     head_counted = 1'b0;
     head_cause   = HEAD_FAULTY;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
-      if (popped_vec[q] && mark_q[q]) begin
+      if (left_marked_q[q]) begin
         head_counted = 1'b1;
         head_cause   = mark_cause_q[q];
       end
     end
   end
 
-  // A FAULTY or DEAD_OUT pulse can come from the arrival filter and from a head in one cycle, so
-  // the second is held back and sent in a later free cycle.
-  logic     [1:0] event_arrival;
-  logic     [1:0] event_head;
-  backlog_t [1:0] backlog_q;
-  logic     [1:0] merged;
+  // A FAULTY or DEAD_OUT pulse can come from the arrival filter, from a head and, for DEAD_OUT,
+  // from tx in one cycle, so all but one are held back and sent in later free cycles.
+  logic     [     1:0] event_arrival;
+  logic     [     1:0] event_head;
+  backlog_t [     1:0] event_out;
+  logic     [PORT_W:0] out_lost_q;
+  backlog_t [     1:0] backlog_q;
+  logic     [     1:0] merged;
 
   assign event_arrival[0] = is_pkt && all_faulty;
   assign event_arrival[1] = is_pkt && all_dead;
   assign event_head[0] = head_counted && head_cause == HEAD_FAULTY;
   assign event_head[1] = head_counted && head_cause == HEAD_DEAD;
+  assign event_out[0] = '0;
+  assign event_out[1] = backlog_t'(out_lost_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_lost_q <= '0;
+    end else begin
+      out_lost_q <= out_lost_i;
+    end
+  end
 
   for (genvar c = 0; c < 2; c++) begin : g_merge
     backlog_t total;
 
-    assign total = backlog_q[c] + backlog_t'(event_arrival[c]) + backlog_t'(event_head[c]);
+    assign total = backlog_q[c] + backlog_t'(event_arrival[c]) + backlog_t'(event_head[c]) +
+        event_out[c];
     assign merged[c] = (total != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,6 +256,7 @@ module gd_drop
              (out_up_i)) == '0 && rt_o.mask != '0))
   `GD_ASSERT(a_no_mark_discq, !mark_q[DISCQ])
   `GD_ASSERT(a_deq_valid_head, deq_i.valid |-> head_i[deq_i.q].valid)
+  `GD_ASSERT(a_one_left_marked, $onehot0(left_marked_q))
   `GD_ASSERT_KNOWN(a_rt_valid_known, rt_o.valid)
   `GD_COVER(c_head_hoq, cause_o[CAUSE_HOQ])
   `GD_COVER(c_merge_held, backlog_q[0] != '0 || backlog_q[1] != '0)

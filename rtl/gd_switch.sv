@@ -69,6 +69,7 @@ module gd_switch
   // Per-port wiring
   wr_t [NUM_PORTS-1:0] ib_wr;
   ret_t [NUM_PORTS-1:0] rx_ret;
+  units_t [NUM_PORTS-1:0][NUM_VLS-1:0] rx_room;
   hp_t [NUM_PORTS-1:0] hp;
   start_t [NUM_PORTS-1:0] rx_start;
   cnt_evt_t [NUM_PORTS-1:0] cnt_in;
@@ -90,6 +91,11 @@ module gd_switch
   rd_issue_t [NUM_PORTS-1:0] rd_issue;
   xb_flit_t [NUM_PORTS-1:0] xb_flit;
   xb_issue_t [NUM_PORTS-1:0] xb_issue;
+  pmask_t [NUM_PORTS-1:0] xb_src;
+  pmask_t tx_head_lost;
+  pmask_t [NUM_PORTS-1:0] tx_flushed;
+  pmask_t [NUM_PORTS-1:0] sole_src;
+  logic [NUM_PORTS-1:0][PORT_W:0] out_lost;
   pmask_t tx_room;
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
   debit_t [NUM_PORTS-1:0] debit;
@@ -129,6 +135,7 @@ module gd_switch
         .rc_i     (rc_state),
         .flit_i   (rx_flit_i[p]),
         .link_up_i(link_up_i[p]),
+        .room_i   (rx_room[p]),
         .wr_o     (ib_wr[p]),
         .ret_o    (rx_ret[p]),
         .hp_o     (hp[p]),
@@ -164,6 +171,7 @@ module gd_switch
         .head_i       (voq_head[p]),
         .deq_i        (deq[p]),
         .hol_wait_i   (hol_wait[p]),
+        .out_lost_i   (out_lost[p]),
         .hoq_discard_o(hoq_discard[p]),
         .cause_o      (drop_cause[p])
     );
@@ -191,6 +199,7 @@ module gd_switch
         .link_up_i  (link_up_i[p]),
         .wr_i       (ib_wr[p]),
         .ret_i      (rx_ret[p]),
+        .cnt_i      (cnt_in[p]),
         .tok_ret_i  (tok_ret[p]),
         .hcell_o    (ib_hcell[p]),
         .grant_i    (grant[p]),
@@ -201,6 +210,7 @@ module gd_switch
         .depart_o   (ib_depart[p]),
         .credit_o   (rx_credit_o[p]),
         .cause_o    (ib_cause[p]),
+        .room_o     (rx_room[p]),
         .init_done_o(ibuf_init_done[p])
     );
 
@@ -238,8 +248,48 @@ module gd_switch
       .rd_i   (rd_flit),
       .issue_i(rd_issue),
       .flit_o (xb_flit),
+      .src_o  (xb_src),
       .issue_o(xb_issue)
   );
+
+  // DEAD_OUT after the grant
+  //
+  // A packet granted to outputs whose links have since gone down is dropped by their tx units. It
+  // counts on its input only when no output took its first flit, because a multicast copy that
+  // went out elsewhere is not a dropped packet. A head that tx had queued but not sent when the
+  // link fell is counted too, but only for a packet with no other output, because the copies of a
+  // multicast packet are not tracked together once they are queued.
+  always_comb begin
+    pmask_t multi;
+    pmask_t seen;
+    multi = '0;
+    seen  = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      if (xb_flit[o].valid) begin
+        multi = multi | (seen & xb_src[o]);
+        seen  = seen | xb_src[o];
+      end
+    end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      sole_src[o] = (xb_flit[o].valid && xb_flit[o].sop) ? (xb_src[o] & ~multi) : '0;
+    end
+
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      logic lost;
+      logic taken;
+      lost        = 1'b0;
+      taken       = 1'b0;
+      out_lost[i] = '0;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (xb_src[o][i] && xb_flit[o].valid && xb_flit[o].sop) begin
+          lost  = lost | tx_head_lost[o];
+          taken = taken | !tx_head_lost[o];
+        end
+        out_lost[i] = out_lost[i] + (PORT_W + 1)'(tx_flushed[o][i]);
+      end
+      out_lost[i] = out_lost[i] + (PORT_W + 1)'(lost & !taken);
+    end
+  end
 
   // Output side, one slice per port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_out
@@ -252,6 +302,7 @@ module gd_switch
         .sl2vl_i     ({sl2vl[1][p], sl2vl[0][p]}),
         .epoch_i     (rc_state.target_epoch),
         .flit_i      (xb_flit[p]),
+        .sole_src_i  (sole_src[p]),
         .issue_i     (xb_issue[p]),
         .room_o      (tx_room[p]),
         .debit_i     (debit[p]),
@@ -266,6 +317,8 @@ module gd_switch
         .tx_credit_i (tx_credit_i[p]),
         .tx_flit_o   (tx_flit_o[p]),
         .port_en_o   (port_en_o[p]),
+        .head_lost_o (tx_head_lost[p]),
+        .flushed_o   (tx_flushed[p]),
         .cnt_o       (cnt_out[p])
     );
   end
