@@ -468,8 +468,10 @@ Measurement (``make test``)                    Result                       Targ
                                                offered accepted, no drops   drops
 =============================================  ===========================  ====================
 
-The current RTL has not yet been synthesized to the end with two rounds, so the figures under
-Timing below are of the one-round build.
+With two rounds, before the reservation read registered inputs, ``gd_alloc`` missed by 1957.6 ps
+from ``done_i`` and by 1653.9 ps between its registers, both on paths through the rounds and the
+dequeue into the reservation state. The current RTL has not been synthesized, so the figures under
+Timing below are otherwise of the one-round build.
 
 Timing
 ------

@@ -106,7 +106,7 @@ named here runs in ``make test``, and a name ending in ``*`` runs at several bui
      - high
      - One round per allocation is not the iterative allocator asked for, and the one-round allocator still missed 360 MHz by about 0.8 ns on the loop from the registered debit through the credit compare into the multicast reservation.
      - Two rounds per allocation (ALLOC_ITERS 2), the second in the next stage over the ports still free, with the credit and the multicast readiness registered between the debit and the reservation.
-     - alloc unit test (a pair that only the second round matches), top_perm58_*, top_uniform90_*, top_latency_*; the current RTL runs both rounds in one cycle, and its timing is not yet measured (see the known issues)
+     - alloc unit test (a pair that only the second round matches), top_perm58_*, top_uniform90_*, top_latency_*; the current RTL runs both rounds in one cycle and misses timing (see the known issues)
    * - DR12
      - high
      - A pipelined second round gives output 5 to input 1 while the next allocation's first round gives it to input 0, so output 5 has two sources and its credit is debited twice after one compare.

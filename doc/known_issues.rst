@@ -76,9 +76,12 @@ Missed targets
 * Unit by unit, with the switch's port budgets on every port, the allocator misses by 1019 ps from
   ``done_i`` and by 809 ps between its own registers, tx by 929 ps from ``link_up_i`` into its
   FIFO count, and reconf by 104 ps from ``start_i`` into the done counter. voq, ibuf and drop meet
-  with 472, 117 and 216 ps to spare. The allocator figures are of its build with one round. The
-  build with two rounds in one cycle has not been synthesized to the end, and its paths through
-  the rounds will be longer.
+  with 472, 117 and 216 ps to spare. The allocator figures are of its build with one round. With
+  two rounds in one cycle, and the reservation still reading the live readiness and dequeue, it
+  missed by 1957.6 ps from ``done_i`` and by 1653.9 ps between its registers, both through the
+  rounds and the dequeue into the reservation state (``make synth``, gd_alloc alone, 134,050
+  square micrometres). The reservation now reads registered readiness and dequeues, which cuts
+  both paths, but that build has not been synthesized.
 * The layout runs unit by unit at full size. rx, route, tx, reconf and drop route clean with met
   setup and hold at both corners and are proved equal to their RTL. ibuf is left with 288 router
   DRC violations along a macro edge and voq with about 900, and the allocator, crossbar and
