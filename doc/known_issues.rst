@@ -76,7 +76,12 @@ Missed targets
 * Unit by unit, with the switch's port budgets on every port, the allocator misses by 1019 ps from
   ``done_i`` and by 809 ps between its own registers, tx by 929 ps from ``link_up_i`` into its
   FIFO count, and reconf by 104 ps from ``start_i`` into the done counter. voq, ibuf and drop meet
-  with 472, 117 and 216 ps to spare.
+  with 472, 117 and 216 ps to spare. The allocator figures are of its build with one round. With
+  two rounds in one cycle, and the reservation still reading the live readiness and dequeue, it
+  missed by 1957.6 ps from ``done_i`` and by 1653.9 ps between its registers, both through the
+  rounds and the dequeue into the reservation state (``make synth``, gd_alloc alone, 134,050
+  square micrometres). The reservation now reads registered readiness and dequeues, which cuts
+  both paths, but that build has not been synthesized.
 * The layout runs unit by unit at full size. rx, route, tx, reconf and drop route clean with met
   setup and hold at both corners and are proved equal to their RTL. ibuf is left with 288 router
   DRC violations along a macro edge and voq with about 900, and the allocator, crossbar and
@@ -85,6 +90,12 @@ Missed targets
 
 Open checks
 -----------
+
+* Four allocator assertions have not been seen to fire on a planted fault, because no build
+  reaches their fault: ``a_uc_ptr_in_range`` and ``a_mc_ptr_in_range`` in the request stage and
+  ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
+  two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
+  holder on the last queue of the network build.
 
 * The credit check at the first flit of a data packet has not been synthesized. rx compares the
   charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the
@@ -109,6 +120,11 @@ Open checks
 
 Features not yet built
 ----------------------
+
+* The allocator is not yet built to its design (see the allocator design, Current RTL). The
+  pipelined second round, the pending grant register, the third queue entry, ``refused_q`` and the
+  late checks on ``done_i`` are missing, so voq does not show a third entry and ``deq_t`` has no
+  discard bit. The RTL runs both rounds in one cycle.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
