@@ -88,6 +88,8 @@ module gd_alloc
   // Request stage
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_elig
     gd_alloc_elig u_elig (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
         .cur_bank_i   (rc_i.cur_bank),
         .faulty_i     (cfg_i.faulty),
         .sl2vl_i      (sl2vl_i),
@@ -166,11 +168,41 @@ module gd_alloc
     );
   end
 
+  // The reservation reads registered readiness and dequeues, which keeps the credit compare and
+  // the matching rounds off its paths. It therefore takes and lets go of its outputs a cycle later.
+  // A head whose copy set has emptied since its readiness was registered is not a candidate.
+  logic     [NUM_PORTS-1:0][NUM_VLS-1:0] mc_ready_q;
+  deq_t     [NUM_PORTS-1:0]              res_deq_q;
+  mc_eval_t [NUM_PORTS-1:0][NUM_VLS-1:0] mc_res_view;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_ready_q <= '0;
+      res_deq_q  <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned v = 0; v < NUM_VLS; v++) begin
+          mc_ready_q[i][v] <= mc_head[i][v].ready;
+        end
+      end
+      res_deq_q <= deq_o;
+    end
+  end
+
+  always_comb begin
+    mc_res_view = mc_head;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        mc_res_view[i][v].ready = mc_ready_q[i][v] && (mc_head[i][v].mask != '0);
+      end
+    end
+  end
+
   gd_alloc_mcres u_mcres (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .mc_head_i(mc_head),
-      .deq_i    (deq_o),
+      .mc_head_i(mc_res_view),
+      .deq_i    (res_deq_q),
       .res_o    (res),
       .res_vl_o (res_vl)
   );
@@ -392,13 +424,15 @@ module gd_alloc
   assign occupancy_o = occupancy_q;
   assign hol_wait_o  = hol_wait_q;
 
-  // One grant per output, grants only where they are allowed, no credit below zero
+  // One grant per output, grants only where they are allowed, no credit below zero. tx clears its
+  // counters while the link is down and ignores debits then, so the credit check holds only
+  // while the link is up.
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check_out
     `GD_ASSERT(a_one_grant_per_output, $onehot0(out_grant[o]))
     `GD_ASSERT(a_grant_output_open,
                debit_d[o].valid |-> (room_i[o] && out_up_i[o] && !tok_hold_i[o] && out_free[o]))
     `GD_ASSERT(a_credit_not_negative,
-               debit_o[o].valid |-> (32'(debit_o[o].vl) < NUM_VLS &&
+               (debit_o[o].valid && out_up_i[o]) |-> (32'(debit_o[o].vl) < NUM_VLS &&
                                      debit_o[o].num_units <= avail_i[o][debit_o[o].vl[VL_IDX_W-1:0]]))
   end
 
