@@ -6,6 +6,8 @@ class gd_route_fn;
   int unsigned num_groups;
   bit          uc_valid    [];
   int unsigned uc_port     [];
+  int unsigned group_size  [];
+  int unsigned group_port  [][4];
   pmask_t      mc_mask     [];
   int unsigned sl2vl       [NUM_PORTS][NUM_SLS];
 
@@ -19,6 +21,8 @@ class gd_route_fn;
     num_groups = num_groups_i;
     uc_valid = new[num_dst];
     uc_port = new[num_dst];
+    group_size = new[num_dst];
+    group_port = new[num_dst];
     mc_mask = new[num_groups];
     for (int p = 0; p < NUM_PORTS; p++) perm[p] = p;
     perm.shuffle();
@@ -26,6 +30,7 @@ class gd_route_fn;
     for (int d = 0; d < num_dst; d++) begin
       uc_valid[d] = 1'b1;
       uc_port[d] = usable[(d + d / NUM_PORTS) % usable.size()];
+      group_size[d] = 0;
     end
     for (int g = 0; g < num_groups; g++) begin
       mc_mask[g] = pmask_t'($urandom) & ~avoid;
@@ -36,14 +41,33 @@ class gd_route_fn;
         sl2vl[o][s] = (o == 0 && index % 2 == 0) ? 0 : $urandom_range(active_vls - 1, 0);
   endfunction
 
+  // Adaptive group of a destination, one to four ports. Unused slots repeat the last member. A
+  // destination given no group has the primary port alone.
+  function void set_group(int unsigned d, int unsigned ports[$]);
+    group_size[d] = ports.size();
+    for (int g = 0; g < 4; g++) group_port[d][g] = ports[(g < ports.size()) ? g : ports.size() - 1];
+  endfunction
+
+  function int unsigned group_member(int unsigned d, int unsigned g);
+    return (group_size[d] == 0) ? uc_port[d] : group_port[d][g];
+  endfunction
+
+  function pmask_t group_mask(int unsigned d);
+    pmask_t m;
+    m = '0;
+    m[group_member(d, 0)] = 1'b1;
+    for (int g = 1; g < group_size[d]; g++) m[group_port[d][g]] = 1'b1;
+    return m;
+  endfunction
+
   function uc_entry_t uc_entry(int unsigned d);
     uc_entry_t e;
     e = '0;
     if (d < num_dst) begin
       e.valid = uc_valid[d];
       e.port = port_t'(uc_port[d]);
-      e.group_size_m1 = 2'd0;
-      for (int g = 0; g < 4; g++) e.group[g] = port_t'(uc_port[d]);
+      e.group_size_m1 = (group_size[d] == 0) ? 2'd0 : 2'(group_size[d] - 1);
+      for (int g = 0; g < 4; g++) e.group[g] = port_t'(group_member(d, g));
     end
     return e;
   endfunction
@@ -64,12 +88,17 @@ class gd_route_fn;
     return w;
   endfunction
 
-  // Output set of a data packet arriving on a port; empty means no route
-  function pmask_t out_set(kind_e kind, int unsigned dst, int unsigned in_port);
+  // Output set of a data packet arriving on a port; empty means no route. On an adaptive VL a
+  // unicast packet takes exactly one port of this set, its group.
+  function pmask_t out_set(kind_e kind, int unsigned dst, int unsigned in_port,
+                           bit adaptive = 0);
     pmask_t m;
     m = '0;
     if (kind == KIND_UC) begin
-      if (dst < num_dst && uc_valid[dst]) m[uc_port[dst]] = 1'b1;
+      if (dst < num_dst && uc_valid[dst]) begin
+        if (adaptive) m = group_mask(dst);
+        else m[uc_port[dst]] = 1'b1;
+      end
     end else if (kind == KIND_MC) begin
       if (dst < num_groups) m = mc_mask[dst];
       m[in_port] = 1'b0;
@@ -83,11 +112,49 @@ class gd_model;
   int unsigned active_vls;
   int unsigned mtu;
   int unsigned sls_used;
+  vmask_t      adaptive_vls;
+  pmask_t      faulty;
+  int          current_fn;    // function in force, whose packets are old
 
   function new();
     active_vls = NUM_VLS;
     mtu = MTU_MAX;
     sls_used = NUM_SLS;
+    adaptive_vls = '0;
+    faulty = '0;
+    current_fn = 0;
+  endfunction
+
+  // Arrival VL of a packet decides whether its unicast route is adaptive
+  function bit adaptive(gd_packet p);
+    return p.kind == KIND_UC && int'(p.vl) < NUM_VLS && adaptive_vls[p.vl];
+  endfunction
+
+  function pmask_t packet_set(int fn, gd_packet p);
+    return fns[fn].out_set(p.kind, p.dst_id, p.port, adaptive(p));
+  endfunction
+
+  // Cause under which the switch must drop a data packet at arrival, or -1 when it is forwarded.
+  // dead holds the outputs whose link is down, starved those that never get credit while
+  // HOQ_LIMIT is set. A mix of causes that the rules leave open gives CAUSE_UNKNOWN.
+  localparam int CAUSE_UNKNOWN = -2;
+
+  function int drop_cause(gd_packet p, pmask_t dead, pmask_t starved);
+    pmask_t m;
+    pmask_t live;
+    if (!p.is_data()) return -1;
+    if (p.length < MIN_PKT_BYTES || p.length > mtu + MIN_PKT_BYTES) return CAUSE_MTU;
+    m = packet_set(p.fn, p);
+    if (m == '0) return CAUSE_NO_ROUTE;
+    live = m;
+    if (p.fn == current_fn) live &= ~faulty;
+    if (live == '0 && (m & dead) == '0) return CAUSE_FAULTY;
+    live &= ~dead;
+    if ((m & ~dead) == '0) return (p.fn == current_fn && (m & faulty) != '0) ? CAUSE_UNKNOWN : CAUSE_DEAD_OUT;
+    if (live == '0) return CAUSE_UNKNOWN;
+    if ((live & ~starved) == '0) return (live == m && p.kind == KIND_UC) ? CAUSE_HOQ : CAUSE_UNKNOWN;
+    if ((live & starved) != '0) return CAUSE_UNKNOWN;
+    return -1;
   endfunction
 
   // VL a NIC puts an SL on
@@ -111,7 +178,7 @@ class gd_model;
         vin = nic_vl(s);
         for (int d = 0; d < f.num_dst; d++) begin
           pmask_t m;
-          m = f.out_set(KIND_UC, d, p);
+          m = f.out_set(KIND_UC, d, p, vin < NUM_VLS && adaptive_vls[vin]);
           for (int o = 0; o < NUM_PORTS; o++)
             if (m[o]) masks[o*NUM_VLS+f.sl2vl[o][s]][p*NUM_VLS+vin] = 1'b1;
         end

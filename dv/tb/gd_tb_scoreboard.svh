@@ -7,10 +7,12 @@ class gd_expect;
   pmask_t      excused;
   bit          may_lose;
   bit          truncated;
+  bit          adaptive;
   longint      t_tail_out;
 
   function new(gd_packet p);
     pkt = p;
+    adaptive = 0;
     got_fn = -1;
     got_ports = '0;
     excused = '0;
@@ -29,6 +31,12 @@ class gd_scoreboard;
 
   // Packets without a route under their function, per input port
   int unsigned no_route[NUM_PORTS];
+
+  // Cause counters the model predicts, per port. Drops other than NO_ROUTE are predicted only
+  // when a test sets predict_drops; starved outputs never get credit while HOQ_LIMIT is set.
+  bit          predict_drops;
+  pmask_t      starved;
+  int unsigned want_cause[NUM_PORTS][NUM_CAUSES];
 
   // Outputs whose link is down: copies to them may be missing
   pmask_t      dead_now;
@@ -54,6 +62,9 @@ class gd_scoreboard;
   longint      window_end;
   longint      window_bytes;
   longint      window_packets;
+  longint      window_vl_packets[NUM_PORTS][NUM_VLS];
+  longint      window_vl_units[NUM_PORTS][NUM_VLS];
+  longint      window_adaptive[NUM_PORTS];
 
   function new(gd_model m);
     model = m;
@@ -71,6 +82,18 @@ class gd_scoreboard;
     window_end = -1;
     window_bytes = 0;
     window_packets = 0;
+    predict_drops = 0;
+    starved = '0;
+    foreach (want_cause[p, c]) want_cause[p][c] = 0;
+    clear_figures();
+  endfunction
+
+  function void clear_figures();
+    foreach (window_vl_packets[o, v]) begin
+      window_vl_packets[o][v] = 0;
+      window_vl_units[o][v] = 0;
+    end
+    foreach (window_adaptive[o]) window_adaptive[o] = 0;
   endfunction
 
   function void reset_channels(int epoch);
@@ -94,9 +117,32 @@ class gd_scoreboard;
     gd_expect e;
     e = new(p);
     e.excused = dead_now;
+    e.adaptive = model.adaptive(p);
     expected[key(p.port, p.seq)] = e;
-    if (!p.expect_drop && model.fns[p.fn].out_set(p.kind, p.dst_id, p.port) == '0)
+    if (predict_drops) predict(e);
+    if (!p.expect_drop && model.packet_set(p.fn, p) == '0)
       no_route[p.port]++;
+  endfunction
+
+  // Drop and error causes of a data packet as the model sees it at arrival
+  function void predict(gd_expect e);
+    gd_packet p;
+    int cause;
+    p = e.pkt;
+    if (!p.is_data()) return;
+    cause = model.drop_cause(p, dead_now, starved);
+    if (cause == gd_model::CAUSE_UNKNOWN) begin
+      gd_log::check(0, $sformatf("%s: the test leaves its drop cause open", p.describe()));
+      return;
+    end
+    if (cause >= 0 && cause != int'(CAUSE_NO_ROUTE)) begin
+      p.expect_drop = 1;
+      want_cause[p.port][cause]++;
+    end
+    if (cause < 0) begin
+      if (p.fn == model.current_fn) e.excused |= model.faulty;
+      if (int'(p.epoch) != p.fn) want_cause[p.port][CAUSE_EPOCH_MISMATCH]++;
+    end
   endfunction
 
   // Token seen entering the switch on an input channel
@@ -198,7 +244,7 @@ class gd_scoreboard;
       if (i > 0 && !loose_function) break;
       if (cand < 0 || cand >= model.fns.size()) continue;
       if (e.got_fn >= 0 && cand != e.got_fn) continue;
-      m = model.fns[cand].out_set(p.kind, p.dst_id, p.port);
+      m = model.fns[cand].out_set(p.kind, p.dst_id, p.port, e.adaptive);
       if (m[o] && int'(h.vl) == model.out_vl(cand, o, p.sl)) begin
         matched = 1;
         fn = cand;
@@ -210,8 +256,11 @@ class gd_scoreboard;
     if (!matched) return;
     e.got_fn = fn;
 
-    // Duplicates
+    // Duplicates, and a unicast packet on a second port of its group
     gd_log::check(!e.got_ports[o], $sformatf("%s duplicated on port %0d", who, o));
+    if (p.kind == KIND_UC)
+      gd_log::check(e.got_ports == '0, $sformatf("%s left on port %0d after port mask %b", who, o,
+                                                 e.got_ports));
     e.got_ports[o] = 1'b1;
 
     // Header and payload, with only the VL rewritten
@@ -278,6 +327,9 @@ class gd_scoreboard;
     if (window_start >= 0 && r.t_eop >= window_start && (window_end < 0 || r.t_eop < window_end)) begin
       window_bytes += p.length;
       window_packets++;
+      window_vl_packets[o][h.vl]++;
+      window_vl_units[o][h.vl] += units_of(p.length);
+      if (e.adaptive) window_adaptive[o]++;
     end
     if (r.t_eop > e.t_tail_out) e.t_tail_out = r.t_eop;
     begin
@@ -288,19 +340,31 @@ class gd_scoreboard;
     end
   endfunction
 
+  // Output set under the function the packet took, or its sender's while none is seen yet
+  function pmask_t out_set_of(gd_expect e);
+    return model.fns[(e.got_fn < 0) ? e.pkt.fn : e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id,
+                                                                    e.pkt.port, e.adaptive);
+  endfunction
+
+  // Delivered on exactly its output set, ignoring some outputs; an adaptive unicast packet on
+  // one port of its group
+  function bit delivered_ok(gd_expect e, pmask_t ignore);
+    pmask_t m;
+    m = out_set_of(e) & ~ignore;
+    if (e.pkt.expect_drop) m = '0;
+    if (e.adaptive && m != '0) return $countones(e.got_ports) == 1 && (e.got_ports & ~out_set_of(e)) == '0;
+    return (e.got_ports & ~ignore) == m;
+  endfunction
+
   // Every packet that should have left did, on exactly its output set
   function int unsigned pending();
     int unsigned n;
     n = 0;
     foreach (expected[k]) begin
       gd_expect e;
-      pmask_t m;
       e = expected[k];
-      if (e.got_fn < 0) m = model.fns[e.pkt.fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
-      else m = model.fns[e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
-      if (e.pkt.expect_drop || e.may_lose) m = e.got_ports;
-      m &= ~e.excused;
-      if ((e.got_ports & ~e.excused) != m) n++;
+      if (e.pkt.expect_drop || e.may_lose) continue;
+      if (!delivered_ok(e, e.excused)) n++;
     end
     return n;
   endfunction
@@ -312,10 +376,9 @@ class gd_scoreboard;
       gd_expect e;
       pmask_t m;
       e = expected[k];
-      m = model.fns[(e.got_fn < 0) ? e.pkt.fn : e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id,
-                                                                  e.pkt.port);
+      m = out_set_of(e);
       if (e.pkt.expect_drop || e.may_lose) continue;
-      if ((e.got_ports & ~e.excused) == (m & ~e.excused)) continue;
+      if (delivered_ok(e, e.excused)) continue;
       if (n < limit)
         $display("  pending %s: out %b, seen %b, excused %b", e.pkt.describe(), m, e.got_ports,
                  e.excused);
@@ -330,16 +393,15 @@ class gd_scoreboard;
       gd_expect e;
       pmask_t m;
       e = expected[k];
-      if (e.got_fn < 0) m = model.fns[e.pkt.fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
-      else m = model.fns[e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
-      m &= ~(dead_outputs | e.excused);
+      m = out_set_of(e) & ~(dead_outputs | e.excused);
       if (e.pkt.expect_drop) m = '0;
       if (e.may_lose) continue;
       gd_log::checks++;
-      if ((e.got_ports & ~(dead_outputs | e.excused)) != m) begin
+      if (!delivered_ok(e, dead_outputs | e.excused)) begin
         lost++;
         if (lost <= 10)
-          $error("%s delivered to %b, expected %b", e.pkt.describe(), e.got_ports, m);
+          $error("%s delivered to %b, expected %b%s", e.pkt.describe(), e.got_ports, m,
+                 e.adaptive ? " (one port of it)" : "");
       end
     end
     if (lost > 0) begin
@@ -355,8 +417,8 @@ class gd_scoreboard;
       gd_expect e;
       e = expected[k];
       if (e.got_fn < 0) continue;
-      m = model.fns[e.got_fn].out_set(e.pkt.kind, e.pkt.dst_id, e.pkt.port);
-      if (e.got_ports == m) gone.push_back(k);
+      m = out_set_of(e);
+      if (delivered_ok(e, '0)) gone.push_back(k);
     end
     foreach (gone[i]) expected.delete(gone[i]);
   endfunction

@@ -881,6 +881,7 @@ module tb_top;
   endtask
 
   `include "gd_tb_cases.svh"
+  `include "gd_tb_cases_features.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -926,7 +927,11 @@ module tb_top;
       "mc_gated": test_mc_gated();
       "late_old": test_late_old();
       "held_across_swap": test_held_across_swap();
-      default: $fatal(1, "TEST %s: unknown test", test_name);
+      default: begin
+        bit found;
+        run_feature_case(test_name, found);
+        if (!found) $fatal(1, "TEST %s: unknown test", test_name);
+      end
     endcase
     if (gd_log::failures == 0 && gd_log::checks > 0)
       $display("TEST %s: PASSED (%0d checks)", test_name, gd_log::checks);
