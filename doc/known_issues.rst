@@ -18,6 +18,16 @@ Failing tests
   are starved while the backlog drains or whether a head's timer keeps time from before the gate
   opened.
 
+* ``top_drop_overrun_small``, ``_net`` and ``_full``: a sender that ignores its credit sends 64
+  one-flit packets more than the input buffer holds while their output is stalled. The OVERRUN
+  count equals the packets lost (54 of 128 at the small build), but the input buffer and voq of
+  that port are left broken. The RTL assertions ``a_receiver_invariant``, ``a_no_overrun`` and
+  ``a_head_kept`` (ibuf) and ``a_rt_fifo_no_overflow`` (voq) fail from the first lost flit, and
+  after the link goes down and up again, later packets of that port leave on outputs and VLs
+  outside their output set, credit returns exceed what was sent, and ``a_within_length`` and
+  ``a_return_covered`` fail. With only 3 to 8 packets too many nothing is lost, yet
+  ``a_receiver_invariant`` still fails, so an overrun can never pass with assertions on.
+
 Missed targets
 --------------
 
@@ -55,6 +65,13 @@ Open checks
   choice, the EPOCH_MISMATCH, HOQ, LATE_OLD, OVERRUN and TOKEN_EPOCH counters at the switch level,
   a head-of-queue discard, a marker waiting for its head cell, two drops of one cause in one cycle,
   and a reconfiguration token starting an IDLE switch.
+* A reconfiguration token of a wrong epoch is discarded and counted, and its token credit is never
+  returned (seen in ``top_drop_causes``). The specification returns a token credit only for a
+  processed token and says nothing of a discarded one. The sender then cannot send its next real
+  token on that VL until its link goes down and up, so the next reconfiguration would not finish.
+  The test bounces the link and checks nothing about that credit.
+* The adaptive choice between group members of equal occupancy is not specified, and the model
+  accepts any member of the group.
 * The network tests carry unicast traffic only, on deterministic VLs, with every link up
   throughout.
 

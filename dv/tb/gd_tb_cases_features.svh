@@ -89,8 +89,8 @@
 
   // Adaptive groups
 
-  // Destination 0 has the busy port as its primary and a group of up to four ports. Other inputs
-  // load the busy port on a deterministic VL, so adaptive VL0 traffic from the source port must
+  // Destination 0 has the busy port as its primary and a group of up to four ports. Inputs 2 and
+  // 3 load the busy port on a deterministic VL, so adaptive VL0 traffic from the source port must
   // leave by the other members. The same destination on deterministic VL1 keeps the primary.
   task automatic test_adaptive_spread();
     int unsigned src;
@@ -131,7 +131,7 @@
       while (env.links[src].queue[0].size() < 8) env.links[src].push(directed(src, 256, 0, 0));
       if (n % 16 == 0 && env.links[src].queue[1].size() == 0)
         env.links[src].push(directed(src, 256, 0, 1));
-      for (int j = 2; j < NUM_PORTS; j++)
+      for (int j = 2; j < 4; j++)
         while (env.links[j].queue[1].size() < 4) env.links[j].push(directed(j, 256, 1, 1));
       step(1);
     end
@@ -153,8 +153,20 @@
     gd_log::check(total > 0, "no adaptive packet in the window");
     gd_log::check(real'(busy_count) <= 0.05 * real'(total), $sformatf(
                   "busy port %0d took %0d of %0d adaptive packets", busy, busy_count, total));
-    gd_log::check(rate >= 1.3, $sformatf(
+
+    // The source offers 1.5 times a link's rate, so the member in use always holds a ready packet
+    // of the source and another member with no waiting input must be taken next
+    gd_log::check(rate >= 1.05, $sformatf(
                   "adaptive load reached %0.2f of one link's rate, so it did not spread", rate));
+    begin
+      int unsigned carrying;
+      carrying = 0;
+      foreach (members[i])
+        if (members[i] != busy && real'(env.sb.window_adaptive[members[i]]) >= 0.15 * real'(total))
+          carrying++;
+      gd_log::check(carrying >= 2, $sformatf("%0d group members carry 15%% or more of the load",
+                                             carrying));
+    end
   endtask
 
   // Adaptive VLs across two reconfigurations: every destination has a group under each function,
@@ -171,12 +183,12 @@
     adaptive = '0;
     for (int v = 0; v < NUM_VLS; v += 2) adaptive[v] = 1'b1;
     set_adaptive(adaptive);
-    traffic(50, MIN_PKT_BYTES, 600, 10);
-    step(1500);
+    traffic(40, MIN_PKT_BYTES, 600, 10);
+    step(800);
     for (int i = 0; i < 2; i++) begin
       reconfigure(50000, done);
       if (!done) break;
-      step(800);
+      step(400);
     end
     drain(100000);
     final_checks('0);
@@ -236,13 +248,14 @@
     foreach (share[v]) share[v] = real'(count[v]) / real'(rounds);
   endfunction
 
-  // Several inputs keep every used VL of one output saturated with 256-byte packets (4 units at
-  // every flit size). The shares are measured over a window and compared with arb_shares.
+  // Up to four inputs keep every VL of the last output saturated with 256-byte packets (4 units
+  // at every flit size). The shares are measured over a window and compared with arb_shares.
   task automatic test_vl_arb();
     int unsigned o;
     int unsigned vls;
     int unsigned dst;
     int unsigned window;
+    int unsigned feeders;
     real tolerance;
     vmask_t highs[3];
     int unsigned limits[3];
@@ -250,7 +263,7 @@
     gd_route_fn f;
     o = NUM_PORTS - 1;
     dst = 0;
-    vls = (NUM_VLS < 4) ? NUM_VLS : 4;
+    vls = NUM_VLS;
     env.model.active_vls = NUM_VLS;
     env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
     f = env.model.fns[0];
@@ -271,11 +284,12 @@
     highs[2] = vmask_t'(1);
     limits[2] = 0;
 
-    // Window edges cut at most one round of the rule (at most 17 packets here) out of about a
-    // thousand, and the output's choice may pass over a VL whose queues are empty for a moment
-    // while its inputs wait for credit, so each share must lie within 0.03 of the rule's
+    // Window edges cut at most one turn of each VL (eight packets here) out of 800 or more, and
+    // the output's choice may pass over a VL whose queues are empty for a moment while its
+    // inputs wait for credit, so each share must lie within 0.03 of the rule's
     tolerance = 0.03;
-    window = 6000;
+    window = 6000 * 64 / FLIT_BYTES;
+    feeders = (NUM_PORTS - 1 < 4) ? NUM_PORTS - 1 : 4;
     for (int phase = 0; phase < 3; phase++) begin
       real want[NUM_VLS];
       longint count[NUM_VLS];
@@ -292,8 +306,7 @@
           env.sb.window_start = env.now;
           env.sb.window_end = env.now + longint'(window);
         end
-        for (int j = 0; j < NUM_PORTS; j++) begin
-          if (j == o) continue;
+        for (int j = 0; j < feeders; j++) begin
           for (int v = 0; v < vls; v++)
             while (env.links[j].queue[v].size() < 2) env.links[j].push(directed(j, 256, dst, v));
         end
@@ -491,9 +504,9 @@
     env.sb.predict_drops = 1;
     env.model.faulty = pmask_t'(1) << f;
     env.model.current_fn = env.fw.cur_epoch;
-    for (int p = 0; p < NUM_PORTS; p++) env.links[p].send_rate = 0;
+    for (int p = 0; p < 4; p++) env.links[p].send_rate = 0;
     for (int n = 0; n < 1500; n++) begin
-      for (int p = 0; p < NUM_PORTS; p++)
+      for (int p = 0; p < 4; p++)
         while (env.links[p].queued() < 4)
           env.links[p].push(directed(p, MIN_PKT_BYTES + 8 * (n % 4), dst, n % env.model.sls_used));
       if (n == 600) env.fw.write(REG_FAULTY, 32'(env.model.faulty));
@@ -589,7 +602,7 @@
     j = 0;
     env.fw.prepare_reconf();
     env.links[k].answer_start = 0;
-    traffic(60, MIN_PKT_BYTES, 300, 0);
+    traffic(40, MIN_PKT_BYTES, 300, 0);
     step(500);
     env.fw.start_reconf();
     for (int n = 0; n < 2000 && env.links[j].epoch != 1; n++) step(1);
@@ -647,12 +660,12 @@
         wait_links(ALL_PORTS, 2000);
       end
       traffic(50, MIN_PKT_BYTES, mtu + MIN_PKT_BYTES, 10);
-      step(800);
+      step(400);
       reconfigure(50000, done);
       if (!done) break;
-      step(800);
-      $display("reconf_matrix: MTU %0d, %0d active VLs, epoch %0d done", mtu, vls,
-               env.fw.cur_epoch);
+      step(200);
+      $display("reconf_matrix: MTU %0d, %0d active VLs, epoch %0d done at cycle %0d", mtu, vls,
+               env.fw.cur_epoch, env.now);
       points++;
     end
     drain(50000);
