@@ -430,11 +430,9 @@
   task automatic test_drop_hoq();
     int unsigned h;
     int unsigned reserve;
-    gd_route_fn f;
     h = 1;
     env.model.active_vls = NUM_VLS;
     env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
-    f = env.model.fns[0];
     reset_dut();
     env.fw.wait_init();
     configure(1024, NUM_VLS);
