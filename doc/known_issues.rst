@@ -60,11 +60,10 @@ Open checks
   proved, and the two waivers allowed are used by m10 and m22.
 * The formal proofs of the input buffer's cell accounting are bounded at 25 to 33 cycles with 16
   cells, which never reaches a full buffer.
-* Eleven cover points of the coverage test plan are not reached by the regression and are listed
-  with their reasons as known gaps of ``make coverage``: table access blocked by a lookup, adaptive
-  choice, the EPOCH_MISMATCH, HOQ, LATE_OLD, OVERRUN and TOKEN_EPOCH counters at the switch level,
-  a head-of-queue discard, a marker waiting for its head cell, two drops of one cause in one cycle,
-  and a reconfiguration token starting an IDLE switch.
+* Three cover points of the coverage test plan are not reached by the regression and are listed
+  with their reasons as known gaps of ``make coverage``: the OVERRUN counter at the switch level
+  (its only test is a known failure), a marker waiting for its head cell, and a reconfiguration
+  token starting an IDLE switch.
 * A reconfiguration token of a wrong epoch is discarded and counted, and its token credit is never
   returned (seen in ``top_drop_causes``). The specification returns a token credit only for a
   processed token and says nothing of a discarded one. The sender then cannot send its next real
