@@ -72,10 +72,15 @@ Link state
 The link layer brings a link up only while both of its ends assert their port enable, so
 ``link_up_i`` of a port rises only while ``port_en_o`` is high. ``port_en_o`` is the PORT_EN
 register bit, held low until the initialization sweep has ended and while the port is held out of
-service during a reconfiguration (see below). When ``link_up_i`` falls, both ends clear their
-credit state. Flits and credit messages of a port whose link is down are ignored. Every packet
-already granted to an output whose link goes down is dropped there, including its flits that
-arrive after the link is back up, because its credit belonged to the earlier link session.
+service during a reconfiguration (see below). When ``link_up_i`` falls, both ends clear their credit
+state. Flits and credit messages of a port whose link is down are ignored. Every packet already
+granted to an output whose link goes down is dropped there, including its flits that arrive after
+the link is back up, because its credit belonged to the earlier link session. Such a packet is
+counted as DEAD_OUT on its input port when its first flit has not gone onto any link, because its
+output died after the arrival and head checks had passed it. A multicast packet with more than one
+output is counted only when the first flit of every copy is dropped as it reaches its output, so a
+copy that is already queued at an output when that link falls is lost without a count, and so is a
+packet whose other copies leave.
 
 Packet format
 -------------
@@ -210,20 +215,28 @@ LATE_EOP       length reached before eop; later flits of the packet ignored     
 LINK_TRUNC     input link down in the middle of a packet                        truncated
 NO_ROUTE       invalid unicast entry or empty multicast mask                    dropped
 FAULTY         old packet whose outputs are all in the FAULTY mask              dropped
-DEAD_OUT       every output of the packet has its link down                     dropped
+DEAD_OUT       every output of the packet has its link down, before or after    dropped
+               its grant (see Link state)
 HOQ            head of a queue waited longer than HOQ_LIMIT for credit or       dropped
                arbitration
 TOKEN_EPOCH    reconfiguration token with an unexpected epoch                   discarded
 LATE_OLD       old packet sent on an output channel after its token             forwarded
 EPOCH_MISMATCH data packet whose epoch field disagrees with its classification  forwarded
-OVERRUN        flit arrived with no free cell (the sender broke the credit      flit lost
-               rule)
+OVERRUN        data packet whose charge does not fit the credit left on its VL  dropped
+               (the sender broke the credit rule)
 ============== ================================================================ ===========
 
 A sop that arrives while a packet is still open closes the open packet as EARLY_EOP and drops the
 new packet as MTU, with its charge returned. A data packet whose VL field is not below the build's
 VL count is dropped as MTU with no return, since no such VL holds credit. Flits outside a packet,
 and any flit in the first cycle after link-up, are ignored and not counted.
+
+The credit left on a VL is checked at the first flit of each data packet, by the same rule the
+sender must keep. The switch takes the reserves and the pool it advertised, less the charges of
+the packets it accepted in this link session and has not yet returned. Before the advertisement
+starts no credit is left. A packet whose charge does not fit is dropped whole as OVERRUN and its
+charge is returned, so the sender is never owed more than it was charged. Because it is dropped
+before it takes a cell, the cells and the credit of every other packet are not affected.
 
 A truncated packet is forwarded with the flits that arrived, ending at the last of them. When that
 flit had already been sent on, the switch closes the packet with one extra flit that has ``eop``
@@ -349,7 +362,7 @@ RECONF_START while ACTIVE or with a stale epoch  counted as overlapping or stale
 start token with a stale or overlapping epoch    counted as stale or overlapping
 reconfiguration token with an unexpected epoch   discarded, TOKEN_EPOCH counted on its port
 packet errors                                    see Drops
-credit overrun by a sender                       flit lost, OVERRUN counted
+credit overrun by a sender                       packet dropped, OVERRUN counted
 ================================================ ============================================
 
 Requests that meet

@@ -524,53 +524,91 @@
     check_model_causes();
   endtask
 
-  // A sender that breaks the credit rule: the switch loses the flits that find no free cell and
-  // counts each as OVERRUN. One-flit packets make every lost flit a lost packet, so the count
-  // must equal the packets missing at the output, and the buffer must have held at least CELLS.
+  // A sender that breaks the credit rule on VL0 toward an output that never gets credit, so
+  // nothing it sends is returned. The switch checks each packet's charge at its first flit by the
+  // sender's own rule against what it advertised, drops the ones that do not fit as OVERRUN and
+  // returns their charge. The model runs the same rule over the packets in the order they leave
+  // the NIC's VL0 queue.
   task automatic test_drop_overrun();
     int unsigned s;
     int unsigned o;
     int dst;
-    int unsigned sent;
-    int unsigned delivered;
     int unsigned vl_cap;
+    int unsigned pool;
+    int unsigned reserve;
+    int unsigned outstanding;
+    int unsigned others;
+    int unsigned dropped;
     gd_packet burst[$];
-    start_switch(1024, NUM_VLS, 1);
     s = 0;
     o = 1;
+    env.model.active_vls = NUM_VLS;
+    env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
     dst = dst_to(0, o);
-    gd_log::check(dst >= 0, "no destination on the stalled output");
+    reset_dut();
+    env.fw.wait_init();
+    configure(1024, NUM_VLS);
+    reserve = env.links[0].adv_reserve;
+    env.links[o].adv_reserve = 0;
+    env.links[o].adv_pool = 0;
+    env.fw.bring_up(ALL_PORTS);
+    for (int p = 0; p < NUM_PORTS; p++) env.links[p].enable = 1;
+    wait_links(ALL_PORTS, 2000);
+    gd_log::check(dst >= 0, "no destination on the starved output");
     if (dst < 0) return;
-    vl_cap = env.links[s].vl_cap;
 
-    env.links[o].ready_low_percent = 100;
+    vl_cap = env.links[s].vl_cap;
+    pool = env.links[s].pool;
     env.links[s].pool = 1 << 20;
     env.links[s].vl_cap = 1 << 20;
     env.links[s].send_rate = 0;
-    if (!$value$plusargs("OVERRUN_EXTRA=%d", sent)) sent = 64;
-    sent += CELLS;
-    for (int i = 0; i < sent; i++) begin
-      burst.push_back(directed(s, MIN_PKT_BYTES + i % (FLIT_BYTES - MIN_PKT_BYTES + 1), dst, 0));
-      env.links[s].push(burst[$]);
+    others = 0;
+    for (int v = 1; v < NUM_VLS; v++) others += env.links[s].res[v];
+    outstanding = 0;
+    dropped = 0;
+    for (int i = 0; i < 48; i++) begin
+      gd_packet k;
+      int unsigned c;
+      int unsigned committed;
+      k = directed(s, (i % 3 == 0) ? 1044 : 60 + 37 * (i % 7), dst, 0);
+      c = k.charge();
+      committed = (outstanding + c > env.links[s].res[0]) ? outstanding + c : env.links[s].res[0];
+      if (outstanding + c <= vl_cap && others + committed <= pool) begin
+        outstanding += c;
+      end else begin
+        k.expect_drop = 1;
+        env.sb.want_cause[s][CAUSE_OVERRUN]++;
+        dropped++;
+      end
+      burst.push_back(k);
+      env.links[s].push(k);
     end
-    for (int n = 0; n < 4 * sent && env.links[s].queued() > 0; n++) step(1);
-    step(100);
-    foreach (burst[i]) env.sb.may_lose(burst[i]);
-    env.links[o].ready_low_percent = 0;
-    step(2000);
-    delivered = 0;
-    foreach (burst[i]) if (got_ports(burst[i]) != '0) delivered++;
-    env.sb.want_cause[s][CAUSE_OVERRUN] = sent - delivered;
-    $display("drop_overrun: %0d one-flit packets sent past the credit, %0d delivered, %0d lost",
-             sent, delivered, sent - delivered);
-    gd_log::check(delivered >= CELLS, $sformatf("only %0d packets delivered, the buffer holds %0d",
-                                                delivered, CELLS));
-    gd_log::check(delivered < sent, "nothing was lost, so the sender did not overrun the buffer");
+    for (int n = 0; n < 20000 && env.links[s].queued() > 0; n++) step(1);
+    step(200);
+    $display("drop_overrun: %0d packets past the credit on vl0, %0d units accepted, %0d dropped by the model",
+             burst.size(), outstanding, dropped);
+    gd_log::check(dropped > 0, "the model drops nothing, so the sender did not break the rule");
+    gd_log::check(env.links[s].out[0] == int'(outstanding), $sformatf(
+                  "the NIC holds %0d units on vl0 after the returns, the accepted packets %0d",
+                  env.links[s].out[0], outstanding));
 
-    // A fresh link session puts the sender's accounting right again
-    bounce_wait(s, 0);
+    // The accepted packets can never leave, so output o is made faulty and each of them is
+    // dropped at the head as FAULTY. A link fall instead would drop only those that reach the
+    // head while it is down. Then o gets credit from a fresh link-up.
+    env.links[s].pool = pool;
     env.links[s].vl_cap = vl_cap;
-    bounce_wait(s, 1);
+    foreach (burst[i]) begin
+      if (burst[i].expect_drop) continue;
+      burst[i].expect_drop = 1;
+      env.sb.want_cause[s][CAUSE_FAULTY]++;
+    end
+    set_faulty(pmask_t'(1) << o);
+    drain(20000);
+    set_faulty('0);
+    bounce_wait(o, 0);
+    env.links[o].adv_reserve = reserve;
+    env.links[o].adv_pool = BUF_UNITS;
+    bounce_wait(o, 1);
     traffic(30, MIN_PKT_BYTES, 600, 10);
     step(1500);
     drain(50000);

@@ -39,6 +39,9 @@ class gd_link;
   int unsigned   up_delay;
   bit            enable;
   bit            answer_start;
+  bit            echo_start;       // send the start back, as a neighbour switch floods it
+  bit            insert_tokens;    // send a token between two flits of another VL's packet
+  bit            ignore_credit;    // a faulty sender that breaks the credit rule
 
   // Link state
   bit            link_up;
@@ -64,6 +67,8 @@ class gd_link;
   int            send_bucket;
   int unsigned   next_vl;
   int unsigned   epoch;
+  int unsigned   echoed_epoch;
+  longint        start_arrivals[$];
   bit            drop_at_flit_valid;
   int unsigned   drop_at_flit;
 
@@ -76,6 +81,9 @@ class gd_link;
   int unsigned   return_units[NUM_VLS];
   bit            return_token[NUM_VLS];
   int unsigned   advertise_step;
+  bit            log_arrivals;
+  gd_rx_packet   arrival_log[$];
+  bit            arrival_inside[$];
   int            recv_bucket;
   bit            ready_q;
 
@@ -86,6 +94,7 @@ class gd_link;
   bit            mirror_have_pool;
   bit            mirror_token[NUM_VLS];
   bit            pin_in_packet;
+  vl_t           pin_vl;
   int unsigned   pin_remaining;
   longint        pin_first_valid;
   bit            pin_waiting;
@@ -96,6 +105,8 @@ class gd_link;
   longint        offered_bytes;
   longint        recv_packets;
   longint        tokens_sent;
+  longint        tokens_inside;
+  longint        tokens_inserted;
 
   // Drives for the next cycle
   flit_t         drive_flit;
@@ -121,12 +132,19 @@ class gd_link;
     up_delay = 4;
     enable = 0;
     answer_start = 1;
+    echo_start = 0;
+    insert_tokens = 0;
+    ignore_credit = 0;
+    log_arrivals = 0;
     epoch = 0;
+    echoed_epoch = 0;
     sent_packets = 0;
     sent_bytes = 0;
     offered_bytes = 0;
     recv_packets = 0;
     tokens_sent = 0;
+    tokens_inside = 0;
+    tokens_inserted = 0;
     drop_at_flit_valid = 0;
     link_down_clear();
     drive_flit = '0;
@@ -270,10 +288,27 @@ class gd_link;
     if (tx_flit.valid && ready_q) begin
       timed_flit_t f;
       hdr_t h;
-      if (tx_flit.sop) begin
-        h = hdr_t'(tx_flit.data[HDR_W-1:0]);
+      bit side_token;
+      side_token = 0;
+      if (tx_flit.sop) h = hdr_t'(tx_flit.data[HDR_W-1:0]);
+
+      // A one-flit token may sit between two flits of another VL's packet
+      if (tx_flit.sop && pin_in_packet && tx_flit.eop &&
+          (h.kind == KIND_TOKEN || h.kind == KIND_START)) begin
+        side_token = 1;
+        gd_log::check(h.kind == KIND_START || h.vl != pin_vl, $sformatf(
+                      "port %0d vl%0d token inside a packet of its own vl", port, h.vl));
+        if (h.kind == KIND_TOKEN) begin
+          gd_log::check(mirror_token[h.vl], $sformatf(
+                        "port %0d switch sent a token on vl%0d without its token credit", port,
+                        h.vl));
+          mirror_token[h.vl] = 0;
+        end
+        tokens_inside++;
+      end else if (tx_flit.sop) begin
         gd_log::check(!pin_in_packet, $sformatf("port %0d sop inside a packet", port));
         pin_in_packet = 1;
+        pin_vl = h.vl;
         pin_remaining = (h.kind == KIND_UC || h.kind == KIND_MC) ? h.length : FLIT_BYTES;
         if (h.kind == KIND_UC || h.kind == KIND_MC) begin
           int unsigned c;
@@ -291,14 +326,18 @@ class gd_link;
       end else begin
         gd_log::check(pin_in_packet, $sformatf("port %0d flit outside a packet", port));
       end
-      if (tx_flit.eop) pin_in_packet = 0;
+      if (tx_flit.eop && !side_token) pin_in_packet = 0;
       f.t = t + cable_cycles;
       f.t_pin = t - 1;
       f.t_first = pin_first_valid;
       f.flit = tx_flit;
       flits_to_nic.push_back(f);
-      recv_bucket -= 1152 * ((pin_remaining < FLIT_BYTES) ? pin_remaining : FLIT_BYTES);
-      pin_remaining = (pin_remaining > FLIT_BYTES) ? pin_remaining - FLIT_BYTES : 0;
+      if (side_token) begin
+        recv_bucket -= 1152 * FLIT_BYTES;
+      end else begin
+        recv_bucket -= 1152 * ((pin_remaining < FLIT_BYTES) ? pin_remaining : FLIT_BYTES);
+        pin_remaining = (pin_remaining > FLIT_BYTES) ? pin_remaining - FLIT_BYTES : 0;
+      end
       if (tx_flit.sop) pin_waiting = 0;
     end
     if (rx_credit.valid) begin
@@ -352,6 +391,27 @@ class gd_link;
   // Flit from the switch reaches our receiver
   function void nic_flit(longint t, flit_t f, longint t_pin, longint t_first);
     hdr_t h;
+
+    // Token between two flits of another packet: off to its own channel
+    if (f.sop && f.eop && incoming != null) begin
+      h = hdr_t'(f.data[HDR_W-1:0]);
+      if (h.kind == KIND_TOKEN || h.kind == KIND_START) begin
+        gd_rx_packet r;
+        r = new();
+        r.port = port;
+        r.t_sop = t_first;
+        r.t_eop = t_pin;
+        r.closed = 0;
+        r.flits.push_back(f.data);
+        if (log_arrivals) begin
+          arrival_log.push_back(r);
+          arrival_inside.push_back(1'b1);
+        end
+        nic_token(t, r);
+        return;
+      end
+    end
+
     if (f.sop) begin
       if (incoming != null) begin
         gd_log::check(0, $sformatf("port %0d new packet before eop", port));
@@ -364,6 +424,10 @@ class gd_link;
       incoming.closed = 0;
       incoming_vl = h.vl;
       incoming_charge = 0;
+      if (log_arrivals) begin
+        arrival_log.push_back(incoming);
+        arrival_inside.push_back(1'b0);
+      end
       if (h.kind == KIND_UC || h.kind == KIND_MC) begin
         int unsigned s;
         incoming_charge = units_of(h.length);
@@ -382,16 +446,12 @@ class gd_link;
     if (!f.eop) return;
     incoming.t_eop = t_pin;
     h = incoming.header();
-    if (h.kind == KIND_TOKEN) begin
-      timed_return_t r;
-      r.t = t + return_delay;
-      r.vl = h.vl;
-      r.num_units = 0;
-      r.token = 1;
-      returns.push_back(r);
-    end else if (h.kind == KIND_START) begin
-      if (answer_start) start_reconf(h.epoch);
-    end else begin
+    if (h.kind == KIND_TOKEN || h.kind == KIND_START) begin
+      nic_token(t, incoming);
+      incoming = null;
+      return;
+    end
+    begin
       timed_return_t r;
       r.t = t + return_delay;
       r.vl = incoming_vl;
@@ -403,6 +463,27 @@ class gd_link;
     end
     sb.received(incoming);
     incoming = null;
+  endfunction
+
+  // Token at our receiver: return its credit or answer the start
+  function void nic_token(longint t, gd_rx_packet r);
+    hdr_t h;
+    h = r.header();
+    if (h.kind == KIND_TOKEN) begin
+      timed_return_t ret;
+      ret.t = t + return_delay;
+      ret.vl = h.vl;
+      ret.num_units = 0;
+      ret.token = 1;
+      returns.push_back(ret);
+    end else begin
+      if (echo_start && h.epoch == epoch_t'(echoed_epoch + 1)) begin
+        echoed_epoch = h.epoch;
+        start_queue.push_back(gd_packet::token(KIND_START, '0, h.epoch));
+      end
+      if (answer_start) start_reconf(h.epoch);
+    end
+    sb.received(r);
   endfunction
 
   function int unsigned adv_reserve_of(int unsigned v);
@@ -490,7 +571,23 @@ class gd_link;
       if (send_bucket > int'(FLIT_BYTES * 1152)) send_bucket = FLIT_BYTES * 1152;
     end
     if (current == null) pick(t);
-    if (current != null && (send_rate == 0 || send_bucket > 0)) begin
+    if (insert_tokens && current != null && current.is_data() && current_flit > 0 &&
+        (send_rate == 0 || send_bucket > 0)) begin
+      gd_packet k;
+      k = side_token(current.vl);
+      if (k != null) begin
+        f.valid = 1'b1;
+        f.sop = 1'b1;
+        f.eop = 1'b1;
+        f.data = k.flit(0);
+        if (send_rate != 0) send_bucket -= int'(FLIT_BYTES * 1152);
+        k.t_in = t + cable_cycles;
+        sb.token_in(port, k.vl, k.epoch, t + cable_cycles);
+        tokens_sent++;
+        tokens_inserted++;
+      end
+    end
+    if (!f.valid && current != null && (send_rate == 0 || send_bucket > 0)) begin
       int unsigned last;
       int unsigned bytes;
       last = current.send_flits + current.extra_flits - 1;
@@ -505,6 +602,7 @@ class gd_link;
       if (send_rate != 0) send_bucket -= int'(bytes * 1152);
       if (current_flit == 0) begin
         current.t_in = t + cable_cycles;
+        if (current.kind == KIND_START) start_arrivals.push_back(t + cable_cycles);
         if (current.is_data()) begin
           sent_packets++;
           sent_bytes += current.length;
@@ -540,6 +638,17 @@ class gd_link;
     end
   endfunction
 
+  // Token at the head of another VL's queue, with its token credit
+  function gd_packet side_token(vl_t busy_vl);
+    for (int v = 0; v < NUM_VLS; v++) begin
+      if (v == busy_vl || queue[v].size() == 0) continue;
+      if (queue[v][0].kind != KIND_TOKEN || !token_credit[v]) continue;
+      token_credit[v] = 0;
+      return queue[v].pop_front();
+    end
+    return null;
+  endfunction
+
   // Start tokens first, then the VL queues in turn; a head waits for its credit
   function void pick(longint t);
     if (start_queue.size() > 0) begin
@@ -557,7 +666,7 @@ class gd_link;
         if (!token_credit[v]) continue;
         token_credit[v] = 0;
       end else begin
-        if (!credit_fits(v, p.charge())) continue;
+        if (!ignore_credit && !credit_fits(v, p.charge())) continue;
         out[v] += p.charge();
         sb.sent(p);
       end
