@@ -525,10 +525,11 @@
   endtask
 
   // A sender that breaks the credit rule on VL0 toward an output that never gets credit, so
-  // nothing it sends is returned. The switch checks each packet's charge at its first flit by the
-  // sender's own rule against what it advertised, drops the ones that do not fit as OVERRUN and
-  // returns their charge. The model runs the same rule over the packets in the order they leave
-  // the NIC's VL0 queue.
+  // nothing it sends is returned. The switch checks each packet's charge at its first flit
+  // against the reserves and the pool it advertised, drops the ones that do not fit as OVERRUN
+  // and returns their charge. VL_CAP is the sender's own limit and is not advertised, so the
+  // model leaves it out and runs the pool rule over the packets in the order they leave the NIC's
+  // VL0 queue.
   task automatic test_drop_overrun();
     int unsigned s;
     int unsigned o;
@@ -566,14 +567,14 @@
     for (int v = 1; v < NUM_VLS; v++) others += env.links[s].res[v];
     outstanding = 0;
     dropped = 0;
-    for (int i = 0; i < 48; i++) begin
+    for (int i = 0; dropped < 24 && i < 1000; i++) begin
       gd_packet k;
       int unsigned c;
       int unsigned committed;
       k = directed(s, (i % 3 == 0) ? 1044 : 60 + 37 * (i % 7), dst, 0);
       c = k.charge();
       committed = (outstanding + c > env.links[s].res[0]) ? outstanding + c : env.links[s].res[0];
-      if (outstanding + c <= vl_cap && others + committed <= pool) begin
+      if (others + committed <= pool) begin
         outstanding += c;
       end else begin
         k.expect_drop = 1;
