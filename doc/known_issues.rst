@@ -117,11 +117,17 @@ Open checks
 * The token protocol model runs two VLs with a packet only on the triangle without the link
   failure. The failure and the four-switch ring are model-checked for ownership, order and data
   credit with one VL. Only the triangle with one VL runs with link latency.
-* Eleven cover points of the coverage test plan are not reached by the regression and are listed
-  with their reasons as known gaps of ``make coverage``: table access blocked by a lookup, adaptive
-  choice, the EPOCH_MISMATCH, HOQ, LATE_OLD, OVERRUN and TOKEN_EPOCH counters at the switch level,
-  a head-of-queue discard, a marker waiting for its head cell, two drops of one cause in one cycle,
-  and a reconfiguration token starting an IDLE switch.
+* Three cover points of the coverage test plan are not reached by the regression and are listed
+  with their reasons as known gaps of ``make coverage``: the OVERRUN counter at the switch level
+  (not yet confirmed by a coverage run since the packet-level credit check), a marker waiting for
+  its head cell, and a reconfiguration token starting an IDLE switch.
+* A reconfiguration token of a wrong epoch is discarded and counted, and its token credit is never
+  returned (seen in ``top_drop_causes``). The specification returns a token credit only for a
+  processed token and says nothing of a discarded one. The sender then cannot send its next real
+  token on that VL until its link goes down and up, so the next reconfiguration would not finish.
+  The test bounces the link and checks nothing about that credit.
+* The adaptive choice between group members of equal occupancy is not specified, and the model
+  accepts any member of the group.
 * The network tests do not exercise the FAULTY mask, and they check order only on deterministic
   VLs.
 

@@ -783,6 +783,7 @@ module tb_top;
 
   `include "gd_tb_cases.svh"
   `include "gd_tb_cases_reconf.svh"
+  `include "gd_tb_cases_features.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -831,6 +832,7 @@ module tb_top;
       default: begin
         bit found;
         reconf_cases(test_name, found);
+        if (!found) run_feature_case(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase
