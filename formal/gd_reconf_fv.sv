@@ -40,7 +40,6 @@ module gd_reconf_fv
   chmask_t                    tok_req_flat;
   pmask_t                     start_req;
   chmask_t                    gate;
-  pmask_t                     hold;
   pmask_t                     port_hold;
   rc_evt_t                    evt;
   chmask_t                    stuck_in;
@@ -132,7 +131,6 @@ module gd_reconf_fv
       .tok_req_o   (tok_req),
       .start_req_o (start_req),
       .gate_o      (gate),
-      .hold_o      (hold),
       .port_hold_o (port_hold),
       .evt_o       (evt),
       .stuck_in_o  (stuck_in),

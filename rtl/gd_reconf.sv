@@ -1,8 +1,8 @@
 // Token engine of the switch. A start makes it ACTIVE and floods start tokens, and each output
 // channel then sends its reconfiguration token once every input channel of its dependency mask is
 // processed, with new packets gated per output channel until then. When every channel is done
-// the banks swap roles. A processed input reaches the token request three cycles later (input
-// register, mask reduction register, request register).
+// the banks swap roles. A processed input reaches the token request two cycles later (input
+// register, then the mask test into the request register).
 
 `include "gd_assert.svh"
 
@@ -29,7 +29,6 @@ module gd_reconf
     output vmask_t    [NUM_PORTS-1:0] tok_req_o,
     output pmask_t                    start_req_o,
     output chmask_t                   gate_o,
-    output pmask_t                    hold_o,
     output pmask_t                    port_hold_o,
     output rc_evt_t                   evt_o,
     output chmask_t                   stuck_in_o,
@@ -92,7 +91,6 @@ module gd_reconf
       .tok_req_o    (tok_req_o),
       .start_req_o  (start_req_o),
       .gate_o       (gate_o),
-      .hold_o       (hold_o),
       .port_hold_o  (port_hold_o),
       .out_done_o   (out_done)
   );

@@ -1,7 +1,7 @@
-// Dependency mask test of every output channel, in two register stages. The processed vector is
-// registered first, because each bit fans out to every mask, then each mask is reduced to one
-// bit per group of input channels, and the groups are ANDed on the way out. A valid bit rides
-// along so that nothing sampled before the start, or at a completion, is ever used.
+// Dependency mask test of every output channel. The processed vector is registered at the input,
+// and each mask is reduced against it in the next cycle, in groups of 16 input channels that are
+// ANDed on the way out, so the result feeds the token request register directly. A valid bit
+// rides along so that nothing sampled before the start, or at a completion, is ever used.
 
 `include "gd_assert.svh"
 
@@ -27,9 +27,7 @@ module gd_reconf_mask
 
   chmask_t              processed_q;
   logic                 processed_valid_q;
-  groups_t [NUM_CH-1:0] part_q;
-  groups_t [NUM_CH-1:0] part_d;
-  logic                 part_valid_q;
+  groups_t [NUM_CH-1:0] part;
 
   // Partial AND per group
   always_comb begin
@@ -38,7 +36,7 @@ module gd_reconf_mask
       met = '1;
       met[NUM_CH-1:0] = ~dep_mask_i[c] | processed_q;
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        part_d[c][g] = &met[g*GROUP_W+:GROUP_W];
+        part[c][g] = &met[g*GROUP_W+:GROUP_W];
       end
     end
   end
@@ -47,26 +45,24 @@ module gd_reconf_mask
     if (!rst_ni) begin
       processed_q <= '0;
       processed_valid_q <= 1'b0;
-      part_q <= '0;
-      part_valid_q <= 1'b0;
     end else begin
       processed_q <= chmask_t'(processed_i);
       processed_valid_q <= sample_i;
-      part_q <= part_d;
-      part_valid_q <= processed_valid_q && sample_i;
     end
   end
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CH; c++) begin
-      ready_o[c] = &part_q[c];
+      ready_o[c] = &part[c];
     end
   end
 
   assign processed_o = processed_q;
   assign processed_valid_o = processed_valid_q;
-  assign ready_valid_o = part_valid_q;
+  assign ready_valid_o = processed_valid_q;
 
-  `GD_ASSERT(a_ready_from_valid_sample, part_valid_q |-> $past(processed_valid_q))
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_check
+    `GD_ASSERT(a_ready_exact, ready_o[c] == ((dep_mask_i[c] & ~processed_q) == '0))
+  end
 
 endmodule

@@ -22,7 +22,6 @@ module gd_reconf_token
     output vmask_t  [NUM_PORTS-1:0] tok_req_o,
     output pmask_t                  start_req_o,
     output chmask_t                 gate_o,
-    output pmask_t                  hold_o,
     output pmask_t                  port_hold_o,
     output chmask_t                 out_done_o
 );
@@ -106,7 +105,6 @@ module gd_reconf_token
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       tok_req_o[o] = tok_req_q[o*NUM_VLS+:NUM_VLS];
-      hold_o[o] = start_req_q[o] || (tok_req_o[o] != '0);
     end
   end
 

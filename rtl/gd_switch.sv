@@ -93,15 +93,14 @@ module gd_switch
   pmask_t tx_room;
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
   debit_t [NUM_PORTS-1:0] debit;
-  pmask_t out_busy;
   pmask_t late_old;
+  pmask_t out_busy;
   logic [NUM_PORTS-1:0][1:0] occupancy;
   vmask_t [NUM_PORTS-1:0] tok_req;
   vmask_t [NUM_PORTS-1:0] tok_sent;
   pmask_t start_req;
   pmask_t start_sent;
   chmask_t tok_gate;
-  pmask_t tok_hold;
   pmask_t port_hold;
   cause_vec_t [NUM_PORTS-1:0] rx_cause;
   cause_vec_t [NUM_PORTS-1:0] drop_cause;
@@ -221,7 +220,7 @@ module gd_switch
       .room_i       (tx_room),
       .out_up_i     (link_up_i),
       .tok_gate_i   (tok_gate),
-      .tok_hold_i   (tok_hold),
+      .tok_hold_i   ('0),
       .done_i       (rd_done),
       .grant_o      (grant),
       .deq_o        (deq),
@@ -256,7 +255,6 @@ module gd_switch
         .room_o      (tx_room[p]),
         .debit_i     (debit[p]),
         .avail_o     (tx_avail[p]),
-        .busy_i      (out_busy[p]),
         .tok_req_i   (tok_req[p]),
         .tok_sent_o  (tok_sent[p]),
         .start_req_i (start_req[p]),
@@ -288,7 +286,6 @@ module gd_switch
       .tok_req_o   (tok_req),
       .start_req_o (start_req),
       .gate_o      (tok_gate),
-      .hold_o      (tok_hold),
       .port_hold_o (port_hold),
       .evt_o       (rc_evt),
       .stuck_in_o  (stuck_in),
@@ -338,5 +335,11 @@ module gd_switch
       .cnt_out_i      (cnt_out),
       .cause_i        (cause)
   );
+
+  // tx tags each issued flit with the output VL of the last debit, which holds only while issues
+  // to an output come from the connection that holds it
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
+    `GD_ASSERT(a_issue_in_connection, xb_issue[p].valid |-> out_busy[p])
+  end
 
 endmodule

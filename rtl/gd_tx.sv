@@ -1,9 +1,9 @@
 // Output slice of one port. Crossbar flits get their header VL rewritten and queue in a small
-// FIFO in front of the link, and we count the backlog from the read engine's issue to the link
-// so that room_o keeps it under the configured caps. Start and reconfiguration tokens are
-// written into the same FIFO at a packet boundary, once nothing granted earlier is still on its
-// way, so they leave behind every earlier flit. The downstream credit accounting sits in
-// gd_tx_credit.
+// FIFO in front of the link, and we count the backlog from the read engine's issue to the link so
+// that room_o keeps it under the configured caps. We also count, per output VL, the flits issued
+// to this port and not yet on the link. A token of VL v leaves from its own register at the next
+// flit boundary once no flit of v is counted, ahead of anything queued for other VLs. The
+// downstream credit accounting sits in gd_tx_credit.
 
 `include "gd_assert.svh"
 
@@ -25,7 +25,6 @@ module gd_tx
     output logic                                 room_o,
     input  debit_t                               debit_i,
     output units_t    [NUM_VLS-1:0]              avail_o,
-    input  logic                                 busy_i,
     input  vmask_t                               tok_req_i,
     output vmask_t                               tok_sent_o,
     input  logic                                 start_req_i,
@@ -38,8 +37,7 @@ module gd_tx
     output cnt_evt_t                             cnt_o
 );
 
-  // The flit cap register is four bits wide, so 16 entries hold any legal backlog. Tokens are
-  // written only while the FIFO has space, and they count in the backlog like data.
+  // The flit cap register is four bits wide, so 16 entries hold any legal backlog
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1) + 1;
 
@@ -52,11 +50,21 @@ module gd_tx
   localparam int unsigned BACKLOG_BYTES_W = 13;
   localparam int unsigned ROOM_FLITS = 1;
 
+  localparam int unsigned VL_CNT_W = $clog2(TRANSIT_DEPTH + FIFO_DEPTH + 1);
+
   // Packets granted to this output whose header has not arrived yet
   localparam int unsigned PKT_CNT_W = 5;
 
+  typedef logic [VL_CNT_W-1:0] vl_cnt_t;
+
+  typedef struct packed {
+    fbytes_t bytes;
+    vl_t     vl;
+  } transit_t;
+
   typedef struct packed {
     fbytes_t    bytes;
+    vl_t        vl;
     logic       sop;
     logic       eop;
     flit_data_t data;
@@ -64,12 +72,20 @@ module gd_tx
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
-  // Flits in transit
-  fbytes_t [TRANSIT_DEPTH-1:0] transit_bytes_q;
-  logic [TRANSIT_PTR_W-1:0] transit_wr_q;
-  logic [TRANSIT_PTR_W-1:0] transit_rd_q;
+  // Backlog in transit
   logic [TRANSIT_CNT_W-1:0] transit_count_q;
   logic [BACKLOG_BYTES_W-1:0] transit_sum_q;
+
+  // Issued flits by VL, registered at the input
+  xb_issue_t issue_q;
+  vl_t issue_vl_q;
+  transit_t [TRANSIT_DEPTH-1:0] transit_q;
+  logic [TRANSIT_PTR_W-1:0] transit_wr_q;
+  logic [TRANSIT_PTR_W-1:0] transit_rd_q;
+  logic [TRANSIT_CNT_W-1:0] transit_fill_q;
+  vl_cnt_t [NUM_VLS-1:0] transit_vl_q;
+  vl_cnt_t [NUM_VLS-1:0] queued_vl_q;
+  vmask_t vl_busy_q;
 
   // Arrival side
   logic arrival_open_q;
@@ -82,6 +98,8 @@ module gd_tx
   logic [BACKLOG_BYTES_W-1:0] fifo_sum_q;
   logic head_valid;
   entry_t head;
+  logic wire_open_q;
+  vl_t wire_vl_q;
   logic room_q;
   logic port_en_q;
   cnt_evt_t cnt_q;
@@ -90,13 +108,19 @@ module gd_tx
   vmask_t tok_credit;
   vmask_t tok_served_q;
   logic start_served_q;
+  vmask_t tok_sent_q;
+  logic start_sent_q;
+  logic tok_out_valid_q;
+  hdr_t tok_out_hdr_q;
 
   logic issue;
   logic arrive;
-  fbytes_t arrive_bytes;
+  transit_t arrive_entry;
   logic arrive_drop;
   logic accept;
+  logic link_take;
   logic send;
+  logic send_token;
   flit_data_t rewritten;
   hdr_t flit_hdr;
   // Only kind, VL and length of the head are read, for the counter
@@ -104,22 +128,9 @@ module gd_tx
   hdr_t head_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic start_pick;
-  vmask_t tok_pick;
-  logic tok_any;
-  logic insert_ok;
-  logic start_write;
-  logic tok_write;
-  logic token_write;
-  vl_t token_vl;
-  hdr_t token_hdr;
-
-  logic push;
-  entry_t push_entry;
-
   assign issue = issue_i.valid;
   assign arrive = flit_i.valid;
-  assign arrive_bytes = transit_bytes_q[transit_rd_q];
+  assign arrive_entry = transit_q[transit_rd_q];
 
   // VL rewrite on the header flit
   always_comb begin
@@ -167,17 +178,180 @@ module gd_tx
     end
   end
 
-  // Token choice: the start token goes first, then the lowest requesting VL with credit. Each
-  // request is served once, which keeps a request that drops a cycle late from sending twice.
+  // Output VL of each issued flit. The allocator holds an output from its grant until the read
+  // engine issues the tail, and the debit follows the grant by one cycle, so the registered issue
+  // of a packet's first flit always finds its debit's VL here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q    <= '0;
+      issue_vl_q <= '0;
+    end else begin
+      issue_q <= issue_i;
+      if (debit_i.valid) begin
+        issue_vl_q <= debit_i.vl;
+      end
+    end
+  end
+
+  // Flits ahead of each VL's token
+  vl_cnt_t [NUM_VLS-1:0] transit_vl_d;
+  vl_cnt_t [NUM_VLS-1:0] queued_vl_d;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      transit_vl_d[v] = transit_vl_q[v];
+      if (issue_q.valid && 32'(issue_vl_q) == v) begin
+        transit_vl_d[v] = transit_vl_d[v] + vl_cnt_t'(1);
+      end
+      if (arrive && 32'(arrive_entry.vl) == v) begin
+        transit_vl_d[v] = transit_vl_d[v] - vl_cnt_t'(1);
+      end
+
+      queued_vl_d[v] = queued_vl_q[v];
+      if (accept && 32'(arrive_entry.vl) == v) begin
+        queued_vl_d[v] = queued_vl_d[v] + vl_cnt_t'(1);
+      end
+      if (send && 32'(head.vl) == v) begin
+        queued_vl_d[v] = queued_vl_d[v] - vl_cnt_t'(1);
+      end
+      if (!link_up_i) begin
+        queued_vl_d[v] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      transit_wr_q   <= '0;
+      transit_rd_q   <= '0;
+      transit_fill_q <= '0;
+      transit_vl_q   <= '0;
+      queued_vl_q    <= '0;
+      vl_busy_q      <= '0;
+    end else begin
+      if (issue_q.valid) begin
+        transit_wr_q <= transit_wr_q + 1'b1;
+      end
+      if (arrive) begin
+        transit_rd_q <= transit_rd_q + 1'b1;
+      end
+      transit_fill_q <= transit_fill_q + TRANSIT_CNT_W'(issue_q.valid) - TRANSIT_CNT_W'(arrive);
+      transit_vl_q <= transit_vl_d;
+      queued_vl_q <= queued_vl_d;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        vl_busy_q[v] <= (transit_vl_d[v] != '0) || (queued_vl_d[v] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_q.valid) begin
+      transit_q[transit_wr_q] <= '{bytes: issue_q.bytes, vl: issue_vl_q};
+    end
+  end
+
+  // FIFO
+  entry_t push_entry;
+
+  always_comb begin
+    push_entry.bytes = arrive_entry.bytes;
+    push_entry.vl    = arrive_entry.vl;
+    push_entry.sop   = flit_i.sop;
+    push_entry.eop   = flit_i.eop;
+    push_entry.data  = rewritten;
+  end
+
+  gd_tx_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(!link_up_i),
+      .push_i (accept),
+      .data_i (push_entry),
+      .pop_i  (send),
+      .valid_o(head_valid),
+      .data_o (head),
+      .count_o(fifo_count)
+  );
+
+  // Link output. A token in its register goes before the FIFO head. The flit shown is held until
+  // the link takes it, so a token is loaded only into a slot that is free in the next cycle.
+  logic out_valid;
+  logic slot_free;
+
+  assign out_valid = tok_out_valid_q | head_valid;
+  assign link_take = out_valid & tx_ready_i & link_up_i;
+  assign send_token = link_take & tok_out_valid_q;
+  assign send = link_take & !tok_out_valid_q;
+  assign slot_free = !out_valid | link_take;
+
+  always_comb begin
+    tx_flit_o.valid = out_valid;
+    if (tok_out_valid_q) begin
+      tx_flit_o.sop = 1'b1;
+      tx_flit_o.eop = 1'b1;
+      tx_flit_o.data = '0;
+      tx_flit_o.data[HDR_W-1:0] = tok_out_hdr_q;
+    end else begin
+      tx_flit_o.sop  = head.sop;
+      tx_flit_o.eop  = head.eop;
+      tx_flit_o.data = head.data;
+    end
+  end
+
+  // Packet open on the wire after this cycle
+  logic wire_open_d;
+  vl_t  wire_vl_d;
+
+  always_comb begin
+    wire_open_d = wire_open_q;
+    wire_vl_d   = wire_vl_q;
+    if (!link_up_i) begin
+      wire_open_d = 1'b0;
+    end else if (send) begin
+      wire_open_d = !head.eop;
+      if (head.sop) begin
+        wire_vl_d = head.vl;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wire_open_q <= 1'b0;
+      wire_vl_q   <= '0;
+    end else begin
+      wire_open_q <= wire_open_d;
+      wire_vl_q   <= wire_vl_d;
+    end
+  end
+
+  // Token choice: the start token goes first, then the lowest requesting VL that has its token
+  // credit and no flit of its own VL ahead. Each request is served once, which keeps a request
+  // that drops a cycle late from sending twice.
+  logic   start_pick;
+  vmask_t tok_ready;
+  vmask_t tok_pick;
+  logic   tok_any;
+  logic   boundary;
+  logic   insert_ok;
+  logic   start_load;
+  logic   tok_load;
+  vl_t    token_vl;
+  hdr_t   token_hdr;
+
+  assign boundary   = !wire_open_d;
+  assign insert_ok  = link_up_i & slot_free & boundary;
   assign start_pick = start_req_i & !start_served_q;
 
   always_comb begin
-    tok_pick = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      if (tok_req_i[v] && !tok_served_q[v] && (tok_credit[v] || !link_up_i) && tok_pick == '0) begin
-        tok_pick[v] = 1'b1;
-      end
+      tok_ready[v] = tok_req_i[v] && !tok_served_q[v] && (tok_credit[v] || !link_up_i) &&
+          !vl_busy_q[v] && !(issue_q.valid && 32'(issue_vl_q) == v);
     end
+    tok_pick = tok_ready & (~tok_ready + vmask_t'(1'b1));
   end
 
   assign tok_any = |tok_pick;
@@ -191,76 +365,56 @@ module gd_tx
     end
   end
 
-  assign insert_ok = link_up_i & !busy_i & !issue & (transit_count_q == '0) &
-      (32'(fifo_count) < FIFO_DEPTH);
-  assign start_write = start_pick & insert_ok;
-  assign tok_write = !start_pick & tok_any & insert_ok;
-  assign token_write = start_write | tok_write;
-
-  // On a dead link the token goes nowhere and is reported at once
-  assign start_sent_o = start_pick & (insert_ok | !link_up_i);
-  assign tok_sent_o = (!start_pick & (insert_ok | !link_up_i)) ? tok_pick : '0;
+  assign start_load = start_pick & insert_ok;
+  assign tok_load   = !start_pick & tok_any & insert_ok;
 
   always_comb begin
     token_hdr        = '0;
-    token_hdr.kind   = start_write ? KIND_START : KIND_TOKEN;
-    token_hdr.vl     = start_write ? '0 : token_vl;
+    token_hdr.kind   = start_load ? KIND_START : KIND_TOKEN;
+    token_hdr.vl     = start_load ? '0 : token_vl;
     token_hdr.length = len_t'(MIN_PKT_BYTES);
     token_hdr.epoch  = epoch_i;
   end
 
+  // On a dead link the token goes nowhere and is reported at once
+  logic   start_sent;
+  vmask_t tok_sent;
+
+  assign start_sent = start_pick & (insert_ok | !link_up_i);
+  assign tok_sent   = (!start_pick & (insert_ok | !link_up_i)) ? tok_pick : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tok_served_q   <= '0;
-      start_served_q <= 1'b0;
+      tok_out_valid_q <= 1'b0;
+      tok_served_q    <= '0;
+      start_served_q  <= 1'b0;
+      tok_sent_q      <= '0;
+      start_sent_q    <= 1'b0;
     end else begin
-      tok_served_q   <= tok_req_i & (tok_served_q | tok_sent_o);
-      start_served_q <= start_req_i & (start_served_q | start_sent_o);
+      if (!link_up_i) begin
+        tok_out_valid_q <= 1'b0;
+      end else if (start_load || tok_load) begin
+        tok_out_valid_q <= 1'b1;
+      end else if (send_token) begin
+        tok_out_valid_q <= 1'b0;
+      end
+      tok_served_q   <= tok_req_i & (tok_served_q | tok_sent);
+      start_served_q <= start_req_i & (start_served_q | start_sent);
+      tok_sent_q     <= tok_sent;
+      start_sent_q   <= start_sent;
     end
   end
 
-  // FIFO
-  assign push = accept | token_write;
-
-  always_comb begin
-    push_entry = '0;
-    if (token_write) begin
-      push_entry.bytes = fbytes_t'(MIN_PKT_BYTES);
-      push_entry.sop = 1'b1;
-      push_entry.eop = 1'b1;
-      push_entry.data[HDR_W-1:0] = token_hdr;
-    end else begin
-      push_entry.bytes = arrive_bytes;
-      push_entry.sop   = flit_i.sop;
-      push_entry.eop   = flit_i.eop;
-      push_entry.data  = rewritten;
+  always_ff @(posedge clk_i) begin
+    if (start_load || tok_load) begin
+      tok_out_hdr_q <= token_hdr;
     end
   end
 
-  assign send = head_valid & tx_ready_i & link_up_i;
+  assign tok_sent_o   = tok_sent_q;
+  assign start_sent_o = start_sent_q;
 
-  gd_tx_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(ENTRY_W)
-  ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(!link_up_i),
-      .push_i (push),
-      .data_i (push_entry),
-      .pop_i  (send),
-      .valid_o(head_valid),
-      .data_o (head),
-      .count_o(fifo_count)
-  );
-
-  assign tx_flit_o.valid = head_valid;
-  assign tx_flit_o.sop   = head.sop;
-  assign tx_flit_o.eop   = head.eop;
-  assign tx_flit_o.data  = head.data;
-
-  // Backlog from issue to the link. Transit bytes follow each flit from its issue to its
-  // arrival, because the crossbar flit does not carry them.
+  // Backlog from issue to the link, kept on the unregistered issue so that room_o is exact
   logic [TRANSIT_CNT_W-1:0] transit_count_d;
   logic [BACKLOG_BYTES_W-1:0] transit_sum_d;
   logic [BACKLOG_BYTES_W-1:0] fifo_sum_d;
@@ -275,7 +429,7 @@ module gd_tx
       transit_sum_d = transit_sum_d + BACKLOG_BYTES_W'(issue_i.bytes);
     end
     if (arrive) begin
-      transit_sum_d = transit_sum_d - BACKLOG_BYTES_W'(arrive_bytes);
+      transit_sum_d = transit_sum_d - BACKLOG_BYTES_W'(arrive_entry.bytes);
     end
 
     if (!link_up_i) begin
@@ -283,8 +437,8 @@ module gd_tx
       fifo_count_d = '0;
     end else begin
       fifo_sum_d   = fifo_sum_q;
-      fifo_count_d = fifo_count + FIFO_CNT_W'(push) - FIFO_CNT_W'(send);
-      if (push) begin
+      fifo_count_d = fifo_count + FIFO_CNT_W'(accept) - FIFO_CNT_W'(send);
+      if (accept) begin
         fifo_sum_d = fifo_sum_d + BACKLOG_BYTES_W'(push_entry.bytes);
       end
       if (send) begin
@@ -298,19 +452,11 @@ module gd_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      transit_wr_q    <= '0;
-      transit_rd_q    <= '0;
       transit_count_q <= '0;
       transit_sum_q   <= '0;
       fifo_sum_q      <= '0;
       room_q          <= 1'b0;
     end else begin
-      if (issue) begin
-        transit_wr_q <= transit_wr_q + 1'b1;
-      end
-      if (arrive) begin
-        transit_rd_q <= transit_rd_q + 1'b1;
-      end
       transit_count_q <= transit_count_d;
       transit_sum_q <= transit_sum_d;
       fifo_sum_q <= fifo_sum_d;
@@ -318,12 +464,6 @@ module gd_tx
                  BACKLOG_FLITS_W'(cfg_i.backlog_flits)) &&
                 (backlog_bytes_d + BACKLOG_BYTES_W'(ROOM_FLITS * FLIT_BYTES) <=
                  BACKLOG_BYTES_W'(cfg_i.backlog_bytes));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      transit_bytes_q[transit_wr_q] <= issue_i.bytes;
     end
   end
 
@@ -337,7 +477,7 @@ module gd_tx
       .vl_cap_i    (cfg_i.vl_cap),
       .debit_i     (debit_i),
       .credit_i    (tx_credit_i),
-      .tok_take_i  (tok_write ? tok_pick : '0),
+      .tok_take_i  (tok_load ? tok_pick : '0),
       .avail_o     (avail_o),
       .tok_credit_o(tok_credit)
   );
@@ -361,6 +501,10 @@ module gd_tx
   assign cnt_o = cnt_q;
 
 `ifndef SYNTHESIS
+  logic held;
+
+  assign held = out_valid && !link_take && link_up_i;
+
   // Start token of the current epoch on this link, for the ordering check
   logic   start_seen_q;
   epoch_t start_epoch_q;
@@ -371,7 +515,7 @@ module gd_tx
       start_epoch_q <= '0;
     end else if (!link_up_i) begin
       start_seen_q <= 1'b0;
-    end else if (start_write) begin
+    end else if (start_load) begin
       start_seen_q  <= 1'b1;
       start_epoch_q <= epoch_i;
     end
@@ -379,15 +523,16 @@ module gd_tx
 `endif
 
   `GD_ASSERT(a_transit_no_overflow, issue |-> (32'(transit_count_q) < TRANSIT_DEPTH || arrive))
-  `GD_ASSERT(a_arrival_was_issued, arrive |-> (transit_count_q != '0))
+  `GD_ASSERT(a_arrival_was_issued, arrive |-> (transit_count_q != '0 && transit_fill_q != '0))
+  `GD_ASSERT(a_arrival_vl, accept && flit_i.sop |-> (flit_hdr.vl == arrive_entry.vl))
   `GD_ASSERT(a_header_was_granted, arrive_head |-> (granted_q != '0))
   `GD_ASSERT(a_granted_no_overflow, debit_i.valid |-> (granted_q != '1 || arrive_head))
-  `GD_ASSERT(a_fifo_no_overflow, push |-> (32'(fifo_count) < FIFO_DEPTH))
-  `GD_ASSERT(a_token_at_boundary, token_write |-> !arrival_open_q)
-  `GD_ASSERT(a_token_has_credit, tok_write |-> ((tok_pick & ~tok_credit) == '0))
-  `GD_ASSERT(a_start_before_token, tok_write |-> (start_seen_q && start_epoch_q == epoch_i))
-  `GD_ASSERT(a_one_token_per_cycle, $onehot0({start_sent_o, tok_sent_o}))
-  `GD_ASSERT(a_one_entry_per_cycle, !(accept && token_write))
+  `GD_ASSERT(a_fifo_no_overflow, accept |-> (32'(fifo_count) < FIFO_DEPTH))
+  `GD_ASSERT(a_token_at_boundary, (start_load || tok_load) |-> !wire_open_d)
+  `GD_ASSERT(a_token_has_credit, tok_load |-> ((tok_pick & ~tok_credit) == '0))
+  `GD_ASSERT(a_start_before_token, tok_load |-> (start_seen_q && start_epoch_q == epoch_i))
+  `GD_ASSERT(a_one_token_per_cycle, $onehot0({start_sent, tok_sent}))
+  `GD_ASSERT(a_held_until_taken, held |=> !link_up_i || (out_valid && $stable(tx_flit_o)))
   `GD_ASSERT_KNOWN(a_room_known, room_o)
   `GD_ASSERT_KNOWN(a_flit_valid_known, tx_flit_o.valid)
   `GD_ASSERT_KNOWN(a_sent_known, {start_sent_o, tok_sent_o})

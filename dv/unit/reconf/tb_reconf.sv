@@ -26,7 +26,6 @@ module tb_reconf;
   vmask_t    [NUM_PORTS-1:0]         tok_req;
   pmask_t                            start_req;
   chmask_t                           gate;
-  pmask_t                            hold;
   pmask_t                            port_hold;
   rc_evt_t                           evt;
   chmask_t                           stuck_in;
@@ -69,7 +68,6 @@ module tb_reconf;
       .tok_req_o   (tok_req),
       .start_req_o (start_req),
       .gate_o      (gate),
-      .hold_o      (hold),
       .port_hold_o (port_hold),
       .evt_o       (evt),
       .stuck_in_o  (stuck_in),
@@ -118,7 +116,6 @@ module tb_reconf;
       answer.tok_req = chmask_t'(tok_req);
       answer.start_req = start_req;
       answer.gate = gate;
-      answer.hold = hold;
       answer.port_hold = port_hold;
       answer.evt = evt;
       answer.stuck_in = stuck_in;
@@ -386,7 +383,7 @@ module tb_reconf;
     check(tok_req[port] != '0, "down with request: no request pending");
     env.down_at[port] = int'(model.cycle - model.start_cycle);
     cycles(2);
-    check(tok_req[port] == '0 && hold[port] == 1'b0, "down with request: request kept on a dead port");
+    check(tok_req[port] == '0, "down with request: request kept on a dead port");
     tok_block[port] = 1'b0;
     wait_idle("down with request");
   endtask

@@ -30,7 +30,6 @@ package tb_reconf_pkg;
     chmask_t   tok_req;
     pmask_t    start_req;
     chmask_t   gate;
-    pmask_t    hold;
     pmask_t    port_hold;
     rc_evt_t   evt;
     chmask_t   stuck_in;
@@ -193,8 +192,6 @@ package tb_reconf_pkg;
                                                          a.start_req[p], start_req[p]));
         check(a.port_hold[p] == (active && lost[p]), $sformatf(
               "port_hold[%0d] %0b, expected %0b", p, a.port_hold[p], active && lost[p]));
-        check(a.hold[p] == (a.start_req[p] || (a.tok_req[p*NUM_VLS+:NUM_VLS] != '0)), $sformatf(
-              "hold[%0d] does not follow the requests", p));
       end
 
       // Output channels
