@@ -1,8 +1,9 @@
 // Receiver of one port. Flits are registered on arrival and classified at each first flit: a
 // legal data packet is written to the input buffer and sends one header-path entry, tokens turn
-// into start events or in-order token markers, and a malformed packet is swallowed with its credit
-// charge returned at once. The packet ends where its eop or its length comes first, and a link that
-// falls closes the open packet and sends a link-down marker behind every earlier entry.
+// into start events or in-order token markers, even between two flits of a packet, and a malformed
+// packet is swallowed with its credit charge returned at once. The packet ends where its eop or
+// its length comes first, and a link that falls closes the open packet and sends a link-down
+// marker behind every earlier entry.
 
 `include "gd_assert.svh"
 
@@ -89,6 +90,7 @@ module gd_rx
   logic link_fell;
   logic link_rose;
   logic take;
+  logic token_flit;
 
   assign link_fell = link_prev_q && !link_q;
   assign link_rose = !link_prev_q && link_q;
@@ -99,6 +101,11 @@ module gd_rx
   flits_t remain_q, remain_d;
   logic late_q, late_d;
   vl_t vl_q, vl_d;
+
+  // A token may arrive between two flits of a packet, and then it must be a single flit. A token
+  // header without eop outside a packet still counts, and the flits up to its eop are skipped.
+  assign token_flit = flit_sop_q && (hdr.kind == KIND_START || hdr.kind == KIND_TOKEN) &&
+      (flit_eop_q || state_q == RX_IDLE);
 
   wr_t        wr_d;
   ret_t       ret_d;
@@ -144,6 +151,25 @@ module gd_rx
       hp_d.what  = HP_LINK_UP;
       state_d    = RX_IDLE;
       late_d     = 1'b0;
+    end else if (take && token_flit) begin
+      // A token leaves the packet state alone, so a packet it interrupts goes on
+      if (!flit_eop_q) begin
+        state_d = RX_SKIP;
+      end
+      if (hdr.kind == KIND_START) begin
+        start_d.valid = 1'b1;
+        start_d.epoch = hdr.epoch;
+      end else if (epoch_ok && vl_ok) begin
+        hp_d.valid = 1'b1;
+        hp_d.what  = HP_TOKEN;
+        hp_d.vl    = hdr.vl;
+        hp_d.epoch = hdr.epoch;
+        // A token of the next epoch while idle also starts the reconfiguration
+        start_d.valid = !rc_i.active;
+        start_d.epoch = hdr.epoch;
+      end else begin
+        cause_d[CAUSE_TOKEN_EPOCH] = 1'b1;
+      end
     end else if (take && flit_sop_q) begin
       // A packet still open has lost its eop. It is closed here, and a data packet starting in
       // this cycle is swallowed, because the buffer cannot take a close and a write together.
@@ -197,24 +223,8 @@ module gd_rx
           end
         end
 
-        KIND_START: begin
-          start_d.valid = 1'b1;
-          start_d.epoch = hdr.epoch;
-        end
-
-        KIND_TOKEN: begin
-          if (epoch_ok && vl_ok) begin
-            hp_d.valid = 1'b1;
-            hp_d.what  = HP_TOKEN;
-            hp_d.vl    = hdr.vl;
-            hp_d.epoch = hdr.epoch;
-            // A token of the next epoch while idle also starts the reconfiguration
-            start_d.valid = !rc_i.active;
-            start_d.epoch = hdr.epoch;
-          end else begin
-            cause_d[CAUSE_TOKEN_EPOCH] = 1'b1;
-          end
-        end
+        // A token header without eop inside a packet only closes that packet
+        KIND_START, KIND_TOKEN: ;
 
         default: ;
       endcase
@@ -349,6 +359,9 @@ module gd_rx
   `GD_ASSERT(a_marker_alone, (hp_o.valid && hp_o.what != HP_PKT) |-> !wr_o.valid)
   `GD_ASSERT_KNOWN(a_wr_valid_known, wr_o.valid)
   `GD_ASSERT_KNOWN(a_hp_valid_known, hp_o.valid)
+  `GD_ASSERT(a_token_keeps_packet, take && token_flit && flit_eop_q |=> (state_q == $past(state_q)
+                                   && remain_q == $past(remain_q)))
+  `GD_COVER(c_token_in_packet, take && token_flit && state_q != RX_IDLE)
   `GD_COVER(c_late_eop, cause_o[CAUSE_LATE_EOP])
   `GD_COVER(c_early_eop, cause_o[CAUSE_EARLY_EOP])
   `GD_COVER(c_link_trunc, cause_o[CAUSE_LINK_TRUNC])
