@@ -2,8 +2,8 @@
 // FIFO in front of the link, and we count the backlog from the read engine's issue to the link so
 // that room_o keeps it under the configured caps. We also count, per output VL, the flits issued
 // to this port and not yet on the link. A token of VL v leaves from its own register at the next
-// flit boundary once no flit of v is counted, ahead of anything queued for other VLs. The
-// downstream credit accounting sits in gd_tx_credit.
+// flit boundary once no flit of v is counted, ahead of anything queued for other VLs and, if need
+// be, inside a packet of another VL. The downstream credit accounting sits in gd_tx_credit.
 
 `include "gd_assert.svh"
 
@@ -329,27 +329,27 @@ module gd_tx
   end
 
   // Token choice: the start token goes first, then the lowest requesting VL that has its token
-  // credit and no flit of its own VL ahead. Each request is served once, which keeps a request
-  // that drops a cycle late from sending twice.
+  // credit and no flit of its own VL ahead. A token may go between two flits of a packet of
+  // another VL, never inside one of its own VL. Each request is served once, which keeps a
+  // request that drops a cycle late from sending twice.
   logic   start_pick;
   vmask_t tok_ready;
   vmask_t tok_pick;
   logic   tok_any;
-  logic   boundary;
   logic   insert_ok;
   logic   start_load;
   logic   tok_load;
   vl_t    token_vl;
   hdr_t   token_hdr;
 
-  assign boundary   = !wire_open_d;
-  assign insert_ok  = link_up_i & slot_free & boundary;
+  assign insert_ok  = link_up_i & slot_free;
   assign start_pick = start_req_i & !start_served_q;
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       tok_ready[v] = tok_req_i[v] && !tok_served_q[v] && (tok_credit[v] || !link_up_i) &&
-          !vl_busy_q[v] && !(issue_q.valid && 32'(issue_vl_q) == v);
+          !vl_busy_q[v] && !(issue_q.valid && 32'(issue_vl_q) == v) &&
+          !(wire_open_d && 32'(wire_vl_d) == v);
     end
     tok_pick = tok_ready & (~tok_ready + vmask_t'(1'b1));
   end
@@ -528,7 +528,7 @@ module gd_tx
   `GD_ASSERT(a_header_was_granted, arrive_head |-> (granted_q != '0))
   `GD_ASSERT(a_granted_no_overflow, debit_i.valid |-> (granted_q != '1 || arrive_head))
   `GD_ASSERT(a_fifo_no_overflow, accept |-> (32'(fifo_count) < FIFO_DEPTH))
-  `GD_ASSERT(a_token_at_boundary, (start_load || tok_load) |-> !wire_open_d)
+  `GD_ASSERT(a_token_not_in_own_vl, tok_load |-> !(wire_open_d && wire_vl_d == token_vl))
   `GD_ASSERT(a_token_has_credit, tok_load |-> ((tok_pick & ~tok_credit) == '0))
   `GD_ASSERT(a_start_before_token, tok_load |-> (start_seen_q && start_epoch_q == epoch_i))
   `GD_ASSERT(a_one_token_per_cycle, $onehot0({start_sent, tok_sent}))
