@@ -85,7 +85,7 @@ a_idle_released      no port is held while IDLE
 a_req_mask_processed a token request only when every input channel of the mask is processed
 a_req_start_gone     a token request only after the start token of that port has gone
 a_req_once           no token request before the start or after the token was sent
-a_req_in_time        the request comes at most 3 cycles after mask and start token allow it
+a_req_in_time        the request comes at most 2 cycles after mask and start token allow it
 a_gate_after_token   the gate of a live output channel opens only after its token was sent
 a_gate_opens         the gate is open from the cycle after the token was sent
 a_gate_open_idle     every gate is open while IDLE
@@ -126,7 +126,7 @@ Measured with ``make formal`` on two cores. The whole target takes about 70 seco
 ======================= ========================== =================== ========== ====== ======
 run                     properties                 kind                engine     time   result
 ======================= ========================== =================== ========== ====== ======
-gd_reconf               all reconf properties      full proof          abc pdr    2 s    pass
+gd_reconf               all reconf properties      full proof          abc pdr    5 s    pass
 gd_ibuf_freelist_depth4 free list, depth 4         full proof          abc pdr    12 s   pass
 gd_ibuf_freelist_depth8 free list, depth 8         bounded, 26 cycles  abc bmc3   38 s   pass
 gd_ibuf_cells           ibuf cells and credits     bounded, 25 cycles  abc bmc3   26 s   pass

@@ -264,7 +264,7 @@ module gd_reconf_fv
     `GD_FV_CHECK(a_req_mask_processed, tok_req_flat[c], mask_met[c])
     `GD_FV_CHECK(a_req_start_gone, tok_req_flat[c], start_gone_q[c/NUM_VLS])
     `GD_FV_CHECK(a_req_once, tok_req_flat[c], state.active && !tok_done_q[c])
-    `GD_FV_CHECK(a_req_in_time, 1'b1, req_wait_q[c] <= WAIT_W'(3))
+    `GD_FV_CHECK(a_req_in_time, 1'b1, req_wait_q[c] <= WAIT_W'(2))
     `GD_FV_CHECK(a_gate_after_token, state.active && gate[c] && live[c], tok_done_q[c])
     `GD_FV_CHECK(a_gate_opens, state.active && tok_done_q[c], gate[c])
     `GD_FV_CHECK(a_gate_open_idle, !state.active, gate[c])
