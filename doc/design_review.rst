@@ -100,3 +100,34 @@ named here runs in ``make test``, and a name ending in ``*`` runs at several bui
      - A five-flit backlog cap throttles one-cell packets, while eight flits miss the token delay.
      - Room means one flit under a cap of 10 flits or 768 bytes, whichever is reached first.
      - top_perm58_*, top_uniform90_full, top_token_delay_*
+
+Changes after the first build
+-----------------------------
+
+The first build missed the token delay target on some seeds, and a review of the changed plan
+found two more faults in the token insertion. The rows below keep the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR4
+     - medium
+     - A token that waits for every flit in the output backlog also waits for packets of other VLs granted after the last old tail, and the token delay reached 17 to 31 cycles on some seeds.
+     - A token waits only for the flits of its own VL, counted per output VL from the read engine's issue to the link, and then goes at the next flit boundary ahead of other VLs' packets. The port-wide hold on new grants is gone.
+     - top_token_delay_* (full size with seeds 1 to 3, network size with seeds 1 and 6), top_token_overtake_*
+   * - DR14
+     - high
+     - A token that waits for a packet boundary sits behind a long packet of another VL already on the link, about 61 cycles for a 4,116-byte packet.
+     - A token is one flit and may go between two flits of another VL's packet. rx takes it off the packet stream to its own channel's header path, and the packet goes on.
+     - top_token_mid_packet_*
+   * - DR15
+     - high
+     - A per-VL count kept in tx from crossbar arrival misses an old tail still in the read engine or crossbar, so the token could pass it.
+     - The count is raised when the read engine issues the flit, before the processed event its tail can cause, and lowered when the flit leaves on the link.
+     - top_token_last_tail_*, the scoreboard's per-channel order check

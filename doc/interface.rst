@@ -66,6 +66,17 @@ until then. ``sop`` marks the first flit of a packet and ``eop`` the last, and a
 has both. Byte *n* of a flit is ``data[8n+7:8n]``. A packet of *L* bytes takes
 ``ceil(L / FLIT_BYTES)`` flits, and the bytes past *L* in the last flit are don't-care.
 
+Tokens are the one exception to whole packets on the wire. A start token or a reconfiguration
+token is a single flit, and a sender may put it between two flits of a packet of another VL. The
+switch does so on ``tx_flit_o`` when the token would otherwise wait behind that packet (see Output
+channels), and it never puts a token inside a packet of the token's own VL. On ``rx_flit_i`` the
+switch takes a flit with both ``sop`` and ``eop`` whose kind is a token off the packet stream,
+wherever it arrives, and handles it as a token. The packet around it goes on with its next flit as
+if the token had not been there, and a packet that is already being forwarded by cut-through
+carries on. A token inside a packet of its own VL counts as arriving after that packet. For
+example, a 5-flit packet on VL 1 may arrive as flits 1 and 2, a VL 0 token, then flits 3 to 5, and
+the switch forwards the same 5-flit packet and handles the token as it would at a packet boundary.
+
 Link state
 ~~~~~~~~~~
 
@@ -220,9 +231,10 @@ OVERRUN        flit arrived with no free cell (the sender broke the credit      
                rule)
 ============== ================================================================ ===========
 
-A sop that arrives while a packet is still open closes the open packet as EARLY_EOP and drops the
-new packet as MTU, with its charge returned. A data packet whose VL field is not below the build's
-VL count is dropped as MTU with no return, since no such VL holds credit. Flits outside a packet,
+A data header that arrives while a packet is still open closes the open packet as EARLY_EOP and
+drops the new packet as MTU, with its charge returned. A one-flit token inside a packet does not
+close it (see Flits). A data packet whose VL field is not below the build's VL count is dropped as
+MTU with no return, since no such VL holds credit. Flits outside a packet,
 and any flit in the first cycle after link-up, are ignored and not counted.
 
 A truncated packet is forwarded with the flits that arrived, ending at the last of them. When that
@@ -283,11 +295,24 @@ Output channels
 Each output channel has a dependency mask over the input channels (DEP_MASK), which firmware sets to
 the input channels that can feed that output channel under the old function. While ACTIVE, once
 every input channel in the mask is processed (at once for an empty mask) and the port's start
-token has gone, the switch sends the reconfiguration token on that output channel. It is put on the
-link after every flit already granted to that output and before any packet granted later. From then
-on new packets may use that output channel. An output channel whose link is down or whose VL is
-inactive counts as sent. Old packets are never held by the gate. A new multicast packet waits until
-every output channel of its copy set has sent its token.
+token has gone, the switch sends the reconfiguration token on that output channel. From then on new
+packets may use that output channel. An output channel whose link is down or whose VL is inactive
+counts as sent. Old packets are never held by the gate. A new multicast packet waits until every
+output channel of its copy set has sent its token.
+
+The token of output channel (port *o*, VL *v*) waits only for the flits of VL *v* that the switch
+has granted to port *o* and not yet sent, whatever their input. Flits of other VLs are not waited
+for. Once no flit of VL *v* is ahead, the token is sent at the next flit boundary, ahead of packets
+of other VLs that wait for the port, and between two flits of another VL's packet if one is on the
+link. A flit that is already valid on ``tx_flit_o`` is held until the link takes it, so the token
+follows that flit. A start token goes the same way, with no VL to wait for, and when several tokens
+of a port are ready together the start token goes first, then the reconfiguration tokens from the
+lowest VL up. Packets of VL *v* granted to port *o* after the token always follow it.
+
+As an example, take output port 2 while it sends a 33-flit packet on VL 1, with two more VL 1
+packets queued. The last old packet on VL 0 left the port earlier, so when the mask test of
+channel (2, VL 0) passes, its token goes out between two flits of the VL 1 packet, and the three VL
+1 packets follow in their order.
 
 Completion
 ~~~~~~~~~~
@@ -368,6 +393,8 @@ BANK_SWAP while ACTIVE                                       refused with SLVERR
 AXI read and write to one register                           see the register map
 old packet grant and the token request on its channel        the packet is ahead of the token
 new packet and its output channel's token                    the token is ahead of the packet
+token and a packet of another VL on the same port            free, the token may go inside it
+start token and reconfiguration token on one port            the start token is ahead
 ============================================================ ==================================
 
 Register map
