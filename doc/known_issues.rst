@@ -12,21 +12,17 @@ Failing tests
   credit loop at line rate, so 90% uniform load is not sustained there (0.82 accepted). The target
   is met at full size.
 * ``top_reconf_hoq_full``: the token gates are held closed for 6000 cycles at 80% unicast load with
-  HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but from 1000 to 1500
-  cycles after they open, 155 packets are dropped as HOQ, 40 of which arrived after the gates
-  opened. The same load without a reconfiguration drops nothing. It is not yet known whether heads
-  are starved while the backlog drains or whether a head's timer keeps time from before the gate
-  opened.
+  HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but about 1080 cycles
+  after they open some 150 heads reach the lifetime together and are dropped as HOQ. A trace of
+  seed 1 shows that every one of them was eligible (gate open, whole-packet credit) in every cycle
+  since the gates opened, so the timer counts only the wait that the lifetime rule names. Meanwhile
+  each of their outputs granted about 50 packets of the head's own output VL to other inputs, and
+  two thirds of these heads got none of them, although their own input took about 16 grants from
+  the same output on other VLs. The allocator's round robin therefore does not reach every
+  eligible head of a VL within the lifetime while the backlog drains.
 
 Missed targets
 --------------
-
-* The token delay at 80% uniform load exceeds 16 cycles on some seeds: 18 and 19 cycles at full
-  size with seeds 2 and 3 (``top_token_delay_full_s2``), 17 at the network build with seed 6
-  (``top_token_delay_net_s6``), and 31 in the Verilator run of the network build's seed 1, whose
-  random stream differs (so ``top_token_delay_net`` is listed too). Seed 1 gives 9 cycles at full
-  size. Two backlog caps were tried (640 and 768 bytes); packets of other VLs granted to the output
-  between the last old tail and the token request still go out ahead of the token.
 
 * Timing at 360 MHz is not closed (``make synth``, unit by unit at the slow corner). The allocator
   misses by 809 ps between its own registers, on the path from the registered debit through the
@@ -44,6 +40,9 @@ Missed targets
 
 Open checks
 -----------
+
+* The token delay test of the network build has not been run again in Verilator since tokens go
+  by VL. It gave 31 cycles there before, with a random stream that differs from the simulator's.
 
 * Mutants m03 (tx, reset value of the pool valid bit) and m06 (voq, reset value of the route FIFO
   read pointer) survive. Both are equivalent at the switch level by reasoning, but neither is
