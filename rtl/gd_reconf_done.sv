@@ -45,20 +45,26 @@ module gd_reconf_done
   // Watchdog
   assign fire = running && !fired_q && (wdog_limit_i != '0) && (count_q >= wdog_limit_i);
 
+  // The count is held at one in every IDLE cycle rather than loaded by the start, which keeps the
+  // start decision out of the 32-bit increment. The first ACTIVE cycle still sees one.
   always_comb begin
     count_d = count_q;
+    if (!active_i) begin
+      count_d = 32'd1;
+    end else if (running && count_q != '1) begin
+      count_d = count_q + 32'd1;
+    end
+  end
+
+  always_comb begin
     fired_d = fired_q;
     stuck_in_d = stuck_in_q;
     stuck_out_d = stuck_out_q;
     if (starting_i) begin
-      count_d = 32'd1;
       fired_d = 1'b0;
       stuck_in_d = '0;
       stuck_out_d = '0;
     end else if (running) begin
-      if (count_q != '1) begin
-        count_d = count_q + 32'd1;
-      end
       if (fire || fired_q) begin
         fired_d = 1'b1;
         stuck_in_d = ~processed_i;
