@@ -29,10 +29,10 @@ Missed targets
   credit subtract and eligibility into the multicast reservation state, and by up to 1019 ps from
   its inputs (``done_i`` into the VL arbitration and request registers). voq and ibuf miss by 33
   to 155 ps on paths from their inputs, which the layout estimate meets. Since tokens go by VL,
-  reconf meets the clock with 463 ps to spare, and tx misses by 120 ps from ``link_up_i`` and
-  ``tx_ready_i`` into the output FIFO's count, through a net that synthesis leaves unbuffered
-  (the unit step of ``make synth``, run with one thread). The layout of tx and reconf has not been
-  run again since. A flat 4-port
+  reconf meets the clock with 463 ps to spare, and tx misses by 120 ps from ``link_up_i`` into the
+  output FIFO's count, through a net that synthesis leaves unbuffered
+  (the unit step of ``make synth``, run with one thread). The layout of rx, tx and reconf has not
+  been run again since. A flat 4-port
   build shows a 274 ps path from the allocator's dequeue into drop and the voq link RAM.
 * The full-size switch does not synthesize in one run on this machine (killed at 15.6 GB), so
   ``make synth`` runs unit by unit and the switch-wide worst slack is not measured.
