@@ -21,6 +21,7 @@ module gd_tx
     input  vl_t       [        1:0][NUM_SLS-1:0] sl2vl_i,
     input  epoch_t                               epoch_i,
     input  xb_flit_t                             flit_i,
+    input  pmask_t                               sole_src_i,
     input  xb_issue_t                            issue_i,
     output logic                                 room_o,
     input  debit_t                               debit_i,
@@ -34,6 +35,8 @@ module gd_tx
     input  credit_t                              tx_credit_i,
     output flit_t                                tx_flit_o,
     output logic                                 port_en_o,
+    output logic                                 head_lost_o,
+    output pmask_t                               flushed_o,
     output cnt_evt_t                             cnt_o
 );
 
@@ -65,6 +68,8 @@ module gd_tx
   typedef struct packed {
     fbytes_t    bytes;
     vl_t        vl;
+    logic       sole;
+    port_t      src;
     logic       sop;
     logic       eop;
     flit_data_t data;
@@ -128,6 +133,8 @@ module gd_tx
   hdr_t head_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  port_t src_port;
+
   assign issue = issue_i.valid;
   assign arrive = flit_i.valid;
   assign arrive_entry = transit_q[transit_rd_q];
@@ -153,6 +160,7 @@ module gd_tx
   assign arrive_drop = !link_up_i | (flit_i.sop ? (dead_q != '0) :
                                                   (arrival_open_q & arrival_drop_q));
   assign accept = arrive & !arrive_drop;
+  assign head_lost_o = arrive_head & arrive_drop;
   assign granted_d = granted_q + PKT_CNT_W'(debit_i.valid) - PKT_CNT_W'(arrive_head);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -254,8 +262,19 @@ module gd_tx
   entry_t push_entry;
 
   always_comb begin
+    src_port = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (sole_src_i[i]) begin
+        src_port = port_t'(i);
+      end
+    end
+  end
+
+  always_comb begin
     push_entry.bytes = arrive_entry.bytes;
     push_entry.vl    = arrive_entry.vl;
+    push_entry.sole  = flit_i.sop && (sole_src_i != '0);
+    push_entry.src   = src_port;
     push_entry.sop   = flit_i.sop;
     push_entry.eop   = flit_i.eop;
     push_entry.data  = rewritten;
@@ -275,6 +294,46 @@ module gd_tx
       .data_o (head),
       .count_o(fifo_count)
   );
+
+  // Heads of packets with no other output, queued here but not sent, are dropped with the FIFO
+  // when the link falls. We keep their count per input and report them one per cycle, so that drop
+  // counts each as DEAD_OUT on its input.
+  logic [NUM_PORTS-1:0][FIFO_CNT_W-1:0] queued_q;
+  logic [NUM_PORTS-1:0][FIFO_CNT_W-1:0] flushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q  <= '0;
+      flushed_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        logic [FIFO_CNT_W-1:0] queued;
+        queued = queued_q[i];
+        if (accept && push_entry.sole && (32'(src_port) == i)) begin
+          queued = queued + 1'b1;
+        end
+        if (send && head.sole && (32'(head.src) == i)) begin
+          queued = queued - 1'b1;
+        end
+        if (flushed_q[i] != '0) begin
+          flushed_q[i] <= flushed_q[i] - 1'b1;
+        end
+        if (!link_up_i) begin
+          queued = '0;
+          if (queued_q[i] != '0) begin
+            flushed_q[i] <= flushed_q[i] + queued_q[i] - FIFO_CNT_W'(flushed_q[i] != '0);
+          end
+        end
+        queued_q[i] <= queued;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      flushed_o[i] = flushed_q[i] != '0;
+    end
+  end
 
   // Link output. A token in its register goes before the FIFO head. The flit shown is held until
   // the link takes it, so a token is loaded only into a slot that is free in the next cycle.
@@ -528,6 +587,8 @@ module gd_tx
   `GD_ASSERT(a_header_was_granted, arrive_head |-> (granted_q != '0))
   `GD_ASSERT(a_granted_no_overflow, debit_i.valid |-> (granted_q != '1 || arrive_head))
   `GD_ASSERT(a_fifo_no_overflow, accept |-> (32'(fifo_count) < FIFO_DEPTH))
+  `GD_ASSERT(a_sole_head_queued, send && head.sole |-> queued_q[head.src] != '0)
+  `GD_ASSERT(a_sole_one_input, $onehot0(sole_src_i))
   `GD_ASSERT(a_token_not_in_own_vl, tok_load |-> !(wire_open_d && wire_vl_d == token_vl))
   `GD_ASSERT(a_token_has_credit, tok_load |-> ((tok_pick & ~tok_credit) == '0))
   `GD_ASSERT(a_start_before_token, tok_load |-> (start_seen_q && start_epoch_q == epoch_i))
