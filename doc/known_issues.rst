@@ -21,12 +21,12 @@ Failing tests
   the same output on other VLs. The allocator's round robin therefore does not reach every
   eligible head of a VL within the lifetime while the backlog drains.
 
-* ``top_token_into_packet_full`` and ``top_token_into_packet_net``: a NIC puts its tokens of the
-  other VLs between two flits of its own long old packet. The switch processes the tokens but ends
-  the packet at the flit before the first token and counts it as EARLY_EOP, so the packet leaves
-  with 3 of its 33 (full) or 65 (network) flits. This follows the interface specification, which
-  treats any sop inside an open packet that way, while the design allows a token of another VL
-  there. The specification has to settle which holds.
+* ``top_token_overtake_net`` and ``top_token_mid_packet_net``: the token of port 2 on VL 1 leaves
+  2 cycles before the last old packet of its dependent input leaves on port 3, and the test asks
+  for a delay of 0 to 16 cycles against that tail. The specification lets a token go once no flit
+  of its own VL is ahead at its own port, and the token delay test counts such early tokens as
+  met. At full size the same cases give 2 cycles and pass. The test or the specification has to
+  settle whether a token may lead an old tail on another port.
 * ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
   units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
   size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New
@@ -37,32 +37,12 @@ Failing tests
 Missed targets
 --------------
 
-* A token waits for the end of a packet of another VL that is already on the link, so it leaves
-  41 cycles (full size) or 100 cycles (network build) after the last old tail of its input when a
-  packet of 4116 bytes goes to a receiver at line rate (``top_token_overtake_*`` and
-  ``top_token_mid_packet_*``), and up to 63 cycles in the token delay test at 80% load with
-  packets of 276 to 4116 bytes (``top_token_delay_long_full``). The target is 16 cycles.
-
 * Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
   cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
   per cycle and all of them enter, but over a window of 3000 cycles the outputs carry 47,936 of
   48,000 packets at full size (0.9987), 14,958 of 15,000 at the network build (0.9972) and 11,973 of
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
-
-* The token delay at 80% uniform load exceeds 16 cycles on five of the ten seeds at full size and
-  on one of ten at the network build (``top_token_delay_full_s*``, ``top_token_delay_net_s*``,
-  worst delay per seed below). It was 31 cycles in the Verilator run of the network build's seed 1,
-  whose random stream differs, so ``top_token_delay_net`` is listed too. Two backlog caps were
-  tried (640 and 768 bytes). Packets of other VLs granted to the output between the last old tail
-  and the token request still go out ahead of the token.
-
-  ============ == == == == == == == == == ==
-  seed         1  2  3  4  5  6  7  8  9  10
-  ============ == == == == == == == == == ==
-  full size    9  18 19 17 25 12 10 20 14 16
-  network      14 10 6  11 9  17 9  12 12 9
-  ============ == == == == == == == == == ==
 
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner, and its worst setup slack is -7647 ps. That path runs from the
