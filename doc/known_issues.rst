@@ -27,6 +27,11 @@ Failing tests
   of its own VL is ahead at its own port, and the token delay test counts such early tokens as
   met. At full size the same cases give 2 cycles and pass. The test or the specification has to
   settle whether a token may lead an old tail on another port.
+* ``net_mesh4_ud_fail_s6``: switch 5 counts 21 DEAD_OUT packets on port 1 where the reference
+  model predicts 22, so the network total is 31 against at least 32. The other three runs with the
+  failed link pass, and this seed passed before the token rework was merged with the DEAD_OUT
+  count, with different traffic timing (34 counted, 34 to 43 allowed). The missed packet has not
+  been traced yet.
 * ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
   units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
   size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New
