@@ -94,7 +94,7 @@ a_idle_released      no port is held while IDLE
 a_req_mask_processed a token request only when every input channel of the mask is processed
 a_req_start_gone     a token request only after the start token of that port has gone
 a_req_once           no token request before the start or after the token was sent
-a_req_in_time        the request comes at most 3 cycles after mask and start token allow it
+a_req_in_time        the request comes at most 2 cycles after mask and start token allow it
 a_gate_after_token   the gate of a live output channel opens only after its token was sent
 a_gate_opens         the gate is open from the cycle after the token was sent
 a_gate_open_idle     every gate is open while IDLE

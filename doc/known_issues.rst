@@ -12,18 +12,26 @@ Failing tests
   credit loop at line rate, so 90% uniform load is not sustained there (0.82 accepted). The target
   is met at full size.
 * ``top_reconf_hoq_full``: the token gates are held closed for 6000 cycles at 80% unicast load with
-  HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but from 1000 to 1500
-  cycles after they open, 155 packets are dropped as HOQ, 40 of which arrived after the gates
-  opened. The same load without a reconfiguration drops nothing. It is not yet known whether heads
-  are starved while the backlog drains or whether a head's timer keeps time from before the gate
-  opened.
+  HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but about 1080 cycles
+  after they open some 150 heads reach the lifetime together and are dropped as HOQ. A trace of
+  seed 1 shows that every one of them was eligible (gate open, whole-packet credit) in every cycle
+  since the gates opened, so the timer counts only the wait that the lifetime rule names. Meanwhile
+  each of their outputs granted about 50 packets of the head's own output VL to other inputs, and
+  two thirds of these heads got none of them, although their own input took about 16 grants from
+  the same output on other VLs. The allocator's round robin therefore does not reach every
+  eligible head of a VL within the lifetime while the backlog drains.
 
-* ``top_token_into_packet_full`` and ``top_token_into_packet_net``: a NIC puts its tokens of the
-  other VLs between two flits of its own long old packet. The switch processes the tokens but ends
-  the packet at the flit before the first token and counts it as EARLY_EOP, so the packet leaves
-  with 3 of its 33 (full) or 65 (network) flits. This follows the interface specification, which
-  treats any sop inside an open packet that way, while the design allows a token of another VL
-  there. The specification has to settle which holds.
+* ``top_token_overtake_net`` and ``top_token_mid_packet_net``: the token of port 2 on VL 1 leaves
+  2 cycles before the last old packet of its dependent input leaves on port 3, and the test asks
+  for a delay of 0 to 16 cycles against that tail. The specification lets a token go once no flit
+  of its own VL is ahead at its own port, and the token delay test counts such early tokens as
+  met. At full size the same cases give 2 cycles and pass. The test or the specification has to
+  settle whether a token may lead an old tail on another port.
+* ``net_mesh4_ud_fail_s6``: switch 5 counts 21 DEAD_OUT packets on port 1 where the reference
+  model predicts 22, so the network total is 31 against at least 32. The other three runs with the
+  failed link pass, and this seed passed before the token rework was merged with the DEAD_OUT
+  count, with different traffic timing (34 counted, 34 to 43 allowed). The missed packet has not
+  been traced yet.
 * ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
   units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
   size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New
@@ -34,32 +42,12 @@ Failing tests
 Missed targets
 --------------
 
-* A token waits for the end of a packet of another VL that is already on the link, so it leaves
-  41 cycles (full size) or 100 cycles (network build) after the last old tail of its input when a
-  packet of 4116 bytes goes to a receiver at line rate (``top_token_overtake_*`` and
-  ``top_token_mid_packet_*``), and up to 63 cycles in the token delay test at 80% load with
-  packets of 276 to 4116 bytes (``top_token_delay_long_full``). The target is 16 cycles.
-
 * Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
   cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
   per cycle and all of them enter, but over a window of 3000 cycles the outputs carry 47,936 of
   48,000 packets at full size (0.9987), 14,958 of 15,000 at the network build (0.9972) and 11,973 of
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
-
-* The token delay at 80% uniform load exceeds 16 cycles on five of the ten seeds at full size and
-  on one of ten at the network build (``top_token_delay_full_s*``, ``top_token_delay_net_s*``,
-  worst delay per seed below). It was 31 cycles in the Verilator run of the network build's seed 1,
-  whose random stream differs, so ``top_token_delay_net`` is listed too. Two backlog caps were
-  tried (640 and 768 bytes). Packets of other VLs granted to the output between the last old tail
-  and the token request still go out ahead of the token.
-
-  ============ == == == == == == == == == ==
-  seed         1  2  3  4  5  6  7  8  9  10
-  ============ == == == == == == == == == ==
-  full size    9  18 19 17 25 12 10 20 14 16
-  network      14 10 6  11 9  17 9  12 12 9
-  ============ == == == == == == == == == ==
 
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner, and its worst setup slack is -7647 ps. That path runs from the
@@ -82,6 +70,12 @@ Missed targets
   rounds and the dequeue into the reservation state (``make synth``, gd_alloc alone, 134,050
   square micrometres). The reservation now reads registered readiness and dequeues, which cuts
   both paths, but that build has not been synthesized.
+  with 472, 117 and 216 ps to spare.
+* The tx and reconf figures above are from the token insertion before the rework, and the merged
+  tx and reconf have not been synthesized. A unit run of the rework alone, before the port budgets
+  were added, gave 463 ps to spare in reconf and a miss of 120 ps in tx from ``link_up_i`` into the
+  output FIFO's count, through a net that synthesis left unbuffered. The layout of rx, tx and
+  reconf has not been run again either.
 * The layout runs unit by unit at full size. rx, route, tx, reconf and drop route clean with met
   setup and hold at both corners and are proved equal to their RTL. ibuf is left with 288 router
   DRC violations along a macro edge and voq with about 900, and the allocator, crossbar and
@@ -96,6 +90,8 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
+* The token delay test of the network build has not been run again in Verilator since tokens go
+  by VL. It gave 31 cycles there before, with a random stream that differs from the simulator's.
 
 * The credit check at the first flit of a data packet has not been synthesized. rx compares the
   charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the

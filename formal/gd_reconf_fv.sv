@@ -40,7 +40,6 @@ module gd_reconf_fv
   chmask_t                    tok_req_flat;
   pmask_t                     start_req;
   chmask_t                    gate;
-  pmask_t                     hold;
   pmask_t                     port_hold;
   rc_evt_t                    evt;
   chmask_t                    stuck_in;
@@ -132,7 +131,6 @@ module gd_reconf_fv
       .tok_req_o   (tok_req),
       .start_req_o (start_req),
       .gate_o      (gate),
-      .hold_o      (hold),
       .port_hold_o (port_hold),
       .evt_o       (evt),
       .stuck_in_o  (stuck_in),
@@ -266,7 +264,7 @@ module gd_reconf_fv
     `GD_FV_CHECK(a_req_mask_processed, tok_req_flat[c], mask_met[c])
     `GD_FV_CHECK(a_req_start_gone, tok_req_flat[c], start_gone_q[c/NUM_VLS])
     `GD_FV_CHECK(a_req_once, tok_req_flat[c], state.active && !tok_done_q[c])
-    `GD_FV_CHECK(a_req_in_time, 1'b1, req_wait_q[c] <= WAIT_W'(3))
+    `GD_FV_CHECK(a_req_in_time, 1'b1, req_wait_q[c] <= WAIT_W'(2))
     `GD_FV_CHECK(a_gate_after_token, state.active && gate[c] && live[c], tok_done_q[c])
     `GD_FV_CHECK(a_gate_opens, state.active && tok_done_q[c], gate[c])
     `GD_FV_CHECK(a_gate_open_idle, !state.active, gate[c])
