@@ -36,7 +36,11 @@ The drop unit gets ``top_mtu_violation_small`` and every other unit ``top_uc_ran
 The table was committed before the first run. A row leaves it only when its line no longer exists
 or the mutant does not build, and later draws only add rows (``draw.py --drop-gone`` and
 ``draw.py --add N --seed S``). Row m20 left because a later change to ``gd_ibuf_store.sv`` removed
-its line, and m31 was drawn with a second seed to replace it. The first draw read the working
+its line, and m31 was drawn with a second seed to replace it. Row m19 left in the same way when
+the retimed voq no longer had its link write enable line, and m32 (route, an adaptive group port
+read one bit off) was drawn in its place with the seed ``gaida-sw mutants draw 2``. Its drawn
+test, ``top_uc_random_small``, marks no VL adaptive, so the row names
+``top_adaptive_spread_small``, which kills it. The first draw read the working
 copy, which then held allocator and tx edits that were not yet committed, so that draw cannot be
 repeated from any commit. Since then ``draw.py`` reads only the committed tree.
 
