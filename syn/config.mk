@@ -28,6 +28,36 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 # Units with 1024-bit flit ports need the die perimeter for their pins rather than area
-export CORE_UTILIZATION = 25
-export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
+
+# Crossbar and register file
+# Both are sized by their pins, about 34,000 on the crossbar and 17,500 on the register file
+# (dep_mask_o alone is 16,384). Pins go one track apart (48 nm on M4 and M5), and the die edge
+# is chosen so that about two thirds of the edge tracks carry a pin.
+ifeq ($(GD_TOP),gd_xbar)
+  export DIE_AREA = 0 0 600 600
+  export CORE_AREA = 5 5 595 595
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(GD_TOP),gd_csr)
+  export DIE_AREA = 0 0 420 420
+  export CORE_AREA = 5 5 415 415
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifneq ($(filter $(GD_TOP),gd_ibuf gd_voq),)
+  export CORE_UTILIZATION = 20
+  export CORE_ASPECT_RATIO = 1
+else
+  export CORE_UTILIZATION = 25
+  export CORE_ASPECT_RATIO = 1
+endif
+
+# The SRAM and register file macros have all their pins on M4 along one edge. With a 2 um halo
+# the power straps and neighbouring cells crowd that edge and the router is left with
+# violations there, so the buffer and queue units get wider channels and keep the straps back.
+ifneq ($(filter $(GD_TOP),gd_ibuf gd_voq),)
+  export MACRO_PLACE_HALO = 10 10
+  export MACRO_ROWS_HALO_X = 6
+  export MACRO_ROWS_HALO_Y = 6
+endif
+
+# Worst setup and hold path at each corner, read by the layout check
+export POST_FINAL_REPORT_TCL = $(GD_SYN_DIR)/signoff.tcl

@@ -1,0 +1,15 @@
+# Worst path per corner for the layout check
+
+set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    with_output_to_variable paths {
+      report_checks -path_delay $delay -corner $corner -group_path_count 1 -format end -digits 1
+    }
+    puts $signoff_file "corner $corner $delay"
+    puts $signoff_file $paths
+  }
+}
+with_output_to_variable area {report_design_area}
+puts $signoff_file $area
+close $signoff_file
