@@ -30,5 +30,8 @@ PNR_RUN = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/c
 # Equivalence of a routed netlist: top, file list, netlist, synthesis stages, work folder
 EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 
+# Layout check: fails on a routing, DRC or timing miss at either corner, or an unread report
+PNR_CHECK = python3 tools/pnr_check.py
+
 # Netlist simulation: the reduced switch synthesized, then top-level tests on the netlist from X
 NETLIST_SIM = tools/netlist_sim.sh $(1)
