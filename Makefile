@@ -96,11 +96,12 @@ synth:
 	$(call SYNTH_RUN,gd_switch,syn/gd_switch_macros.f,syn/gd_switch.sdc,$(BUILD)/synth/gd_switch_top,$(SYNTH_THREADS),"$(SYNTH_UNITS)")
 
 # Layout and equivalence of the routed netlists, unit by unit at full size, outside CI. The
-# pin-bound units need a lower core utilization than the configuration's default.
+# crossbar and the register file get a die sized by their pins (syn/config.mk).
 PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_ibuf gd_voq
 
 pnr: synth
 	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(BUILD)/synth/$(u)/$(u).v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(BUILD)/synth/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
+	$(PNR_CHECK) $(BUILD)/pnr $(PNR_UNITS)
 
 # Top-level tests on the synthesized netlist of the reduced switch, started from X, outside CI
 netlist-sim:
