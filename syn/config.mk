@@ -27,13 +27,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# Units with 1024-bit flit ports need the die perimeter for their pins rather than area
 export PLACE_DENSITY = 0.55
 
-# Crossbar and register file
-# Both are sized by their pins, about 34,000 on the crossbar and 17,500 on the register file
-# (dep_mask_o alone is 16,384). Pins go one track apart (48 nm on M4 and M5), and the die edge
-# is chosen so that about two thirds of the edge tracks carry a pin.
+# Crossbar, register file and queue unit
+# These are sized by their pins, about 33,700 on the crossbar, 19,500 on the register file
+# (dep_mask_o alone is 16,384) and 13,800 on the queue unit. Pins go one track apart (48 nm on
+# M4 and M5), and the die edge is chosen so that half to two thirds of the edge tracks carry a
+# pin. Sized by area, the queue unit's die would have fewer pin slots than pins.
 ifeq ($(GD_TOP),gd_xbar)
   export DIE_AREA = 0 0 600 600
   export CORE_AREA = 5 5 595 595
@@ -42,7 +42,11 @@ else ifeq ($(GD_TOP),gd_csr)
   export DIE_AREA = 0 0 420 420
   export CORE_AREA = 5 5 415 415
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-else ifneq ($(filter $(GD_TOP),gd_ibuf gd_voq),)
+else ifeq ($(GD_TOP),gd_voq)
+  export DIE_AREA = 0 0 360 360
+  export CORE_AREA = 5 5 355 355
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(GD_TOP),gd_ibuf)
   export CORE_UTILIZATION = 20
   export CORE_ASPECT_RATIO = 1
 else
