@@ -97,7 +97,7 @@ synth:
 
 # Layout and equivalence of the routed netlists, unit by unit at full size, outside CI. The
 # crossbar and the register file get a die sized by their pins (syn/config.mk).
-PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_ibuf gd_voq
+PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_csr gd_ibuf gd_voq
 
 pnr: synth
 	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(BUILD)/synth/$(u)/$(u).v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(BUILD)/synth/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
