@@ -86,11 +86,19 @@ Missed targets
   build shows a 274 ps path from the allocator's dequeue into drop and the voq link RAM.
 * The full-size switch does not synthesize in one run on this machine (killed at 15.6 GB), so
   ``make synth`` runs unit by unit and the switch-wide worst slack is not measured.
-* The layout runs unit by unit at full size. rx, route, tx, reconf and drop route clean with met
-  setup and hold at both corners and are proved equal to their RTL. ibuf is left with 288 router
-  DRC violations along a macro edge and voq with about 900, and the allocator, crossbar and
-  register file are not laid out. The reduced 4-port switch (about 520,000 cells) was not laid out.
-  The synthesized netlist has not been simulated.
+* The layout runs unit by unit at full size (``make pnr``). rx, route, tx, reconf and drop routed
+  clean with met setup and hold at both corners and were proved equal to their RTL, but they have
+  not been laid out again since the layout check was added, so ``make pnr`` has measured none of
+  their figures.
+* The crossbar has not finished a layout. Its die of 600 um square was still in global placement
+  (about 2.8 million wire units at 20 iterations, routing estimate 1.045 of the target in the
+  worst 1%) when the run had to stop, so there are no routed figures for it.
+* ibuf and voq have not been laid out with their new settings (20% utilization and a 10 um macro
+  halo for ibuf, a die of 360 um square sized by its 13,770 pins and the same halo for voq). Their
+  last layouts had 288 router DRC violations along a macro edge (ibuf) and about 900 (voq), so
+  ``make pnr`` fails its check on them until they route clean.
+* The allocator is not laid out while it is being redesigned. The reduced 4-port switch (about
+  520,000 cells) was not laid out. The synthesized netlist has not been simulated.
 
 Open checks
 -----------
