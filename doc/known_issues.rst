@@ -90,9 +90,13 @@ Missed targets
   clean with met setup and hold at both corners and were proved equal to their RTL, but they have
   not been laid out again since the layout check was added, so ``make pnr`` has measured none of
   their figures.
-* The crossbar has not finished a layout. Its die of 600 um square was still in global placement
-  (about 2.8 million wire units at 20 iterations, routing estimate 1.045 of the target in the
-  worst 1%) when the run had to stop, so there are no routed figures for it.
+* The crossbar has not finished a layout, so it has no routed, DRC or equivalence figures. The
+  run on a die of 600 um square was stopped during hold repair after global routing. At that
+  point the clock tree stage reported a worst setup slack of +470 ps at WC, global routing had 18
+  tracks of overflow left, and hold at the input registers (``in_data_q``) was short by up to
+  193 ps before repair and 147 ps after 17,496 hold buffers. The clock tree across so wide a die
+  is deeper than the 15% input minimum delay of the SDC allows for, so the input registers need
+  either many more hold buffers or a smaller die with the pins packed closer.
 * ibuf and voq have not been laid out with their new settings (20% utilization and a 10 um macro
   halo for ibuf, a die of 360 um square sized by its 13,770 pins and the same halo for voq). Their
   last layouts had 288 router DRC violations along a macro edge (ibuf) and about 900 (voq), so
