@@ -94,7 +94,7 @@ Missed targets
   run on a die of 600 um square was stopped during hold repair after global routing. At that
   point the clock tree stage reported a worst setup slack of +470 ps at WC, global routing had 18
   tracks of overflow left, and hold at the input registers (``in_data_q``) was short by up to
-  193 ps before repair and 147 ps after 17,496 hold buffers. The clock tree across so wide a die
+  193 ps before repair and still by 147 to 167 ps after 17,496 to 26,240 hold buffers. The clock tree across so wide a die
   is deeper than the 15% input minimum delay of the SDC allows for, so the input registers need
   either many more hold buffers or a smaller die with the pins packed closer.
 * ibuf and voq have not been laid out with their new settings (20% utilization and a 10 um macro
