@@ -54,9 +54,9 @@ else
   export CORE_ASPECT_RATIO = 1
 endif
 
-# The SRAM and register file macros have all their pins on M4 along one edge. With a 2 um halo
-# the power straps and neighbouring cells crowd that edge and the router is left with
-# violations there, so the buffer and queue units get wider channels and keep the straps back.
+# The SRAM and register file macros have all their pins on M4 along one edge, where the router
+# left violations with a 2 um halo. The buffer and queue units get wider channels and keep the
+# power straps further back from that edge. These settings have not yet been through a layout.
 ifneq ($(filter $(GD_TOP),gd_ibuf gd_voq),)
   export MACRO_PLACE_HALO = 10 10
   export MACRO_ROWS_HALO_X = 6
