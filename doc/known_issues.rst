@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each line is a failing test, a missed target, an open check or a feature not yet built, with its
-reason. The failing tests stay in ``make test`` and are marked as known failures in the test list,
-so they run but do not fail the suite.
+reason. The failing tests stay in ``make test`` and ``make net`` and are marked as known failures
+in their test lists, so they run but do not fail the suite.
 
 Failing tests
 -------------
@@ -20,7 +20,6 @@ Failing tests
   two thirds of these heads got none of them, although their own input took about 16 grants from
   the same output on other VLs. The allocator's round robin therefore does not reach every
   eligible head of a VL within the lifetime while the backlog drains.
-
 * ``top_token_overtake_net`` and ``top_token_mid_packet_net``: the token of port 2 on VL 1 leaves
   2 cycles before the last old packet of its dependent input leaves on port 3, and the test asks
   for a delay of 0 to 16 cycles against that tail. The specification lets a token go once no flit
@@ -48,12 +47,12 @@ Missed targets
   48,000 packets at full size (0.9987), 14,958 of 15,000 at the network build (0.9972) and 11,973 of
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
-
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner, and its worst setup slack is -7647 ps. That path runs from the
   reconfiguration state's current bank, which one cell in reconf drives into 709 pins of 50 units,
   into the drop counters. Nets between units get their buffer trees only in layout, so this figure
-  overstates the miss.
+  overstates the miss. The run was made before the two-round allocator, the token insertion
+  between flits and the credit check at the first flit were merged, and has not been repeated.
 * With the 52 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
   is -1688 ps. That path runs from the read engine's done (1.2 ns deep in ibuf) through the
   allocator's matching stage, whose dequeue reaches voq 3.2 ns after the clock edge, into the
@@ -112,9 +111,6 @@ Open checks
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter
   shows, and no test makes the case.
-* Mutants m03 (tx, reset value of the pool valid bit) and m06 (voq, reset value of the route FIFO
-  read pointer) survive. Both are equivalent at the switch level by reasoning, but neither is
-  proved, and the two waivers allowed are used by m10 and m22.
 * The input buffer's cell accounting and overrun checks are bounded, with 16 cells: 25 and 33
   cycles from reset, and 40 and 46 cycles with a harness that fills the buffer first, which leaves
   about 7 and 13 cycles of free inputs from a full buffer. Only the free list is proved for every
