@@ -22,11 +22,14 @@ COVER_BINDS = {
     "rtl/gd_reconf.sv": "dv/coverage/gd_cover_reconf.sv",
 }
 
+# The testbench classes come out as a few very large C++ functions, which the compiler took over
+# an hour to optimize at -O1 for the network build, so the builds are not optimized. The tests
+# then run a few times slower, which costs far less.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user", "--no-coverage-toggle",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-CFLAGS", "-O1",
+    "-CFLAGS", "-O0",
 ]
 
 print_lock = threading.Lock()
