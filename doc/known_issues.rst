@@ -125,10 +125,10 @@ Open checks
 * The token protocol model runs two VLs with a packet only on the triangle without the link
   failure. The failure and the four-switch ring are model-checked for ownership, order and data
   credit with one VL. Only the triangle with one VL runs with link latency.
-* Three cover points of the coverage test plan are not reached by the regression and are listed
-  with their reasons as known gaps of ``make coverage``: the OVERRUN counter at the switch level
-  (not yet confirmed by a coverage run since the packet-level credit check), a marker waiting for
-  its head cell, and a reconfiguration token starting an IDLE switch.
+* ``make coverage`` reaches every cover point of the test plan and 99.4% of lines and 98.1% of
+  branches in total, but rx is at 86.7% of branches on its own. The branches never taken are
+  checks of the packet state on a start or reconfiguration token and of a link that falls in
+  particular receive states.
 * A reconfiguration token of a wrong epoch is discarded and counted, and its token credit is never
   returned (seen in ``top_drop_causes``). The specification returns a token credit only for a
   processed token and says nothing of a discarded one. The sender then cannot send its next real

@@ -120,7 +120,9 @@ module gd_reconf_token
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_channel_check
     `GD_ASSERT(a_gate_after_sent, active_i && !sent_q[c] && !inactive[c] |-> !gate_q[c])
-    `GD_ASSERT(a_tok_sent_requested, sent_now[c] |-> tok_req_q[c])
+    // tx reports a sent token from a register, so a request withdrawn in the cycle before (its
+    // link just went down) can still see its report
+    `GD_ASSERT(a_tok_sent_requested, sent_now[c] |-> tok_req_q[c] || $past(tok_req_q[c]))
     `GD_ASSERT(a_req_held, tok_req_q[c] && running && !inactive[c] && !sent_now[c] |=> tok_req_q[c])
     `GD_ASSERT(a_req_only_active, tok_req_q[c] |-> active_i)
   end
