@@ -13,6 +13,10 @@ run_one() {
   shift 5
   local log="$BUILD/$name.log"
   local start=$SECONDS
+  if [[ $known != - && $known != known ]]; then
+    printf '%-6s %-28s %4ds  list column 5 is "%s", not - or known\n' FAIL "$name" 0 "$known"
+    return
+  fi
   $SIM -f "$flist" --top "$top" --seed "$seed" "$@" >"$log" 2>&1
   local rc=$?
   local verdict=FAIL
