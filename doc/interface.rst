@@ -322,6 +322,10 @@ follows that flit. A start token goes the same way, with no VL to wait for, and 
 of a port are ready together the start token goes first, then the reconfiguration tokens from the
 lowest VL up. Packets of VL *v* granted to port *o* after the token always follow it.
 
+An old packet of a dependent input channel that goes to another output channel holds the token only
+until its tail has been read from the buffer, so the token may leave before that packet's last flit
+leaves on the other port.
+
 As an example, take output port 2 while it sends a 33-flit packet on VL 1, with two more VL 1
 packets queued. The last old packet on VL 0 left the port earlier, so when the mask test of
 channel (2, VL 0) passes, its token goes out between two flits of the VL 1 packet, and the three VL

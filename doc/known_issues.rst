@@ -20,12 +20,6 @@ Failing tests
   two thirds of these heads got none of them, although their own input took about 16 grants from
   the same output on other VLs. The allocator's round robin therefore does not reach every
   eligible head of a VL within the lifetime while the backlog drains.
-* ``top_token_overtake_net`` and ``top_token_mid_packet_net``: the token of port 2 on VL 1 leaves
-  2 cycles before the last old packet of its dependent input leaves on port 3, and the test asks
-  for a delay of 0 to 16 cycles against that tail. The specification lets a token go once no flit
-  of its own VL is ahead at its own port, and the token delay test counts such early tokens as
-  met. At full size the same cases give 2 cycles and pass. The test or the specification has to
-  settle whether a token may lead an old tail on another port.
 * ``net_mesh4_ud_fail_load70``: the link between switches 5 and 6 fails at cycle 5344, during the
   reconfiguration at 70% load. Switch 6 then reports a token of a channel of that link as sent one
   cycle after reconf has withdrawn its request, because the channel went inactive, and the

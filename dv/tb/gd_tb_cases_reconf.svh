@@ -478,6 +478,8 @@
     real sum;
     int unsigned count;
     int unsigned empty;
+    longint least;
+    int unsigned early;
     links_at_line_rate(36);
     start_switch(mtu, NUM_VLS, 1);
     traffic(80, min_length, max_length, 0);
@@ -492,6 +494,8 @@
     sum = 0;
     count = 0;
     empty = 0;
+    least = 0;
+    early = 0;
     if (done) begin
       for (int c = 0; c < NUM_CH; c++) begin
         longint delay;
@@ -502,13 +506,22 @@
         end
         delay = token_delay_of(e, c, masks[c]);
         if (delay > worst) worst = delay;
+        if (count == 0 || delay < least) least = delay;
+        if (delay < 0) early++;
         sum += real'(delay);
         count++;
+
+        // A token may lead an old tail that leaves on another port, never a token it waits for
+        for (int i = 0; i < NUM_CH; i++)
+          if (masks[c][i] && env.sb.t_token_in.exists(e) && env.sb.t_token_in[e][i] > 0)
+            gd_log::check(env.sb.t_token_out[e][c] > env.sb.t_token_in[e][i], $sformatf(
+                          "output channel %0d token at %0d, before the token of input channel %0d at %0d",
+                          c, env.sb.t_token_out[e][c], i, env.sb.t_token_in[e][i]));
       end
     end
-    $display("token delay at 80%% load, %0d to %0d bytes, MTU %0d: %0d output channels, max %0d cycles, mean %0.1f (target 16), %0d with empty masks",
-             min_length, max_length, mtu, count, worst, (count > 0) ? sum / real'(count) : 0.0,
-             empty);
+    $display("token delay at 80%% load, %0d to %0d bytes, MTU %0d: %0d output channels, max %0d cycles, min %0d, mean %0.1f (target 16), %0d ahead of an old tail on another port, %0d with empty masks",
+             min_length, max_length, mtu, count, worst, least,
+             (count > 0) ? sum / real'(count) : 0.0, early, empty);
     gd_log::check(count > 0, "no token delay measured");
     gd_log::check(worst <= 16, $sformatf("token delay %0d cycles over the target of 16", worst));
   endtask
@@ -604,6 +617,7 @@
     gd_packet second;
     gd_packet last;
     longint delay;
+    longint t_input;
     int at_first;
     int at_second;
     int at_token;
@@ -657,12 +671,15 @@
     drain(50000);
 
     delay = token_delay_of(1, o * NUM_VLS + v0, masks[o*NUM_VLS+v0]);
+    t_input = last.t_in;
+    if (env.sb.t_token_in.exists(1) && env.sb.t_token_in[1][j*NUM_VLS+u] > t_input)
+      t_input = env.sb.t_token_in[1][j*NUM_VLS+u];
     at_first = logged_packet(o, first);
     at_second = between ? -1 : logged_packet(o, second);
     at_token = logged_token(o, v0, 1);
-    $display("token_%s: port %0d vl%0d behind vl%0d, last old tail at %0d on port %0d, token at %0d, delay %0d cycles (target 16), arrival positions %0d %0d %0d, between flits %0d",
+    $display("token_%s: port %0d vl%0d behind vl%0d, last old tail at %0d on port %0d, token at %0d, delay %0d cycles (target 16), input's tail and token in by %0d, arrival positions %0d %0d %0d, between flits %0d",
              between ? "mid_packet" : "overtake", o, v0, v1, tail_out(last), o2, token_at(1, o, v0),
-             delay, at_first, at_second, at_token,
+             delay, t_input, at_first, at_second, at_token,
              (at_token >= 0) ? env.links[o].arrival_inside[at_token] : 0);
     gd_log::check(at_token > at_first, "the token left before the first long packet started");
     if (between)
@@ -671,8 +688,13 @@
     else
       gd_log::check(at_token >= 0 && at_token < at_second, $sformatf(
                     "port %0d: the token did not overtake the second long packet", o));
-    gd_log::check(delay >= 0 && delay <= 16, $sformatf("token delay %0d cycles over the target of 16",
-                                                       delay));
+    // The last old packet goes to o2, not to the token's channel, and stops holding the token once
+    // its tail is read from the buffer. The token may therefore lead that tail at the pins, but it
+    // must follow the arrival of the tail and of the input's own token.
+    gd_log::check(token_at(1, o, v0) > t_input, $sformatf(
+                  "port %0d vl%0d: token at %0d, before its input's tail and token arrived at %0d",
+                  o, v0, token_at(1, o, v0), t_input));
+    gd_log::check(delay <= 16, $sformatf("token delay %0d cycles over the target of 16", delay));
     final_checks('0);
     check_no_drops();
   endtask
