@@ -137,8 +137,12 @@ Open checks
   The test bounces the link and checks nothing about that credit.
 * The adaptive choice between group members of equal occupancy is not specified, and the model
   accepts any member of the group.
-* The network tests do not exercise the FAULTY mask, and they check order only on deterministic
-  VLs.
+* The network tests check order only on deterministic VLs.
+* The interface specification does not say from which arrival on a FAULTY write applies, nor
+  whether it removes outputs from old packets already queued. The faulty-link runs therefore let an
+  old packet cross the marked link when it reached the near switch up to 20 cycles after the write
+  ended, and check only that every old packet that did not cross is counted as FAULTY where it
+  stopped.
 
 Features not yet built
 ----------------------

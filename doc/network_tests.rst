@@ -139,6 +139,32 @@ truncated packet after the far one. The DEAD_OUT count must be at least the numb
 drops and at most that number plus the number of cut packets, since the near switch may or may not
 count a packet that the link lost while it was on the wire. No other drop cause may count.
 
+Faulty link
+-----------
+
+With ``+FAULTY`` the same scenario keeps the link between switch 5 and switch 6 up. Instead, at the
+moment the link would fall, the fabric manager writes the FAULTY register of both ends with the
+port of that link, as it would when it sees errors on a link that has not yet gone down. Old
+packets that need the link from then on are dropped, and new packets never use it, because Rnew
+avoids it.
+
+The prediction is the one of the failed link without the cut packets. An old unicast packet that
+never crossed the link may be missing where some port of its function could take it across, and an
+old multicast packet may miss the copies past it. Every such drop must be counted as FAULTY at the
+arrival port of the switch where the wire models last saw the packet, and the count must match on
+every port. The specification does not say at which stage the mask is read, so an old packet may
+still cross the link when it arrived at the near switch before the write ended or up to 20 cycles
+after, the header latency bound. An old packet that arrived later and crosses it fails the run, as
+does a run in which no old packet is dropped. Since no token can be lost, every channel of the link
+must carry exactly one token.
+
+Run alone from the list of ``make net``, ``net_mesh4_ud_faulty`` (30% load) dropped 2 old packets
+and ``net_mesh4_ud_faulty_load100`` (100% load, cable 20) dropped 67, each counted as FAULTY on the
+predicted port, and both passed. Some of the packets dropped at 100% load had reached the near
+switch more than 100 cycles before the write, so the mask also applies to old packets that were
+already queued. With the write left out of the test, the 30% run fails because nothing is dropped
+and the 100% run fails on old packets that cross the link after the mark.
+
 Scenarios
 ---------
 
@@ -161,12 +187,10 @@ as processed from the start. Each mesh scenario also runs with ``+STUB_PORTS``, 
 idle NIC on every open port, so that every link of every switch is up. Such a NIC carries no
 traffic and only answers the start token with its own tokens.
 
-Faulty outputs (the FAULTY mask) are not exercised here.
-
-``make net`` runs the 4 x 4 scenarios, three heavier variants and two failed-link runs, and
-``make net8`` runs the 8 x 8 mesh, which takes longer. Both first check that the case files match
-the generator. The heavier variants offer 70% to 100% of the line rate, with cables of 0 or 20
-cycles.
+``make net`` runs the 4 x 4 scenarios, three heavier variants, the failed-link runs and two
+faulty-link runs, and ``make net8`` runs the 8 x 8 mesh, which takes longer. Both first check that
+the case files match the generator. The heavier variants offer 70% to 100% of the line rate, with
+cables of 0 or 20 cycles.
 
 Results
 -------

@@ -21,6 +21,7 @@ package gd_net_pkg;
     int unsigned hops;
     longint      t_made;
     longint      t_at;
+    longint      t_reach[int];
 
     // Multicast: links the copy set must cross (switch * 4 + port) and member hosts
     bit          want_wire[int];
@@ -220,11 +221,18 @@ package gd_net_pkg;
     // Packets a switch put on its pins toward the failed link after it fell, by first cycle
     longint       offered_dead[longint];
 
+    // The link stays up and both ends mark its ports faulty instead, each from its cycle here
+    bit           faulty_mode;
+    longint       faulty_at[int];
+    int unsigned  faulty_late;
+
     function new();
       now = 0;
       cut_partial = 0;
       cut_whole = 0;
       detours = 0;
+      faulty_mode = 0;
+      faulty_late = 0;
     endfunction
 
     // Case file written by the route generator: hex words, comment lines start with //
@@ -601,6 +609,8 @@ package gd_net_pkg;
       end
       r = records[k];
       index = w.from_switch * num_switches + r.dst;
+      if (faulty_mode && r.fn == 0 && on_failed_link(w.from_switch * NEIGHBOUR_PORTS + w.from_port))
+        faulty_hop(w, r);
       if (r.multicast) begin
         int link;
         link = w.from_switch * NEIGHBOUR_PORTS + w.from_port;
@@ -627,6 +637,21 @@ package gd_net_pkg;
                     h.vl, r.pkt.describe(), r.fn, w.chan_epoch[h.vl]));
       r.hops++;
       r.t_at = now + w.cable_cycles;
+      r.t_reach[w.to_switch] = r.t_at;
+    endfunction
+
+    // An old packet leaving on a faulty port must have arrived before the mark, with a margin of
+    // the 20-cycle header latency, because the specification does not say at which stage of
+    // the switch the mask is read.
+    function void faulty_hop(gd_net_wire w, gd_net_record r);
+      longint t_in;
+      if (!faulty_at.exists(w.from_switch)) return;
+      t_in = r.t_reach.exists(w.from_switch) ? r.t_reach[w.from_switch] : r.pkt.t_in;
+      if (t_in <= faulty_at[w.from_switch] + 20) return;
+      faulty_late++;
+      gd_log::check(0, $sformatf(
+                    "%s carries old %s, which arrived at %0d, after port %0d was marked faulty at %0d",
+                    w.name(), r.pkt.describe(), t_in, w.from_port, faulty_at[w.from_switch]));
     endfunction
 
     // A packet leaving switch s on its host port. Order holds per source, target, VL and

@@ -320,6 +320,8 @@ module tb_net;
     int unsigned counted[NUM_SW][NUM_CAUSES];
     int unsigned dead_port[NUM_SW][NUM_PORTS];
     int unsigned dead_at[int];
+    cause_e lost_cause;
+    lost_cause = net.faulty_mode ? CAUSE_FAULTY : CAUSE_DEAD_OUT;
     old_count = 0;
     new_count = 0;
     old_late = 0;
@@ -341,8 +343,9 @@ module tb_net;
         if (!host_got(k, h)) begin
           if (net.excused(r, h)) begin
             excused++;
-            $display("  %s from %0d, function %0d, copy for host %0d lost to the failed link (at switch %0d port %0d since %0d, %s, %0d flits across, %0d counted)",
-                     r.pkt.describe(), r.src, r.fn, h, r.at, r.in_port, r.t_at,
+            $display("  %s from %0d, function %0d, copy for host %0d lost to the %s link (at switch %0d port %0d since %0d, %s, %0d flits across, %0d counted)",
+                     r.pkt.describe(), r.src, r.fn, h, net.faulty_mode ? "faulty" : "failed",
+                     r.at, r.in_port, r.t_at,
                      (r.cut_flits < 0) ? "stopped before it" : "cut on it",
                      (r.cut_flits < 0) ? 0 : r.cut_flits, net.dead_drop(r) >= 0);
             if (net.offered_dead.exists(k))
@@ -454,7 +457,7 @@ module tb_net;
             for (int p = 0; p < NUM_PORTS; p++) begin
               firmware[k].read_cause(p, cause_e'(c), count);
               counted[k][c] += count;
-              if (c == int'(CAUSE_DEAD_OUT)) dead_port[k][p] = count;
+              if (c == int'(lost_cause)) dead_port[k][p] = count;
             end
           end
         end
@@ -465,7 +468,8 @@ module tb_net;
     // Only the failed link may cost packets: old ones that needed it, each counted as DEAD_OUT
     // where it stopped, and those it cut, counted as LINK_TRUNC if part of them got across and
     // then as EARLY_EOP by every later switch. A packet cut on the wire may or may not be
-    // counted by the near switch as well.
+    // counted by the near switch as well. A link marked faulty cuts nothing, so there the old
+    // packets that never crossed it are counted as FAULTY, exactly where they stopped.
     begin
       int unsigned dead;
       int unsigned trunc;
@@ -477,24 +481,30 @@ module tb_net;
         for (int c = 0; c < NUM_CAUSES; c++) begin
           if (counted[s][c] != 0)
             $display("  switch %0d counted %0d of %s", s, counted[s][c], cause_e'(c).name());
-          if (c == int'(CAUSE_DEAD_OUT)) dead += counted[s][c];
+          if (c == int'(lost_cause)) dead += counted[s][c];
           else if (c == int'(CAUSE_LINK_TRUNC)) trunc += counted[s][c];
           else if (c == int'(CAUSE_EARLY_EOP)) early += counted[s][c];
           else
             gd_log::check(counted[s][c] == 0, $sformatf("switch %0d cause %s counted %0d", s,
                                                          cause_e'(c).name(), counted[s][c]));
         end
-      $display("TEST %s: %0d copies excused by the failed link, %0d packets cut on it (%0d in part), DEAD_OUT %0d (expected %0d to %0d), LINK_TRUNC %0d, EARLY_EOP %0d",
-               scenario, excused, net.cut_partial + net.cut_whole, net.cut_partial, dead,
+      $display("TEST %s: %0d copies excused by the %s link, %0d packets cut on it (%0d in part), %s %0d (expected %0d to %0d), LINK_TRUNC %0d, EARLY_EOP %0d",
+               scenario, excused, net.faulty_mode ? "faulty" : "failed",
+               net.cut_partial + net.cut_whole, net.cut_partial, lost_cause.name(), dead,
                dead_expected, dead_expected + net.cut_partial + net.cut_whole, trunc, early);
       for (int s = 0; s < NUM_SW; s++)
         for (int p = 0; p < NUM_PORTS; p++)
-          if (dead_port[s][p] != (dead_at.exists(s * NUM_PORTS + p) ? dead_at[s*NUM_PORTS+p] : 0))
-            $display("  switch %0d port %0d counted %0d of DEAD_OUT, %0d predicted", s, p,
-                     dead_port[s][p], dead_at.exists(s * NUM_PORTS + p) ?
+          if (dead_port[s][p] != (dead_at.exists(s * NUM_PORTS + p) ? dead_at[s*NUM_PORTS+p] : 0)) begin
+            $display("  switch %0d port %0d counted %0d of %s, %0d predicted", s, p,
+                     dead_port[s][p], lost_cause.name(), dead_at.exists(s * NUM_PORTS + p) ?
                      dead_at[s*NUM_PORTS+p] : 0);
+            if (net.faulty_mode) gd_log::check(0, "FAULTY counted on the wrong port");
+          end
+      if (net.faulty_mode)
+        gd_log::check(dead_expected > 0, "no old packet reached the faulty link after its mark");
       gd_log::check(dead >= dead_expected && dead <= dead_expected + net.cut_partial +
-                    net.cut_whole, $sformatf("DEAD_OUT counted %0d, expected %0d to %0d", dead,
+                    net.cut_whole, $sformatf("%s counted %0d, expected %0d to %0d",
+                                             lost_cause.name(), dead,
                                              dead_expected, dead_expected + net.cut_partial +
                                              net.cut_whole));
       gd_log::check(trunc == net.cut_partial, $sformatf("LINK_TRUNC counted %0d, expected %0d",
@@ -518,6 +528,29 @@ module tb_net;
     $display("[%0d] link %0d.%0d fails, %0d packets in its cable, %0d of them in part across",
              cycle, net.failed_switch, net.failed_port, net.cut_partial + net.cut_whole,
              net.cut_partial);
+  endtask
+
+  // Mark the ports of the failed link faulty at both ends instead of taking it down, once both
+  // ends are ACTIVE and a few cycles more. Old packets that need it are then dropped.
+  task automatic mark_faulty(int unsigned delay, output longint t_mark);
+    gd_net_wire there;
+    gd_net_wire back;
+    there = net.wires[net.failed_wire(0)];
+    back = net.wires[net.failed_wire(1)];
+    while (!(there.start_epoch == 1 && back.start_epoch == 1)) step(1);
+    step(delay);
+    t_mark = cycle;
+    for (int d = 0; d < 2; d++)
+      fork
+        automatic gd_net_wire w = d ? back : there;
+        begin
+          firmware[w.from_switch].write(REG_FAULTY, 32'(1 << w.from_port));
+          net.faulty_at[w.from_switch] = cycle;
+        end
+      join_none
+    wait fork;
+    $display("[%0d] ports %0d.%0d and %0d.%0d marked faulty", cycle, there.from_switch,
+             there.from_port, back.from_switch, back.from_port);
   endtask
 
   initial begin
@@ -546,6 +579,8 @@ module tb_net;
 
     net = new();
     net.load({cases, "/net_", scenario, ".hex"}, NUM_SW);
+    net.faulty_mode = $test$plusargs("FAULTY");
+    if (net.faulty_mode && net.failed_switch < 0) $fatal(1, "+FAULTY needs a scenario with a failed link");
     if (!$value$plusargs("START=%d", start_switch)) start_switch = $urandom_range(NUM_SW - 1, 0);
     for (int s = 0; s < NUM_SW; s++) begin
       models[s] = new();
@@ -616,7 +651,8 @@ module tb_net;
     t_fail = -1;
     if (net.failed_switch >= 0)
       fork
-        fail_link(fail_delay, t_fail);
+        if (net.faulty_mode) mark_faulty(fail_delay, t_fail);
+        else fail_link(fail_delay, t_fail);
       join_none
     for (int s = 0; s < NUM_SW; s++)
       fork
@@ -647,8 +683,9 @@ module tb_net;
       int unsigned far;
       far = net.neighbour[net.failed_switch][net.failed_port];
       gd_log::check(t_fail >= 0 && t_done[net.failed_switch] > t_fail && t_done[far] > t_fail,
-                    $sformatf("link fell at %0d, not while switches %0d and %0d were ACTIVE",
-                              t_fail, net.failed_switch, far));
+                    $sformatf("link %s at %0d, not while switches %0d and %0d were ACTIVE",
+                              net.faulty_mode ? "marked faulty" : "fell", t_fail,
+                              net.failed_switch, far));
     end
 
     // More traffic under Rnew, then drain
