@@ -106,9 +106,6 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The token delay test of the network build has not been run again in Verilator since tokens go
-  by VL. It gave 31 cycles there before, with a random stream that differs from the simulator's.
-
 * The credit check at the first flit of a data packet has not been synthesized. rx compares the
   charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the
   previous cycle off a registered room, so about three adder levels sit in front of rx's packet
