@@ -504,6 +504,10 @@
           empty++;
           continue;
         end
+        if (token_at(e, c / NUM_VLS, c % NUM_VLS) < 0) begin
+          gd_log::check(0, $sformatf("output channel %0d sent no token", c));
+          continue;
+        end
         delay = token_delay_of(e, c, masks[c]);
         if (delay > worst) worst = delay;
         if (count == 0 || delay < least) least = delay;
@@ -513,7 +517,8 @@
 
         // A token may lead an old tail that leaves on another port, never a token it waits for
         for (int i = 0; i < NUM_CH; i++)
-          if (masks[c][i] && env.sb.t_token_in.exists(e) && env.sb.t_token_in[e][i] > 0)
+          if (masks[c][i] && env.sb.t_token_out.exists(e) && env.sb.t_token_in.exists(e) &&
+              env.sb.t_token_in[e][i] > 0)
             gd_log::check(env.sb.t_token_out[e][c] > env.sb.t_token_in[e][i], $sformatf(
                           "output channel %0d token at %0d, before the token of input channel %0d at %0d",
                           c, env.sb.t_token_out[e][c], i, env.sb.t_token_in[e][i]));
