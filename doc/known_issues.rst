@@ -20,12 +20,6 @@ Failing tests
   two thirds of these heads got none of them, although their own input took about 16 grants from
   the same output on other VLs. The allocator's round robin therefore does not reach every
   eligible head of a VL within the lifetime while the backlog drains.
-* ``top_token_overtake_net`` and ``top_token_mid_packet_net``: the token of port 2 on VL 1 leaves
-  2 cycles before the last old packet of its dependent input leaves on port 3, and the test asks
-  for a delay of 0 to 16 cycles against that tail. The specification lets a token go once no flit
-  of its own VL is ahead at its own port, and the token delay test counts such early tokens as
-  met. At full size the same cases give 2 cycles and pass. The test or the specification has to
-  settle whether a token may lead an old tail on another port.
 * ``net_mesh4_ud_fail_load70``: the link between switches 5 and 6 fails at cycle 5344, during the
   reconfiguration at 70% load. Switch 6 then reports a token of a channel of that link as sent one
   cycle after reconf has withdrawn its request, because the channel went inactive, and the
@@ -36,12 +30,19 @@ Failing tests
   reconfiguration terminates and every other packet arrives intact. The run passed on the token
   rework before it was merged with the two-round allocator, and the other three runs with the
   failed link pass.
-* ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
-  units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
-  size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New
-  packets held at closed token gates keep the shared pool, so an old packet of another VL gets no
-  credit at its NIC, and the token behind it, on which those gates wait, never arrives. At full
-  size the reserve holds a whole packet and the case cannot arise.
+* ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21 units
+  and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest size fits
+  beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New packets held
+  at closed token gates keep the shared pool, so an old packet of another VL gets no credit at its
+  NIC, and the token behind it, on which those gates wait, never arrives. An old packet is sure of
+  credit only when the reserve of its VL holds one packet of the largest size, because a VL with
+  nothing outstanding can then start such a packet whatever the other VLs hold. That needs
+  ACTIVE_VLS times the largest charge to fit in the buffer. The network build's 128 units allow MTU
+  1024 on 4 VLs, MTU 2048 on 3 and MTU 4096 on one, and the small build's 64 units allow MTU 1024 on
+  2 VLs and MTU 2048 on one. The rule for the reduced builds in the interface specification
+  (Credits) asks for less, so either that rule is raised to a whole packet of reserve per active VL,
+  which takes this case out of the specified range, or the network build gets 512 cells. At full
+  size the reserve of 66 units holds a whole packet and the case cannot arise.
 
 Missed targets
 --------------
@@ -105,9 +106,6 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The token delay test of the network build has not been run again in Verilator since tokens go
-  by VL. It gave 31 cycles there before, with a random stream that differs from the simulator's.
-
 * The credit check at the first flit of a data packet has not been synthesized. rx compares the
   charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the
   previous cycle off a registered room, so about three adder levels sit in front of rx's packet
@@ -136,8 +134,12 @@ Open checks
   The test bounces the link and checks nothing about that credit.
 * The adaptive choice between group members of equal occupancy is not specified, and the model
   accepts any member of the group.
-* The network tests do not exercise the FAULTY mask, and they check order only on deterministic
-  VLs.
+* The network tests check order only on deterministic VLs.
+* The interface specification does not say from which arrival on a FAULTY write applies, nor
+  whether it removes outputs from old packets already queued. The faulty-link runs therefore let an
+  old packet cross the marked link when it reached the near switch up to 20 cycles after the write
+  ended, and check only that every old packet that did not cross is counted as FAULTY where it
+  stopped.
 
 Features not yet built
 ----------------------
