@@ -26,16 +26,6 @@ Failing tests
   of its own VL is ahead at its own port, and the token delay test counts such early tokens as
   met. At full size the same cases give 2 cycles and pass. The test or the specification has to
   settle whether a token may lead an old tail on another port.
-* ``net_mesh4_ud_fail_load70``: the link between switches 5 and 6 fails at cycle 5344, during the
-  reconfiguration at 70% load. Switch 6 then reports a token of a channel of that link as sent one
-  cycle after reconf has withdrawn its request, because the channel went inactive, and the
-  assertion ``a_tok_sent_requested`` fires (tx now reports sent tokens from a register). A packet
-  of switch 5 (p19#662) later arrives with one of its four flits, and LINK_TRUNC counts 1 where
-  the network bench expects none. Switch 5 also shows a flit on its pins toward the failed link two
-  cycles after the fall, because tx does not gate its flit valid with the link state. Every
-  reconfiguration terminates and every other packet arrives intact. The run passed on the token
-  rework before it was merged with the two-round allocator, and the other three runs with the
-  failed link pass.
 * ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21
   units and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest
   size fits beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New

@@ -741,12 +741,17 @@ package gd_net_pkg;
           hdr_t h;
           w.drive_flit = w.flits.pop_front().flit;
           h = hdr_t'(w.drive_flit.data[HDR_W-1:0]);
-          if (w.drive_flit.sop) begin
-            w.entering = (h.kind == KIND_UC || h.kind == KIND_MC) ? tag_key(h) : -1;
-            w.entered_flits = 0;
+
+          // A one-flit token may sit between two flits of a packet, which stays open around it
+          if (!(w.drive_flit.sop && w.drive_flit.eop &&
+                (h.kind == KIND_TOKEN || h.kind == KIND_START))) begin
+            if (w.drive_flit.sop) begin
+              w.entering = (h.kind == KIND_UC || h.kind == KIND_MC) ? tag_key(h) : -1;
+              w.entered_flits = 0;
+            end
+            w.entered_flits++;
+            if (w.drive_flit.eop) w.entering = -1;
           end
-          w.entered_flits++;
-          if (w.drive_flit.eop) w.entering = -1;
         end
         if (w.credits.size() > 0 && w.credits[0].t <= now) begin
           w.drive_credit = w.credits.pop_front().credit;
