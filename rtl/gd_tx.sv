@@ -153,13 +153,18 @@ module gd_tx
   // dropped too, including the part that arrives after the link is back up, because its credit
   // belonged to the old link session. Grants reach the link in grant order, so a count of
   // granted packets not yet arrived tells which headers are dead.
+  //
+  // link_up_i arrives late in the cycle, so it only selects or clears register inputs. A flit
+  // accepted while the link is down is flushed with the FIFO and cleared from every count in
+  // the same cycle, so accept and send do without it.
   logic arrive_head;
+  logic arrive_dead;
   logic [PKT_CNT_W-1:0] granted_d;
 
   assign arrive_head = arrive & flit_i.sop;
-  assign arrive_drop = !link_up_i | (flit_i.sop ? (dead_q != '0) :
-                                                  (arrival_open_q & arrival_drop_q));
-  assign accept = arrive & !arrive_drop;
+  assign arrive_dead = flit_i.sop ? (dead_q != '0) : (arrival_open_q & arrival_drop_q);
+  assign arrive_drop = !link_up_i | arrive_dead;
+  assign accept = arrive & !arrive_dead;
   assign head_lost_o = arrive_head & arrive_drop;
   assign granted_d = granted_q + PKT_CNT_W'(debit_i.valid) - PKT_CNT_W'(arrive_head);
 
@@ -287,6 +292,7 @@ module gd_tx
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(!link_up_i),
+      .offer_i(arrive),
       .push_i (accept),
       .data_i (push_entry),
       .pop_i  (send),
@@ -341,7 +347,7 @@ module gd_tx
   logic slot_free;
 
   assign out_valid = tok_out_valid_q | head_valid;
-  assign link_take = out_valid & tx_ready_i & link_up_i;
+  assign link_take = out_valid & tx_ready_i;
   assign send_token = link_take & tok_out_valid_q;
   assign send = link_take & !tok_out_valid_q;
   assign slot_free = !out_valid | link_take;
@@ -367,9 +373,7 @@ module gd_tx
   always_comb begin
     wire_open_d = wire_open_q;
     wire_vl_d   = wire_vl_q;
-    if (!link_up_i) begin
-      wire_open_d = 1'b0;
-    end else if (send) begin
+    if (send) begin
       wire_open_d = !head.eop;
       if (head.sop) begin
         wire_vl_d = head.vl;
@@ -382,7 +386,7 @@ module gd_tx
       wire_open_q <= 1'b0;
       wire_vl_q   <= '0;
     end else begin
-      wire_open_q <= wire_open_d;
+      wire_open_q <= wire_open_d & link_up_i;
       wire_vl_q   <= wire_vl_d;
     end
   end
@@ -391,26 +395,30 @@ module gd_tx
   // credit and no flit of its own VL ahead. A token may go between two flits of a packet of
   // another VL, never inside one of its own VL. Each request is served once, which keeps a
   // request that drops a cycle late from sending twice.
+  //
+  // The choice is made twice, for a live link and for a dead one, and link_up_i only selects the
+  // result, because it arrives too late to pass through the priority pick.
   logic   start_pick;
+  vmask_t tok_waiting;
   vmask_t tok_ready;
   vmask_t tok_pick;
+  vmask_t dead_pick;
   logic   tok_any;
-  logic   insert_ok;
   logic   start_load;
   logic   tok_load;
   vl_t    token_vl;
   hdr_t   token_hdr;
 
-  assign insert_ok  = link_up_i & slot_free;
   assign start_pick = start_req_i & !start_served_q;
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      tok_ready[v] = tok_req_i[v] && !tok_served_q[v] && (tok_credit[v] || !link_up_i) &&
-          !vl_busy_q[v] && !(issue_q.valid && 32'(issue_vl_q) == v) &&
-          !(wire_open_d && 32'(wire_vl_d) == v);
+      tok_waiting[v] = tok_req_i[v] && !tok_served_q[v] && !vl_busy_q[v] &&
+          !(issue_q.valid && 32'(issue_vl_q) == v);
+      tok_ready[v] = tok_waiting[v] && tok_credit[v] && !(wire_open_d && 32'(wire_vl_d) == v);
     end
-    tok_pick = tok_ready & (~tok_ready + vmask_t'(1'b1));
+    tok_pick  = tok_ready & (~tok_ready + vmask_t'(1'b1));
+    dead_pick = tok_waiting & (~tok_waiting + vmask_t'(1'b1));
   end
 
   assign tok_any = |tok_pick;
@@ -424,8 +432,9 @@ module gd_tx
     end
   end
 
-  assign start_load = start_pick & insert_ok;
-  assign tok_load   = !start_pick & tok_any & insert_ok;
+  // Loads on a dead link are cleared with the token register and the token credits
+  assign start_load = start_pick & slot_free;
+  assign tok_load   = !start_pick & tok_any & slot_free;
 
   always_comb begin
     token_hdr        = '0;
@@ -439,8 +448,8 @@ module gd_tx
   logic   start_sent;
   vmask_t tok_sent;
 
-  assign start_sent = start_pick & (insert_ok | !link_up_i);
-  assign tok_sent   = (!start_pick & (insert_ok | !link_up_i)) ? tok_pick : '0;
+  assign start_sent = start_pick & (slot_free | !link_up_i);
+  assign tok_sent   = start_pick ? '0 : !link_up_i ? dead_pick : slot_free ? tok_pick : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -491,23 +500,31 @@ module gd_tx
       transit_sum_d = transit_sum_d - BACKLOG_BYTES_W'(arrive_entry.bytes);
     end
 
-    if (!link_up_i) begin
-      fifo_sum_d   = '0;
-      fifo_count_d = '0;
-    end else begin
-      fifo_sum_d   = fifo_sum_q;
-      fifo_count_d = fifo_count + FIFO_CNT_W'(accept) - FIFO_CNT_W'(send);
-      if (accept) begin
-        fifo_sum_d = fifo_sum_d + BACKLOG_BYTES_W'(push_entry.bytes);
-      end
-      if (send) begin
-        fifo_sum_d = fifo_sum_d - BACKLOG_BYTES_W'(head.bytes);
-      end
+    fifo_sum_d   = fifo_sum_q;
+    fifo_count_d = fifo_count + FIFO_CNT_W'(accept) - FIFO_CNT_W'(send);
+    if (accept) begin
+      fifo_sum_d = fifo_sum_d + BACKLOG_BYTES_W'(push_entry.bytes);
+    end
+    if (send) begin
+      fifo_sum_d = fifo_sum_d - BACKLOG_BYTES_W'(head.bytes);
     end
 
     backlog_flits_d = BACKLOG_FLITS_W'(transit_count_d) + BACKLOG_FLITS_W'(fifo_count_d);
     backlog_bytes_d = transit_sum_d + fifo_sum_d;
   end
+
+  // Room with the FIFO as it stands and with the FIFO flushed, chosen by the link state last
+  logic room_up;
+  logic room_down;
+
+  assign room_up = (backlog_flits_d + BACKLOG_FLITS_W'(ROOM_FLITS) <=
+                    BACKLOG_FLITS_W'(cfg_i.backlog_flits)) &&
+                   (backlog_bytes_d + BACKLOG_BYTES_W'(ROOM_FLITS * FLIT_BYTES) <=
+                    BACKLOG_BYTES_W'(cfg_i.backlog_bytes));
+  assign room_down = (BACKLOG_FLITS_W'(transit_count_d) + BACKLOG_FLITS_W'(ROOM_FLITS) <=
+                      BACKLOG_FLITS_W'(cfg_i.backlog_flits)) &&
+                     (transit_sum_d + BACKLOG_BYTES_W'(ROOM_FLITS * FLIT_BYTES) <=
+                      BACKLOG_BYTES_W'(cfg_i.backlog_bytes));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -518,11 +535,8 @@ module gd_tx
     end else begin
       transit_count_q <= transit_count_d;
       transit_sum_q <= transit_sum_d;
-      fifo_sum_q <= fifo_sum_d;
-      room_q <= (backlog_flits_d + BACKLOG_FLITS_W'(ROOM_FLITS) <=
-                 BACKLOG_FLITS_W'(cfg_i.backlog_flits)) &&
-                (backlog_bytes_d + BACKLOG_BYTES_W'(ROOM_FLITS * FLIT_BYTES) <=
-                 BACKLOG_BYTES_W'(cfg_i.backlog_bytes));
+      fifo_sum_q <= link_up_i ? fifo_sum_d : '0;
+      room_q <= link_up_i ? room_up : room_down;
     end
   end
 
@@ -550,7 +564,8 @@ module gd_tx
       cnt_q     <= '0;
     end else begin
       port_en_q <= port_en_i & !hold_i;
-      cnt_q.valid <= send & head.sop & (head_hdr.kind == KIND_UC || head_hdr.kind == KIND_MC);
+      cnt_q.valid <= send & link_up_i & head.sop &
+          (head_hdr.kind == KIND_UC || head_hdr.kind == KIND_MC);
       cnt_q.vl <= head_hdr.vl;
       cnt_q.num_units <= pkt_units(head_hdr.length);
     end
@@ -589,11 +604,14 @@ module gd_tx
   `GD_ASSERT(a_fifo_no_overflow, accept |-> (32'(fifo_count) < FIFO_DEPTH))
   `GD_ASSERT(a_sole_head_queued, send && head.sole |-> queued_q[head.src] != '0)
   `GD_ASSERT(a_sole_one_input, $onehot0(sole_src_i))
-  `GD_ASSERT(a_token_not_in_own_vl, tok_load |-> !(wire_open_d && wire_vl_d == token_vl))
-  `GD_ASSERT(a_token_has_credit, tok_load |-> ((tok_pick & ~tok_credit) == '0))
-  `GD_ASSERT(a_start_before_token, tok_load |-> (start_seen_q && start_epoch_q == epoch_i))
+  `GD_ASSERT(a_token_not_in_own_vl,
+             tok_load && link_up_i |-> !(wire_open_d && wire_vl_d == token_vl))
+  `GD_ASSERT(a_token_has_credit, tok_load && link_up_i |-> ((tok_pick & ~tok_credit) == '0))
+  `GD_ASSERT(a_start_before_token,
+             tok_load && link_up_i |-> (start_seen_q && start_epoch_q == epoch_i))
   `GD_ASSERT(a_one_token_per_cycle, $onehot0({start_sent, tok_sent}))
   `GD_ASSERT(a_held_until_taken, held |=> !link_up_i || (out_valid && $stable(tx_flit_o)))
+  `GD_ASSERT(a_quiet_while_down, !link_up_i ##1 !link_up_i |-> !tx_flit_o.valid)
   `GD_ASSERT_KNOWN(a_room_known, room_o)
   `GD_ASSERT_KNOWN(a_flit_valid_known, tx_flit_o.valid)
   `GD_ASSERT_KNOWN(a_sent_known, {start_sent_o, tok_sent_o})

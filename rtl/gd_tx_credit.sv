@@ -108,7 +108,8 @@ module gd_tx_credit
   assign is_pool = credit_q.valid & (credit_q.op == CR_POOL);
   assign is_return = credit_q.valid & (credit_q.op == CR_RETURN) & (32'(credit_q.vl) < NUM_VLS);
   assign settle_start = is_reserve | is_pool | (cap_q != vl_cap_i);
-  assign debit_now = debit_ok ? debit_i.num_units : '0;
+  // avail_q is cleared while the link is down, so the debit in flight needs no link gate
+  assign debit_now = (debit_i.valid & (32'(debit_i.vl) < NUM_VLS)) ? debit_i.num_units : '0;
   assign debit_last = debit_q.valid ? debit_q.num_units : '0;
 
   always_comb begin

@@ -14,6 +14,7 @@ module gd_tx_fifo #(
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic             flush_i,
+    input  logic             offer_i,
     input  logic             push_i,
     input  logic [WIDTH-1:0] data_i,
     input  logic             pop_i,
@@ -47,8 +48,19 @@ module gd_tx_fifo #(
   assign out_free = !out_valid_q | pop;
   assign move = read_pending_q & out_free;
   assign bypass = push_i & (ram_count_q == '0) & !read_pending_q & out_free;
-  assign ram_we = push_i & !bypass & !flush_i;
-  assign ram_re = (ram_count_q != '0) & (!read_pending_q | move) & !flush_i;
+  assign ram_we = push_i & !bypass;
+  assign ram_re = (ram_count_q != '0) & (!read_pending_q | move);
+
+  // The RAM pins are driven from early signals, because their load is too large for the push,
+  // pop and flush logic behind ram_we and ram_re. We write every offered entry into the slot
+  // under the write pointer while the RAM is not full, and read under the read pointer whenever
+  // it holds an entry. Only ram_we and ram_re move the pointers and the count, and only the data
+  // of a read that ram_re takes is used.
+  logic ram_write_pin;
+  logic ram_read_pin;
+
+  assign ram_write_pin = offer_i & (32'(ram_count_q) < DEPTH);
+  assign ram_read_pin  = (ram_count_q != '0);
 
   gd_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -56,10 +68,10 @@ module gd_tx_fifo #(
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .re_i   (ram_re),
+      .re_i   (ram_read_pin),
       .raddr_i(rd_ptr_q),
       .rdata_o(ram_rdata),
-      .we_i   (ram_we),
+      .we_i   (ram_write_pin),
       .waddr_i(wr_ptr_q),
       .wdata_i(data_i)
   );
@@ -122,6 +134,7 @@ module gd_tx_fifo #(
 
   `GD_ASSERT(a_no_overflow, ram_we |-> (32'(ram_count_q) < DEPTH))
   `GD_ASSERT(a_pop_only_valid, pop_i |-> out_valid_q)
+  `GD_ASSERT(a_push_offered, push_i |-> offer_i)
   `GD_ASSERT_KNOWN(a_valid_known, out_valid_q)
 
 endmodule
