@@ -83,15 +83,18 @@ Link state
 The link layer brings a link up only while both of its ends assert their port enable, so
 ``link_up_i`` of a port rises only while ``port_en_o`` is high. ``port_en_o`` is the PORT_EN
 register bit, held low until the initialization sweep has ended and while the port is held out of
-service during a reconfiguration (see below). When ``link_up_i`` falls, both ends clear their credit
-state. Flits and credit messages of a port whose link is down are ignored. Every packet already
-granted to an output whose link goes down is dropped there, including its flits that arrive after
-the link is back up, because its credit belonged to the earlier link session. Such a packet is
-counted as DEAD_OUT on its input port when its first flit has not gone onto any link, because its
-output died after the arrival and head checks had passed it. A multicast packet with more than one
-output is counted only when the first flit of every copy is dropped as it reaches its output, so a
-copy that is already queued at an output when that link falls is lost without a count, and so is a
-packet whose other copies leave.
+service during a reconfiguration (see below). When ``link_up_i`` falls, both ends clear their
+credit state. Flits and credit messages of a port whose link is down are ignored. The link layer
+holds ``tx_ready_i`` low while ``link_up_i`` is low, and the switch ignores it then. The switch can
+still show a flit on ``tx_flit_o`` in the cycle in which ``link_up_i`` is first low, and that flit
+is dropped with the rest of its packet. From the next cycle ``valid`` stays low until the link is
+up again. Every packet already granted to an output whose link goes down is dropped there,
+including its flits that arrive after the link is back up, because its credit belonged to the
+earlier link session. Such a packet is counted as DEAD_OUT on its input port when its first flit
+has not gone onto any link, because its output died after the arrival and head checks had passed
+it. A multicast packet with more than one output is counted only when the first flit of every copy
+is dropped as it reaches its output, so a copy that is already queued at an output when that link
+falls is lost without a count, and so is a packet whose other copies leave.
 
 Packet format
 -------------
