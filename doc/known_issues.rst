@@ -56,19 +56,16 @@ Missed targets
   cycle of the dequeue. A register on the dequeue needs an allocator that judges the third entry
   of a queue and steps past the grants of the two cycles before.
 * Unit by unit, with the switch's port budgets on every port, the allocator misses by 1019 ps from
-  ``done_i`` and by 809 ps between its own registers, tx by 929 ps from ``link_up_i`` into its
-  FIFO count, and reconf by 104 ps from ``start_i`` into the done counter. voq, ibuf and drop meet
-  with 472, 117 and 216 ps to spare. The allocator figures are of its build with one round. With
-  two rounds in one cycle, and the reservation still reading the live readiness and dequeue, it
-  missed by 1957.6 ps from ``done_i`` and by 1653.9 ps between its registers, both through the
-  rounds and the dequeue into the reservation state (``make synth``, gd_alloc alone, 134,050
-  square micrometres). The reservation now reads registered readiness and dequeues, which cuts
-  both paths, but that build has not been synthesized.
-* The tx and reconf figures above are from the token insertion before the rework, and the merged
-  tx and reconf have not been synthesized. A unit run of the rework alone, before the port budgets
-  were added, gave 463 ps to spare in reconf and a miss of 120 ps in tx from ``link_up_i`` into the
-  output FIFO's count, through a net that synthesis left unbuffered. The layout of rx, tx and
-  reconf has not been run again either.
+  ``done_i`` and by 809 ps between its own registers, and reconf by 104 ps from ``start_i`` into
+  the done counter. voq, ibuf and drop meet with 472, 117 and 216 ps to spare. The allocator
+  figures are of its build with one round. With two rounds in one cycle, and the reservation still
+  reading the live readiness and dequeue, it missed by 1957.6 ps from ``done_i`` and by 1653.9 ps
+  between its registers, both through the rounds and the dequeue into the reservation state
+  (``make synth``, gd_alloc alone, 134,050 square micrometres). The reservation now reads registered
+  readiness and dequeues, which cuts both paths, but that build has not been synthesized.
+* The reconf figure above is from the token insertion before the rework, and the merged reconf
+  has not been synthesized. A unit run of the rework alone, before the port budgets were added,
+  gave 463 ps to spare in reconf. The layout of rx, tx and reconf has not been run again either.
 * The layout runs unit by unit at full size (``make pnr``). rx, route, tx, reconf and drop routed
   clean with met setup and hold at both corners and were proved equal to their RTL, but they have
   not been laid out again since the layout check was added, so ``make pnr`` has measured none of
@@ -98,10 +95,11 @@ Open checks
 * The token delay test of the network build has not been run again in Verilator since tokens go
   by VL. It gave 31 cycles there before, with a random stream that differs from the simulator's.
 
-* The credit check at the first flit of a data packet has not been synthesized. rx compares the
-  charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the
-  previous cycle off a registered room, so about three adder levels sit in front of rx's packet
-  state. The per-VL room itself is a sum over the VLs within one cycle in ibuf.
+* The credit check at the first flit of a data packet meets timing in rx alone with the port
+  budgets (see the README, Measured results), but the switch-wide run has not been repeated since
+  it was merged. ibuf takes the packet accepted in the previous cycle off a registered room, and
+  the per-VL room itself is a sum over the VLs within one cycle in ibuf, so that path depends on
+  how late ibuf drives ``room_o``.
 * A multicast packet with several outputs can be lost without a count when their links fall
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter
