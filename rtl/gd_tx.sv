@@ -563,9 +563,11 @@ module gd_tx
       port_en_q <= 1'b0;
       cnt_q     <= '0;
     end else begin
-      port_en_q <= port_en_i & !hold_i;
-      cnt_q.valid <= send & link_up_i & head.sop &
-          (head_hdr.kind == KIND_UC || head_hdr.kind == KIND_MC);
+      port_en_q   <= port_en_i & !hold_i;
+      cnt_q.valid <= send & head.sop & (head_hdr.kind == KIND_UC || head_hdr.kind == KIND_MC);
+      if (!link_up_i) begin
+        cnt_q.valid <= 1'b0;
+      end
       cnt_q.vl <= head_hdr.vl;
       cnt_q.num_units <= pkt_units(head_hdr.length);
     end
