@@ -20,16 +20,6 @@ Failing tests
   two thirds of these heads got none of them, although their own input took about 16 grants from
   the same output on other VLs. The allocator's round robin therefore does not reach every
   eligible head of a VL within the lifetime while the backlog drains.
-* ``net_mesh4_ud_fail_load70``: the link between switches 5 and 6 fails at cycle 5344, during the
-  reconfiguration at 70% load. Switch 6 then reports a token of a channel of that link as sent one
-  cycle after reconf has withdrawn its request, because the channel went inactive, and the
-  assertion ``a_tok_sent_requested`` fires (tx now reports sent tokens from a register). A packet
-  of switch 5 (p19#662) later arrives with one of its four flits, and LINK_TRUNC counts 1 where
-  the network bench expects none. Switch 5 also shows a flit on its pins toward the failed link two
-  cycles after the fall, because tx does not gate its flit valid with the link state. Every
-  reconfiguration terminates and every other packet arrives intact. The run passed on the token
-  rework before it was merged with the two-round allocator, and the other three runs with the
-  failed link pass.
 * ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21 units
   and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest size fits
   beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New packets held
@@ -67,19 +57,16 @@ Missed targets
   cycle of the dequeue. A register on the dequeue needs an allocator that judges the third entry
   of a queue and steps past the grants of the two cycles before.
 * Unit by unit, with the switch's port budgets on every port, the allocator misses by 1019 ps from
-  ``done_i`` and by 809 ps between its own registers, tx by 929 ps from ``link_up_i`` into its
-  FIFO count, and reconf by 104 ps from ``start_i`` into the done counter. voq, ibuf and drop meet
-  with 472, 117 and 216 ps to spare. The allocator figures are of its build with one round. With
-  two rounds in one cycle, and the reservation still reading the live readiness and dequeue, it
-  missed by 1957.6 ps from ``done_i`` and by 1653.9 ps between its registers, both through the
-  rounds and the dequeue into the reservation state (``make synth``, gd_alloc alone, 134,050
-  square micrometres). The reservation now reads registered readiness and dequeues, which cuts
-  both paths, but that build has not been synthesized.
-* The tx and reconf figures above are from the token insertion before the rework, and the merged
-  tx and reconf have not been synthesized. A unit run of the rework alone, before the port budgets
-  were added, gave 463 ps to spare in reconf and a miss of 120 ps in tx from ``link_up_i`` into the
-  output FIFO's count, through a net that synthesis left unbuffered. The layout of rx, tx and
-  reconf has not been run again either.
+  ``done_i`` and by 809 ps between its own registers, and reconf by 104 ps from ``start_i`` into
+  the done counter. voq, ibuf and drop meet with 472, 117 and 216 ps to spare. The allocator
+  figures are of its build with one round. With two rounds in one cycle, and the reservation still
+  reading the live readiness and dequeue, it missed by 1957.6 ps from ``done_i`` and by 1653.9 ps
+  between its registers, both through the rounds and the dequeue into the reservation state
+  (``make synth``, gd_alloc alone, 134,050 square micrometres). The reservation now reads registered
+  readiness and dequeues, which cuts both paths, but that build has not been synthesized.
+* The reconf figure above is from the token insertion before the rework, and the merged reconf
+  has not been synthesized. A unit run of the rework alone, before the port budgets were added,
+  gave 463 ps to spare in reconf. The layout of rx, tx and reconf has not been run again either.
 * The layout runs unit by unit at full size (``make pnr``). rx, route, tx, reconf and drop routed
   clean with met setup and hold at both corners and were proved equal to their RTL, but they have
   not been laid out again since the layout check was added, so ``make pnr`` has measured none of
@@ -106,10 +93,11 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The credit check at the first flit of a data packet has not been synthesized. rx compares the
-  charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the
-  previous cycle off a registered room, so about three adder levels sit in front of rx's packet
-  state. The per-VL room itself is a sum over the VLs within one cycle in ibuf.
+* The credit check at the first flit of a data packet meets timing in rx alone with the port
+  budgets (see the README, Measured results), but the switch-wide run has not been repeated since
+  it was merged. ibuf takes the packet accepted in the previous cycle off a registered room, and
+  the per-VL room itself is a sum over the VLs within one cycle in ibuf, so that path depends on
+  how late ibuf drives ``room_o``.
 * A multicast packet with several outputs can be lost without a count when their links fall
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter
