@@ -173,3 +173,52 @@ found two more faults in the token insertion. The rows below keep the same form.
      - A per-VL count kept in tx from crossbar arrival misses an old tail still in the read engine or crossbar, so the token could pass it.
      - The count is raised when the read engine issues the flit, before the processed event its tail can cause, and lowered when the flit leaves on the link.
      - top_token_last_tail_*, the scoreboard's per-channel order check
+
+Token credit of a discarded token
+---------------------------------
+
+A reconfiguration token of a wrong epoch is discarded and its token credit never comes back, so
+the sender cannot send its next token on that VL until the link goes down and up. We considered
+returning the credit at once on a TOKEN_EPOCH discard, as the charge of a refused packet is. A
+reviewer who had no part in the proposal worked cases through it on paper and showed the faults
+below. The change is not built, the known issue stands, and none of these cases has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - T1
+     - high
+     - A token discarded just before its link falls has its return made after the fall, or in the cycle that clears the pending returns. The receiver is IDLE, so the link can come back within a few cycles, and the stale return reaches the sender in the new session, which then holds two token credits and can overwrite an unprocessed token slot.
+     - A token that arrived before its link fell gets no return, and pending token returns are cleared with the rest of the credit state at the fall. A token return while the sender already holds that VL's credit is a protocol error, asserted in tx and in the link model.
+     - not built, a directed test with the fall 0 to a few cycles after the token and the link back after 2, 8 and 64 cycles
+   * - T2
+     - medium
+     - A token of epoch C while IDLE (a token arriving after the receiver completed) may be read as a duplicate start and ignored rather than counted as TOKEN_EPOCH, and its credit is lost as today.
+     - The start rules apply to a reconfiguration token only at epoch C+1 while IDLE. Every other wrong epoch is TOKEN_EPOCH.
+     - not built, top_drop_causes extended
+   * - T3
+     - medium
+     - With different ACTIVE_VLS at the two ends, a token of the right epoch for an inactive, already processed channel enters a slot that is never processed and gets no return, or is TOKEN_EPOCH if it arrives after completion, depending on a race.
+     - Every token on a VL below NUM_VLS gets exactly one return, at processing or at once, or the firmware sequence requires equal ACTIVE_VLS on both ends of a link.
+     - not built, a network test with different ACTIVE_VLS at the two ends
+   * - T4
+     - medium
+     - A token whose VL is past the build's count and whose epoch is C+1 would start a reconfiguration for a channel that does not exist, and could alias to a real channel if the index is truncated.
+     - The VL is checked before the epoch. Such a token starts nothing, takes no slot, gets no return and is counted.
+     - not built, tokens with a VL past the count at each epoch on the small and network builds
+   * - T5
+     - low
+     - A C+1 reconfiguration token in the same cycle as a start token of a wrong epoch on a lower port is judged with that start, rejected, and left with no outcome.
+     - A C+1 reconfiguration token while IDLE is judged on its own and starts the reconfiguration.
+     - not built, a same-cycle case in top_start_tokens_*
+   * - T6
+     - medium
+     - When the receiver needed the discarded token (a start that overlapped its running reconfiguration), returning the credit does not bring the token back, and the next reconfiguration still waits for it.
+     - None within this change. Overlapping reconfigurations are later work, and the firmware sequence waits for completion on every switch before the next start.
+     - not built, the overlap case in the network tests

@@ -119,7 +119,10 @@ Open checks
   returned (seen in ``top_drop_causes``). The specification returns a token credit only for a
   processed token and says nothing of a discarded one. The sender then cannot send its next real
   token on that VL until its link goes down and up, so the next reconfiguration would not finish.
-  The test bounces the link and checks nothing about that credit.
+  The test bounces the link and checks nothing about that credit. Returning the credit at once on
+  the discard was reviewed (design review, Token credit of a discarded token) and needs a rule for
+  a link that falls around the discard and a change to the token model first. It would restore the
+  credit, not the token, so a receiver that needed the token still waits for it.
 * The adaptive choice between group members of equal occupancy is not specified, and the model
   accepts any member of the group.
 * The network tests check order only on deterministic VLs.
