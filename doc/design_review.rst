@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it and who worked
 concrete cases through it. A second review of the plan added the cases S1 to S6. After the
 first build a review of the changed plan revised DR1 and added DR12 and DR13, and a review of the
-allocator design added A1 to A5. Each row gives the
+allocator design added A1 to A5, and a review of a proposed return of the token credit on a
+discard found T1 to T6. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
