@@ -71,6 +71,7 @@ class gd_link;
   longint        start_arrivals[$];
   bit            drop_at_flit_valid;
   int unsigned   drop_at_flit;
+  flit_t         raw_flits[$];     // sent as they are, ahead of everything else
 
   // Receiver from the switch
   gd_rx_packet   incoming;
@@ -570,8 +571,9 @@ class gd_link;
       send_bucket += int'(send_rate);
       if (send_bucket > int'(FLIT_BYTES * 1152)) send_bucket = FLIT_BYTES * 1152;
     end
-    if (current == null) pick(t);
-    if (insert_tokens && current != null && current.is_data() && current_flit > 0 &&
+    if (raw_flits.size() > 0) f = raw_flits.pop_front();
+    if (!f.valid && current == null) pick(t);
+    if (!f.valid && insert_tokens && current != null && current.is_data() && current_flit > 0 &&
         (send_rate == 0 || send_bucket > 0)) begin
       gd_packet k;
       k = side_token(current.vl);
