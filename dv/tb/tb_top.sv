@@ -784,6 +784,7 @@ module tb_top;
   `include "gd_tb_cases.svh"
   `include "gd_tb_cases_reconf.svh"
   `include "gd_tb_cases_features.svh"
+  `include "gd_tb_cases_rx.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -833,6 +834,7 @@ module tb_top;
         bit found;
         reconf_cases(test_name, found);
         if (!found) run_feature_case(test_name, found);
+        if (!found) rx_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase
