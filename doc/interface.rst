@@ -238,10 +238,17 @@ OVERRUN        data packet whose charge does not fit the credit left on its VL  
 ============== ================================================================ ===========
 
 A data header that arrives while a packet is still open closes the open packet as EARLY_EOP and
-drops the new packet as MTU, with its charge returned. A one-flit token inside a packet does not
-close it (see Flits). A data packet whose VL field is not below the build's VL count is dropped as
-MTU with no return, since no such VL holds credit. Flits outside a packet,
-and any flit in the first cycle after link-up, are ignored and not counted.
+drops the new packet as MTU, with its charge returned. A packet is no longer open once its length
+is reached, so a missing eop counts as LATE_EOP when the eop, the next header or the fall of the
+link arrives, and a data header in that place is taken as a new packet. A link that falls inside a
+packet that was already dropped, or whose length was already reached, counts no LINK_TRUNC. A
+one-flit token inside a packet does not close it (see Flits). A token header without eop is
+handled as a token when no packet is open, and the flits up to its eop are ignored. Inside an open
+packet such a header closes the packet as EARLY_EOP and is ignored with the flits up to its eop.
+A data packet whose VL field is not below the build's VL count is dropped as MTU with no return,
+since no such VL holds credit, and a reconfiguration token with such a VL field is discarded as
+TOKEN_EPOCH. Flits outside a packet, and any flit in the first cycle after link-up, are ignored
+and not counted.
 
 The credit left on a VL is checked at the first flit of each data packet, by the same rule the
 sender must keep. The switch takes the reserves and the pool it advertised, less the charges of
