@@ -8,10 +8,10 @@ failure with its own seed and plusargs, four at a time, and merges the results w
 ``verilator_coverage``. The figures count the files in ``rtl/`` only. The merged data, the
 annotated sources and a text report are left in ``build/coverage``.
 
-The target is 90% of the lines and 90% of the branches of ``rtl/`` in total, and a hit on every
-cover point of the Coverage test plan. ``make coverage`` fails when
-a build or a test fails, when either total is below 90%, when a planned cover point was never hit,
-or when an exclusion matches nothing.
+The target is 90% of the lines and 90% of the branches of ``rtl/``, in total and in every file
+that holds line or branch points, and a hit on every cover point of the Coverage test plan.
+``make coverage`` fails when a build or a test fails, when either total or a figure of one file is
+below 90%, when a planned cover point was never hit, or when an exclusion matches nothing.
 
 What is counted
 ---------------

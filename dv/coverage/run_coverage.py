@@ -539,6 +539,9 @@ def main():
         errors.append(f"line coverage {line_total:.1f}% is below {args.threshold:.0f}%")
     if branch_total < args.threshold:
         errors.append(f"branch coverage {branch_total:.1f}% is below {args.threshold:.0f}%")
+    if low_files:
+        errors.append(f"files below {args.threshold:.0f}% of lines or branches: "
+                      f"{', '.join(low_files)}")
     if unmeasured:
         errors.append(f"RTL files in no measured build: {', '.join(unmeasured)}")
     if unhit:
