@@ -326,8 +326,8 @@
   endtask
 
   // The link falls in each receive state: between packets, after a header, in the payload,
-  // after the length is reached without eop, in a dropped packet and after a token header
-  // without eop. Only a packet cut short counts LINK_TRUNC.
+  // after the length is reached without eop, in a dropped packet, after a token header without
+  // eop and right after a token inside a packet. Only a packet cut short counts LINK_TRUNC.
   task automatic test_rx_link_fall();
     int unsigned p;
     int unsigned o;
@@ -338,7 +338,7 @@
     start_switch(1024, NUM_VLS, 1);
     c = env.fw.cur_epoch;
 
-    for (int state = 0; state < 7; state++) begin
+    for (int state = 0; state < 8; state++) begin
       case (state)
         0: begin
           k = rx_packet(p, o, 3 * FLIT_BYTES);
@@ -376,11 +376,18 @@
           raw_flits_of(p, k, 0, 3, 0);
           env.sb.want_cause[p][CAUSE_MTU]++;
         end
-        default: begin
+        6: begin
           env.links[p].raw_flits.push_back(raw_flit(token_data(KIND_TOKEN, 0, c + 4), 1'b1,
                                                     1'b0));
           raw_stray(p, 1'b0);
           env.sb.want_cause[p][CAUSE_TOKEN_EPOCH]++;
+        end
+        default: begin
+          k = rx_packet(p, o, 4 * FLIT_BYTES);
+          raw_sent(p, k, 2);
+          raw_flits_of(p, k, 0, 2, 0);
+          raw_token(p, KIND_START, 0, c);
+          env.sb.want_cause[p][CAUSE_LINK_TRUNC]++;
         end
       endcase
 
@@ -401,6 +408,7 @@
     drain(100000);
     final_checks('0);
     check_model_causes();
+    check_counter(REG_CNT_START_DUP, 1, "CNT_START_DUP");
   endtask
 
   task automatic rx_cases(string name, output bit found);
