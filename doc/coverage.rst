@@ -53,43 +53,36 @@ outcome of a line, such as ``59:else``, or a pattern) and a written reason. Ther
 Results
 -------
 
-The figures below were measured by ``make coverage`` on the regression list as it stood with 43
-tests chosen: every unit testbench at each of its sizes, the loopback testbench, and the top-level
-tests at the small and network sizes. The run took 29 minutes on a shared, heavily loaded machine,
-nearly all of it in the C++ compile of the two top-level builds.
+The figures below were measured by ``make coverage`` on the regression list as it stood with 129
+tests chosen: every unit testbench at each of its sizes, the loopback testbench, the formal
+harness, and the top-level tests at the small and network sizes, with and without the SRAM macros.
+It ran two builds or tests at a time instead of four and took 45 minutes on a shared, heavily
+loaded machine, nearly all of it in the C++ compile of the four top-level builds.
 
 ========= ============= ======== ============= ========
 unit      lines         %        branches      %
 ========= ============= ======== ============= ========
-alloc     246 of 246    100.0    119 of 120    99.2
+alloc     262 of 262    100.0    121 of 122    99.2
 csr       224 of 224    100.0    152 of 152    100.0
-drop      29 of 35      82.9     20 of 24      83.3
-ibuf      128 of 129    99.2     123 of 126    97.6
-ram       2 of 2        100.0    8 of 8        100.0
-reconf    66 of 66      100.0    29 of 29      100.0
-route     43 of 52      82.7     51 of 60      85.0
+drop      35 of 37      94.6     28 of 28      100.0
+ibuf      152 of 153    99.3     147 of 150    98.0
+ram       32 of 32      100.0    20 of 20      100.0
+reconf    67 of 67      100.0    30 of 30      100.0
+route     52 of 52      100.0    59 of 60      98.3
 rst_sync  1 of 1        100.0    2 of 2        100.0
-rx        67 of 68      98.5     37 of 42      88.1
-tx        117 of 119    98.3     77 of 79      97.5
-voq       89 of 89      100.0    52 of 56      92.9
-xbar      44 of 44      100.0    8 of 8        100.0
-total     1056 of 1075  98.2     678 of 706    96.0
+rx        81 of 81      100.0    45 of 45      100.0
+tx        161 of 163    98.8     117 of 121    96.7
+voq       90 of 90      100.0    58 of 58      100.0
+xbar      46 of 46      100.0    8 of 8        100.0
+total     1220 of 1225  99.6     793 of 802    98.9
 ========= ============= ======== ============= ========
 
-Both totals meet the target. The run still failed, for two reasons. One test failed in Verilator
-(``top_token_delay_net``, a token delay of 31 cycles against the specification's 16), and 11 of
-the 54 planned cover points were never hit. The unhit points are HOQ, TOKEN_EPOCH, LATE_OLD,
-EPOCH_MISMATCH and OVERRUN drops, head-of-queue discards in ``gd_drop`` (``c_head_hoq``,
-``c_merge_held``), the adaptive group choice, a table access waiting for the initialization
-sweep, a start by a reconfiguration token, and a route result that arrives before its head cell.
+Every test passed, every planned cover point was hit, and both totals and every file meet the
+target. The lowest files are ``gd_drop`` (94.6% of lines), ``gd_ibuf_store`` (94.4% of branches)
+and ``gd_tx`` (95.1% of branches). The packages and the structural file ``gd_reconf`` hold no
+line or branch point.
 
-The packages and the two structural files (``gd_switch`` and ``gd_reconf``) hold no line or
-branch point. The RAM tile wrappers (``gd_ram_sp_tiles`` and ``gd_ram_1r1w_tiles``) were in no
-build of this run, because the macro builds joined the list after it. ``make coverage`` now fails
-when a file of ``rtl/`` is in no measured build.
-
-Three units are under 90% on their own. In ``gd_drop`` no head of queue is ever marked, because
-every FAULTY and DEAD_OUT drop in the suite happens at arrival. In ``gd_route`` the indirect table
-read-back, the adaptive choice and the check of an invalid port in a written entry are not
-exercised at the top level. In ``gd_rx`` the branches missed are a token with a bad epoch or VL,
-a stray flit without ``sop`` and a link-down while a late-eop packet is skipped.
+Without the receive tests (``top_rx_*``), the small build's runs reached 39 of rx's 45 branches.
+The six missed were a link that falls while a late-eop packet is skipped, a token header without
+eop outside a packet and inside one, a data header while a packet is open, a data header after a
+packet whose length was reached without eop, and a stray flit without ``sop``.

@@ -125,12 +125,6 @@ Open checks
 * The token protocol model runs two VLs with a packet only on the triangle without the link
   failure. The failure and the four-switch ring are model-checked for ownership, order and data
   credit with one VL. Only the triangle with one VL runs with link latency.
-* ``make coverage`` now fails when one file of ``rtl/`` is below 90% of its lines or of its
-  branches. It has not been run in full since that check was added. Over the small top-level build
-  alone, ``gd_rx.sv`` reaches all 81 lines and all 45 branches (39 branches before the receive
-  tests), and ``gd_csr_axi.sv`` (85.0% of branches), ``gd_csr_regs.sv`` (66.7% of lines, 61.5% of
-  branches) and ``gd_reconf_done.sv`` (87.5% of branches) are below 90%. Those three are also
-  measured by their unit testbenches and the network build, which that run left out.
 * A reconfiguration token of a wrong epoch is discarded and counted, and its token credit is never
   returned (seen in ``top_drop_causes``). The specification returns a token credit only for a
   processed token and says nothing of a discarded one. The sender then cannot send its next real
