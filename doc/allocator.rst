@@ -470,8 +470,16 @@ Measurement (``make test``)                    Result                       Targ
 
 With two rounds, before the reservation read registered inputs, ``gd_alloc`` missed by 1957.6 ps
 from ``done_i`` and by 1653.9 ps between its registers, both on paths through the rounds and the
-dequeue into the reservation state. The current RTL has not been synthesized, so the figures under
-Timing below are otherwise of the one-round build.
+dequeue into the reservation state. The current RTL misses by 1931.4 ps from ``done_i`` and by
+1564.1 ps between its registers (``make synth``, gd_alloc alone, 134,358 square micrometres).
+Both paths now end in a turn register of the VL choice, the second starting at the registered
+dequeue that the reservation reads. The figures under Timing below are otherwise of the one-round
+build.
+
+``deq_o`` already carries the ``discard`` bit of the new design, set on a grant from the discard
+slot, and drop counts a head discard only on a dequeue with that bit. In the current timing a
+marked head is never granted as data, so the counts are the same as before. voq does not yet show
+a third entry.
 
 Timing
 ------
