@@ -136,8 +136,8 @@ Features not yet built
 
 * The allocator is not yet built to its design (see the allocator design, Current RTL). The
   pipelined second round, the pending grant register, the third queue entry, ``refused_q`` and the
-  late checks on ``done_i`` are missing, so voq does not show a third entry and ``deq_t`` has no
-  discard bit. The RTL runs both rounds in one cycle.
+  late checks on ``done_i`` are missing, and voq does not show a third entry. The RTL runs both
+  rounds in one cycle. ``deq_t`` has its discard bit, and drop counts head discards on it.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
