@@ -29,11 +29,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export PLACE_DENSITY = 0.55
 
-# Crossbar, register file and queue unit
-# These are sized by their pins, about 33,700 on the crossbar, 19,500 on the register file
-# (dep_mask_o alone is 16,384) and 13,800 on the queue unit. Pins go one track apart (48 nm on
-# M4 and M5), and the die edge is chosen so that half to two thirds of the edge tracks carry a
-# pin. Sized by area, the queue unit's die would have fewer pin slots than pins.
+# Units sized by their pins
+# The crossbar has about 34,000 pins, the register file 19,500 (dep_mask_o alone is 16,384),
+# reconf 17,600 (the reconfiguration state goes out once to every unit that reads it), the
+# queue unit 13,800 and drop 7,400. Pins go one track apart (48 nm on M4 and M5), and
+# the die edge is chosen so that half to two thirds of the edge tracks carry a pin. Sized by
+# area, these dies would have fewer pin slots than pins.
 ifeq ($(GD_TOP),gd_xbar)
   export DIE_AREA = 0 0 600 600
   export CORE_AREA = 5 5 595 595
@@ -45,6 +46,14 @@ else ifeq ($(GD_TOP),gd_csr)
 else ifeq ($(GD_TOP),gd_voq)
   export DIE_AREA = 0 0 360 360
   export CORE_AREA = 5 5 355 355
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(GD_TOP),gd_reconf)
+  export DIE_AREA = 0 0 400 400
+  export CORE_AREA = 5 5 395 395
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(GD_TOP),gd_drop)
+  export DIE_AREA = 0 0 170 170
+  export CORE_AREA = 5 5 165 165
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(GD_TOP),gd_ibuf)
   export CORE_UTILIZATION = 20
