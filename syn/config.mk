@@ -58,6 +58,7 @@ else ifeq ($(GD_TOP),gd_drop)
 else ifeq ($(GD_TOP),gd_ibuf)
   export CORE_UTILIZATION = 20
   export CORE_ASPECT_RATIO = 1
+  export MACRO_PLACEMENT_TCL = $(GD_SYN_DIR)/gd_ibuf_macros.tcl
 else
   export CORE_UTILIZATION = 25
   export CORE_ASPECT_RATIO = 1
@@ -65,7 +66,8 @@ endif
 
 # The SRAM and register file macros have all their pins on M4 along one edge, where the router
 # left violations with a 2 um halo. The buffer and queue units get wider channels and keep the
-# power straps further back from that edge. These settings have not yet been through a layout.
+# rows further back from that edge. The buffer unit's macros are placed by hand (see its
+# placement file), because the macro placer put one pin edge under a pair of M5 straps.
 ifneq ($(filter $(GD_TOP),gd_ibuf gd_voq),)
   export MACRO_PLACE_HALO = 10 10
   export MACRO_ROWS_HALO_X = 6
