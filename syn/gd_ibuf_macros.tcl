@@ -1,10 +1,10 @@
 # Macro placement of gd_ibuf
 
-# The macros have their signal pins on M4 along the left edge (R0). The M5 straps of the grid run
-# over the macros in pairs every 5.4 um, and a pin edge that falls under a pair leaves the router
-# too few M5 tracks to reach the pins. Every pin edge is therefore placed half way between two
-# pairs, at 4.122 um past a multiple of 5.4 um, which holds for the core that CORE_UTILIZATION 20
-# gives this unit.
+# The macros have their signal pins on M4 along the left edge (R0). The M5 straps of the grid
+# run over the macros in pairs every 5.4 um, and a pin edge within a micron of a pair leaves the
+# router too few M5 tracks to reach the pins. Every pin edge is therefore placed half way between
+# two pairs, at 4.122 um past a multiple of 5.4 um, which holds for the core that
+# CORE_UTILIZATION 20 gives this unit.
 set strap_pitch 5.4
 set pin_phase 4.122
 set gd_macros {}
