@@ -74,26 +74,23 @@ Missed targets
   rounds and the dequeue into the reservation state (``make synth``, gd_alloc alone, 134,050
   square micrometres). The reservation now reads registered readiness and dequeues, which cuts
   both paths, but that build has not been synthesized.
-* The tx and reconf figures above are from the token insertion before the rework, and the merged
-  tx and reconf have not been synthesized. A unit run of the rework alone, before the port budgets
-  were added, gave 463 ps to spare in reconf and a miss of 120 ps in tx from ``link_up_i`` into the
-  output FIFO's count, through a net that synthesis left unbuffered. The layout of rx, tx and
-  reconf has not been run again either.
-* The layout runs unit by unit at full size (``make pnr``). rx, route, tx, reconf and drop routed
-  clean with met setup and hold at both corners and were proved equal to their RTL, but they have
-  not been laid out again since the layout check was added, so ``make pnr`` has measured none of
-  their figures.
-* The crossbar has not finished a layout, so it has no routed, DRC or equivalence figures. The
-  run on a die of 600 um square was stopped during hold repair after global routing. At that
-  point the clock tree stage reported a worst setup slack of +470 ps at WC, global routing had 18
-  tracks of overflow left, and hold at the input registers (``in_data_q``) was short by up to
-  193 ps before repair and still by 147 to 167 ps after 17,496 to 26,240 hold buffers. The clock tree across so wide a die
-  is deeper than the 15% input minimum delay of the SDC allows for, so the input registers need
-  either many more hold buffers or a smaller die with the pins packed closer.
-* ibuf and voq have not been laid out with their new settings (20% utilization and a 10 um macro
-  halo for ibuf, a die of 360 um square sized by its 13,770 pins and the same halo for voq). Their
-  last layouts had 288 router DRC violations along a macro edge (ibuf) and about 900 (voq), so
-  ``make pnr`` fails its check on them until they route clean.
+* The tx and reconf figures above are from the token insertion before the rework. The unit
+  synthesis runs that ``make pnr`` builds (with the rule of ``make synth``) on commit 51dfbe9 give
+  a worst setup slack of -60.6 ps in tx and -444.2 ps in ibuf, and 463.5 ps in reconf, 472.1 ps in
+  voq, 310.3 ps in drop and 557.6 ps in rx. Both misses close in layout (Gaida-SW, Layout).
+* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf and
+  voq route clean, meet setup and hold at both corners and are proved equal to their RTL, but only
+  on the RTL of commit 51dfbe9. Changes to rx, tx, ibuf and reconf made after that commit have not
+  been laid out. ibuf meets setup at the slow corner by 83.6 ps only.
+* The crossbar has not finished a layout, so it has no routed, DRC or equivalence figures. A run
+  on a die of 600 um square was stopped during hold repair after global routing. At that point the
+  clock tree stage reported a worst setup slack of +470 ps at WC, global routing had 18 tracks of
+  overflow left, and hold at the input registers (``in_data_q``) was short by up to 193 ps before
+  repair and still by 147 to 167 ps after 17,496 to 26,240 hold buffers. The clock tree across so
+  wide a die is deeper than the 15% input minimum delay of the SDC allows for. The die is now
+  440 um square with pins on M4 to M7, which cuts the span of the tree by about a quarter. The
+  pin placer fits the 33,954 pins into 63,928 slots there, but the layout of these settings has
+  not finished, so it is not known whether hold closes.
 * The allocator is not laid out while it is being redesigned. The reduced 4-port switch (about
   520,000 cells) was not laid out.
 

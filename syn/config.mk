@@ -36,8 +36,10 @@ export PLACE_DENSITY = 0.55
 # the die edge is chosen so that half to two thirds of the edge tracks carry a pin. Sized by
 # area, these dies would have fewer pin slots than pins.
 ifeq ($(GD_TOP),gd_xbar)
-  export DIE_AREA = 0 0 600 600
-  export CORE_AREA = 5 5 595 595
+  export DIE_AREA = 0 0 440 440
+  export CORE_AREA = 5 5 435 435
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(GD_TOP),gd_csr)
   export DIE_AREA = 0 0 420 420
