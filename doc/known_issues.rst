@@ -82,15 +82,18 @@ Missed targets
   voq route clean, meet setup and hold at both corners and are proved equal to their RTL, but only
   on the RTL of commit 51dfbe9. Changes to rx, tx, ibuf and reconf made after that commit have not
   been laid out. ibuf meets setup at the slow corner by 83.6 ps only.
-* The crossbar has not finished a layout, so it has no routed, DRC or equivalence figures. A run
-  on a die of 600 um square was stopped during hold repair after global routing. At that point the
-  clock tree stage reported a worst setup slack of +470 ps at WC, global routing had 18 tracks of
-  overflow left, and hold at the input registers (``in_data_q``) was short by up to 193 ps before
-  repair and still by 147 to 167 ps after 17,496 to 26,240 hold buffers. The clock tree across so
-  wide a die is deeper than the 15% input minimum delay of the SDC allows for. The die is now
-  440 um square with pins on M4 to M7, which cuts the span of the tree by about a quarter. The
-  pin placer fits the 33,954 pins into 63,928 slots there, but the layout of these settings has
-  not finished, so it is not known whether hold closes.
+* The crossbar routes clean on a die of 440 um square with pins on M4 to M7 and meets setup and
+  hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 65,291
+  buffers, which raise its area by 14%, on the paths into its input registers (``in_data_q``). Its
+  clock tree of 50,112 sinks has 11 levels and reaches them 595 to 603 ps after the edge at WC,
+  while the SDC takes an input to change no earlier than 417 ps (15% of the period) after it. At
+  the clock tree stage 16,710 endpoints missed hold, the worst input register by 179 ps, and the
+  repair there stopped at its buffer limit with 172 ps still missing. The repair after global
+  routing closed the rest. The earlier run on a die of 600 um was stopped during that second
+  repair, and its tree latency was not recorded, so it is not known how much the smaller die
+  gained. The input minimum delay assumes a launching tree as deep as ours, which does not hold for
+  a unit with this many registers. Hold at the fast corner is met by 3.1 ps only, between
+  ``mux_data_q`` and ``out_data_q``.
 * The allocator is not laid out while it is being redesigned. The reduced 4-port switch (about
   520,000 cells) was not laid out.
 

@@ -35,9 +35,9 @@ export PLACE_DENSITY = 0.55
 # queue unit 13,800 and drop 7,400. Pins go one track apart (48 nm on M4 and M5), and
 # the die edge is chosen so that half to two thirds of the edge tracks carry a pin. Sized by
 # area, these dies would have fewer pin slots than pins.
-# The crossbar also puts pins on M6 and M7, because its input registers miss hold on a 600 um
-# die, where the clock tree is deeper than the input minimum delay allows. With the extra layers
-# the die shrinks to 440 um and the tree spans a quarter less.
+# The crossbar also puts pins on M6 and M7, so that its die shrinks to 440 um. Its clock tree
+# reaches the registers later than the input minimum delay, and every picosecond of tree is paid
+# in hold buffers on the paths from its inputs.
 ifeq ($(GD_TOP),gd_xbar)
   export DIE_AREA = 0 0 440 440
   export CORE_AREA = 5 5 435 435
