@@ -29,14 +29,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export PLACE_DENSITY = 0.55
 
-# Crossbar, register file and queue unit
-# These are sized by their pins, about 33,700 on the crossbar, 19,500 on the register file
-# (dep_mask_o alone is 16,384) and 13,800 on the queue unit. Pins go one track apart (48 nm on
-# M4 and M5), and the die edge is chosen so that half to two thirds of the edge tracks carry a
-# pin. Sized by area, the queue unit's die would have fewer pin slots than pins.
+# Units sized by their pins
+# The crossbar has about 34,000 pins, the register file 19,500 (dep_mask_o alone is 16,384),
+# reconf 17,600 (the reconfiguration state goes out once to every unit that reads it), the
+# queue unit 13,800 and drop 7,400. Pins go one track apart (48 nm on M4 and M5), and
+# the die edge is chosen so that half to two thirds of the edge tracks carry a pin. Sized by
+# area, these dies would have fewer pin slots than pins.
+# The crossbar also puts pins on M6 and M7, so that its die shrinks to 440 um. Its clock tree
+# reaches the registers later than the input minimum delay, and every picosecond of tree is paid
+# in hold buffers on the paths from its inputs.
 ifeq ($(GD_TOP),gd_xbar)
-  export DIE_AREA = 0 0 600 600
-  export CORE_AREA = 5 5 595 595
+  export DIE_AREA = 0 0 440 440
+  export CORE_AREA = 5 5 435 435
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(GD_TOP),gd_csr)
   export DIE_AREA = 0 0 420 420
@@ -46,9 +52,18 @@ else ifeq ($(GD_TOP),gd_voq)
   export DIE_AREA = 0 0 360 360
   export CORE_AREA = 5 5 355 355
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(GD_TOP),gd_reconf)
+  export DIE_AREA = 0 0 400 400
+  export CORE_AREA = 5 5 395 395
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(GD_TOP),gd_drop)
+  export DIE_AREA = 0 0 170 170
+  export CORE_AREA = 5 5 165 165
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(GD_TOP),gd_ibuf)
   export CORE_UTILIZATION = 20
   export CORE_ASPECT_RATIO = 1
+  export MACRO_PLACEMENT_TCL = $(GD_SYN_DIR)/gd_ibuf_macros.tcl
 else
   export CORE_UTILIZATION = 25
   export CORE_ASPECT_RATIO = 1
@@ -56,7 +71,8 @@ endif
 
 # The SRAM and register file macros have all their pins on M4 along one edge, where the router
 # left violations with a 2 um halo. The buffer and queue units get wider channels and keep the
-# power straps further back from that edge. These settings have not yet been through a layout.
+# rows further back from that edge. The buffer unit's macros are placed by hand (see its
+# placement file), because the macro placer put one pin edge under a pair of M5 straps.
 ifneq ($(filter $(GD_TOP),gd_ibuf gd_voq),)
   export MACRO_PLACE_HALO = 10 10
   export MACRO_ROWS_HALO_X = 6
