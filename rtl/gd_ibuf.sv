@@ -156,61 +156,181 @@ module gd_ibuf
   // credit rule never takes a cell from another packet. We keep the charge of every accepted
   // packet until its done return and give rx the room left for each VL under the sender's own
   // rule. A return here precedes the sender's, so a conforming sender always finds room.
-  units_t [NUM_VLS-1:0] owed_q;
-  units_t [NUM_VLS-1:0] owed_d;
-  units_t [NUM_VLS-1:0] spare_q;
-  units_t [NUM_VLS-1:0] spare_d;
-  units_t [NUM_VLS-1:0] room_q;
-  units_t [NUM_VLS-1:0] room_d;
+  //
+  // The charge arrives late in the cycle, so only an add and a compare with precomputed values
+  // follow it. A VL holds its charge or its reserve, whichever is larger, and below_q records which.
+  // The sum over the VLs takes the next cycle, so room_q misses the packets of the two previous
+  // cycles, and they are taken off at the output. A return is registered first and reaches room_q
+  // three cycles after done, which is still before the sender can spend it.
+  units_t   [NUM_VLS-1:0] owed_q;
+  units_t   [NUM_VLS-1:0] owed_d;
+  vmask_t                 below_q;
+  vmask_t                 below_d;
+  ret_t                   ret_q;
+  ret_t                   ret_d;
+  units_t   [NUM_VLS-1:0] held;
+  units_t   [NUM_VLS-1:0] spare;
+  units_t   [NUM_VLS-1:0] room_q;
+  units_t   [NUM_VLS-1:0] room_d;
+  logic                   room_open;
+  cnt_evt_t               cnt_q;
+  units_t                 cnt_spare_q;
+  units_t                 cnt_spare_d;
+
+  always_comb begin
+    ret_d = done_ret;
+    ret_d.valid = credit_up && link_up_i && done_ret.valid;
+  end
+
+  // Charges and returns
+  always_comb begin
+    units_t base;
+    units_t gap;
+    units_t charge;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      base = owed_q[v];
+      if (ret_q.valid && (32'(ret_q.vl) == v)) begin
+        base = (owed_q[v] > ret_q.num_units) ? owed_q[v] - ret_q.num_units : '0;
+      end
+      gap = (reserve[v] > base) ? reserve[v] - base : '0;
+      charge = (cnt_i.valid && (32'(cnt_i.vl) == v)) ? cnt_i.num_units : '0;
+      owed_d[v] = base + charge;
+      below_d[v] = charge < gap;
+      if (!credit_open || !link_up_i) begin
+        owed_d[v]  = '0;
+        below_d[v] = 1'b1;
+      end
+    end
+  end
+
+  // Room from the registered state, the pool less the VL's own charge and what the others hold.
+  // An empty VL always holds its reserve, which covers the cycle in which the reserve is written.
+  assign room_open = credit_open && link_up_i;
 
   always_comb begin
     logic [UNITS_W+4:0] held_sum;
     logic [UNITS_W+4:0] room_wide;
+    logic [UNITS_W+4:0] room_used;
     held_sum = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      owed_d[v] = owed_q[v];
-      if (cnt_i.valid && (32'(cnt_i.vl) == v)) begin
-        owed_d[v] = owed_d[v] + cnt_i.num_units;
-      end
-      if (credit_up && link_up_i && done_ret.valid && (32'(done_ret.vl) == v)) begin
-        owed_d[v] = (owed_d[v] > done_ret.num_units) ? owed_d[v] - done_ret.num_units : '0;
-      end
-      if (!credit_open || !link_up_i) begin
-        owed_d[v] = '0;
-      end
-      spare_d[v] = (reserve[v] > owed_d[v]) ? reserve[v] - owed_d[v] : '0;
-      held_sum   = held_sum + (UNITS_W + 5)'(owed_d[v]) + (UNITS_W + 5)'(spare_d[v]);
+      held[v]  = (below_q[v] || owed_q[v] == '0) ? reserve[v] : owed_q[v];
+      spare[v] = held[v] - owed_q[v];
+      held_sum = held_sum + (UNITS_W + 5)'(held[v]);
     end
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(spare_d[v]);
-      room_d[v] = (room_wide > held_sum) ? units_t'(room_wide - held_sum) : '0;
-      if (!credit_open || !link_up_i) begin
-        room_d[v] = '0;
+      room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(held[v]);
+      room_used = held_sum + (UNITS_W + 5)'(owed_q[v]);
+      room_d[v] = (room_open && (room_wide > room_used)) ? units_t'(room_wide - room_used) : '0;
+    end
+  end
+
+  // Spare of the accepted packet's VL before it
+  always_comb begin
+    cnt_spare_d = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (32'(cnt_i.vl) == v) begin
+        cnt_spare_d = spare[v];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q  <= '0;
-      spare_q <= '0;
-      room_q  <= '0;
+      owed_q      <= '0;
+      below_q     <= '1;
+      ret_q       <= '0;
+      room_q      <= '0;
+      cnt_q       <= '0;
+      cnt_spare_q <= '0;
     end else begin
-      owed_q  <= owed_d;
-      spare_q <= spare_d;
-      room_q  <= room_d;
+      owed_q      <= owed_d;
+      below_q     <= below_d;
+      ret_q       <= ret_d;
+      room_q      <= room_d;
+      cnt_q       <= cnt_i;
+      cnt_spare_q <= cnt_spare_d;
     end
   end
 
-  // Take off the packet accepted in the previous cycle, which room_q does not hold yet. It costs
+  // Take off the packets of the two previous cycles, which room_q does not hold yet. Each costs
   // its own VL its whole charge and the others whatever it takes beyond its VL's spare reserve.
+  // The older one is known a cycle ahead, so only the newer one is on the path from cnt_i.
+  units_t [NUM_VLS-1:0] room_early;
+
+  always_comb begin
+    units_t step;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      step = '0;
+      if (cnt_q.valid) begin
+        if (32'(cnt_q.vl) == v) begin
+          step = cnt_q.num_units;
+        end else if (cnt_q.num_units > cnt_spare_q) begin
+          step = cnt_q.num_units - cnt_spare_q;
+        end
+      end
+      room_early[v] = (room_q[v] > step) ? room_q[v] - step : '0;
+    end
+  end
+
+  always_comb begin
+    units_t step;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      step = '0;
+      if (cnt_i.valid) begin
+        if (32'(cnt_i.vl) == v) begin
+          step = cnt_i.num_units;
+        end else if (cnt_i.num_units > cnt_spare_d) begin
+          step = cnt_i.num_units - cnt_spare_d;
+        end
+      end
+      room_o[v] = (room_early[v] > step) ? room_early[v] - step : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Room in one cycle, with returns counted at once. The output must never exceed it, and must
+  // equal it once no return has been counted for two cycles.
+  units_t [NUM_VLS-1:0] exact_owed_q;
+  units_t [NUM_VLS-1:0] exact_owed_d;
+  units_t [NUM_VLS-1:0] exact_spare_q;
+  units_t [NUM_VLS-1:0] exact_spare_d;
+  units_t [NUM_VLS-1:0] exact_room_q;
+  units_t [NUM_VLS-1:0] exact_room_d;
+  units_t [NUM_VLS-1:0] exact_room;
+  logic   [        2:0] recent_ret_q;
+  logic   [        2:0] recent_open_q;
+
+  always_comb begin
+    logic [UNITS_W+4:0] held_sum;
+    logic [UNITS_W+4:0] room_wide;
+    held_sum = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      exact_owed_d[v] = exact_owed_q[v];
+      if (cnt_i.valid && (32'(cnt_i.vl) == v)) begin
+        exact_owed_d[v] = exact_owed_d[v] + cnt_i.num_units;
+      end
+      if (ret_d.valid && (32'(ret_d.vl) == v)) begin
+        exact_owed_d[v] = (exact_owed_d[v] > ret_d.num_units) ? exact_owed_d[v] - ret_d.num_units : '0;
+      end
+      if (!room_open) begin
+        exact_owed_d[v] = '0;
+      end
+      exact_spare_d[v] = (reserve[v] > exact_owed_d[v]) ? reserve[v] - exact_owed_d[v] : '0;
+      held_sum = held_sum + (UNITS_W + 5)'(exact_owed_d[v]) + (UNITS_W + 5)'(exact_spare_d[v]);
+    end
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(exact_spare_d[v]);
+      exact_room_d[v] = (room_open && (room_wide > held_sum)) ? units_t'(room_wide - held_sum) : '0;
+    end
+  end
+
   always_comb begin
     units_t spare_used;
     units_t step;
     spare_used = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       if (32'(cnt_i.vl) == v) begin
-        spare_used = spare_q[v];
+        spare_used = exact_spare_q[v];
       end
     end
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
@@ -222,11 +342,32 @@ module gd_ibuf
           step = cnt_i.num_units - spare_used;
         end
       end
-      room_o[v] = (room_q[v] > step) ? room_q[v] - step : '0;
+      exact_room[v] = (exact_room_q[v] > step) ? exact_room_q[v] - step : '0;
     end
   end
 
-`ifndef SYNTHESIS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exact_owed_q  <= '0;
+      exact_spare_q <= '0;
+      exact_room_q  <= '0;
+      recent_ret_q  <= '0;
+      recent_open_q <= '0;
+    end else begin
+      exact_owed_q  <= exact_owed_d;
+      exact_spare_q <= exact_spare_d;
+      exact_room_q  <= exact_room_d;
+      recent_ret_q  <= {recent_ret_q[1:0], ret_d.valid};
+      recent_open_q <= {recent_open_q[1:0], room_open};
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VLS; v++) begin : g_room_check
+    `GD_ASSERT(a_room_not_above_exact, room_o[v] <= exact_room[v])
+    `GD_ASSERT(a_room_exact_without_returns,
+               recent_open_q == '1 && recent_ret_q[1:0] == '0 |-> room_o[v] == exact_room[v])
+  end
+
   // Receiver invariant: every VL's reserve stays free for it while the link session runs
   logic [NUM_VLS-1:0][CELL_W:0] occupied_q;
   logic [UNITS_W+4:0]           committed_sum;
