@@ -53,36 +53,43 @@ Missed targets
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner, and its worst setup slack is -7647 ps. That path runs from the
-  reconfiguration state's current bank, which one cell in reconf drives into 709 pins of 50 units,
-  into the drop counters. Nets between units get their buffer trees only in layout, so this figure
-  overstates the miss. The run was made before the two-round allocator, the token insertion
-  between flits and the credit check at the first flit were merged, and has not been repeated.
-* With the 52 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
-  is -1688 ps. That path runs from the read engine's done (1.2 ns deep in ibuf) through the
-  allocator's matching stage, whose dequeue reaches voq 3.2 ns after the clock edge, into the
-  queue flops of voq. The dequeue into voq and drop and the grant into the ibuf count array are
-  one-cycle paths by design, because a queue granted in every cycle needs its refill read in the
-  cycle of the dequeue. A register on the dequeue needs an allocator that judges the third entry
-  of a queue and steps past the grants of the two cycles before.
-* Unit by unit, with the switch's port budgets on every port, the allocator misses by 1019 ps from
-  ``done_i`` and by 809 ps between its own registers, tx by 929 ps from ``link_up_i`` into its
-  FIFO count, and reconf by 104 ps from ``start_i`` into the done counter. voq, ibuf and drop meet
-  with 472, 117 and 216 ps to spare. The allocator figures are of its build with one round. With
-  two rounds in one cycle, and the reservation still reading the live readiness and dequeue, it
-  missed by 1957.6 ps from ``done_i`` and by 1653.9 ps between its registers, both through the
-  rounds and the dequeue into the reservation state (``make synth``, gd_alloc alone, 134,050
-  square micrometres). The reservation now reads registered readiness and dequeues, which cuts
-  both paths, but that build has not been synthesized.
-* The tx and reconf figures above are from the token insertion before the rework, and the merged
-  tx and reconf have not been synthesized. A unit run of the rework alone, before the port budgets
-  were added, gave 463 ps to spare in reconf and a miss of 120 ps in tx from ``link_up_i`` into the
-  output FIFO's count, through a net that synthesis left unbuffered. The layout of rx, tx and
-  reconf has not been run again either.
+  switch at the slow corner, and its worst setup slack is -8887.8 ps. That path runs from the
+  current bank of the reconfiguration state, which one inverter in reconf drives into 693 pins,
+  into the multicast reservation of the allocator (``res_vl_q``). The inverter alone takes 4.6 ns.
+  Nets between units get their buffer trees only in layout, so this figure overstates the miss.
+  Driving the bank from several copies of its register, each to one group of units, would take
+  the load off that one cell without changing the cycle in which any unit sees the swap.
+* With the 86 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
+  is -2694.3 ps. That path runs from the read engine's done (1.1 ns deep in ibuf, from the skid
+  count of its store) through the allocator, into the queue flops of voq (``next_q``). The
+  dequeue into voq and drop and the grant into the ibuf count array are one-cycle paths by
+  design, because a queue granted in every cycle needs its refill read in the cycle of the
+  dequeue. A register on the dequeue needs an allocator that judges the third entry of a queue
+  and steps past the grants of the two cycles before.
+* Unit by unit under ``make synth``, with the switch's port budgets on every port, two units miss.
+  The allocator misses by 1931.4 ps from ``done_i`` and by 1564.1 ps between its own registers,
+  both into the cell count of a VL arbiter (``used_cell_q``), the second from the registered
+  dequeue of the reservation (``res_deq_q``), at 134,358 square micrometres. tx misses by 60.6 ps
+  from ``link_up_i`` into its output FIFO's count. The other units meet, with their worst slack
+  given in the table below.
+
+  ======  ===========  ==================================================
+  Unit    Slack (ps)   Worst path
+  ======  ===========  ==================================================
+  ibuf    65.4         ``cnt_i`` to ``room_o``
+  drop    310.3        ``rc_i`` to the backlog count
+  csr     329.5        registered counter events to the units-in counters
+  reconf  463.5        ``start_i`` to the target epoch
+  voq     472.1        ``rt_i`` to the write address of the link RAM
+  rx      557.6        ``cfg_i`` to the write data register
+  xbar    667.9        ``issue_i`` to ``issue_o``
+  route   791.2        ``tbl_i`` to the enable of a table RAM
+  ======  ===========  ==================================================
+
 * The layout runs unit by unit at full size (``make pnr``). rx, route, tx, reconf and drop routed
   clean with met setup and hold at both corners and were proved equal to their RTL, but they have
-  not been laid out again since the layout check was added, so ``make pnr`` has measured none of
-  their figures.
+  not been laid out again since the layout check was added or since the token rework, so
+  ``make pnr`` has measured none of their figures.
 * The crossbar has not finished a layout, so it has no routed, DRC or equivalence figures. The
   run on a die of 600 um square was stopped during hold repair after global routing. At that
   point the clock tree stage reported a worst setup slack of +470 ps at WC, global routing had 18
@@ -108,10 +115,12 @@ Open checks
 * The token delay test of the network build has not been run again in Verilator since tokens go
   by VL. It gave 31 cycles there before, with a random stream that differs from the simulator's.
 
-* The credit check at the first flit of a data packet has not been synthesized. rx compares the
-  charge with the room that ibuf gives for the VL, and ibuf takes the packet accepted in the
-  previous cycle off a registered room, so about three adder levels sit in front of rx's packet
-  state. The per-VL room itself is a sum over the VLs within one cycle in ibuf.
+* The credit check at the first flit of a data packet has been synthesized only unit by unit.
+  ibuf registers the charges, sums the VLs in the next cycle and takes the packets of the two
+  previous cycles off that sum at ``room_o``, whose path from ``cnt_i`` meets with 65.4 ps to spare
+  under the port budgets (``make synth``). The path from rx's charge through ibuf's room back into
+  rx's packet state has not been read out of the switch-wide run, because the 200 worst endpoints
+  of that run all lie elsewhere.
 * A multicast packet with several outputs can be lost without a count when their links fall
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter
