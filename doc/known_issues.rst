@@ -115,12 +115,16 @@ Open checks
 * The token delay test of the network build has not been run again in Verilator since tokens go
   by VL. It gave 31 cycles there before, with a random stream that differs from the simulator's.
 
-* The credit check at the first flit of a data packet has been synthesized only unit by unit.
-  ibuf registers the charges, sums the VLs in the next cycle and takes the packets of the two
-  previous cycles off that sum at ``room_o``, whose path from ``cnt_i`` meets with 65.4 ps to spare
-  under the port budgets (``make synth``). The path from rx's charge through ibuf's room back into
-  rx's packet state has not been read out of the switch-wide run, because the 200 worst endpoints
-  of that run all lie elsewhere.
+* The credit check at the first flit of a data packet misses at 360 MHz. ibuf registers the
+  charges, sums the VLs in the next cycle and takes the packets of the two previous cycles off
+  that sum at ``room_o``, whose path from ``cnt_i`` meets with 65.4 ps to spare under the port
+  budgets (``make synth``). Across the units the loop is longer. On the netlists that
+  ``make synth`` links, a path report from rx's charge register (``cnt_o``) of port 1 gives
+  -147.1 ps into rx's ``remain_q``. ibuf's room is ready 1.15 ns after the edge, the compare in
+  rx takes 0.55 ns, and two enables of about 300 pins each in rx take another 0.75 ns. The
+  ``make synth`` reports do not show this path, because their 200 worst endpoints all lie
+  elsewhere. Taking the newest packet off in rx rather than in ibuf would leave ibuf a room that
+  comes from registers alone.
 * A multicast packet with several outputs can be lost without a count when their links fall
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter
