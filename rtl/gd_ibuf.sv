@@ -297,7 +297,7 @@ module gd_ibuf
   units_t [NUM_VLS-1:0] exact_room_q;
   units_t [NUM_VLS-1:0] exact_room_d;
   units_t [NUM_VLS-1:0] exact_room;
-  logic   [        2:0] recent_ret_q;
+  logic   [        1:0] recent_ret_q;
   logic   [        2:0] recent_open_q;
 
   always_comb begin
@@ -357,7 +357,7 @@ module gd_ibuf
       exact_owed_q  <= exact_owed_d;
       exact_spare_q <= exact_spare_d;
       exact_room_q  <= exact_room_d;
-      recent_ret_q  <= {recent_ret_q[1:0], ret_d.valid};
+      recent_ret_q  <= {recent_ret_q[0], ret_d.valid};
       recent_open_q <= {recent_open_q[1:0], room_open};
     end
   end
@@ -365,7 +365,7 @@ module gd_ibuf
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_room_check
     `GD_ASSERT(a_room_not_above_exact, room_o[v] <= exact_room[v])
     `GD_ASSERT(a_room_exact_without_returns,
-               recent_open_q == '1 && recent_ret_q[1:0] == '0 |-> room_o[v] == exact_room[v])
+               recent_open_q == '1 && recent_ret_q == '0 |-> room_o[v] == exact_room[v])
   end
 
   // Receiver invariant: every VL's reserve stays free for it while the link session runs
