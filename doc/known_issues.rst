@@ -47,30 +47,42 @@ Missed targets
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner, and its worst setup slack is -7647 ps. That path runs from the
-  reconfiguration state's current bank, which one cell in reconf drives into 709 pins of 50 units,
-  into the drop counters. Nets between units get their buffer trees only in layout, so this figure
-  overstates the miss. The run was made before the two-round allocator, the token insertion
-  between flits and the credit check at the first flit were merged, and has not been repeated.
-* With the 52 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
-  is -1688 ps. That path runs from the read engine's done (1.2 ns deep in ibuf) through the
-  allocator's matching stage, whose dequeue reaches voq 3.2 ns after the clock edge, into the
-  queue flops of voq. The dequeue into voq and drop and the grant into the ibuf count array are
-  one-cycle paths by design, because a queue granted in every cycle needs its refill read in the
-  cycle of the dequeue. A register on the dequeue needs an allocator that judges the third entry
-  of a queue and steps past the grants of the two cycles before.
-* Unit by unit, with the switch's port budgets on every port, the allocator misses by 1019 ps from
-  ``done_i`` and by 809 ps between its own registers, and reconf by 104 ps from ``start_i`` into
-  the done counter. voq, ibuf and drop meet with 472, 117 and 216 ps to spare. The allocator
-  figures are of its build with one round. With two rounds in one cycle, and the reservation still
-  reading the live readiness and dequeue, it missed by 1957.6 ps from ``done_i`` and by 1653.9 ps
-  between its registers, both through the rounds and the dequeue into the reservation state
-  (``make synth``, gd_alloc alone, 134,050 square micrometres). The reservation now reads registered
-  readiness and dequeues, which cuts both paths, but that build has not been synthesized.
-* The tx and reconf figures above are from the token insertion before the rework. The unit
-  synthesis runs that ``make pnr`` builds (with the rule of ``make synth``) on commit 51dfbe9 give
-  a worst setup slack of -60.6 ps in tx and -444.2 ps in ibuf, and 463.5 ps in reconf, 472.1 ps in
-  voq, 310.3 ps in drop and 557.6 ps in rx. Both misses close in layout (Gaida-SW, Layout).
+  switch at the slow corner, and its worst setup slack is -8887.8 ps. That path runs from the
+  current bank of the reconfiguration state, which one inverter in reconf drives into 693 pins,
+  into the multicast reservation of the allocator (``res_vl_q``). The inverter alone takes 4.6 ns.
+  Nets between units get their buffer trees only in layout, so this figure overstates the miss.
+  Driving the bank from several copies of its register, each to one group of units, would take
+  the load off that one cell without changing the cycle in which any unit sees the swap.
+* With the 86 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
+  is -2694.3 ps. That path runs from the read engine's done (1.1 ns deep in ibuf, from the skid
+  count of its store) through the allocator, into the queue flops of voq (``next_q``). The
+  dequeue into voq and drop and the grant into the ibuf count array are one-cycle paths by
+  design, because a queue granted in every cycle needs its refill read in the cycle of the
+  dequeue. A register on the dequeue needs an allocator that judges the third entry of a queue
+  and steps past the grants of the two cycles before.
+* Unit by unit under ``make synth``, with the switch's port budgets on every port, only the allocator
+  misses.
+  The allocator misses by 1931.4 ps from ``done_i`` and by 1564.1 ps between its own registers,
+  both into the cell count of a VL arbiter (``used_cell_q``), the second from the registered
+  dequeue of the reservation (``res_deq_q``), at 134,358 square micrometres. tx missed by 60.6 ps
+  from ``link_up_i`` into its output FIFO's count, and meets since ``link_up_i`` and ``tx_ready_i``
+  were taken off its long paths. The other units meet, with their worst slack given in the table
+  below. The tx row was measured after the switch-wide run above.
+
+  ======  ===========  ==================================================
+  Unit    Slack (ps)   Worst path
+  ======  ===========  ==================================================
+  ibuf    65.4         ``cnt_i`` to ``room_o``
+  tx      194.2        ``debit_i`` to the credit counters
+  drop    310.3        ``rc_i`` to the backlog count
+  csr     329.5        registered counter events to the units-in counters
+  reconf  463.5        ``start_i`` to the target epoch
+  voq     472.1        ``rt_i`` to the write address of the link RAM
+  rx      557.6        ``cfg_i`` to the write data register
+  xbar    667.9        ``issue_i`` to ``issue_o``
+  route   791.2        ``tbl_i`` to the enable of a table RAM
+  ======  ===========  ==================================================
+
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf and
   voq route clean, meet setup and hold at both corners and are proved equal to their RTL, but only
   on the RTL of commit 51dfbe9. Changes to rx, tx, ibuf and reconf made after that commit have not
@@ -98,11 +110,16 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The credit check at the first flit of a data packet meets timing in rx alone with the port
-  budgets (see the README, Measured results), but the switch-wide run has not been repeated since
-  it was merged. ibuf takes the packet accepted in the previous cycle off a registered room, and
-  the per-VL room itself is a sum over the VLs within one cycle in ibuf, so that path depends on
-  how late ibuf drives ``room_o``.
+* The credit check at the first flit of a data packet misses at 360 MHz. ibuf registers the
+  charges, sums the VLs in the next cycle and takes the packets of the two previous cycles off
+  that sum at ``room_o``, whose path from ``cnt_i`` meets with 65.4 ps to spare under the port
+  budgets (``make synth``). Across the units the loop is longer. On the netlists that
+  ``make synth`` links, a path report from rx's charge register (``cnt_o``) of port 1 gives
+  -147.1 ps into rx's ``remain_q``. ibuf's room is ready 1.15 ns after the edge, the compare in
+  rx takes 0.55 ns, and two enables of about 300 pins each in rx take another 0.75 ns. The
+  ``make synth`` reports do not show this path, because their 200 worst endpoints all lie
+  elsewhere. Taking the newest packet off in rx rather than in ibuf would leave ibuf a room that
+  comes from registers alone.
 * A multicast packet with several outputs can be lost without a count when their links fall
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter
