@@ -61,8 +61,7 @@ Missed targets
   dequeue. A register on the dequeue needs an allocator that judges the third entry of a queue
   and steps past the grants of the two cycles before.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, only the allocator
-  misses.
-  The allocator misses by 1931.4 ps from ``done_i`` and by 1564.1 ps between its own registers,
+  misses, by 1931.4 ps from ``done_i`` and by 1564.1 ps between its own registers,
   both into the cell count of a VL arbiter (``used_cell_q``), the second from the registered
   dequeue of the reservation (``res_deq_q``), at 134,358 square micrometres. tx missed by 60.6 ps
   from ``link_up_i`` into its output FIFO's count, and meets since ``link_up_i`` and ``tx_ready_i``
