@@ -19,7 +19,10 @@ module gd_voq
     input  logic                  swap_i,
     input  rt_t                   rt_i,
     input  hcell_t                hcell_i,
+    // The discard bit is for drop, a queue pops the same either way
+    /* verilator lint_off UNUSEDSIGNAL */
     input  deq_t                  deq_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  depart_t               depart_i,
     output qhead_t    [NUM_Q-1:0] head_o,
     output qhead_t    [NUM_Q-1:0] next_o,
