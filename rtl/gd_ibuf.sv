@@ -257,33 +257,24 @@ module gd_ibuf
   // The older one is known a cycle ahead, so only the newer one is on the path from cnt_i.
   units_t [NUM_VLS-1:0] room_early;
 
-  always_comb begin
-    units_t step;
-    for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      step = '0;
-      if (cnt_q.valid) begin
-        if (32'(cnt_q.vl) == v) begin
-          step = cnt_q.num_units;
-        end else if (cnt_q.num_units > cnt_spare_q) begin
-          step = cnt_q.num_units - cnt_spare_q;
-        end
+  function automatic units_t packet_step(cnt_evt_t packet, units_t packet_spare, int unsigned v);
+    packet_step = '0;
+    if (packet.valid) begin
+      if (32'(packet.vl) == v) begin
+        packet_step = packet.num_units;
+      end else if (packet.num_units > packet_spare) begin
+        packet_step = packet.num_units - packet_spare;
       end
-      room_early[v] = (room_q[v] > step) ? room_q[v] - step : '0;
     end
-  end
+  endfunction
 
   always_comb begin
-    units_t step;
+    units_t older, newer;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      step = '0;
-      if (cnt_i.valid) begin
-        if (32'(cnt_i.vl) == v) begin
-          step = cnt_i.num_units;
-        end else if (cnt_i.num_units > cnt_spare_d) begin
-          step = cnt_i.num_units - cnt_spare_d;
-        end
-      end
-      room_o[v] = (room_early[v] > step) ? room_early[v] - step : '0;
+      older         = packet_step(cnt_q, cnt_spare_q, v);
+      newer         = packet_step(cnt_i, cnt_spare_d, v);
+      room_early[v] = (room_q[v] > older) ? room_q[v] - older : '0;
+      room_o[v]     = (room_early[v] > newer) ? room_early[v] - newer : '0;
     end
   end
 
