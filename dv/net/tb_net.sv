@@ -514,15 +514,20 @@ module tb_net;
     end
   endtask
 
-  // Take the failed link down once both ends are ACTIVE (the start token has crossed it both
-  // ways) and a few cycles more, and say whether the reconfiguration was still running there
-  task automatic fail_link(int unsigned delay, output longint t_fail);
+  // Wait until both ends of the failed link are ACTIVE (the start token has crossed it both
+  // ways) and a few cycles more
+  task automatic wait_link_active(int unsigned delay);
     gd_net_wire there;
     gd_net_wire back;
     there = net.wires[net.failed_wire(0)];
     back = net.wires[net.failed_wire(1)];
     while (!(there.start_epoch == 1 && back.start_epoch == 1)) step(1);
     step(delay);
+  endtask
+
+  // Take the failed link down there
+  task automatic fail_link(int unsigned delay, output longint t_fail);
+    wait_link_active(delay);
     t_fail = cycle;
     net.fail_link();
     $display("[%0d] link %0d.%0d fails, %0d packets in its cable, %0d of them in part across",
@@ -530,15 +535,14 @@ module tb_net;
              net.cut_partial);
   endtask
 
-  // Mark the ports of the failed link faulty at both ends instead of taking it down, once both
-  // ends are ACTIVE and a few cycles more. Old packets that need it are then dropped.
+  // Mark the ports of the failed link faulty at both ends instead of taking it down. Old packets
+  // that need it are then dropped.
   task automatic mark_faulty(int unsigned delay, output longint t_mark);
     gd_net_wire there;
     gd_net_wire back;
     there = net.wires[net.failed_wire(0)];
     back = net.wires[net.failed_wire(1)];
-    while (!(there.start_epoch == 1 && back.start_epoch == 1)) step(1);
-    step(delay);
+    wait_link_active(delay);
     t_mark = cycle;
     for (int d = 0; d < 2; d++)
       fork
