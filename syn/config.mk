@@ -38,27 +38,22 @@ export PLACE_DENSITY = 0.55
 # The crossbar also puts pins on M6 and M7, so that its die shrinks to 440 um. Its clock tree
 # reaches the registers later than the input minimum delay, and every picosecond of tree is paid
 # in hold buffers on the paths from its inputs.
+GD_PIN_EDGE_gd_xbar := 440
+GD_PIN_EDGE_gd_csr := 420
+GD_PIN_EDGE_gd_reconf := 400
+GD_PIN_EDGE_gd_voq := 360
+GD_PIN_EDGE_gd_drop := 170
+GD_PIN_EDGE := $(GD_PIN_EDGE_$(GD_TOP))
+GD_CORE_EDGE = $(shell echo $$(($(GD_PIN_EDGE) - 5)))
+
 ifeq ($(GD_TOP),gd_xbar)
-  export DIE_AREA = 0 0 440 440
-  export CORE_AREA = 5 5 435 435
   export IO_PLACER_H = M4 M6
   export IO_PLACER_V = M5 M7
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-else ifeq ($(GD_TOP),gd_csr)
-  export DIE_AREA = 0 0 420 420
-  export CORE_AREA = 5 5 415 415
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-else ifeq ($(GD_TOP),gd_voq)
-  export DIE_AREA = 0 0 360 360
-  export CORE_AREA = 5 5 355 355
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-else ifeq ($(GD_TOP),gd_reconf)
-  export DIE_AREA = 0 0 400 400
-  export CORE_AREA = 5 5 395 395
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-else ifeq ($(GD_TOP),gd_drop)
-  export DIE_AREA = 0 0 170 170
-  export CORE_AREA = 5 5 165 165
+endif
+
+ifneq ($(GD_PIN_EDGE),)
+  export DIE_AREA = 0 0 $(GD_PIN_EDGE) $(GD_PIN_EDGE)
+  export CORE_AREA = 5 5 $(GD_CORE_EDGE) $(GD_CORE_EDGE)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(GD_TOP),gd_ibuf)
   export CORE_UTILIZATION = 20
