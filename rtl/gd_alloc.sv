@@ -331,6 +331,7 @@ module gd_alloc
     end
 
     assign deq_o[i].valid = accept[i].kind != ACC_NONE;
+    assign deq_o[i].discard = disc_grant;
     assign deq_o[i].q = accept[i].q;
   end
 

@@ -67,6 +67,7 @@ module gd_alloc_hold
         out_last_d |= accept_i[i].mask;
       end
       last_deq_d[i].valid = accept_i[i].kind != ACC_NONE;
+      last_deq_d[i].discard = accept_i[i].kind == ACC_DISC;
       last_deq_d[i].q = accept_i[i].q;
     end
     out_hold_d = (out_hold_q & ~out_ending) | taken;

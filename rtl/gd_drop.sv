@@ -2,8 +2,9 @@
 // outputs of old packets, outputs whose link is down) and marks for discard a packet left with no
 // output or no route. At the head of every queue it marks a packet whose outputs have since died
 // or become faulty, or that has waited past the head-of-queue lifetime, until alloc dequeues it.
-// Each drop is counted once on this port, a head discard in the cycle it is dequeued, and a
-// packet that every tx of its grant dropped for a dead link one cycle after they drop it.
+// Each drop is counted once on this port, a head discard in the cycle it is dequeued with the
+// discard bit, and a packet that every tx of its grant dropped for a dead link one cycle after
+// they drop it. A marked head that leaves as data is not counted.
 
 `include "gd_assert.svh"
 
@@ -141,14 +142,15 @@ module gd_drop
       end
     end
 
-    // A marked head that leaves is counted from this flop in the next cycle, which keeps the
-    // dequeue out of the cause logic. Its cause stays in mark_cause_q until then, because a new
-    // mark cannot be set in the cycle of the pop.
+    // A marked head discarded by alloc is counted from this flop in the next cycle, which keeps
+    // the dequeue out of the cause logic. Its cause stays in mark_cause_q until then, because a
+    // new mark cannot be set in the cycle of the pop. The mark is judged from registered heads, so
+    // a head can be marked in the cycle its data grant commits, and then it leaves uncounted.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         left_marked_q[q] <= 1'b0;
       end else begin
-        left_marked_q[q] <= popped && mark_q[q];
+        left_marked_q[q] <= popped && deq_i.discard && mark_q[q];
       end
     end
 
@@ -165,7 +167,8 @@ module gd_drop
 
     `GD_ASSERT(a_mark_has_head, mark_q[q] |-> head_i[q].valid)
     `GD_ASSERT(a_hoq_counted,
-               (popped && mark_q[q] && (mark_cause_q[q] == HEAD_HOQ)) |-> ##2 cause_o[CAUSE_HOQ])
+               (popped && deq_i.discard && mark_q[q] && (mark_cause_q[q] == HEAD_HOQ)) |->
+               ##2 cause_o[CAUSE_HOQ])
     `GD_ASSERT(a_left_cause_held, left_marked_q[q] |-> $stable(mark_cause_q[q]))
   end
 

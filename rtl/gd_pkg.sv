@@ -288,8 +288,10 @@ package gd_pkg;
     desc_t desc;
   } qhead_t;
 
+  // A dequeue with discard set leaves the switch without a data grant
   typedef struct packed {
     logic  valid;
+    logic  discard;
     qidx_t q;
   } deq_t;
 

@@ -163,7 +163,7 @@ module tb_voq;
         desc_t d;
         q = candidates[$urandom_range(candidates.size()-1, 0)];
         d = model[q].pop_front();
-        deq <= '{valid: 1'b1, q: qidx_t'(q)};
+        deq <= '{valid: 1'b1, discard: d.discard, q: qidx_t'(q)};
         departs.push_back('{valid: 1'b1, vl: d.vl, bank: d.bank});
       end else if (candidates.size() == 0 && departs.size() == 0) begin
         @(negedge clk);
