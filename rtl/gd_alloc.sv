@@ -20,6 +20,10 @@ module gd_alloc
     input  sl2vl_t                                 sl2vl_i,
     input  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] head_i,
     input  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] next_i,
+    // Only checked here, because the dequeue still leaves in the cycle of the grant
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] third_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq_discard_i,
     input  units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail_i,
     input  pmask_t                                 room_i,
@@ -447,6 +451,10 @@ module gd_alloc
         (accept[i].kind == ACC_DISC) |-> (granted[i].discard || hoq_discard_i[i][deq_o[i].q]))
     `GD_ASSERT(a_data_not_marked, data_grant[i] |-> !hoq_discard_i[i][deq_o[i].q])
     `GD_ASSERT_KNOWN(a_grant_known, grant_o[i].valid)
+
+    for (genvar q = 0; q < NUM_UCQ; q++) begin : g_queue
+      `GD_ASSERT(a_third_behind_next, third_i[i][q].valid |-> next_i[i][q].valid)
+    end
   end
 
 endmodule

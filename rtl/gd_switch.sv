@@ -80,6 +80,7 @@ module gd_switch
   depart_t [NUM_PORTS-1:0] ib_depart;
   qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_head;
   qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_next;
+  qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_third;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] hoq_discard;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] hol_wait;
   vmask_t [NUM_PORTS-1:0] processed;
@@ -187,6 +188,7 @@ module gd_switch
         .depart_i   (ib_depart[p]),
         .head_o     (voq_head[p]),
         .next_o     (voq_next[p]),
+        .third_o    (voq_third[p]),
         .processed_o(processed[p]),
         .tok_ret_o  (tok_ret[p])
     );
@@ -225,6 +227,7 @@ module gd_switch
       .sl2vl_i      (sl2vl),
       .head_i       (voq_head),
       .next_i       (voq_next),
+      .third_i      (voq_third),
       .hoq_discard_i(hoq_discard),
       .avail_i      (tx_avail),
       .room_i       (tx_room),

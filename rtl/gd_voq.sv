@@ -1,6 +1,6 @@
 // Virtual output queues of one input. Every packet is put on one queue (unicast by output and
 // input VL, multicast by input VL, or the discard queue) as a linked list threaded through two
-// arrays indexed by the packet's head cell, while the first two entries of every queue sit in
+// arrays indexed by the packet's head cell, while the first three entries of every queue sit in
 // flops. The input also keeps, per input channel, the count of packets still in the switch for
 // each table bank and the token state from which reconf learns that the channel is processed.
 
@@ -19,10 +19,14 @@ module gd_voq
     input  logic                  swap_i,
     input  rt_t                   rt_i,
     input  hcell_t                hcell_i,
+    // The discard bit is for drop
+    /* verilator lint_off UNUSEDSIGNAL */
     input  deq_t                  deq_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  depart_t               depart_i,
     output qhead_t    [NUM_Q-1:0] head_o,
     output qhead_t    [NUM_Q-1:0] next_o,
+    output qhead_t    [NUM_Q-1:0] third_o,
     output vmask_t                processed_o,
     output vmask_t                tok_ret_o
 );
@@ -157,25 +161,27 @@ module gd_voq
 
   // Queue state
 
-  // Per queue: first two descriptors, the head cell of the third entry and the tail cell. The
+  // Per queue: first three descriptors, the head cell of the fourth entry and the tail cell. The
   // arrays hold every descriptor by head cell and, for every entry with a successor, the
   // successor's head cell.
   qhead_t [ NUM_Q-1:0] head_q;
   qhead_t [ NUM_Q-1:0] head_d;
   qhead_t [ NUM_Q-1:0] next_q;
   qhead_t [ NUM_Q-1:0] next_d;
-  logic   [ NUM_Q-1:0] third_valid_q;
-  logic   [ NUM_Q-1:0] third_valid_d;
-  cell_t  [ NUM_Q-1:0] third_q;
-  cell_t  [ NUM_Q-1:0] third_d;
+  qhead_t [ NUM_Q-1:0] third_q;
+  qhead_t [ NUM_Q-1:0] third_d;
+  logic   [ NUM_Q-1:0] fourth_valid_q;
+  logic   [ NUM_Q-1:0] fourth_valid_d;
+  cell_t  [ NUM_Q-1:0] fourth_q;
+  cell_t  [ NUM_Q-1:0] fourth_d;
   cell_t  [ NUM_Q-1:0] tail_q;
   cell_t  [ NUM_Q-1:0] tail_d;
 
-  // Refill of the queue popped in the previous cycle. The arrays were read at its third entry,
-  // so this cycle the read data are its second descriptor and, when a fourth entry existed, the
-  // head cell of its new third entry. The valid bits in the flops are already right. Note that
-  // head_o always comes from flops and never lags a pop, while next_o of that one queue comes
-  // from the descriptor array's read port for the cycle after the pop.
+  // Refill of the queue popped in the previous cycle. The arrays were read at its fourth entry,
+  // so this cycle the read data are its third descriptor and, when a fifth entry existed, the
+  // head cell of its new fourth entry. The valid bits in the flops are already right. Note that
+  // head_o and next_o always come from flops and never lag a pop, while third_o of that one queue
+  // comes from the descriptor array's read port for the cycle after the pop.
   logic                refill_valid_q;
   qidx_t               refill_q_q;
   cell_t               refill_cell_q;
@@ -187,26 +193,25 @@ module gd_voq
 
   assign refill_desc = desc_t'({refill_cell_q, ram_body});
 
-  // Effective second and third entries. A queue has a fourth entry exactly when its third entry
+  // Effective third and fourth entries. A queue has a fifth entry exactly when its fourth entry
   // is not its tail, which we compare per queue so that deq_i only selects the result.
-  qhead_t [NUM_Q-1:0] next_eff;
-  cell_t  [NUM_Q-1:0] third_eff;
+  qhead_t [NUM_Q-1:0] third_eff;
+  cell_t  [NUM_Q-1:0] fourth_eff;
   logic   [NUM_Q-1:0] more;
   logic   [NUM_Q-1:0] pop;
   logic   [NUM_Q-1:0] push;
-  logic   [NUM_Q-1:0] keep_third;
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_Q; q++) begin
-      next_eff[q]  = next_q[q];
-      third_eff[q] = third_q[q];
+      third_eff[q]  = third_q[q];
+      fourth_eff[q] = fourth_q[q];
       if (refill_valid_q && (refill_q_q == qidx_t'(q))) begin
-        next_eff[q].desc = refill_desc;
+        third_eff[q].desc = refill_desc;
         if (refill_link_q) begin
-          third_eff[q] = ram_link;
+          fourth_eff[q] = ram_link;
         end
       end
-      more[q] = third_eff[q] != tail_q[q];
+      more[q] = fourth_eff[q] != tail_q[q];
       pop[q]  = deq_i.valid && (deq_i.q == qidx_t'(q));
       push[q] = enq_valid && (enq_q == qidx_t'(q));
     end
@@ -216,24 +221,24 @@ module gd_voq
   // the link read data of the previous cycle. This is the path that lets one queue pop every
   // cycle, so it is kept to a one-hot select of flops with the array data added last.
   logic  pop_refill_hit;
-  cell_t pop_third_flop;
-  cell_t pop_third;
+  cell_t pop_fourth_flop;
+  cell_t pop_fourth;
   logic  pop_more;
   logic  refill;
 
   always_comb begin
-    pop_third_flop = '0;
-    pop_more       = 1'b0;
-    refill         = 1'b0;
+    pop_fourth_flop = '0;
+    pop_more        = 1'b0;
+    refill          = 1'b0;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
       if (pop[q]) begin
-        pop_third_flop = pop_third_flop | third_q[q];
-        pop_more       = pop_more | more[q];
-        refill         = refill | third_valid_q[q];
+        pop_fourth_flop = pop_fourth_flop | fourth_q[q];
+        pop_more        = pop_more | more[q];
+        refill          = refill | fourth_valid_q[q];
       end
     end
     pop_refill_hit = refill_valid_q && refill_link_q && (refill_q_q == deq_i.q);
-    pop_third      = pop_refill_hit ? ram_link : pop_third_flop;
+    pop_fourth     = pop_refill_hit ? ram_link : pop_fourth_flop;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,30 +251,30 @@ module gd_voq
       refill_valid_q <= refill;
       if (refill) begin
         refill_q_q    <= deq_i.q;
-        refill_cell_q <= pop_third;
+        refill_cell_q <= pop_fourth;
         refill_link_q <= pop_more;
       end
     end
   end
 
-  // Pop, then push. After a pop with a third entry the new second entry comes from the arrays in
+  // Pop, then push. After a pop with a fourth entry the new third entry comes from the arrays in
   // the next cycle, so the flop values written here for it are placeholders.
   always_comb begin
     for (int unsigned q = 0; q < NUM_Q; q++) begin
       tail_d[q] = tail_q[q];
       if (pop[q]) begin
-        head_d[q]        = next_eff[q];
-        next_d[q]        = next_eff[q];
-        next_d[q].valid  = third_valid_q[q];
-        keep_third[q]    = third_valid_q[q] && more[q];
-        third_valid_d[q] = keep_third[q];
-        third_d[q]       = third_eff[q];
+        head_d[q]         = next_q[q];
+        next_d[q]         = third_eff[q];
+        third_d[q]        = third_eff[q];
+        third_d[q].valid  = fourth_valid_q[q];
+        fourth_valid_d[q] = fourth_valid_q[q] && more[q];
+        fourth_d[q]       = fourth_eff[q];
       end else begin
-        head_d[q]        = head_q[q];
-        next_d[q]        = next_eff[q];
-        keep_third[q]    = third_valid_q[q];
-        third_valid_d[q] = third_valid_q[q];
-        third_d[q]       = third_eff[q];
+        head_d[q]         = head_q[q];
+        next_d[q]         = next_q[q];
+        third_d[q]        = third_eff[q];
+        fourth_valid_d[q] = fourth_valid_q[q];
+        fourth_d[q]       = fourth_eff[q];
       end
 
       if (push[q]) begin
@@ -280,9 +285,12 @@ module gd_voq
         end else if (!next_d[q].valid) begin
           next_d[q].valid = 1'b1;
           next_d[q].desc  = enq_desc;
-        end else if (!third_valid_d[q]) begin
-          third_valid_d[q] = 1'b1;
-          third_d[q]       = enq_desc.hcell;
+        end else if (!third_d[q].valid) begin
+          third_d[q].valid = 1'b1;
+          third_d[q].desc  = enq_desc;
+        end else if (!fourth_valid_d[q]) begin
+          fourth_valid_d[q] = 1'b1;
+          fourth_d[q]       = enq_desc.hcell;
         end
       end
     end
@@ -290,28 +298,31 @@ module gd_voq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q        <= '0;
-      next_q        <= '0;
-      third_valid_q <= '0;
+      head_q         <= '0;
+      next_q         <= '0;
+      third_q        <= '0;
+      fourth_valid_q <= '0;
     end else begin
-      head_q        <= head_d;
-      next_q        <= next_d;
-      third_valid_q <= third_valid_d;
+      head_q         <= head_d;
+      next_q         <= next_d;
+      third_q        <= third_d;
+      fourth_valid_q <= fourth_valid_d;
     end
   end
 
   // Cell pointers are used only while the matching valid bit is set
   always_ff @(posedge clk_i) begin
-    third_q <= third_d;
-    tail_q  <= tail_d;
+    fourth_q <= fourth_d;
+    tail_q   <= tail_d;
   end
 
-  assign head_o = head_q;
-  assign next_o = next_eff;
+  assign head_o  = head_q;
+  assign next_o  = next_q;
+  assign third_o = third_eff;
 
-  // Descriptor and link arrays, written at every push. A push behind a third entry also links
+  // Descriptor and link arrays, written at every push. A push behind a fourth entry also links
   // the old tail to the new packet. We do that even when a pop in the same cycle leaves the new
-  // packet as the third entry in flops, because the link is true and never read then, and the
+  // packet as the fourth entry in flops, because the link is true and never read then, and the
   // write enable stays off the dequeue path.
   logic  link_we;
   cell_t link_waddr;
@@ -321,7 +332,7 @@ module gd_voq
     link_waddr = '0;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
       if (push[q]) begin
-        link_we    = link_we | third_valid_q[q];
+        link_we    = link_we | fourth_valid_q[q];
         link_waddr = link_waddr | tail_q[q];
       end
     end
@@ -334,7 +345,7 @@ module gd_voq
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (refill),
-      .raddr_i(pop_third),
+      .raddr_i(pop_fourth),
       .rdata_o(ram_body),
       .we_i   (enq_valid),
       .waddr_i(enq_desc.hcell),
@@ -348,7 +359,7 @@ module gd_voq
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (refill),
-      .raddr_i(pop_third),
+      .raddr_i(pop_fourth),
       .rdata_o(ram_link),
       .we_i   (link_we),
       .waddr_i(link_waddr),
@@ -497,7 +508,8 @@ module gd_voq
 
   for (genvar q = 0; q < NUM_Q; q++) begin : g_queue_check
     `GD_ASSERT(a_next_needs_head, next_q[q].valid |-> head_q[q].valid)
-    `GD_ASSERT(a_third_needs_next, third_valid_q[q] |-> next_q[q].valid)
+    `GD_ASSERT(a_third_needs_next, third_q[q].valid |-> next_q[q].valid)
+    `GD_ASSERT(a_fourth_needs_third, fourth_valid_q[q] |-> third_q[q].valid)
   end
 
   `GD_COVER(c_pop_same_queue_back_to_back, refill && pop_refill_hit)

@@ -19,6 +19,7 @@ module tb_alloc;
   sl2vl_t                                 sl2vl;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] head;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] next;
+  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] third;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq;
   units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
   pmask_t                                 room;
@@ -45,6 +46,7 @@ module tb_alloc;
       .sl2vl_i      (sl2vl),
       .head_i       (head),
       .next_i       (next),
+      .third_i      (third),
       .hoq_discard_i(hoq),
       .avail_i      (avail),
       .room_i       (room),
@@ -73,6 +75,7 @@ module tb_alloc;
     sl2vl <= env.sl2vl;
     head <= env.now.head;
     next <= env.now.next;
+    third <= env.now.third;
     hoq <= env.now.hoq;
     avail <= env.now.avail;
     room <= env.now.room;

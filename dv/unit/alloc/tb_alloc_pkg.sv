@@ -102,6 +102,7 @@ package tb_alloc_pkg;
   typedef struct packed {
     qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   head;
     qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   next;
+    qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   third;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     hoq;
     units_t [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
     pmask_t                              room;
@@ -204,6 +205,7 @@ package tb_alloc_pkg;
         for (int unsigned q = 0; q < NUM_Q; q++) begin
           now.head[i][q] = '0;
           now.next[i][q] = '0;
+          now.third[i][q] = '0;
           now.hoq[i][q]  = 1'b0;
         end
       end
@@ -418,6 +420,11 @@ package tb_alloc_pkg;
           if (queue[i][q].size() > 1) begin
             now.next[i][q].valid = 1'b1;
             now.next[i][q].desc  = queue[i][q][1];
+          end
+          now.third[i][q] = '0;
+          if (queue[i][q].size() > 2) begin
+            now.third[i][q].valid = 1'b1;
+            now.third[i][q].desc  = queue[i][q][2];
           end
           now.hoq[i][q] = flagged[i][q];
         end

@@ -18,6 +18,7 @@ module tb_voq;
   depart_t depart;
   qhead_t [NUM_Q-1:0] head;
   qhead_t [NUM_Q-1:0] next;
+  qhead_t [NUM_Q-1:0] third;
   vmask_t processed;
   vmask_t tok_ret;
 
@@ -33,6 +34,7 @@ module tb_voq;
       .depart_i   (depart),
       .head_o     (head),
       .next_o     (next),
+      .third_o    (third),
       .processed_o(processed),
       .tok_ret_o  (tok_ret)
   );
@@ -140,6 +142,18 @@ module tb_voq;
       end else begin
         check(head[q].valid === 1'b1 && head[q].desc === model[q][0], $sformatf(
               "queue %0d head %p, expected %p", q, head[q], model[q][0]));
+      end
+      if (model[q].size() < 2) begin
+        check(next[q].valid === 1'b0, $sformatf("queue %0d shows a second entry", q));
+      end else begin
+        check(next[q].valid === 1'b1 && next[q].desc === model[q][1], $sformatf(
+              "queue %0d second entry %p, expected %p", q, next[q], model[q][1]));
+      end
+      if (model[q].size() < 3) begin
+        check(third[q].valid === 1'b0, $sformatf("queue %0d shows a third entry", q));
+      end else begin
+        check(third[q].valid === 1'b1 && third[q].desc === model[q][2], $sformatf(
+              "queue %0d third entry %p, expected %p", q, third[q], model[q][2]));
       end
     end
   endfunction
