@@ -451,12 +451,24 @@ debit a cycle later from a register. An input and its outputs are held from the 
 ``done_i`` and are free for the matching of that same cycle, so an output changes source without an
 idle cycle. When the queue picked for an output was granted in the cycle before and has no second
 entry ready, the head of another queue of the same input stands in. There is no pending grant
-register, no third entry, no ``refused_q`` and no late check on ``done_i``, and none is needed in
-this timing, because an output frees in the cycle of ``done_i`` and its round robin then passes
-over the input that just had it. The multicast reservation already reads registered readiness and
-the registered dequeue, as R does, so it takes and lets go of its outputs a cycle later than the
-rest of the allocator sees them. The review cases A1, A2 and A4, DR12 and DR13 run in the
-allocator unit test against the bounds given there, and pass.
+register, no ``refused_q`` and no late check on ``done_i``, and none is needed in this timing,
+because an output frees in the cycle of ``done_i`` and its round robin then passes over the input
+that just had it. The multicast reservation already reads registered readiness and the registered
+dequeue, as R does, so it takes and lets go of its outputs a cycle later than the rest of the
+allocator sees them. The review cases A1, A2 and A4, DR12 and DR13 run in the allocator unit test
+against the bounds given there, and pass.
+
+Two pieces of the new design are in place. voq keeps the first three entries of every queue in
+flops and shows the third on ``third_i``, refilled from the descriptor array in the cycle after a
+pop, as the second entry was before. The voq unit test checks the head, second and third entry of
+every queue against its model in every cycle. The allocator only checks that a third entry never
+shows without a second, because its dequeue still leaves in the cycle of the grant and the
+judgement never needs a queue's third entry. The third entry costs voq 6,713 flops per input.
+Built alone with the unit target of ``make synth`` (``build/synth/gd_voq/netlist.v``), voq
+grows from 12,913 to 16,874 square micrometres of cells, and its worst slack falls from +369.2 ps
+to +273.6 ps, on a path from ``rt_i`` into the second-entry flops in both builds. ``deq_o`` carries the ``discard`` bit, set for a
+grant from the discard slot, and drop counts a head discard only on a dequeue with that bit. In
+the current timing a marked head is never granted as data, so the counts are the same as before.
 
 =============================================  ===========================  ====================
 Measurement (``make test``)                    Result                       Target
@@ -470,8 +482,11 @@ Measurement (``make test``)                    Result                       Targ
 
 With two rounds, before the reservation read registered inputs, ``gd_alloc`` missed by 1957.6 ps
 from ``done_i`` and by 1653.9 ps between its registers, both on paths through the rounds and the
-dequeue into the reservation state. The current RTL has not been synthesized, so the figures under
-Timing below are otherwise of the one-round build.
+dequeue into the reservation state. The current RTL, built alone with the unit target of
+``make synth`` (``build/synth/gd_alloc/netlist.v``), misses by 1931.4 ps from ``done_i`` and by
+1564.1 ps between registers, from the registered dequeue that the reservation reads. Both paths
+now end in a turn register of the VL choice rather than in the reservation state. The build has 134,358 square micrometres of cells. The
+figures under Timing below are otherwise of the one-round build.
 
 Timing
 ------

@@ -68,12 +68,14 @@ Missed targets
 * Unit by unit, with the switch's port budgets on every port, the allocator misses by 1019 ps from
   ``done_i`` and by 809 ps between its own registers, tx by 929 ps from ``link_up_i`` into its
   FIFO count, and reconf by 104 ps from ``start_i`` into the done counter. voq, ibuf and drop meet
-  with 472, 117 and 216 ps to spare. The allocator figures are of its build with one round. With
+  with 472, 117 and 216 ps to spare. With its third entry in flops voq meets with 273.6 ps to
+  spare, against 369.2 ps for the build before it (``make synth``, gd_voq alone). The allocator figures are of its build with one round. With
   two rounds in one cycle, and the reservation still reading the live readiness and dequeue, it
   missed by 1957.6 ps from ``done_i`` and by 1653.9 ps between its registers, both through the
   rounds and the dequeue into the reservation state (``make synth``, gd_alloc alone, 134,050
-  square micrometres). The reservation now reads registered readiness and dequeues, which cuts
-  both paths, but that build has not been synthesized.
+  square micrometres). The reservation now reads registered readiness and dequeues. That build
+  misses by 1931.4 ps from ``done_i`` and by 1564.1 ps between its registers, both into the turn
+  registers of the VL choice (``make synth``, gd_alloc alone, 134,358 square micrometres).
 * The tx and reconf figures above are from the token insertion before the rework, and the merged
   tx and reconf have not been synthesized. A unit run of the rework alone, before the port budgets
   were added, gave 463 ps to spare in reconf and a miss of 120 ps in tx from ``link_up_i`` into the
