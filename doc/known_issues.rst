@@ -19,7 +19,10 @@ Failing tests
   each of their outputs granted about 50 packets of the head's own output VL to other inputs, and
   two thirds of these heads got none of them, although their own input took about 16 grants from
   the same output on other VLs. The allocator's round robin therefore does not reach every
-  eligible head of a VL within the lifetime while the backlog drains.
+  eligible head of a VL within the lifetime while the backlog drains. With seed 1 the run drops
+  114 heads as HOQ on 15 ports. A build in which every output kept one grant pointer per VL, moved
+  only by grants on that VL, dropped 112, so the sharing of the output pointer across VLs is not
+  the cause, and that build was not kept.
 * ``top_token_overtake_net`` and ``top_token_mid_packet_net``: the token of port 2 on VL 1 leaves
   2 cycles before the last old packet of its dependent input leaves on port 3, and the test asks
   for a delay of 0 to 16 cycles against that tail. The specification lets a token go once no flit
