@@ -1,7 +1,7 @@
 // Judges every queue head of one input, and the entry behind it, against credit, token gate and
-// link state. Each entry takes its output VL from the SL-to-VL map of the bank it was routed with.
-// A head on the discard queue or flagged by drop goes to the discard slot instead. A multicast
-// head leaves out the outputs whose link is down and, when it is old, the faulty ones.
+// link state. The queue committed in the cycle before is judged one entry further on, since voq
+// pops it only now. Each entry takes its output VL from the SL-to-VL map of the bank it was routed
+// with, and a head on the discard queue or marked by drop goes to the discard slot instead.
 
 `include "gd_assert.svh"
 
@@ -11,33 +11,38 @@ module gd_alloc_elig
 (
     // Clock and reset serve the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     cur_bank_i,
-    input  pmask_t                   faulty_i,
-    input  sl2vl_t                   sl2vl_i,
-    input  chmask_t                  tok_gate_i,
-    input  pmask_t                   out_up_i,
-    input  avail_map_t               avail_i,
-    input  qhead_t     [  NUM_Q-1:0] head_i,
-    // Second entries matter for unicast queues only
+    input  logic                    cur_bank_i,
+    input  pmask_t                  faulty_i,
+    input  sl2vl_t                  sl2vl_i,
+    input  chmask_t                 tok_gate_i,
+    input  pmask_t                  out_up_i,
+    input  seen_map_t               credit_i,
+    input  qhead_t    [  NUM_Q-1:0] head_i,
+    // Second and third entries matter for unicast queues only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qhead_t     [  NUM_Q-1:0] next_i,
-    input  logic       [  NUM_Q-1:0] hoq_discard_i,
+    input  qhead_t    [  NUM_Q-1:0] next_i,
+    input  qhead_t    [  NUM_Q-1:0] third_i,
+    input  logic      [  NUM_Q-1:0] hoq_discard_i,
+    // A discard pops its queue like any other commit
+    input  deq_t                    deq_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output uc_eval_t   [NUM_UCQ-1:0] uc_head_o,
-    output uc_eval_t   [NUM_UCQ-1:0] uc_next_o,
-    output mc_eval_t   [NUM_VLS-1:0] mc_head_o,
-    output disc_req_t                disc_o,
-    output logic       [  NUM_Q-1:0] wait_o
+    output uc_eval_t  [NUM_UCQ-1:0] uc_head_o,
+    output uc_eval_t  [NUM_UCQ-1:0] uc_next_o,
+    output mc_eval_t  [NUM_VLS-1:0] mc_head_o,
+    output disc_req_t               disc_o,
+    output logic      [  NUM_Q-1:0] wait_o
 );
 
   typedef logic [VL_SPAN-1:0] gate_row_t;
   typedef vl_t [1:0][NUM_SLS-1:0] map_t;
+  typedef logic [NUM_Q-1:0] qmask_t;
 
   gate_row_t [NUM_PORTS-1:0] gate;
   map_t      [NUM_PORTS-1:0] map;
+  qmask_t                    popped;
 
   // Gate and SL-to-VL map sliced per output, so that each lookup sees only its own 32 entries
   always_comb begin
@@ -49,16 +54,22 @@ module gd_alloc_elig
     end
   end
 
-  function automatic uc_eval_t judge(len_t length, logic valid, logic bank, vl_t outvl,
-                                     gate_row_t gate_row, avail_t [VL_SPAN-1:0] avail_row,
-                                     logic cur_bank);
+  // Queue committed in the cycle before
+  always_comb begin
+    popped = '0;
+    popped[deq_i.q] = deq_i.valid;
+  end
+
+  function automatic uc_eval_t judge(units_t ahead, len_t length, logic valid, logic bank,
+                                     vl_t outvl, gate_row_t gate_row,
+                                     seen_t [VL_SPAN-1:0] credit_row, logic cur_bank);
     uc_eval_t result;
     units_t   charge;
-    charge = pkt_units(length);
+    charge = ahead + pkt_units(length);
     result.outvl = outvl;
     result.ready = valid && (bank == cur_bank || gate_row[outvl]);
-    result.fit = charge <= units_t'(avail_row[outvl]);
-    result.fit_after = charge + units_t'(CELL_UNITS) <= units_t'(avail_row[outvl]);
+    result.fit = charge <= units_t'(credit_row[outvl]);
+    result.fit_after = charge + units_t'(CELL_UNITS) <= units_t'(credit_row[outvl]);
     return result;
   endfunction
 
@@ -68,69 +79,84 @@ module gd_alloc_elig
       localparam int unsigned Q = o * NUM_VLS + v;
       // Cell, input VL and mask follow from the queue itself
       /* verilator lint_off UNUSEDSIGNAL */
-      desc_t head_desc;
-      desc_t next_desc;
+      qhead_t head;
+      qhead_t next;
+      logic   marked;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign head_desc = head_i[Q].desc;
-      assign next_desc = next_i[Q].desc;
+
+      // A mark belongs to the live head, which leaves when the queue was committed
+      assign head = popped[Q] ? next_i[Q] : head_i[Q];
+      assign next = popped[Q] ? third_i[Q] : next_i[Q];
+      assign marked = !popped[Q] && hoq_discard_i[Q];
+
       assign uc_head_o[Q] = judge(
-          head_desc.length,
-          head_i[Q].valid && !hoq_discard_i[Q] && !head_desc.discard,
-          head_desc.bank,
-          map[o][head_desc.bank][head_desc.sl],
+          '0,
+          head.desc.length,
+          head.valid && !marked && !head.desc.discard,
+          head.desc.bank,
+          map[o][head.desc.bank][head.desc.sl],
           gate[o],
-          avail_i[o],
+          credit_i[o],
           cur_bank_i
       );
       assign uc_next_o[Q] = judge(
-          next_desc.length,
-          next_i[Q].valid && !next_desc.discard,
-          next_desc.bank,
-          map[o][next_desc.bank][next_desc.sl],
+          pkt_units(
+              head.desc.length
+          ),
+          next.desc.length,
+          next.valid && !next.desc.discard,
+          next.desc.bank,
+          map[o][next.desc.bank][next.desc.sl],
           gate[o],
-          avail_i[o],
+          credit_i[o],
           cur_bank_i
       );
       assign wait_o[Q] = uc_head_o[Q].ready;
 
-      `GD_ASSERT(
-          a_ready_head_valid,
-          uc_head_o[Q].ready |-> (head_i[Q].valid && !hoq_discard_i[Q] && !head_desc.discard))
+      `GD_ASSERT(a_ready_head_valid,
+                 uc_head_o[Q].ready |-> (head.valid && !marked && !head.desc.discard))
       `GD_ASSERT(a_fit_after_implies_fit, uc_head_o[Q].fit_after |-> uc_head_o[Q].fit)
+      `GD_ASSERT(a_third_behind_next, third_i[Q].valid |-> next_i[Q].valid)
     end
   end
 
-  // Multicast queues, judged on every output of the mask
+  // Multicast queues, judged on every output of the mask, and not in the cycle after a commit
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_mc
     localparam int unsigned Q = MCQ_BASE + v;
     /* verilator lint_off UNUSEDSIGNAL */
-    desc_t    desc;
+    desc_t                    desc;
     /* verilator lint_on UNUSEDSIGNAL */
     uc_eval_t [NUM_PORTS-1:0] per_out;
-    pmask_t   ready_out;
-    pmask_t   fit_out;
-    pmask_t   gated_out;
-    pmask_t   copies;
+    pmask_t                   ready_out;
+    pmask_t                   fit_out;
+    pmask_t                   gated_out;
+    pmask_t                   copies;
+    logic                     live;
 
     assign desc   = head_i[Q].desc;
     assign copies = desc.mask & out_up_i & ((desc.bank == cur_bank_i) ? ~faulty_i : '1);
+    assign live   = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard && (copies != '0);
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       assign per_out[o] = judge(
-          desc.length, 1'b1, desc.bank, map[o][desc.bank][desc.sl], gate[o], avail_i[o], cur_bank_i
+          '0,
+          desc.length,
+          1'b1,
+          desc.bank,
+          map[o][desc.bank][desc.sl],
+          gate[o],
+          credit_i[o],
+          cur_bank_i
       );
       assign ready_out[o] = per_out[o].ready;
       assign fit_out[o] = per_out[o].fit;
       assign gated_out[o] = per_out[o].ready;
       assign mc_head_o[v].outvl[o] = per_out[o].outvl;
-      assign mc_head_o[v].fit_after[o] = per_out[o].fit_after;
     end
 
     assign mc_head_o[v].mask = copies;
-    assign mc_head_o[v].ready = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard &&
-        (copies != '0) && ((copies & ~(ready_out & fit_out)) == '0);
-    assign wait_o[Q] = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard &&
-        (copies != '0) && ((copies & ~gated_out) == '0);
+    assign mc_head_o[v].ready = live && !popped[Q] && ((copies & ~(ready_out & fit_out)) == '0);
+    assign wait_o[Q] = live && ((copies & ~gated_out) == '0);
 
     // A ready multicast copies only to live outputs of its own mask
     `GD_ASSERT(a_mc_copies_in_mask,
@@ -138,23 +164,23 @@ module gd_alloc_elig
                                        (mc_head_o[v].mask & ~(desc.mask & out_up_i)) == '0))
   end
 
-  // Discard slot: the discard queue first, then the lowest flagged head
+  // Discard slot: the discard queue first, then the lowest marked head, never the queue committed
+  // in the cycle before
   assign wait_o[DISCQ] = 1'b0;
-
-  typedef logic [NUM_Q-1:0] qmask_t;
 
   qmask_t flagged;
   qmask_t lowest;
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_Q; q++) begin
-      flagged[q] = head_i[q].valid && (hoq_discard_i[q] || q == DISCQ);
+      flagged[q] = head_i[q].valid && hoq_discard_i[q];
     end
     flagged[DISCQ] = head_i[DISCQ].valid;
+    flagged = flagged & ~popped;
     lowest = flagged & (~flagged + qmask_t'(1'b1));
     disc_o = '0;
     disc_o.valid = flagged != '0;
-    if (head_i[DISCQ].valid) begin
+    if (flagged[DISCQ]) begin
       disc_o.q = qidx_t'(DISCQ);
     end else begin
       for (int unsigned q = 0; q < NUM_Q; q++) begin
@@ -166,5 +192,6 @@ module gd_alloc_elig
   `GD_ASSERT(a_discard_pick_valid, disc_o.valid |-> head_i[disc_o.q].valid)
   `GD_ASSERT(a_discard_pick_marked,
              disc_o.valid |-> (disc_o.q == qidx_t'(DISCQ) || hoq_discard_i[disc_o.q]))
+  `GD_ASSERT(a_discard_not_popped, disc_o.valid |-> !popped[disc_o.q])
 
 endmodule

@@ -1,113 +1,161 @@
-// Holds on inputs and outputs between a grant and the end of its packet. A data packet of any
-// length holds its input and outputs until done_i, and a discard holds only its input. done_i frees
-// them for the matching of the same cycle, so a queue of one-cell packets can be granted every
-// cycle while the read engine stays free to delay an issue.
+// Hold state of every input and output. A commit waits in the input's pending grant register until
+// the read engine is idle or ends its packet, and then becomes the packet in service. The rounds
+// read only these registers, and done_i reaches the commit through the late checks alone, so an
+// output changes source with one idle cycle.
 
 `include "gd_assert.svh"
 
 module gd_alloc_hold
   import gd_pkg::*;
-  import gd_alloc_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  accept_t [NUM_PORTS-1:0] accept_i,
-    input  logic    [NUM_PORTS-1:0] done_i,
-    output pmask_t                  in_free_o,
-    output pmask_t                  out_free_o,
-    output pmask_t                  out_last_o,
-    output pmask_t                  busy_o,
-    output deq_t    [NUM_PORTS-1:0] last_deq_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  grant_t [NUM_PORTS-1:0] commit_i,
+    input  pmask_t [NUM_PORTS-1:0] want_i,
+    input  logic   [NUM_PORTS-1:0] done_i,
+    output grant_t [NUM_PORTS-1:0] grant_o,
+    output pmask_t                 in_offer_o,
+    output pmask_t [NUM_PORTS-1:0] out_offer_o,
+    output pmask_t                 in_late_o,
+    output pmask_t [NUM_PORTS-1:0] out_late_o,
+    output pmask_t                 busy_o
 );
 
-  pmask_t                 in_hold_q;
-  pmask_t                 in_hold_d;
-  pmask_t [NUM_PORTS-1:0] conn_q;
-  pmask_t [NUM_PORTS-1:0] conn_d;
-  pmask_t                 out_hold_q;
-  pmask_t                 out_hold_d;
-  pmask_t                 out_last_q;
-  pmask_t                 out_last_d;
-  deq_t   [NUM_PORTS-1:0] last_deq_q;
-  deq_t   [NUM_PORTS-1:0] last_deq_d;
+  grant_t [NUM_PORTS-1:0] pend_q;
+  grant_t [NUM_PORTS-1:0] pend_d;
+  pmask_t                 busy_q;
+  pmask_t                 busy_d;
+  pmask_t [NUM_PORTS-1:0] serv_mask_q;
+  pmask_t [NUM_PORTS-1:0] serv_mask_d;
+  flits_t [NUM_PORTS-1:0] left_q;
+  flits_t [NUM_PORTS-1:0] left_d;
+  pmask_t                 refused_q;
+  pmask_t                 refused_d;
 
-  pmask_t                 in_ending;
-  pmask_t                 out_ending;
+  pmask_t                 take;
+  pmask_t                 out_free;
+  pmask_t                 serv_end;
 
-  // Connections ending in this cycle
+  // Pending grant and packet in service
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    assign take[i] = pend_q[i].valid && (!busy_q[i] || done_i[i]);
+    assign serv_end[i] = busy_q[i] && (left_q[i] == '0);
+
+    always_comb begin
+      grant_o[i] = pend_q[i];
+      grant_o[i].valid = take[i];
+    end
+
+    always_comb begin
+      pend_d[i] = pend_q[i];
+      busy_d[i] = busy_q[i];
+      serv_mask_d[i] = serv_mask_q[i];
+      left_d[i] = (left_q[i] != '0) ? left_q[i] - flits_t'(1) : '0;
+      if (done_i[i]) begin
+        busy_d[i] = 1'b0;
+        serv_mask_d[i] = '0;
+      end
+      if (take[i]) begin
+        busy_d[i] = 1'b1;
+        serv_mask_d[i] = pend_q[i].discard ? '0 : pend_q[i].mask;
+        left_d[i] = pend_q[i].discard ? '0 : pkt_flits(pend_q[i].length) - flits_t'(1);
+        pend_d[i] = '0;
+      end
+      if (commit_i[i].valid) begin
+        pend_d[i] = commit_i[i];
+      end
+    end
+
+    // An input is offered when a commit cannot find its pending slot taken for good
+    assign in_offer_o[i] = !pend_q[i].valid || !busy_q[i] || serv_end[i];
+    assign in_late_o[i]  = pend_q[i].valid && busy_q[i] && !done_i[i];
+  end
+
+  // Output holders
+  pmask_t [NUM_PORTS-1:0] pend_col;
+  pmask_t [NUM_PORTS-1:0] serv_col;
+  pmask_t [NUM_PORTS-1:0] hard_col;
+  pmask_t [NUM_PORTS-1:0] open_col;
+  pmask_t                 blocked;
+  pmask_t                 new_source;
+
   always_comb begin
-    out_ending = '0;
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      in_ending[i] = in_hold_q[i] && done_i[i];
-      out_ending |= in_ending[i] ? conn_q[i] : '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        pend_col[o][i] = pend_q[i].valid && pend_q[i].mask[o];
+        serv_col[o][i] = serv_mask_q[i][o];
+        hard_col[o][i] = pend_col[o][i] || (serv_col[o][i] && !serv_end[i]);
+        open_col[o][i] = serv_col[o][i] && !done_i[i];
+      end
+      out_free[o] = (pend_col[o] == '0) && (serv_col[o] == '0);
+    end
+  end
+
+  // Offers and late checks per input and output. An input's own packets never collide with its
+  // next one, and a packet in service at its last flit gives way once done_i confirms it.
+  pmask_t [NUM_PORTS-1:0] own;
+  pmask_t [NUM_PORTS-1:0] kept_out;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        pmask_t others;
+        others = ~(pmask_t'(1) << j);
+        own[j][o] = pend_col[o][j] || serv_col[o][j];
+        kept_out[j][o] = (hard_col[o] & others) != '0;
+        out_offer_o[j][o] = !kept_out[j][o] && !(refused_q[o] && own[j][o]);
+        out_late_o[j][o] = (open_col[o] & others) != '0;
+      end
     end
   end
 
   always_comb begin
-    pmask_t taken;
-    taken = '0;
-    out_last_d = '0;
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      logic data;
-      logic held;
-      data = (accept_i[i].kind == ACC_UC) || (accept_i[i].kind == ACC_MC);
-      held = (accept_i[i].kind == ACC_DISC) || data;
-      in_hold_d[i] = in_hold_q[i];
-      conn_d[i] = conn_q[i];
-      if (in_ending[i]) begin
-        in_hold_d[i] = 1'b0;
-        conn_d[i] = '0;
-      end
-      if (held) begin
-        in_hold_d[i] = 1'b1;
-        conn_d[i] = data ? accept_i[i].mask : '0;
-        taken |= conn_d[i];
-      end
-      if (data) begin
-        out_last_d |= accept_i[i].mask;
-      end
-      last_deq_d[i].valid = accept_i[i].kind != ACC_NONE;
-      last_deq_d[i].discard = accept_i[i].kind == ACC_DISC;
-      last_deq_d[i].q = accept_i[i].q;
+    blocked = '0;
+    new_source = '0;
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      blocked |= want_i[j] & kept_out[j] & {NUM_PORTS{in_offer_o[j]}};
+      new_source |= commit_i[j].valid ? (commit_i[j].mask & ~own[j]) : '0;
     end
-    out_hold_d = (out_hold_q & ~out_ending) | taken;
   end
+
+  // A stream from one input gives way once another input's request is kept out by the hold
+  assign refused_d = blocked | (refused_q & ~new_source);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_hold_q <= '0;
-      conn_q <= '0;
-      out_hold_q <= '0;
-      out_last_q <= '0;
-      last_deq_q <= '0;
+      pend_q <= '0;
+      busy_q <= '0;
+      serv_mask_q <= '0;
+      left_q <= '0;
+      refused_q <= '0;
     end else begin
-      in_hold_q <= in_hold_d;
-      conn_q <= conn_d;
-      out_hold_q <= out_hold_d;
-      out_last_q <= out_last_d;
-      last_deq_q <= last_deq_d;
+      pend_q <= pend_d;
+      busy_q <= busy_d;
+      serv_mask_q <= serv_mask_d;
+      left_q <= left_d;
+      refused_q <= refused_d;
     end
   end
 
-  assign in_free_o = ~in_hold_q | in_ending;
-  assign out_free_o = ~out_hold_q | out_ending;
-  assign out_last_o = out_last_q;
-  assign busy_o = out_hold_q | out_last_q;
-  assign last_deq_o = last_deq_q;
+  always_comb begin
+    busy_o = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      busy_o[o] = !out_free[o];
+    end
+  end
 
-  // A done belongs to a held packet
+  // A done ends a packet in service, and a commit never overwrites a grant that is not taken
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
-    `GD_ASSERT(a_done_expected, done_i[i] |-> in_hold_q[i])
-    `GD_ASSERT(a_no_grant_on_held_input, (accept_i[i].kind != ACC_NONE) |-> in_free_o[i])
-    `GD_ASSERT(a_no_grant_on_held_output, ((accept_i[i].mask & ~out_free_o) == '0))
+    `GD_ASSERT(a_done_expected, done_i[i] |-> busy_q[i])
+    `GD_ASSERT(a_no_commit_over_pending, commit_i[i].valid |-> (!pend_q[i].valid || take[i]))
+    `GD_ASSERT(a_discard_without_outputs,
+               (pend_q[i].valid && pend_q[i].discard) |-> (pend_q[i].mask == '0))
   end
 
-  // Outputs held by one input at a time
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_owner
-    for (genvar j = i + 1; j < NUM_PORTS; j++) begin : g_other
-      `GD_ASSERT(a_output_single_owner, ((conn_q[i] & conn_q[j]) == '0))
-    end
-    `GD_ASSERT(a_conn_matches_hold, ((conn_q[i] & ~out_hold_q) == '0))
+  // Two inputs hold one output only while the older packet ends
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_owner
+    `GD_ASSERT(a_one_pending_per_output, $onehot0(pend_col[o]))
+    `GD_ASSERT(a_one_served_per_output, $onehot0(serv_col[o]))
   end
 
 endmodule

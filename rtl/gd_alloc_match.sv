@@ -1,9 +1,8 @@
-// The one-cycle matching loop. Each output grants one requesting input round robin, and each
-// input accepts a multicast only when every output of its mask granted it, otherwise one unicast
-// grant round robin. A queue granted in the previous cycle requests with its second entry, and an
-// output granted in the previous cycle needs room for one more cell of credit. When that queue has
-// no second entry ready, the head of the request's stand-in queue is offered instead. An output
-// takes a request off its chosen VL only when no request on that VL reaches it.
+// First and second rounds (M1 and M2) with their late checks and the commit. M1 runs on the newest
+// requests and steps past the commit of the cycle before, on the same queue with the next entry
+// and on another queue of the same input only behind a one-cell packet. M2 runs on the requests of
+// the allocation before, over ports with no commit in the last two cycles, and its accepts commit
+// only where M1's accepts and discard slot leave their input and outputs alone.
 
 `include "gd_assert.svh"
 
@@ -13,174 +12,251 @@ module gd_alloc_match
 (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
+    // Newest requests, for M1
     input  uc_req_t   [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_req_i,
     input  mc_req_t   [NUM_PORTS-1:0]                mc_req_i,
     input  disc_req_t [NUM_PORTS-1:0]                disc_req_i,
-    input  pmask_t    [NUM_PORTS-1:0]                uc_stop_i,
-    input  pmask_t                                   mc_stop_i,
-    input  mc_res_t                                  res_i,
-    input  pmask_t                                   in_free_i,
-    input  pmask_t                                   out_open_i,
-    input  pmask_t                                   out_last_i,
+    // Requests of the allocation before, for M2
+    input  uc_req_t   [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_old_i,
+    input  mc_req_t   [NUM_PORTS-1:0]                mc_old_i,
+    // Commits of the cycle before and of the one before that
     input  deq_t      [NUM_PORTS-1:0]                last_deq_i,
-    output accept_t   [NUM_PORTS-1:0]                accept_o,
-    output vl_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_outvl_o,
-    output vl_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_qvl_o
+    input  pmask_t    [NUM_PORTS-1:0]                last_mask_i,
+    input  pmask_t                                   last_one_i,
+    input  pmask_t                                   old_in_busy_i,
+    input  pmask_t                                   old_out_busy_i,
+    input  pmask_t    [NUM_PORTS-1:0]                old_killed_i,
+    input  mc_res_t                                  res_i,
+    // Hold state and live checks
+    input  pmask_t                                   in_offer_i,
+    input  pmask_t    [NUM_PORTS-1:0]                out_offer_i,
+    input  pmask_t                                   in_late_i,
+    input  pmask_t    [NUM_PORTS-1:0]                out_late_i,
+    input  pmask_t                                   out_open_i,
+    input  pmask_t                                   out_up_i,
+    input  logic      [NUM_PORTS-1:0][    NUM_Q-1:0] hoq_discard_i,
+    output pmask_t    [NUM_PORTS-1:0]                want_o,
+    output accept_t   [NUM_PORTS-1:0]                commit_o,
+    output pmask_t                                   use_next_o,
+    output pmask_t    [NUM_PORTS-1:0]                killed_o,
+    output vl_t       [NUM_PORTS-1:0]                outvl_o
 );
 
   typedef logic [PORT_W-1:0] ptr_t;
 
-  ptr_t   [NUM_PORTS-1:0] out_ptr_q;
-  ptr_t   [NUM_PORTS-1:0] out_ptr_d;
-  ptr_t   [NUM_PORTS-1:0] in_ptr_q;
-  ptr_t   [NUM_PORTS-1:0] in_ptr_d;
+  ptr_t   [NUM_PORTS-1:0]                out_ptr_q;
+  ptr_t   [NUM_PORTS-1:0]                out_ptr_d;
+  ptr_t   [NUM_PORTS-1:0]                in_ptr_q;
+  ptr_t   [NUM_PORTS-1:0]                in_ptr_d;
 
-  pmask_t [NUM_PORTS-1:0] uc_live;
-  pmask_t [NUM_PORTS-1:0] uc_chosen;
-  pmask_t                 mc_live;
-  pmask_t                 disc_live;
+  // M1 requests after the bypass
+  pmask_t [NUM_PORTS-1:0]                uc_want;
+  pmask_t [NUM_PORTS-1:0]                uc_live1;
+  pmask_t [NUM_PORTS-1:0]                uc_chosen1;
+  pmask_t [NUM_PORTS-1:0]                repeat1;
+  vl_t    [NUM_PORTS-1:0][NUM_PORTS-1:0] outvl1;
+  pmask_t                                mc_live1;
+  pmask_t [NUM_PORTS-1:0]                mc_mask1;
+  pmask_t                                disc_live;
+  pmask_t                                in_open1;
 
-  // Bypass of the previous cycle's grants
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_bypass
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_m1
+    assign disc_live[i] = disc_req_i[i].valid && in_offer_i[i] &&
+        !(last_deq_i[i].valid && last_deq_i[i].q == disc_req_i[i].q);
+    assign in_open1[i] = in_offer_i[i] && !disc_live[i];
+
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       uc_req_t req;
-      logic    repeat_q;
-      logic    use_alt;
-      logic    fit;
+      logic    own_before;
       assign req = uc_req_i[i][o];
-      assign repeat_q = last_deq_i[i].valid && (last_deq_i[i].q == uc_queue(o, req.vl));
-      assign use_alt = repeat_q && !req.next;
-      assign fit = !repeat_q ? req.head_fit_after : use_alt ? req.alt_fit_after : req.next_fit_after;
-      assign uc_live[i][o] = in_free_i[i] && out_open_i[o] && !res_i.mask[o] && !uc_stop_i[i][o] &&
-          (!repeat_q ? req.head : use_alt ? req.alt : req.next) && (!out_last_i[o] || fit);
-      assign uc_chosen[i][o] = (repeat_q && !use_alt) ? req.next_chosen : req.head_chosen;
-      assign uc_outvl_o[i][o] = !repeat_q ? req.head_outvl :
-          use_alt ? req.alt_outvl : req.next_outvl;
-      assign uc_qvl_o[i][o] = use_alt ? req.alt_vl : req.vl;
+      assign repeat1[i][o] = last_deq_i[i].valid && (last_deq_i[i].q == uc_queue(o, req.vl));
+      assign own_before = last_mask_i[i][o];
+      assign uc_want[i][o] = repeat1[i][o] ? req.next :
+          own_before ? (req.head && last_one_i[i] && req.head_fit_after) : req.head;
+      assign uc_chosen1[i][o] = repeat1[i][o] ? req.next_chosen : req.head_chosen;
+      assign outvl1[i][o] = repeat1[i][o] ? req.next_outvl : req.head_outvl;
+      assign uc_live1[i][o] = uc_want[i][o] && in_open1[i] && out_offer_i[i][o] &&
+          out_open_i[o] && !res_i.mask[o];
     end
 
+    // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
     mc_req_t mc;
-    logic    mc_repeat;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic    mc_allowed;
     assign mc = mc_req_i[i];
-    assign mc_repeat = last_deq_i[i].valid && (last_deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc.vl));
     assign mc_allowed = ((mc.mask & res_i.mask) == '0) ||
         (res_i.valid && res_i.port == port_t'(i) && res_i.vl == mc.vl);
-    assign mc_live[i] = mc.valid && !mc_repeat && !mc_stop_i[i] && in_free_i[i] && mc_allowed &&
-        ((mc.mask & ~(out_open_i & (~out_last_i | mc.fit_after))) == '0);
+    assign mc_mask1[i] = mc.mask;
+    assign mc_live1[i] = mc.valid && in_open1[i] && mc_allowed &&
+        !(last_deq_i[i].valid && last_deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc.vl)) &&
+        ((mc.mask & last_mask_i[i]) == '0) &&
+        ((mc.mask & ~(out_offer_i[i] & out_open_i)) == '0);
 
-    assign disc_live[i] = disc_req_i[i].valid && in_free_i[i] &&
-        !(last_deq_i[i].valid && last_deq_i[i].q == disc_req_i[i].q);
+    assign want_o[i] = (uc_want[i] & uc_chosen1[i]) | (mc.valid ? mc.mask : '0);
   end
 
-  // Matching rounds
-  pmask_t                 in_open  [ALLOC_ITERS+1];
-  pmask_t                 out_open [ALLOC_ITERS+1];
-  pmask_t                 mc_take  [  ALLOC_ITERS];
-  pmask_t [NUM_PORTS-1:0] uc_take  [  ALLOC_ITERS];
-  pmask_t [NUM_PORTS-1:0] out_grant[  ALLOC_ITERS];
+  // M2 requests, on ports without a commit in the last two cycles
+  pmask_t [NUM_PORTS-1:0] uc_live2;
+  pmask_t [NUM_PORTS-1:0] uc_chosen2;
+  pmask_t                 mc_live2;
+  pmask_t [NUM_PORTS-1:0] mc_mask2;
 
-  assign in_open[0]  = in_free_i & ~disc_live;
-  assign out_open[0] = out_open_i;
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_m2
+    pmask_t open2;
+    assign open2 = out_offer_i[i] & out_open_i & ~old_out_busy_i & ~old_killed_i[i] & ~res_i.mask;
 
-  for (genvar r = 0; r < ALLOC_ITERS; r++) begin : g_round
-    pmask_t                 mc_round;
-    pmask_t [NUM_PORTS-1:0] request;
-    pmask_t [NUM_PORTS-1:0] on_vl;
-    pmask_t [NUM_PORTS-1:0] off_vl;
-    pmask_t [NUM_PORTS-1:0] granted_to;
-    pmask_t                 out_taken;
-
-    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_mc
-      assign mc_round[i] = mc_live[i] && in_open[r][i] && ((mc_req_i[i].mask & ~out_open[r]) == '0);
-    end
-
-    // Output side
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-      for (genvar i = 0; i < NUM_PORTS; i++) begin : g_from
-        assign on_vl[o][i] = in_open[r][i] && out_open[r][o] &&
-            ((uc_live[i][o] && uc_chosen[i][o]) || (mc_round[i] && mc_req_i[i].mask[o]));
-        assign off_vl[o][i] = in_open[r][i] && out_open[r][o] && uc_live[i][o];
-        assign granted_to[i][o] = out_grant[r][o][i];
-      end
-
-      assign request[o] = (on_vl[o] != '0) ? on_vl[o] : off_vl[o];
-
-      gd_alloc_rr #(
-          .N(NUM_PORTS)
-      ) u_out_rr (
-          .clk_i (clk_i),
-          .rst_ni(rst_ni),
-          .req_i (request[o]),
-          .ptr_i (out_ptr_q[o]),
-          .gnt_o (out_grant[r][o])
-      );
+      assign uc_live2[i][o] = uc_old_i[i][o].head && !old_in_busy_i[i] && in_offer_i[i] && open2[o];
+      assign uc_chosen2[i][o] = uc_old_i[i][o].head_chosen;
     end
 
-    // Input side
-    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
-      pmask_t uc_cand;
-      pmask_t uc_pick;
-
-      assign mc_take[r][i] = mc_round[i] && ((mc_req_i[i].mask & ~granted_to[i]) == '0);
-      assign uc_cand = granted_to[i] & uc_live[i];
-
-      gd_alloc_rr #(
-          .N(NUM_PORTS)
-      ) u_in_rr (
-          .clk_i (clk_i),
-          .rst_ni(rst_ni),
-          .req_i (uc_cand),
-          .ptr_i (in_ptr_q[i]),
-          .gnt_o (uc_pick)
-      );
-
-      assign uc_take[r][i] = mc_take[r][i] ? '0 : uc_pick;
-    end
-
-    always_comb begin
-      out_taken = '0;
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        out_taken |= uc_take[r][i] | (mc_take[r][i] ? mc_req_i[i].mask : '0);
-      end
-    end
-
-    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_close
-      assign in_open[r+1][i] = in_open[r][i] && !mc_take[r][i] && (uc_take[r][i] == '0);
-    end
-    assign out_open[r+1] = out_open[r] & ~out_taken;
+    // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    mc_req_t mc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic    mc_allowed;
+    assign mc = mc_old_i[i];
+    assign mc_allowed = ((mc.mask & res_i.mask) == '0) ||
+        (res_i.valid && res_i.port == port_t'(i) && res_i.vl == mc.vl);
+    assign mc_mask2[i] = mc.mask;
+    assign mc_live2[i] = mc.valid && !old_in_busy_i[i] && in_offer_i[i] && mc_allowed &&
+        ((mc.mask & ~(out_offer_i[i] & out_open_i & ~old_out_busy_i & ~old_killed_i[i])) == '0);
   end
 
-  // Result per input; at most one of the takes is set
+  // Rounds
+  pmask_t [NUM_PORTS-1:0] uc_take1;
+  pmask_t                 mc_take1;
+  pmask_t [NUM_PORTS-1:0] uc_take2;
+  pmask_t                 mc_take2;
+
+  gd_alloc_round u_round1 (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .uc_live_i  (uc_live1),
+      .uc_chosen_i(uc_chosen1),
+      .mc_live_i  (mc_live1),
+      .mc_mask_i  (mc_mask1),
+      .out_ptr_i  (out_ptr_q),
+      .in_ptr_i   (in_ptr_q),
+      .uc_take_o  (uc_take1),
+      .mc_take_o  (mc_take1)
+  );
+
+  gd_alloc_round u_round2 (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .uc_live_i  (uc_live2),
+      .uc_chosen_i(uc_chosen2),
+      .mc_live_i  (mc_live2),
+      .mc_mask_i  (mc_mask2),
+      .out_ptr_i  (out_ptr_q),
+      .in_ptr_i   (in_ptr_q),
+      .uc_take_o  (uc_take2),
+      .mc_take_o  (mc_take2)
+  );
+
+  // Accepts of both rounds
+  pmask_t                  from_old;
+  accept_t [NUM_PORTS-1:0] acc1;
+  accept_t [NUM_PORTS-1:0] acc2;
+  pmask_t                  out_used1;
+
+  always_comb begin
+    out_used1 = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      acc1[i] = '0;
+      acc2[i] = '0;
+      if (disc_live[i]) begin
+        acc1[i].kind = ACC_DISC;
+        acc1[i].q = disc_req_i[i].q;
+      end else if (mc_take1[i]) begin
+        acc1[i].kind = ACC_MC;
+        acc1[i].mask = mc_req_i[i].mask;
+        acc1[i].q = qidx_t'(MCQ_BASE) + qidx_t'(mc_req_i[i].vl);
+      end else if (uc_take1[i] != '0) begin
+        acc1[i].kind = ACC_UC;
+        acc1[i].mask = uc_take1[i];
+        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+          acc1[i].q |= uc_take1[i][o] ? uc_queue(o, uc_req_i[i][o].vl) : '0;
+        end
+      end
+      if (mc_take2[i]) begin
+        acc2[i].kind = ACC_MC;
+        acc2[i].mask = mc_old_i[i].mask;
+        acc2[i].q = qidx_t'(MCQ_BASE) + qidx_t'(mc_old_i[i].vl);
+      end else if (uc_take2[i] != '0) begin
+        acc2[i].kind = ACC_UC;
+        acc2[i].mask = uc_take2[i];
+        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+          acc2[i].q |= uc_take2[i][o] ? uc_queue(o, uc_old_i[i][o].vl) : '0;
+        end
+      end
+      out_used1 |= acc1[i].mask;
+    end
+  end
+
+  // Late checks, then the commit. The M2 filter uses M1's accepts before their checks.
+  pmask_t kill1;
+  pmask_t kill2;
+
+  function automatic logic late(acc_e kind, pmask_t mask, logic in_late, pmask_t out_late,
+                                pmask_t up, logic marked);
+    return in_late || ((mask & (out_late | ~up)) != '0) || (kind != ACC_DISC && marked);
+  endfunction
+
+  // Marks padded to every queue index, so that no read leaves the vector
+  logic [NUM_PORTS-1:0][(1<<Q_W)-1:0] marks;
+
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      logic   mc_any;
-      pmask_t uc_any;
-      mc_any = 1'b0;
-      uc_any = '0;
-      for (int unsigned r = 0; r < ALLOC_ITERS; r++) begin
-        mc_any |= mc_take[r][i];
-        uc_any |= uc_take[r][i];
+      marks[i] = '0;
+      marks[i][NUM_Q-1:0] = hoq_discard_i[i];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      kill1[i] = late(acc1[i].kind, acc1[i].mask, in_late_i[i], out_late_i[i], out_up_i,
+                      marks[i][acc1[i].q]);
+      kill2[i] = late(acc2[i].kind, acc2[i].mask, in_late_i[i], out_late_i[i], out_up_i,
+                      marks[i][acc2[i].q]) || (acc1[i].kind != ACC_NONE) ||
+          ((acc2[i].mask & out_used1) != '0);
+      commit_o[i] = '0;
+      use_next_o[i] = 1'b0;
+      from_old[i] = 1'b0;
+      killed_o[i] = '0;
+      if (acc1[i].kind != ACC_NONE && !kill1[i]) begin
+        commit_o[i]   = acc1[i];
+        use_next_o[i] = (acc1[i].kind == ACC_UC) && ((acc1[i].mask & repeat1[i]) != '0);
+      end else if (acc2[i].kind != ACC_NONE && !kill2[i]) begin
+        commit_o[i] = acc2[i];
+        from_old[i] = 1'b1;
       end
-      accept_o[i] = '0;
-      if (disc_live[i]) begin
-        accept_o[i].kind = ACC_DISC;
-        accept_o[i].q = disc_req_i[i].q;
-      end else if (mc_any) begin
-        accept_o[i].kind = ACC_MC;
-        accept_o[i].mask = mc_req_i[i].mask;
-        accept_o[i].q = qidx_t'(MCQ_BASE) + qidx_t'(mc_req_i[i].vl);
-      end else if (uc_any != '0) begin
-        accept_o[i].kind = ACC_UC;
-        accept_o[i].mask = uc_any;
-        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-          accept_o[i].q |= uc_any[o] ? uc_queue(o, uc_qvl_o[i][o]) : '0;
+      if (acc1[i].kind != ACC_NONE && kill1[i]) begin
+        killed_o[i] = acc1[i].mask;
+      end
+    end
+  end
+
+  // Output VL of each output's commit
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      outvl_o[o] = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (commit_o[i].mask[o]) begin
+          if (from_old[i]) begin
+            outvl_o[o] |= (commit_o[i].kind == ACC_MC) ? mc_old_i[i].outvl[o] :
+                uc_old_i[i][o].head_outvl;
+          end else begin
+            outvl_o[o] |= (commit_o[i].kind == ACC_MC) ? mc_req_i[i].outvl[o] : outvl1[i][o];
+          end
         end
       end
     end
   end
 
-  // Pointers move on first-round accepts only
+  // Pointers move on M1 commits only
   always_comb begin
     out_ptr_d = out_ptr_q;
     in_ptr_d  = in_ptr_q;
@@ -189,7 +265,8 @@ module gd_alloc_match
       ptr_t   next_ptr;
       next_ptr = '0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        taker[i] = uc_take[0][i][o] || (mc_take[0][i] && mc_req_i[i].mask[o]);
+        taker[i] = !from_old[i] && (commit_o[i].kind == ACC_UC || commit_o[i].kind == ACC_MC) &&
+            commit_o[i].mask[o];
         next_ptr |= taker[i] ? ((i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1)) : '0;
       end
       if (taker != '0) begin
@@ -200,9 +277,9 @@ module gd_alloc_match
       ptr_t next_ptr;
       next_ptr = '0;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        next_ptr |= uc_take[0][i][o] ? ((o == NUM_PORTS - 1) ? '0 : ptr_t'(o + 1)) : '0;
+        next_ptr |= commit_o[i].mask[o] ? ((o == NUM_PORTS - 1) ? '0 : ptr_t'(o + 1)) : '0;
       end
-      if (uc_take[0][i] != '0) begin
+      if (!from_old[i] && commit_o[i].kind == ACC_UC) begin
         in_ptr_d[i] = next_ptr;
       end
     end
@@ -218,42 +295,30 @@ module gd_alloc_match
     end
   end
 
-  // Each input takes one unicast output or one whole multicast, and the rounds commit disjoint
-  // inputs and outputs
-  pmask_t [ALLOC_ITERS-1:0] in_taken;
-  pmask_t [ALLOC_ITERS-1:0] out_taken_by;
+  // Commits of one cycle are disjoint in outputs, and each lands on an offered port
+  pmask_t out_committed;
+  logic   out_overlap;
 
   always_comb begin
-    for (int unsigned r = 0; r < ALLOC_ITERS; r++) begin
-      out_taken_by[r] = '0;
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        in_taken[r][i] = mc_take[r][i] || (uc_take[r][i] != '0);
-        out_taken_by[r] |= uc_take[r][i] | (mc_take[r][i] ? mc_req_i[i].mask : '0);
-      end
+    out_committed = '0;
+    out_overlap   = 1'b0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      out_overlap |= (commit_o[i].mask & out_committed) != '0;
+      out_committed |= commit_o[i].mask;
     end
   end
 
-  for (genvar r = 0; r < ALLOC_ITERS; r++) begin : g_check_round
-    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
-      `GD_ASSERT(a_uc_take_onehot, $onehot0(uc_take[r][i]))
-      `GD_ASSERT(a_uc_take_granted, (uc_take[r][i] & ~g_round[r].granted_to[i]) == '0)
-      `GD_ASSERT(a_mc_take_whole,
-                 mc_take[r][i] |-> ((mc_req_i[i].mask & ~g_round[r].granted_to[i]) == '0))
-      `GD_ASSERT(a_take_on_open_input, in_taken[r][i] |-> in_open[r][i])
-    end
-    `GD_ASSERT(a_take_on_open_output, (out_taken_by[r] & ~out_open[r]) == '0)
-    for (genvar q = r + 1; q < ALLOC_ITERS; q++) begin : g_later
-      `GD_ASSERT(a_rounds_disjoint_inputs, (in_taken[r] & in_taken[q]) == '0)
-      `GD_ASSERT(a_rounds_disjoint_outputs, (out_taken_by[r] & out_taken_by[q]) == '0)
-    end
-  end
+  `GD_ASSERT(a_commits_disjoint, !out_overlap)
 
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check_in
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
     `GD_ASSERT(a_in_ptr_in_range, 32'(in_ptr_q[i]) < NUM_PORTS)
     `GD_ASSERT(a_out_ptr_in_range, 32'(out_ptr_q[i]) < NUM_PORTS)
-    `GD_ASSERT(a_discard_on_free_input, disc_live[i] |-> in_free_i[i])
-    `GD_ASSERT(a_uc_accept_one_output, (accept_o[i].kind == ACC_UC) |-> $onehot(accept_o[i].mask))
-    `GD_ASSERT(a_no_accept_on_held_input, (accept_o[i].kind != ACC_NONE) |-> in_free_i[i])
+    `GD_ASSERT(a_commit_on_offered_input, (commit_o[i].kind != ACC_NONE) |-> in_offer_i[i])
+    `GD_ASSERT(a_commit_on_offered_outputs, (commit_o[i].mask & ~out_offer_i[i]) == '0)
+    `GD_ASSERT(a_uc_commit_one_output, (commit_o[i].kind == ACC_UC) |-> $onehot(commit_o[i].mask))
+    `GD_ASSERT(a_old_commit_on_quiet_input, from_old[i] |-> !old_in_busy_i[i])
+    `GD_ASSERT(a_old_commit_on_quiet_outputs,
+               from_old[i] |-> ((commit_o[i].mask & old_out_busy_i) == '0))
   end
 
 endmodule

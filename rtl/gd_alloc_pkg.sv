@@ -1,12 +1,14 @@
-// Request-stage types shared by the allocator's sub-modules
+// Types shared by the allocator's stages
 
 package gd_alloc_pkg;
 
   import gd_pkg::*;
 
-  // Credit seen by the request stage, clamped just above the largest packet
-  localparam int unsigned AVAIL_W = $clog2(MTU_PKT_UNITS + CELL_UNITS + 1);
-  localparam int unsigned AVAIL_MAX = (1 << AVAIL_W) - 1;
+  // Credit seen by the request stage, clamped at four MTU packets. At most two debits are taken
+  // off the clamped figure and at most two packets are compared against it, so the clamp never
+  // fails a compare that the true credit passes.
+  localparam int unsigned SEEN_W = $clog2(4 * MTU_PKT_UNITS + 1);
+  localparam int unsigned SEEN_MAX = (1 << SEEN_W) - 1;
 
   // Every value a vl_t can take, so that lookups by VL never leave their array
   localparam int unsigned VL_SPAN = 1 << $bits(vl_t);
@@ -17,29 +19,26 @@ package gd_alloc_pkg;
   localparam int unsigned MC_WAIT_W = $clog2(MC_WAIT_CYCLES + 1);
   localparam int unsigned NUM_MCQ_ALL = NUM_PORTS * NUM_VLS;
 
-  typedef logic [AVAIL_W-1:0] avail_t;
-  typedef avail_t [NUM_PORTS-1:0][VL_SPAN-1:0] avail_map_t;
+  typedef logic [SEEN_W-1:0] seen_t;
+  typedef seen_t [NUM_PORTS-1:0][VL_SPAN-1:0] seen_map_t;
   typedef logic [VL_IDX_W-1:0] vl_idx_t;
 
   // One queue entry judged against its output
   typedef struct packed {
     logic ready;      // valid, not for discard, past the token gate
-    logic fit;        // whole packet fits the credit seen now
+    logic fit;        // whole packet fits the credit seen now, behind the head for a next entry
     logic fit_after;  // still fits once one more cell is debited
     vl_t  outvl;
   } uc_eval_t;
 
   typedef struct packed {
-    logic                ready;      // as above, on every output of the mask, links up
+    logic                ready;  // as above, on every output of the mask, links up
     pmask_t              mask;
-    pmask_t              fit_after;
     vl_t [NUM_PORTS-1:0] outvl;
   } mc_eval_t;
 
   // Registered request of one input toward one output. An entry on the output's chosen VL has
-  // priority, and one on another VL is granted only when the output has no such request. The
-  // head of a second queue stands in when the picked queue was just granted and has no second
-  // entry ready.
+  // priority, and one on another VL is granted only when the output has no such request.
   typedef struct packed {
     logic head;
     logic head_chosen;
@@ -47,20 +46,15 @@ package gd_alloc_pkg;
     vl_t  head_outvl;
     logic next;
     logic next_chosen;
-    logic next_fit_after;
     vl_t  next_outvl;
-    logic alt;
-    logic alt_fit_after;
-    vl_t  alt_outvl;
-    vl_t  alt_vl;
     vl_t  vl;
   } uc_req_t;
 
   typedef struct packed {
-    logic   valid;
-    vl_t    vl;
-    pmask_t mask;
-    pmask_t fit_after;
+    logic                valid;
+    vl_t                 vl;
+    pmask_t              mask;
+    vl_t [NUM_PORTS-1:0] outvl;
   } mc_req_t;
 
   typedef struct packed {

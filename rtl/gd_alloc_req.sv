@@ -1,8 +1,8 @@
-// Request stage of one input. For each output we pick one unicast queue whose head is ready, fits
-// the credit and maps to the output's chosen VL, or any ready head when none does, and we register
-// the head's and the second entry's state so that the matching stage can step past a head it
-// granted in the previous cycle, with the head of another candidate queue as a stand-in. One
-// multicast head and one discard are picked alongside, and a waiting discard holds back the rest.
+// Request stage (E) of one input. For each output we pick one unicast queue whose head is ready,
+// fits the credit and maps to the output's registered VL choice, or any ready head when none
+// does, and we register the head's and the next entry's state so that the first round can step
+// past a commit of the cycle before. One multicast head and one discard are picked alongside, and
+// a waiting discard holds back the rest.
 
 `include "gd_assert.svh"
 
@@ -19,10 +19,7 @@ module gd_alloc_req
     input  vl_t       [NUM_PORTS-1:0] chosen_vl_i,
     input  logic                      holder_i,
     input  vl_t                       holder_vl_i,
-    // Only the kind and mask of the accept move the pointers
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  accept_t                   accept_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  deq_t                      deq_i,
     output uc_req_t   [NUM_PORTS-1:0] uc_req_o,
     output mc_req_t                   mc_req_o,
     output disc_req_t                 disc_req_o
@@ -46,8 +43,6 @@ module gd_alloc_req
     vmask_t chosen;
     vmask_t cand;
     vmask_t pick;
-    vmask_t rest;
-    vmask_t alt_pick;
 
     for (genvar v = 0; v < NUM_VLS; v++) begin : g_cand
       localparam int unsigned Q = o * NUM_VLS + v;
@@ -56,8 +51,6 @@ module gd_alloc_req
     end
 
     assign cand = (chosen != '0) ? chosen : any;
-    assign rest = cand & ~pick;
-    assign alt_pick = rest & (~rest + vmask_t'(1'b1));
 
     gd_alloc_rr #(
         .N(NUM_VLS)
@@ -72,17 +65,13 @@ module gd_alloc_req
     always_comb begin
       uc_eval_t head;
       uc_eval_t next;
-      uc_eval_t alt;
       head = '0;
       next = '0;
-      alt = '0;
       uc_req_d[o] = '0;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         head |= pick[v] ? uc_head_i[o*NUM_VLS+v] : NO_EVAL;
         next |= pick[v] ? uc_next_i[o*NUM_VLS+v] : NO_EVAL;
-        alt |= alt_pick[v] ? uc_head_i[o*NUM_VLS+v] : NO_EVAL;
         uc_req_d[o].vl |= pick[v] ? vl_t'(v) : '0;
-        uc_req_d[o].alt_vl |= alt_pick[v] ? vl_t'(v) : '0;
       end
       uc_req_d[o].head = (cand != '0) && !disc_i.valid;
       uc_req_d[o].head_chosen = chosen != '0;
@@ -90,11 +79,7 @@ module gd_alloc_req
       uc_req_d[o].head_outvl = head.outvl;
       uc_req_d[o].next = uc_req_d[o].head && next.ready && next.fit;
       uc_req_d[o].next_chosen = next.outvl == chosen_vl_i[o];
-      uc_req_d[o].next_fit_after = next.fit_after;
       uc_req_d[o].next_outvl = next.outvl;
-      uc_req_d[o].alt = uc_req_d[o].head && (rest != '0);
-      uc_req_d[o].alt_fit_after = alt.fit_after;
-      uc_req_d[o].alt_outvl = alt.outvl;
     end
   end
 
@@ -131,25 +116,28 @@ module gd_alloc_req
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       mc_req_d.vl |= mc_pick[v] ? vl_t'(v) : '0;
       mc_req_d.mask |= mc_pick[v] ? mc_head_i[v].mask : '0;
-      mc_req_d.fit_after |= mc_pick[v] ? mc_head_i[v].fit_after : '0;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        mc_req_d.outvl[o] |= mc_pick[v] ? mc_head_i[v].outvl[o] : '0;
+      end
     end
     mc_req_d.valid = (mc_cand != '0) && !disc_i.valid;
   end
 
-  // Pointers move past the queue just granted
+  // Pointers move past the queue committed in the cycle before
   always_comb begin
     uc_ptr_d = uc_ptr_q;
     mc_ptr_d = mc_ptr_q;
-    if (accept_i.kind == ACC_UC) begin
-      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        if (accept_i.mask[o]) begin
-          uc_ptr_d[o] = vl_idx_t'(next_vl((accept_i.q == uc_queue(o, uc_req_q[o].vl)) ?
-                                          uc_req_q[o].vl : uc_req_q[o].alt_vl));
+    if (deq_i.valid && !deq_i.discard) begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+          if (deq_i.q == uc_queue(o, vl_t'(v))) begin
+            uc_ptr_d[o] = vl_idx_t'(next_vl(vl_t'(v)));
+          end
+        end
+        if (deq_i.q == qidx_t'(MCQ_BASE + v)) begin
+          mc_ptr_d = vl_idx_t'(next_vl(vl_t'(v)));
         end
       end
-    end
-    if (accept_i.kind == ACC_MC) begin
-      mc_ptr_d = vl_idx_t'(next_vl(mc_req_q.vl));
     end
   end
 

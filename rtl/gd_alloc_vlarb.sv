@@ -1,8 +1,8 @@
-// Output VL choice for one output, made in the request stage. High VLs go first until they have
-// sent more than high_limit units while a low VL waits, and within each class a VL keeps its turn
-// until it has sent its weight in units. A reserved output is forced onto the multicast's VL.
-// The choice is made while the previous choice is being granted, so it counts that grant ahead
-// as one cell whenever the output is open.
+// Output VL choice for one output (stage V), registered for the request stage. High VLs go first
+// until they have sent more than high_limit units while a low VL waits, and within each class a VL
+// keeps its turn until it has sent its weight in units. A reserved output is forced onto the
+// multicast's VL. The turn state learns of a commit from the debit a cycle later, so it counts the
+// grant of the previous choice ahead as one cell whenever the output is open.
 
 `include "gd_assert.svh"
 
@@ -19,7 +19,6 @@ module gd_alloc_vlarb
     input  logic                      open_i,
     input  logic                      force_i,
     input  vl_t                       force_vl_i,
-    output vl_t                       vl_o,
     output vl_t                       vl_q_o,
     input  logic                      grant_i,
     // Builds with fewer VLs index by the low bits only
@@ -128,7 +127,6 @@ module gd_alloc_vlarb
     end
   end
 
-  assign vl_o   = choice;
   assign vl_q_o = vl_q;
 
   // Turn accounting on the VL actually granted, which is the registered choice unless the output
@@ -179,9 +177,9 @@ module gd_alloc_vlarb
   end
 
   // Choice in range, forced onto the reservation, on a requested VL when there is one
-  `GD_ASSERT(a_vl_in_range, 32'(vl_o) < NUM_VLS)
+  `GD_ASSERT(a_vl_in_range, 32'(choice) < NUM_VLS)
   `GD_ASSERT(a_turn_in_range, 32'(turn_vl_q[0]) < NUM_VLS && 32'(turn_vl_q[1]) < NUM_VLS)
-  `GD_ASSERT(a_forced_vl, force_i |-> (vl_o == force_vl_i))
-  `GD_ASSERT(a_vl_requested, (!force_i && req_i != '0) |-> req_i[vl_o[VL_IDX_W-1:0]])
+  `GD_ASSERT(a_forced_vl, force_i |-> (choice == force_vl_i))
+  `GD_ASSERT(a_vl_requested, (!force_i && req_i != '0) |-> req_i[choice[VL_IDX_W-1:0]])
 
 endmodule

@@ -5,6 +5,7 @@ rtl/gd_alloc_rr.sv
 rtl/gd_alloc_elig.sv
 rtl/gd_alloc_vlarb.sv
 rtl/gd_alloc_req.sv
+rtl/gd_alloc_round.sv
 rtl/gd_alloc_match.sv
 rtl/gd_alloc_hold.sv
 rtl/gd_alloc_mcres.sv

@@ -27,8 +27,7 @@ package tb_alloc_pkg;
   endclass
 
   // Downstream credit of one output, by the sender rule of the interface specification. tx shows
-  // a debit in its credit figure two cycles after the grant (the debit leaves alloc a cycle late),
-  // so the debits of the last grant cycle stay hidden from avail().
+  // a debit in its credit figure in the cycle after alloc presents it.
   class credit_model;
     int unsigned outstanding[NUM_VLS];
     int unsigned hidden[NUM_VLS];
@@ -134,9 +133,18 @@ package tb_alloc_pkg;
     int unsigned free_cells      [NUM_PORTS] [    $];
     bit          flagged         [NUM_PORTS] [NUM_Q];
 
-    // Inputs of the current and the previous cycle
+    // Inputs of the current cycle and of the three before
     drive_t      now;
     drive_t      prev;
+    drive_t      prev2;
+    drive_t      prev3;
+    drive_t      prev4;
+
+    // Committed grants that the read engine has not taken yet, and the last dequeue
+    desc_t       expect_grant    [NUM_PORTS] [    $];
+    bit          expect_discard  [NUM_PORTS] [    $];
+    int          last_deq_q      [NUM_PORTS];
+    int          prev_deq_q      [NUM_PORTS];
 
     // Read engine and connection state
     longint      cycle;
@@ -146,7 +154,6 @@ package tb_alloc_pkg;
     longint      busy_until      [NUM_PORTS];
     longint      done_at         [NUM_PORTS] [    $];
     int unsigned hold_left       [NUM_PORTS];
-    pmask_t      late_expected;
 
     // Effects of the cycle just observed, applied at the clock edge
     int unsigned pop_q           [NUM_PORTS];
@@ -155,8 +162,6 @@ package tb_alloc_pkg;
     int unsigned debit_units     [NUM_PORTS];
     bit          debit_valid     [NUM_PORTS];
 
-    // Debits the allocator owes in the next cycle
-    debit_t      debit_due       [NUM_PORTS];
 
     // Results
     int unsigned checks;
@@ -165,6 +170,7 @@ package tb_alloc_pkg;
     int unsigned queue_pops      [NUM_PORTS] [NUM_Q];
     int unsigned grants_total;
     int unsigned data_grants_to  [NUM_PORTS];
+    int unsigned data_commits_to [NUM_PORTS];
     int unsigned mc_grants;
     int unsigned disc_grants;
     bit          stop_arrivals;
@@ -184,17 +190,18 @@ package tb_alloc_pkg;
         hold_left[i] = 0;
         pop_valid[i] = 0;
         debit_valid[i] = 0;
-        debit_due[i] = '0;
+        last_deq_q[i] = -1;
+        prev_deq_q[i] = -1;
         grants_per_input[i] = 0;
         foreach (queue_pops[i][q]) queue_pops[i][q] = 0;
         data_grants_to[i] = 0;
+        data_commits_to[i] = 0;
       end
       checks = 0;
       errors = 0;
       grants_total = 0;
       mc_grants = 0;
       disc_grants = 0;
-      late_expected = '0;
       stop_arrivals = 0;
       forced_down = '0;
       sl2vl = '0;
@@ -217,7 +224,10 @@ package tb_alloc_pkg;
       now.gate = '1;
       now.rc.active = 1'b0;
       now.rc.cur_bank = 1'b0;
-      prev = now;
+      prev  = now;
+      prev2 = now;
+      prev3 = now;
+      prev4 = now;
     endfunction
 
     function void check(bit ok, string what);
@@ -252,9 +262,11 @@ package tb_alloc_pkg;
         done_at[i].delete();
         pop_valid[i]   = 0;
         debit_valid[i] = 0;
-        debit_due[i]   = '0;
+        last_deq_q[i]  = -1;
+        prev_deq_q[i]  = -1;
+        expect_grant[i].delete();
+        expect_discard[i].delete();
       end
-      late_expected = '0;
       now.done = '0;
     endfunction
 
@@ -262,6 +274,7 @@ package tb_alloc_pkg;
       if (!all_empty()) return 0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (in_busy_until[i] >= cycle || done_at[i].size() != 0) return 0;
+        if (expect_grant[i].size() != 0) return 0;
       end
       return 1;
     endfunction
@@ -386,7 +399,10 @@ package tb_alloc_pkg;
 
     // Apply the effects of the observed cycle and form the next cycle's inputs
     function void advance();
-      prev = now;
+      prev4 = prev3;
+      prev3 = prev2;
+      prev2 = prev;
+      prev  = now;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (pop_valid[i]) begin
           desc_t gone = queue[i][pop_q[i]].pop_front();
@@ -394,8 +410,8 @@ package tb_alloc_pkg;
           flagged[i][pop_q[i]] = 1'b0;
         end
         pop_valid[i] = 0;
-        credit[i].reveal();
         if (debit_valid[i]) credit[i].debit(debit_vl[i], debit_units[i]);
+        credit[i].reveal();
         debit_valid[i] = 0;
       end
       cycle++;
@@ -441,102 +457,82 @@ package tb_alloc_pkg;
       end
     endfunction
 
-    // Checks on the answer of the current cycle
+    // Checks on the answer of the current cycle. A dequeue and its debit leave in the cycle after
+    // the commit, and the grant follows once the read engine is free. The commit ran on room and
+    // token hold registered a cycle earlier and on the live link state, and its request on the
+    // link state of the cycle before that.
     function void observe(answer_t ans);
       pmask_t used = '0;
-      pmask_t late_next = '0;
+      pmask_t late_now = '0;
+      debit_t due[NUM_PORTS];
 
-      // Debits of the grants of the cycle before
-      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        check(ans.debit[o].valid == debit_due[o].valid && (!debit_due[o].valid ||
-              (ans.debit[o].vl == debit_due[o].vl &&
-               ans.debit[o].num_units == debit_due[o].num_units)), $sformatf(
-              "output %0d debit %0b %0d units on VL %0d, expected %0b %0d on VL %0d",
-              o,
-              ans.debit[o].valid,
-              ans.debit[o].num_units,
-              ans.debit[o].vl,
-              debit_due[o].valid,
-              debit_due[o].num_units,
-              debit_due[o].vl
-              ));
-        debit_due[o] = '0;
-      end
+      foreach (due[o]) due[o] = '0;
 
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        grant_t g = ans.grant[i];
         desc_t d;
         int unsigned q;
-        check(g.valid == ans.deq[i].valid, $sformatf("input %0d grant and dequeue disagree", i));
-        if (!g.valid) continue;
+        pmask_t targets;
+        last_deq_q[i] = -1;
+        if (!ans.deq[i].valid) continue;
         q = int'(ans.deq[i].q);
-        grants_per_input[i]++;
-        grants_total++;
         check(q < NUM_Q && queue[i][q].size() != 0, $sformatf(
-              "input %0d granted empty queue %0d", i, q));
+              "input %0d dequeued empty queue %0d", i, q));
         if (!(q < NUM_Q && queue[i][q].size() != 0)) continue;
         d = queue[i][q][0];
-        check(g.hcell == d.hcell && g.length == d.length && g.vl == d.vl && g.bank == d.bank,
-              $sformatf(
-              "input %0d queue %0d grant is not the head (cell %0d, head cell %0d)",
-              i,
-              q,
-              g.hcell,
-              d.hcell
-              ));
-        check(in_busy_until[i] <= cycle, $sformatf("input %0d granted while its packet runs", i));
+        last_deq_q[i] = int'(q);
         pop_q[i] = q;
         pop_valid[i] = 1;
         queue_pops[i][q]++;
+        expect_grant[i].push_back(d);
+        expect_discard[i].push_back(ans.deq[i].discard);
         if (trace) begin
-          $display("cycle %0d: input %0d queue %0d cell %0d length %0d mask %b%s", cycle, i, q,
-                   g.hcell, g.length, g.mask, g.discard ? " discard" : "");
+          $display("cycle %0d: input %0d dequeues queue %0d cell %0d length %0d%s", cycle, i, q,
+                   d.hcell, d.length, ans.deq[i].discard ? " discard" : "");
         end
 
-        if (g.discard) begin
-          disc_grants++;
-          check(q == DISCQ || (flagged[i][q] && now.hoq[i][q]), $sformatf(
+        if (ans.deq[i].discard) begin
+          check(q == DISCQ || (flagged[i][q] && prev.hoq[i][q]), $sformatf(
                 "input %0d discard of queue %0d that is not marked", i, q));
-          check(g.mask == '0, "discard grant with outputs");
-          in_busy_until[i] = cycle + 1 + longint'($urandom_range(3));
-          done_at[i].push_back(in_busy_until[i]);
           continue;
         end
 
         check(q != DISCQ, $sformatf("input %0d discard queue granted as data", i));
-        check(!now.hoq[i][q], $sformatf(
-              "input %0d queue %0d granted as data while drop marks it", i, q));
+        check(!prev.hoq[i][q], $sformatf(
+              "input %0d queue %0d committed as data while drop marked it", i, q));
+        // A multicast copies to the outputs that were up when its request was formed, less the
+        // faulty ones for an old packet. The first round runs on requests formed a cycle before
+        // the commit and the second on requests formed a cycle earlier, which the debits tell.
+        targets = d.mask;
         if (q >= MCQ_BASE) begin
-          // Copies go to the outputs that were up when the request was formed, less the faulty
-          // ones for an old packet
-          pmask_t copies;
-          copies = d.mask & prev.up & ((d.bank == prev.rc.cur_bank) ? ~cfg.faulty : '1);
-          mc_grants++;
-          check(g.mask == copies, $sformatf(
-                "input %0d multicast granted to %b, copy set %b of mask %b", i, g.mask, copies,
-                d.mask));
-        end else begin
-          check(g.mask == pmask_t'(1) << (q / NUM_VLS), $sformatf(
-                "input %0d unicast queue %0d granted to mask %b", i, q, g.mask));
+          pmask_t first;
+          pmask_t second;
+          pmask_t debited;
+          first = d.mask & prev3.up & ((d.bank == prev2.rc.cur_bank) ? ~cfg.faulty : '1);
+          second = d.mask & prev4.up & ((d.bank == prev3.rc.cur_bank) ? ~cfg.faulty : '1);
+          for (int unsigned o = 0; o < NUM_PORTS; o++) debited[o] = ans.debit[o].valid;
+          targets = ((debited & (first | second)) == second) ? second : first;
+          check(targets != '0, $sformatf("input %0d multicast with no copy", i));
         end
 
         for (int unsigned o = 0; o < NUM_PORTS; o++) begin
           int unsigned outvl;
           int unsigned charge;
-          if (!g.mask[o]) continue;
+          bit target;
+          target = (q >= MCQ_BASE) ? targets[o] : (o == q / NUM_VLS);
+          if (!target) continue;
+          data_commits_to[o]++;
           outvl  = int'(sl2vl[d.bank][o][d.sl]);
           charge = int'(pkt_units(d.length));
-          data_grants_to[o]++;
-          check(!used[o], $sformatf("output %0d granted to two inputs", o));
+          check(!used[o], $sformatf("output %0d committed to two inputs", o));
           used[o] = 1'b1;
-          check(out_busy_until[o] <= cycle, $sformatf("output %0d granted while connected", o));
-          check(now.room[o] && now.up[o], $sformatf("output %0d granted without room or link", o));
-          check(!now.hold[o], $sformatf("output %0d granted during a token hold", o));
-          if (d.bank != now.rc.cur_bank) begin
-            check(now.gate[o*NUM_VLS+outvl], $sformatf(
-                  "new packet granted on closed channel %0d.%0d", o, outvl));
+          check(prev2.room[o] && prev2.up[o] && prev.up[o], $sformatf(
+                "output %0d committed without room or link", o));
+          check(!prev2.hold[o], $sformatf("output %0d committed during a token hold", o));
+          if (d.bank != prev2.rc.cur_bank) begin
+            check(prev2.gate[o*NUM_VLS+outvl] || prev3.gate[o*NUM_VLS+outvl], $sformatf(
+                  "new packet committed on closed channel %0d.%0d", o, outvl));
           end
-          debit_due[o] = '{valid: 1'b1, vl: vl_t'(outvl), num_units: units_t'(charge)};
+          due[o] = '{valid: 1'b1, vl: vl_t'(outvl), num_units: units_t'(charge)};
           check(credit[o].fits(outvl, charge), $sformatf(
                 "output %0d VL %0d overdrawn by %0d units (outstanding %0d)",
                 o,
@@ -547,9 +543,75 @@ package tb_alloc_pkg;
           debit_vl[o] = outvl;
           debit_units[o] = charge;
           debit_valid[o] = 1;
-          if (now.rc.active && d.bank == now.rc.cur_bank && now.gate[o*NUM_VLS+outvl]) begin
-            late_next[o] = 1'b1;
+          if (prev.rc.active && d.bank == prev.rc.cur_bank && prev.gate[o*NUM_VLS+outvl]) begin
+            late_now[o] = 1'b1;
           end
+        end
+      end
+
+      // Debits of the commits just dequeued
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        check(ans.debit[o].valid == due[o].valid && (!due[o].valid ||
+              (ans.debit[o].vl == due[o].vl && ans.debit[o].num_units == due[o].num_units)),
+              $sformatf(
+              "output %0d debit %0b %0d units on VL %0d, expected %0b %0d on VL %0d",
+              o,
+              ans.debit[o].valid,
+              ans.debit[o].num_units,
+              ans.debit[o].vl,
+              due[o].valid,
+              due[o].num_units,
+              due[o].vl
+              ));
+        check(ans.late_old[o] == late_now[o], $sformatf(
+              "output %0d late-old flag %0b", o, ans.late_old[o]));
+      end
+
+      // Grants taken by the read engines
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        grant_t g = ans.grant[i];
+        desc_t d;
+        bit discard;
+        if (!g.valid) continue;
+        check(expect_grant[i].size() != 0, $sformatf("input %0d grant without a commit", i));
+        if (expect_grant[i].size() == 0) continue;
+        d = expect_grant[i].pop_front();
+        discard = expect_discard[i].pop_front();
+        grants_per_input[i]++;
+        grants_total++;
+        check(g.hcell == d.hcell && g.length == d.length && g.vl == d.vl && g.bank == d.bank &&
+              g.discard == discard, $sformatf(
+              "input %0d grant is not the committed entry (cell %0d, committed cell %0d)",
+              i,
+              g.hcell,
+              d.hcell
+              ));
+        check(in_busy_until[i] <= cycle, $sformatf("input %0d granted while its packet runs", i));
+        if (trace) begin
+          $display("cycle %0d: input %0d grant cell %0d length %0d mask %b%s", cycle, i, g.hcell,
+                   g.length, g.mask, g.discard ? " discard" : "");
+        end
+
+        if (g.discard) begin
+          disc_grants++;
+          check(g.mask == '0, "discard grant with outputs");
+          in_busy_until[i] = cycle + 1 + longint'($urandom_range(3));
+          done_at[i].push_back(in_busy_until[i]);
+          continue;
+        end
+
+        if (d.mc) begin
+          mc_grants++;
+          check(g.mask != '0 && (g.mask & ~d.mask) == '0, $sformatf(
+                "input %0d multicast granted to %b, mask %b", i, g.mask, d.mask));
+        end else begin
+          check(g.mask == d.mask, $sformatf("input %0d unicast granted to mask %b", i, g.mask));
+        end
+
+        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+          if (!g.mask[o]) continue;
+          data_grants_to[o]++;
+          check(out_busy_until[o] <= cycle, $sformatf("output %0d granted while connected", o));
         end
 
         begin
@@ -574,24 +636,22 @@ package tb_alloc_pkg;
         if (busy_until[o] >= cycle && busy_from[o] <= cycle) begin
           check(ans.busy[o], $sformatf("output %0d not busy while its packet runs", o));
         end
-        check(ans.late_old[o] == late_expected[o], $sformatf(
-              "output %0d late-old flag %0b", o, ans.late_old[o]));
       end
-      late_expected = late_next;
 
-      // Head-of-line wait never counts an empty queue or a head stopped by its gate
+      // Head-of-line wait never counts an empty queue or a head stopped by its gate. The request
+      // stage judged the entry behind the head of a queue dequeued in the cycle before.
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         for (int unsigned q = 0; q < NUM_UCQ; q++) begin
           if (ans.hol_wait[i][q]) begin
-            desc_t h = prev.head[i][q].desc;
+            qhead_t h = (prev_deq_q[i] == int'(q)) ? prev.next[i][q] : prev.head[i][q];
             int unsigned o = q / NUM_VLS;
-            check(
-                prev.head[i][q].valid && (h.bank == prev.rc.cur_bank ||
-                  prev.gate[o*NUM_VLS+int'(sl2vl[h.bank][o][h.sl])]),
-                $sformatf("input %0d queue %0d counted as waiting", i, q));
+            check(h.valid && (h.desc.bank == prev.rc.cur_bank ||
+                  prev.gate[o*NUM_VLS+int'(sl2vl[h.desc.bank][o][h.desc.sl])]), $sformatf(
+                  "input %0d queue %0d counted as waiting", i, q));
           end
         end
       end
+      prev_deq_q = last_deq_q;
     endfunction
   endclass
 
