@@ -10,10 +10,9 @@ of the next, and a second-round grant commits only where that first round, its d
 the multicast reservation leave its input and outputs alone. Every register that a grant changes
 is written from the commits of both rounds, so the next cycle sees all of them.
 
-The design has exactly two rounds, so ``GD_ALLOC_ITERS`` is 2 and other values will be refused
-at elaboration. This document describes the design to be built. The current RTL still matches in
-one cycle, now with both rounds in that cycle (``GD_ALLOC_ITERS`` = 2 in every shipped build), and
-is described under Current RTL.
+The design has exactly two rounds, so ``GD_ALLOC_ITERS`` is 2 and other values are refused at
+elaboration. The RTL builds the stages below. Where it departs from this description or has not
+yet been measured, Current RTL says so.
 
 Terms
 -----
@@ -57,7 +56,7 @@ by its own flits.
 
 A packet whose head first shows on ``head_i`` in cycle *h* is judged in E at *h*, commits in M1
 at *h+1*, is on ``grant_o`` and ``deq_o`` at *h+2* and has its first flit issued by the read
-engine at *h+3*. That is one cycle more than the current RTL, which presents the grant
+engine at *h+3*. That is one cycle more than the one-stage RTL, which presents the grant
 combinationally at *h+1*, so the unloaded header-in to header-out latency is expected to rise
 from 15 cycles (``make test``, full size) to 16 cycles, within the 20-cycle target. A packet
 that loses the first round and wins the second adds one cycle.
@@ -122,7 +121,7 @@ Eligibility and requests (E)
 ----------------------------
 
 E judges each unicast queue's head and the entry behind it against the token gate, the link state
-and ``credit_e``, and forms one request per input and output, as the current RTL does. Each entry
+and ``credit_e``, and forms one request per input and output, as the one-stage RTL does. Each entry
 takes its output VL from the SL-to-VL map of the bank it was routed with.
 
 ``deq_o`` is registered, so voq pops a queue one cycle after its commit, and ``head_i`` in cycle
@@ -136,7 +135,7 @@ before. The select is a 2-to-1 mux ahead of the judgement, driven from a registe
 For each output, the request carries the picked queue, whether its head and its next entry are
 ready and fit (the next one after the head's charge), whether the head also fits after one more
 cell (``head_fit_after``), their output VLs and whether each is on the output's chosen VL. The
-stand-in queue of the current RTL (``alt``) is dropped, because its fit after the picked head would
+stand-in queue of the one-stage RTL (``alt``) is dropped, because its fit after the picked head would
 need an add after the pick. E judges only the head of a multicast queue and of the discard slot. E
 forms no such request for a queue committed in the cycle before it, and M1 voids one whose queue
 was committed in the cycle before M1, so a multicast or discard queue is granted at most every
@@ -150,7 +149,7 @@ VL choice (V)
 -------------
 
 Each output chooses its VL from the registered VL requests with the weighted high and low rule of
-the current RTL. The choice is registered (``chosen_vl_q``) and used by E in the next cycle, so
+the one-stage RTL. The choice is registered (``chosen_vl_q``) and used by E in the next cycle, so
 it is two cycles old when its requests meet in M1. An output with no request on the chosen VL
 takes one on another VL, as before. The turn state is charged with the actual units of each
 commit, taken from the ``debit_o`` register, and the grant of the previous choice is counted
@@ -197,8 +196,8 @@ cycle's M1 and M2 read. Round 2 moves no pointer.
 Holds and the late checks
 -------------------------
 
-The current RTL holds an input and its outputs from the grant until ``done_i``, and ``done_i``
-frees them for the matching of the same cycle. From ``done_i`` the current build misses by
+The one-stage RTL held an input and its outputs from the grant until ``done_i``, and ``done_i``
+freed them for the matching of the same cycle. From ``done_i`` that build missed by
 1019.2 ps through the round and ``deq_o`` into the reservation, and by 957.3 ps through the VL
 choice into its turn registers. In the new design ``done_i`` is registered in the hold
 state, and the rounds read only registered flags. The commit of the cycle then checks ``done_i``
@@ -252,7 +251,7 @@ comes while ``serv_end_q`` is still clear (a packet cut short at arrival ends ea
 free one cycle later through the registered hold state.
 
 With these rules a new source on an output issues its first flit no earlier than two cycles after
-the old source's last flit, so an output handover costs one idle cycle, where the current RTL
+the old source's last flit, so an output handover costs one idle cycle, where the one-stage RTL
 loses none. An input keeps its own pace, one packet per cycle, because its pending slot is
 refilled in the cycle it is taken.
 
@@ -444,45 +443,108 @@ Port              Change
 Current RTL
 -----------
 
-The RTL does not have the stages above yet. It judges the heads and registers one request per input
-and output in one stage, and in the next cycle runs both rounds, the bypass of the previous cycle's
-grants and the commit. The grant and the dequeue are presented in the cycle of the commit, the
-debit a cycle later from a register. An input and its outputs are held from the grant until
-``done_i`` and are free for the matching of that same cycle, so an output changes source without an
-idle cycle. When the queue picked for an output was granted in the cycle before and has no second
-entry ready, the head of another queue of the same input stands in. There is no pending grant
-register, no ``refused_q`` and no late check on ``done_i``, and none is needed in this timing,
-because an output frees in the cycle of ``done_i`` and its round robin then passes over the input
-that just had it. The multicast reservation already reads registered readiness and the registered
-dequeue, as R does, so it takes and lets go of its outputs a cycle later than the rest of the
-allocator sees them. The review cases A1, A2 and A4, DR12 and DR13 run in the allocator unit test
-against the bounds given there, and pass.
+The RTL builds every stage of the pipeline above. C registers ``credit_q``, room, link state and
+token hold, V registers the VL choice, and R the reservation from ``mc_ready_q`` and the ``deq_o``
+register. E judges the heads with the entry shift for the queue committed in the cycle before and
+registers the requests, which are kept one more cycle for M2. M1 and M2 run one round each
+(``gd_alloc_round``), with the bypass, the late checks and the M2 filter in ``gd_alloc_match``.
+The pending grant, the packet in service, ``serv_end`` and ``refused_q`` are in
+``gd_alloc_hold``. ``grant_o`` is the pending grant register with ``valid`` as given under Holds,
+and ``deq_o``, ``debit_o``, ``late_old_o`` and ``busy_o`` come from registers.
 
-Two pieces of the new design are in place. voq keeps the first three entries of every queue in
-flops and shows the third on ``third_i``, refilled from the descriptor array in the cycle after a
-pop, as the second entry was before. The voq unit test checks the head, second and third entry of
-every queue against its model in every cycle. The allocator only checks that a third entry never
-shows without a second, because its dequeue still leaves in the cycle of the grant and the
-judgement never needs a queue's third entry. The third entry costs voq 6,713 flops per input.
-Built alone with the unit target of ``make synth`` (``build/synth/gd_voq/netlist.v``), voq
-grows from 12,913 to 16,874 square micrometres of cells, and its worst slack falls from +369.2 ps
-to +273.6 ps, on a path from ``rt_i`` into the second-entry flops in both builds. ``deq_o`` carries the ``discard`` bit, set for a
-grant from the discard slot, and drop counts a head discard only on a dequeue with that bit. In
-the current timing a marked head is never granted as data, so the counts are the same as before.
+The RTL differs from the description in these points:
 
-=============================================  ===========================  ====================
-Measurement (``make test``)                    Result                       Target
-=============================================  ===========================  ====================
-``top_latency_*``, unloaded, header in to out  15 cycles at every size      at most 20 cycles
-``top_perm58_full``, ``_net``, ``_small``      0.999, 0.997 and 0.998       1 packet per port
-                                               packet per port per cycle    per cycle
-``top_uniform90_full``, ``top_uniform90_net``  0.9998 and 0.9992 of         at least 0.99, no
-                                               offered accepted, no drops   drops
-=============================================  ===========================  ====================
+* ``serv_end`` is decoded from a flit count register and the in-service flag, not kept as a flag
+  of its own.
+* ``refused_q`` is set only by a request on the output's chosen VL (or a multicast), so that an
+  input whose VL does not have its turn does not take the output from the holder.
+* The VL choice counts the previous choice ahead as one cell whenever the registered room, link
+  and hold state of the output allow a commit, not from the hold state.
+* A data commit is killed when drop marks its queue's live head in that cycle, also when the commit
+  is for the entry behind a head that leaves in that cycle.
 
-With two rounds, before the reservation read registered inputs, ``gd_alloc`` missed by 1957.6 ps
+The allocator unit test (``alloc_full`` and ``alloc_small`` of ``make test``) follows the new
+timing: it pops its queue model on ``deq_o``, charges the credit model from the same cycle,
+expects the grant in order once the read engine model is free, and checks every commit against
+the room, link, gate and credit of the cycles the stages read them. The table gives the cases of
+the review rows at both sizes.
+
+==============================================  ================================  =============
+Case                                            Result                            Bound
+==============================================  ================================  =============
+random traffic with reset, discards, marks and  passes, no failed check or        none
+link drops                                      assertion
+two sources for output 5 (DR12)                 240 grants to each output in 400  at least 100
+long head behind a stream (DR13), either input  3 cycles                          8 cycles
+stream and a waiting input (A1)                 5 cycles                          5 cycles
+idle output beside a late tail (A2)             3 cycles                          4 cycles
+two VLs from one input to one output (A4)       1000 grants in 1000 cycles, 500   998, 450
+                                                per VL
+permutation, both shifts                        one grant per input per cycle     one
+pair left free by round 1 (DR1)                 fails: 1 grant in the first cycle 2
+VL weights, sources on two inputs               fails: 400 to 436 grants in 600,  590, within
+                                                shares off by up to 0.07          0.03
+==============================================  ================================  =============
+
+The bound of the stream case was 4 and is now 5, because Worked examples gives the waiter's grant
+at *h+4*, one cycle later than the one-stage RTL, and the test measures the dequeue, which leaves
+with the grant. The pair case expects both inputs in the first cycle that grants. In the pipeline
+the next allocation's first round runs beside the second round and gives the free output to the
+input that won round 1, whose other request is still standing, so the filter drops the round-2
+grant (as in the first worked example). The VL weight cases feed the two VLs from two inputs, so
+every change of VL is an output handover with its idle cycle (see Known weaknesses), and the
+shares drift because the turn state sees a commit three cycles after its choice. Both failures
+follow from the design, and their checks are unchanged.
+
+These top-level tests of ``make test`` were run at the small and network sizes only. None was run
+at full size.
+
+=================================  ==================================  ====================
+Test                               Result                              Target
+=================================  ==================================  ====================
+``top_latency_small``, ``_net``    16 cycles, passes                   at most 20 cycles
+``top_smoke_small``, ``_net``      pass                                pass
+``top_link_down_small``,           pass                                pass
+``top_link_down_s3_net``
+``top_uc_random_small``, ``_net``  traffic checks pass, run fails on   pass
+                                   ``a_arrival_vl`` in tx
+``top_link_down_net``              as above                            pass
+``top_uniform90_net``              1.0013 of offered accepted, run     at least 0.99, no
+                                   fails on ``a_arrival_vl`` in tx     drops
+``top_uniform90_small``            0.7724 (0.82 before)                at least 0.99
+``top_perm58_net``, ``_small``     0.9903 and 0.9728 packet per port   1 packet per port
+                                   per cycle (0.997 and 0.998 before)  per cycle
+=================================  ==================================  ====================
+
+tx takes the output VL of the flits it sees issued from the last debit, which was right while an
+output was held from the grant until ``done_i``. Now an input commits its next packet to the same
+output while the current one is in service, so the next debit can arrive before the current
+packet's flits are issued, and with another output VL tx counts those flits on the wrong VL. tx
+must keep the VLs of the debits in order, one entry per packet granted and not yet issued, and
+pop one at each packet's first issued flit. Until it does, ``a_arrival_vl`` fails whenever two
+packets of different output VLs follow each other on one output from one input.
+
+The permutation rate fell at both sizes. A probe of ``top_perm58_small`` counted the cycles in
+which an input had no first-round accept. In nearly all of them E had formed no request for the
+input at all, so the loss is ahead of the rounds (an empty or short queue in E's view, or credit),
+and only about 2% of the accepts were killed by the late check on ``done_i``. The cause is not
+yet found.
+
+voq keeps the first three entries of every queue in flops and shows the third on ``third_i``,
+refilled from the descriptor array in the cycle after a pop, as the second entry was before. The
+voq unit test checks the head, second and third entry of every queue against its model in every
+cycle. The third entry costs voq 6,713 flops per input. Built alone with the unit target of
+``make synth`` (``build/synth/gd_voq/netlist.v``), voq grows from 12,913 to 16,874 square
+micrometres of cells, and its worst slack falls from +369.2 ps to +273.6 ps, on a path from
+``rt_i`` into the second-entry flops in both builds. ``deq_o`` carries the ``discard`` bit, set for
+a commit from the discard slot, and drop counts a head discard only on a dequeue with that bit.
+
+The pipelined ``gd_alloc`` has not been synthesized, so the stage estimates under Timing are not
+yet measured. The figures below are of the one-stage RTL that it replaces.
+
+With two rounds, before the reservation read registered inputs, the one-stage ``gd_alloc`` missed by 1957.6 ps
 from ``done_i`` and by 1653.9 ps between its registers, both on paths through the rounds and the
-dequeue into the reservation state. The current RTL, built alone with the unit target of
+dequeue into the reservation state. The one-stage RTL, built alone with the unit target of
 ``make synth`` (``build/synth/gd_alloc/netlist.v``), misses by 1931.4 ps from ``done_i`` and by
 1564.1 ps between registers, from the registered dequeue that the reservation reads. Both paths
 now end in a turn register of the VL choice rather than in the reservation state. The build has 134,358 square micrometres of cells. The
@@ -519,7 +581,7 @@ clock at 2.0 ns                                     pointer (accept at -19.8 ps,
                                                     the layout estimate)
 =====================================  ===========  =============================================
 
-The current ``gd_alloc`` has 132,259 square micrometres of cells, and each matching stage copy
+The one-stage ``gd_alloc`` has 132,259 square micrometres of cells, and each matching stage copy
 about 5,000 to 5,600. Synthesis stretches a path that meets until it just fills the period, so
 the one-round copy was built a second time with the clock at 2.0 ns (a copy of the constraints
 with only the period changed). One round with its bypass and pointer update takes about 2.0 ns
@@ -530,8 +592,8 @@ select, the debits, the hold state, the pointers and the late checks sit behind 
 and the pointer update alone already misses in the one-round copy. This is why the second round
 runs in M2.
 
-The current build's paths give the pieces of the estimates below. These are estimates by
-addition, not measurements of the new stages, which do not exist yet.
+The one-stage build's paths give the pieces of the estimates below. These are estimates by
+addition, not measurements of the new stages, which have not been synthesized.
 
 ======  ========================================================  ===============================
 Stage   Longest path                                              Estimate
@@ -552,7 +614,7 @@ late    ``done_i`` (port) through the holder select and the       about 1.4 ns
 checks  kill into the commit registers
 ======  ========================================================  ===============================
 
-E from ``head_i`` is the tightest. In the current build the SL-to-VL lookup spends about 0.8 ns
+E from ``head_i`` is the tightest. In the one-stage build the SL-to-VL lookup spends about 0.8 ns
 in buffering the high fan-out descriptor bits. If E misses, the output VL should be looked up at
 enqueue and carried in the descriptor, which is safe because the map entry of a queued packet's
 bank is not written while the packet waits (table writes are refused while a reconfiguration
@@ -562,12 +624,12 @@ this, and it is meant for bring-up before traffic.
 Known weaknesses
 ----------------
 
-These follow from the design by reasoning and are not yet measured.
+These follow from the design by reasoning. The cases measured so far are under Current RTL.
 
 * The idle cycle at an output handover may cost throughput under uniform traffic. A 256-byte
   payload makes a 3-flit packet, and 90% of 200 Gb/s is 0.226 packet per cycle per output. If
   every packet on an output comes from a new source, each takes 4 cycles, so the output is busy
-  about 91% of the time, against 68% in the current RTL. The uniform throughput test decides.
+  about 91% of the time, against 68% in the one-stage RTL. The uniform throughput test decides.
 * E from ``head_i`` is estimated at the clock period (see Timing).
 * The VL choice counts the commits it cannot yet see as one cell each, so over two cycles the
   weighted shares can drift from the rule by up to one packet per turn.
@@ -591,8 +653,8 @@ plan, and what they cost:
 * A one-cell packet frees its input in the cycle after its grant, as planned, but its outputs
   only for its own input. Another input can take such an output once the packet's last flit is
   issued, as seen on ``done_i`` in the cycle of the commit, so an output that changes source is
-  idle for one cycle. The current RTL changes source with no idle cycle.
-* Grants reach the read engine one cycle later than in the current RTL, from a pending grant
+  idle for one cycle. The one-stage RTL changes source with no idle cycle.
+* Grants reach the read engine one cycle later than in the one-stage RTL, from a pending grant
   register, so the unloaded latency is expected to rise by one cycle.
 * The multicast holder drops its reservation up to three cycles after it stops being eligible
   everywhere, not in the same cycle, because the reservation reads registered readiness.

@@ -46,6 +46,18 @@ Failing tests
   credit at its NIC, and the token behind it, on which those gates wait, never arrives. At full
   size the reserve holds a whole packet and the case cannot arise.
 
+* ``alloc_full`` and ``alloc_small``: with the pipelined allocator, two cases fail by design. The
+  pair that round 1 leaves free is not matched in the first cycle that grants, because the next
+  allocation's first round gives the free output to the round-1 winner and the filter drops the
+  round-2 grant. The VL weight cases feed two VLs of one output from two inputs, so each change of
+  VL is a handover with an idle cycle (400 to 436 grants in 600 against 590), and the shares drift
+  by up to 0.07 against 0.03 because the turn state sees each commit three cycles after its choice.
+* ``top_uc_random_small``, ``top_uc_random_net``, ``top_link_down_net`` and
+  ``top_uniform90_net`` fail on ``a_arrival_vl`` in tx with the pipelined allocator. tx takes the
+  VL of issued flits from the last debit, and an input now commits its next packet to an output
+  while the current one is in service, so a debit of another VL can arrive before the current
+  packet's flits are issued. tx needs the debit VLs in order, one per packet not yet issued.
+
 Missed targets
 --------------
 
@@ -55,6 +67,9 @@ Missed targets
   48,000 packets at full size (0.9987), 14,958 of 15,000 at the network build (0.9972) and 11,973 of
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
+  With the pipelined allocator the rate falls to 0.9903 at the network build and 0.9728 at the
+  small build, and ``top_uniform90_small`` to 0.7724. In nearly every input cycle without an accept
+  the request stage had formed no request, and the cause is not yet found.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner, and its worst setup slack is -7647 ps. That path runs from the
   reconfiguration state's current bank, which one cell in reconf drives into 709 pins of 50 units,
