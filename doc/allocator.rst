@@ -524,11 +524,24 @@ must keep the VLs of the debits in order, one entry per packet granted and not y
 pop one at each packet's first issued flit. Until it does, ``a_arrival_vl`` fails whenever two
 packets of different output VLs follow each other on one output from one input.
 
-The permutation rate fell at both sizes. A probe of ``top_perm58_small`` counted the cycles in
-which an input had no first-round accept. In nearly all of them E had formed no request for the
-input at all, so the loss is ahead of the rounds (an empty or short queue in E's view, or credit),
-and only about 2% of the accepts were killed by the late check on ``done_i``. The cause is not
-yet found.
+To see what else fails, tx was given such a queue in a trial copy outside the repository (four
+entries of VL and units, pushed on each debit and counted down by the issued flits). With it,
+every small and network test named in the table passes except the permutation and small uniform
+rates, and so do ``top_reset_traffic``, ``top_reconf``, ``top_reconf_back_to_back``,
+``top_faulty_reconf``, ``top_reconf_hoq``, ``top_mc_gated`` and every ``top_reconf_m*`` at both
+sizes, and ``top_reconf_link_down_small``. ``top_link_down_small`` and
+``top_reconf_link_down_net`` still fail on ``a_arrival_vl``, because the trial queue loses step
+when a link goes down with packets in flight. The real change belongs to tx and is not made here.
+
+The permutation rate fell at both sizes, and a probe bound to E and M1 (outside the repository)
+counted where the cycles go. At the small size the NICs entered only 11,783 of 12,000 packets in
+the window, and in nearly every input cycle without an accept E saw an empty queue, so the loss
+is on the ingress credit loop, which one more cycle of buffer residency lengthens. At the network
+size all 15,000 packets entered, and the 145 lost in the window match about 280 cycles in which M1
+found a queue committed in the cycle before with no next entry judged, because E had seen only
+two entries in that queue. A queue that runs that shallow loses one cycle each time it is
+refilled. Only the late check on ``done_i`` killed accepts at the small size (about 2% of them),
+and none at the network size.
 
 voq keeps the first three entries of every queue in flops and shows the third on ``third_i``,
 refilled from the descriptor array in the cycle after a pop, as the second entry was before. The

@@ -68,8 +68,9 @@ Missed targets
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
   With the pipelined allocator the rate falls to 0.9903 at the network build and 0.9728 at the
-  small build, and ``top_uniform90_small`` to 0.7724. In nearly every input cycle without an accept
-  the request stage had formed no request, and the cause is not yet found.
+  small build, and ``top_uniform90_small`` to 0.7724. The small build loses the packets at its
+  ingress, whose credit loop one more cycle of buffer residency lengthens. The network build loses
+  a cycle whenever a queue committed in the cycle before showed the request stage only two entries.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner, and its worst setup slack is -7647 ps. That path runs from the
   reconfiguration state's current bank, which one cell in reconf drives into 709 pins of 50 units,
