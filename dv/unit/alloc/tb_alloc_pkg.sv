@@ -464,9 +464,18 @@ package tb_alloc_pkg;
     function void observe(answer_t ans);
       pmask_t used = '0;
       pmask_t late_now = '0;
+      pmask_t uc_outputs;
       debit_t due[NUM_PORTS];
 
       foreach (due[o]) due[o] = '0;
+
+      // Outputs of this cycle's unicast commits, which a multicast beside them cannot have
+      uc_outputs = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (ans.deq[i].valid && !ans.deq[i].discard && int'(ans.deq[i].q) < NUM_UCQ) begin
+          uc_outputs[int'(ans.deq[i].q)/NUM_VLS] = 1'b1;
+        end
+      end
 
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         desc_t d;
@@ -510,8 +519,11 @@ package tb_alloc_pkg;
           first = d.mask & prev3.up & ((d.bank == prev2.rc.cur_bank) ? ~cfg.faulty : '1);
           second = d.mask & prev4.up & ((d.bank == prev3.rc.cur_bank) ? ~cfg.faulty : '1);
           for (int unsigned o = 0; o < NUM_PORTS; o++) debited[o] = ans.debit[o].valid;
-          targets = ((debited & (first | second)) == second) ? second : first;
-          check(targets != '0, $sformatf("input %0d multicast with no copy", i));
+          debited &= ~uc_outputs & (first | second);
+          targets = (debited == second) ? second : first;
+          check(targets != '0 && debited == targets, $sformatf(
+                "input %0d multicast debited on %b, copy sets %b and %b", i, debited, first,
+                second));
         end
 
         for (int unsigned o = 0; o < NUM_PORTS; o++) begin
