@@ -496,14 +496,14 @@ every change of VL is an output handover with its idle cycle (see Known weakness
 shares drift because the turn state sees a commit three cycles after its choice. Both failures
 follow from the design, and their checks are unchanged.
 
-These top-level tests of ``make test`` were run at the small and network sizes only. None was run
-at full size.
+These top-level tests of ``make test`` were run at the small and network sizes, and
+``top_latency_full`` and ``top_smoke_full`` at full size.
 
 =================================  ==================================  ====================
 Test                               Result                              Target
 =================================  ==================================  ====================
-``top_latency_small``, ``_net``    16 cycles, passes                   at most 20 cycles
-``top_smoke_small``, ``_net``      pass                                pass
+``top_latency_*``                  16 cycles at every size, passes     at most 20 cycles
+``top_smoke_*``                    pass at every size                  pass
 ``top_link_down_small``,           pass                                pass
 ``top_link_down_s3_net``
 ``top_uc_random_small``, ``_net``  traffic checks pass, run fails on   pass
