@@ -497,7 +497,8 @@ shares drift because the turn state sees a commit three cycles after its choice.
 follow from the design, and their checks are unchanged.
 
 These top-level tests of ``make test`` were run at the small and network sizes, and
-``top_latency_full`` and ``top_smoke_full`` at full size.
+``top_latency_full``, ``top_smoke_full``, ``top_perm58_full`` and ``top_uniform90_full`` at full
+size.
 
 =================================  ==================================  ====================
 Test                               Result                              Target
@@ -512,8 +513,11 @@ Test                               Result                              Target
 ``top_uniform90_net``              1.0013 of offered accepted, run     at least 0.99, no
                                    fails on ``a_arrival_vl`` in tx     drops
 ``top_uniform90_small``            0.7724 (0.82 before)                at least 0.99
-``top_perm58_net``, ``_small``     0.9903 and 0.9728 packet per port   1 packet per port
-                                   per cycle (0.997 and 0.998 before)  per cycle
+``top_perm58_full``, ``_net``,     0.9941, 0.9903 and 0.9728 packet    1 packet per port
+``_small``                         per port per cycle (0.9987, 0.997   per cycle
+                                   and 0.998 before)
+``top_uniform90_full``             0.9670 of offered accepted (0.9998  at least 0.99, no
+                                   before)                             drops
 =================================  ==================================  ====================
 
 tx takes the output VL of the flits it sees issued from the last debit, which was right while an
@@ -533,7 +537,13 @@ sizes, and ``top_reconf_link_down_small``. ``top_link_down_small`` and
 ``top_reconf_link_down_net`` still fail on ``a_arrival_vl``, because the trial queue loses step
 when a link goes down with packets in flight. The real change belongs to tx and is not made here.
 
-The permutation rate fell at both sizes, and a probe bound to E and M1 (outside the repository)
+The uniform rate at full size is the cost of the idle cycle at each output handover that Known
+weaknesses foresaw. A 256-byte payload takes three 128-byte flits, so a handover adds a third to
+the packet's time on the output, while the network build's five 64-byte flits hide most of it. The
+same rate (0.9670) was measured with the trial VL queue in tx described below, so tx's bookkeeping
+does not cause it.
+
+The permutation rate fell at every size, and a probe bound to E and M1 (outside the repository)
 counted where the cycles go. At the small size the NICs entered only 11,783 of 12,000 packets in
 the window, and in nearly every input cycle without an accept E saw an empty queue, so the loss
 is on the ingress credit loop, which one more cycle of buffer residency lengthens. At the network

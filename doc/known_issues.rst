@@ -61,6 +61,10 @@ Failing tests
 Missed targets
 --------------
 
+* ``top_uniform90_full`` accepts 0.9670 of the offered load with the pipelined allocator, against
+  the target of 0.99 (0.9998 with the one-stage allocator). Every output handover costs an idle
+  cycle, and a 256-byte payload is only three flits at full size.
+
 * Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
   cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
   per cycle and all of them enter, but over a window of 3000 cycles the outputs carry 47,936 of
@@ -68,7 +72,7 @@ Missed targets
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
   With the pipelined allocator the rate falls to 0.9903 at the network build and 0.9728 at the
-  small build, and ``top_uniform90_small`` to 0.7724. The small build loses the packets at its
+  small build, and ``top_uniform90_small`` to 0.7724. At full size the permutation rate is 0.9941. The small build loses the packets at its
   ingress, whose credit loop one more cycle of buffer residency lengthens. The network build loses
   a cycle whenever a queue committed in the cycle before showed the request stage only two entries.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
