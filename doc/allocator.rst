@@ -454,8 +454,17 @@ and ``deq_o``, ``debit_o``, ``late_old_o`` and ``busy_o`` come from registers.
 
 The RTL differs from the description in these points:
 
+* An output held only by another input's packet in service is offered to a new source once that
+  packet has at most one flit left (``near_end``), one cycle before ``serv_end``. The new source's
+  pending grant is then held back, not killed, until ``done_i`` of the old source: ``grant_o.valid``
+  also needs every other input's packet in service on the grant's outputs to end in that cycle.
+  This replaces the second late check, and an output changes source without an idle cycle when
+  the old packet ends on time. The price is an OR of the other inputs' ``done_i`` over their
+  in-service outputs on ``grant_o.valid``, and an input whose pending grant waits on a stalled
+  packet elsewhere. With the idle cycle, ``top_uniform90_full`` accepted only 0.9670 of the
+  offered load (see below).
 * ``serv_end`` is decoded from a flit count register and the in-service flag, not kept as a flag
-  of its own.
+  of its own. It still decides whether an input is offered.
 * ``refused_q`` is set only by a request on the output's chosen VL (or a multicast), so that an
   input whose VL does not have its turn does not take the output from the holder.
 * The VL choice counts the previous choice ahead as one cell whenever the registered room, link
@@ -496,29 +505,24 @@ every change of VL is an output handover with its idle cycle (see Known weakness
 shares drift because the turn state sees a commit three cycles after its choice. Both failures
 follow from the design, and their checks are unchanged.
 
-These top-level tests of ``make test`` were run at the small and network sizes, and
-``top_latency_full``, ``top_smoke_full``, ``top_perm58_full`` and ``top_uniform90_full`` at full
-size.
+The top-level tests below are those of ``make test``, run by name on the RTL as it is. Every run
+that fails does so on ``a_arrival_vl`` in tx alone, and its own checks pass (see below).
 
-=================================  ==================================  ====================
-Test                               Result                              Target
-=================================  ==================================  ====================
-``top_latency_*``                  16 cycles at every size, passes     at most 20 cycles
-``top_smoke_*``                    pass at every size                  pass
-``top_link_down_small``,           pass                                pass
-``top_link_down_s3_net``
-``top_uc_random_small``, ``_net``  traffic checks pass, run fails on   pass
-                                   ``a_arrival_vl`` in tx
-``top_link_down_net``              as above                            pass
-``top_uniform90_net``              1.0013 of offered accepted, run     at least 0.99, no
-                                   fails on ``a_arrival_vl`` in tx     drops
-``top_uniform90_small``            0.7724 (0.82 before)                at least 0.99
-``top_perm58_full``, ``_net``,     0.9941, 0.9903 and 0.9728 packet    1 packet per port
-``_small``                         per port per cycle (0.9987, 0.997   per cycle
-                                   and 0.998 before)
-``top_uniform90_full``             0.9670 of offered accepted (0.9998  at least 0.99, no
-                                   before)                             drops
-=================================  ==================================  ====================
+==================================  ==================================  ====================
+Test                                Result                              Target
+==================================  ==================================  ====================
+``top_latency_*``                   16 cycles at every size, passes     at most 20 cycles
+``top_smoke_*``                     pass at every size                  pass
+``top_uniform90_full``              0.9982 of offered accepted, no      at least 0.99, no
+                                    drops (0.9998 before)               drops
+``top_uniform90_net``               1.0015 of offered accepted          as above
+``top_uniform90_small``             0.7765 (0.82 before)                as above
+``top_perm58_full``, ``_net``,      0.9941, 0.9903 and 0.9728 packet    1 packet per port
+``_small``                          per port per cycle (0.9987, 0.997   per cycle
+                                    and 0.998 before)
+``top_uc_random_net``,              own checks pass                     pass
+``top_reconf_net``
+==================================  ==================================  ====================
 
 tx takes the output VL of the flits it sees issued from the last debit, which was right while an
 output was held from the grant until ``done_i``. Now an input commits its next packet to the same
@@ -526,22 +530,25 @@ output while the current one is in service, so the next debit can arrive before 
 packet's flits are issued, and with another output VL tx counts those flits on the wrong VL. tx
 must keep the VLs of the debits in order, one entry per packet granted and not yet issued, and
 pop one at each packet's first issued flit. Until it does, ``a_arrival_vl`` fails whenever two
-packets of different output VLs follow each other on one output from one input.
+packets of different output VLs follow each other on one output from one input, which happens
+in every test with mixed VLs.
 
 To see what else fails, tx was given such a queue in a trial copy outside the repository (four
 entries of VL and units, pushed on each debit and counted down by the issued flits). With it,
-every small and network test named in the table passes except the permutation and small uniform
-rates, and so do ``top_reset_traffic``, ``top_reconf``, ``top_reconf_back_to_back``,
-``top_faulty_reconf``, ``top_reconf_hoq``, ``top_mc_gated`` and every ``top_reconf_m*`` at both
-sizes, and ``top_reconf_link_down_small``. ``top_link_down_small`` and
+these tests pass at the small and network sizes: ``top_smoke``, ``top_latency``,
+``top_uc_random``, ``top_reset_traffic``, ``top_reconf``, ``top_reconf_back_to_back``,
+``top_faulty_reconf``, ``top_reconf_hoq``, ``top_mc_gated``, every ``top_reconf_m*``,
+``top_uniform90_net``, and ``top_link_down_small`` and ``top_reconf_link_down_small``.
+``top_uniform90_full`` passes too. ``top_link_down_net``, ``top_link_down_s3_net`` and
 ``top_reconf_link_down_net`` still fail on ``a_arrival_vl``, because the trial queue loses step
-when a link goes down with packets in flight. The real change belongs to tx and is not made here.
+when a link goes down with packets in flight. The rates are the same as without the trial queue.
+The real change belongs to tx and is not made here.
 
-The uniform rate at full size is the cost of the idle cycle at each output handover that Known
-weaknesses foresaw. A 256-byte payload takes three 128-byte flits, so a handover adds a third to
-the packet's time on the output, while the network build's five 64-byte flits hide most of it. The
-same rate (0.9670) was measured with the trial VL queue in tx described below, so tx's bookkeeping
-does not cause it.
+With the idle cycle at every output handover of the design above, ``top_uniform90_full``
+accepted only 0.9670 of the offered load. A 256-byte payload takes three 128-byte flits, so a
+handover added a third to the packet's time on the output, while the network build's five
+64-byte flits hid most of it. The early offer described at the top of this section removed the
+idle cycle and brought the rate to 0.9982.
 
 The permutation rate fell at every size, and a probe bound to E and M1 (outside the repository)
 counted where the cycles go. At the small size the NICs entered only 11,783 of 12,000 packets in

@@ -52,18 +52,15 @@ Failing tests
   round-2 grant. The VL weight cases feed two VLs of one output from two inputs, so each change of
   VL is a handover with an idle cycle (400 to 436 grants in 600 against 590), and the shares drift
   by up to 0.07 against 0.03 because the turn state sees each commit three cycles after its choice.
-* ``top_uc_random_small``, ``top_uc_random_net``, ``top_link_down_net`` and
-  ``top_uniform90_net`` fail on ``a_arrival_vl`` in tx with the pipelined allocator. tx takes the
+* Every top-level test with mixed VLs (for example ``top_uc_random_*``, ``top_reconf_*``,
+  ``top_uniform90_*``) fails on ``a_arrival_vl`` in tx with the pipelined allocator, while its own
+  checks pass. tx takes the
   VL of issued flits from the last debit, and an input now commits its next packet to an output
   while the current one is in service, so a debit of another VL can arrive before the current
   packet's flits are issued. tx needs the debit VLs in order, one per packet not yet issued.
 
 Missed targets
 --------------
-
-* ``top_uniform90_full`` accepts 0.9670 of the offered load with the pipelined allocator, against
-  the target of 0.99 (0.9998 with the one-stage allocator). Every output handover costs an idle
-  cycle, and a 256-byte payload is only three flits at full size.
 
 * Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
   cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet

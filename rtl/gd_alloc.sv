@@ -253,7 +253,6 @@ module gd_alloc
   pmask_t                  in_offer;
   pmask_t  [NUM_PORTS-1:0] out_offer;
   pmask_t                  in_late;
-  pmask_t  [NUM_PORTS-1:0] out_late;
 
   pmask_t                  last_out;
 
@@ -284,7 +283,6 @@ module gd_alloc
       .in_offer_i    (in_offer),
       .out_offer_i   (out_offer),
       .in_late_i     (in_late),
-      .out_late_i    (out_late),
       .out_open_i    (out_open),
       .out_up_i      (out_up_i),
       .hoq_discard_i (hoq_discard_i),
@@ -332,7 +330,6 @@ module gd_alloc
       .in_offer_o (in_offer),
       .out_offer_o(out_offer),
       .in_late_o  (in_late),
-      .out_late_o (out_late),
       .busy_o     (busy_o)
   );
 

@@ -1,7 +1,8 @@
 // Hold state of every input and output. A commit waits in the input's pending grant register until
-// the read engine is idle or ends its packet, and then becomes the packet in service. The rounds
-// read only these registers, and done_i reaches the commit through the late checks alone, so an
-// output changes source with one idle cycle.
+// the read engine is idle or ends its packet, and until every other input's packet in service on
+// its outputs has ended, and then becomes the packet in service. The rounds read only these
+// registers. An output is offered to a new source while the old source's packet has at most one
+// flit left, so the grant can follow the old packet's done_i without an idle cycle.
 
 `include "gd_assert.svh"
 
@@ -17,7 +18,6 @@ module gd_alloc_hold
     output pmask_t                 in_offer_o,
     output pmask_t [NUM_PORTS-1:0] out_offer_o,
     output pmask_t                 in_late_o,
-    output pmask_t [NUM_PORTS-1:0] out_late_o,
     output pmask_t                 busy_o
 );
 
@@ -33,13 +33,16 @@ module gd_alloc_hold
   pmask_t                 refused_d;
 
   pmask_t                 take;
+  pmask_t                 wait_out;
+  pmask_t                 near_end;
   pmask_t                 out_free;
   pmask_t                 serv_end;
 
   // Pending grant and packet in service
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
-    assign take[i] = pend_q[i].valid && (!busy_q[i] || done_i[i]);
+    assign take[i] = pend_q[i].valid && (!busy_q[i] || done_i[i]) && !wait_out[i];
     assign serv_end[i] = busy_q[i] && (left_q[i] == '0);
+    assign near_end[i] = busy_q[i] && (left_q[i] <= flits_t'(1));
 
     always_comb begin
       grant_o[i] = pend_q[i];
@@ -68,7 +71,7 @@ module gd_alloc_hold
 
     // An input is offered when a commit cannot find its pending slot taken for good
     assign in_offer_o[i] = !pend_q[i].valid || !busy_q[i] || serv_end[i];
-    assign in_late_o[i]  = pend_q[i].valid && busy_q[i] && !done_i[i];
+    assign in_late_o[i]  = pend_q[i].valid && !take[i];
   end
 
   // Output holders
@@ -84,15 +87,14 @@ module gd_alloc_hold
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         pend_col[o][i] = pend_q[i].valid && pend_q[i].mask[o];
         serv_col[o][i] = serv_mask_q[i][o];
-        hard_col[o][i] = pend_col[o][i] || (serv_col[o][i] && !serv_end[i]);
+        hard_col[o][i] = pend_col[o][i] || (serv_col[o][i] && !near_end[i]);
         open_col[o][i] = serv_col[o][i] && !done_i[i];
       end
       out_free[o] = (pend_col[o] == '0) && (serv_col[o] == '0);
     end
   end
 
-  // Offers and late checks per input and output. An input's own packets never collide with its
-  // next one, and a packet in service at its last flit gives way once done_i confirms it.
+  // Offers per input and output. An input's own packets never collide with its next one.
   pmask_t [NUM_PORTS-1:0] own;
   pmask_t [NUM_PORTS-1:0] kept_out;
 
@@ -104,7 +106,6 @@ module gd_alloc_hold
         own[j][o] = pend_col[o][j] || serv_col[o][j];
         kept_out[j][o] = (hard_col[o] & others) != '0;
         out_offer_o[j][o] = !kept_out[j][o] && !(refused_q[o] && own[j][o]);
-        out_late_o[j][o] = (open_col[o] & others) != '0;
       end
     end
   end
@@ -115,6 +116,17 @@ module gd_alloc_hold
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
       blocked |= want_i[j] & kept_out[j] & {NUM_PORTS{in_offer_o[j]}};
       new_source |= commit_i[j].valid ? (commit_i[j].mask & ~own[j]) : '0;
+    end
+  end
+
+  // A pending grant waits for another input's packet in service on its outputs to end. This puts
+  // done_i of the other inputs on grant_o.valid, through an OR of their in-service outputs.
+  always_comb begin
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      wait_out[j] = 1'b0;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        wait_out[j] |= pend_q[j].mask[o] && ((open_col[o] & ~(pmask_t'(1) << j)) != '0);
+      end
     end
   end
 

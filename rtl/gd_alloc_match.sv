@@ -31,7 +31,6 @@ module gd_alloc_match
     input  pmask_t                                   in_offer_i,
     input  pmask_t    [NUM_PORTS-1:0]                out_offer_i,
     input  pmask_t                                   in_late_i,
-    input  pmask_t    [NUM_PORTS-1:0]                out_late_i,
     input  pmask_t                                   out_open_i,
     input  pmask_t                                   out_up_i,
     input  logic      [NUM_PORTS-1:0][    NUM_Q-1:0] hoq_discard_i,
@@ -200,9 +199,8 @@ module gd_alloc_match
   pmask_t kill1;
   pmask_t kill2;
 
-  function automatic logic late(acc_e kind, pmask_t mask, logic in_late, pmask_t out_late,
-                                pmask_t up, logic marked);
-    return in_late || ((mask & (out_late | ~up)) != '0) || (kind != ACC_DISC && marked);
+  function automatic logic late(acc_e kind, pmask_t mask, logic in_late, pmask_t up, logic marked);
+    return in_late || ((mask & ~up) != '0) || (kind != ACC_DISC && marked);
   endfunction
 
   // Marks padded to every queue index, so that no read leaves the vector
@@ -217,11 +215,9 @@ module gd_alloc_match
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      kill1[i] = late(acc1[i].kind, acc1[i].mask, in_late_i[i], out_late_i[i], out_up_i,
-                      marks[i][acc1[i].q]);
-      kill2[i] = late(acc2[i].kind, acc2[i].mask, in_late_i[i], out_late_i[i], out_up_i,
-                      marks[i][acc2[i].q]) || (acc1[i].kind != ACC_NONE) ||
-          ((acc2[i].mask & out_used1) != '0);
+      kill1[i] = late(acc1[i].kind, acc1[i].mask, in_late_i[i], out_up_i, marks[i][acc1[i].q]);
+      kill2[i] = late(acc2[i].kind, acc2[i].mask, in_late_i[i], out_up_i, marks[i][acc2[i].q]) ||
+          (acc1[i].kind != ACC_NONE) || ((acc2[i].mask & out_used1) != '0);
       commit_o[i] = '0;
       use_next_o[i] = 1'b0;
       from_old[i] = 1'b0;
