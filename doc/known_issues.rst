@@ -164,10 +164,11 @@ Open checks
 Features not yet built
 ----------------------
 
-* The allocator is not yet built to its design (see the allocator design, Current RTL). The
-  pipelined second round, the pending grant register, the third queue entry, ``refused_q`` and the
-  late checks on ``done_i`` are missing, so voq does not show a third entry and ``deq_t`` has no
-  discard bit. The RTL runs both rounds in one cycle.
+* The pipelined allocator has not been synthesized, so its stage timing is known only from the
+  estimates in the allocator design (Timing).
+* The mutant table still names lines of the one-stage allocator (``m18`` in the eligibility
+  module has moved, and the text of ``m29`` in the matching module no longer exists), and has not
+  been drawn again.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
