@@ -2,8 +2,8 @@
 // VL choice and R the multicast reservation, all from registered values. E judges the queue heads
 // and registers one request per input and output, M1 runs the first round on them and M2 the
 // second round one cycle later beside the next M1. Both rounds commit into the pending grant,
-// dequeue and debit registers, so grant_o, deq_o and debit_o leave from flops a cycle after the
-// commit, and done_i reaches the commit only through the late checks.
+// dequeue and debit registers, so deq_o and debit_o leave from flops a cycle after the commit.
+// grant_o is the pending grant, whose valid alone waits on done_i.
 
 `include "gd_assert.svh"
 
