@@ -522,6 +522,8 @@ Test                                Result                              Target
                                     and 0.998 before)
 ``top_uc_random_net``,              own checks pass                     pass
 ``top_reconf_net``
+``top_reconf_hoq_full``             301 heads dropped as HOQ (about     no HOQ drop
+                                    150 before), listed known
 ==================================  ==================================  ====================
 
 tx takes the output VL of the flits it sees issued from the last debit, which was right while an

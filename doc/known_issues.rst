@@ -11,6 +11,9 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.82 accepted). The target
   is met at full size.
+* ``top_reconf_hoq_full`` drops 301 heads as HOQ with the pipelined allocator, with or without
+  the trial VL queue in tx, against about 150 before. Each dropped packet is then reported as not
+  drained. The cause below has not been looked at again.
 * ``top_reconf_hoq_full``: the token gates are held closed for 6000 cycles at 80% unicast load with
   HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but about 1080 cycles
   after they open some 150 heads reach the lifetime together and are dropped as HOQ. A trace of
