@@ -11,6 +11,9 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.82 accepted). The target
   is met at full size.
+* ``top_reconf_hoq_full`` drops 301 heads as HOQ with the pipelined allocator, with or without
+  the trial VL queue in tx, against about 150 before. Each dropped packet is then reported as not
+  drained. The cause below has not been looked at again.
 * ``top_reconf_hoq_full``: the token gates are held closed for 6000 cycles at 80% unicast load with
   HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but about 1080 cycles
   after they open some 150 heads reach the lifetime together and are dropped as HOQ. A trace of
@@ -37,6 +40,19 @@ Failing tests
   which takes this case out of the specified range, or the network build gets 512 cells. At full
   size the reserve of 66 units holds a whole packet and the case cannot arise.
 
+* ``alloc_full`` and ``alloc_small``: with the pipelined allocator, two cases fail by design. The
+  pair that round 1 leaves free is not matched in the first cycle that grants, because the next
+  allocation's first round gives the free output to the round-1 winner and the filter drops the
+  round-2 grant. The VL weight cases feed two VLs of one output from two inputs, so each change of
+  VL is a handover with an idle cycle (400 to 436 grants in 600 against 590), and the shares drift
+  by up to 0.07 against 0.03 because the turn state sees each commit three cycles after its choice.
+* Every top-level test with mixed VLs (for example ``top_uc_random_*``, ``top_reconf_*``,
+  ``top_uniform90_*``) fails on ``a_arrival_vl`` in tx with the pipelined allocator, while its own
+  checks pass. tx takes the
+  VL of issued flits from the last debit, and an input now commits its next packet to an output
+  while the current one is in service, so a debit of another VL can arrive before the current
+  packet's flits are issued. tx needs the debit VLs in order, one per packet not yet issued.
+
 Missed targets
 --------------
 
@@ -46,6 +62,10 @@ Missed targets
   48,000 packets at full size (0.9987), 14,958 of 15,000 at the network build (0.9972) and 11,973 of
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
+  With the pipelined allocator the rate falls to 0.9903 at the network build and 0.9728 at the
+  small build, and ``top_uniform90_small`` to 0.7724. At full size the permutation rate is 0.9941. The small build loses the packets at its
+  ingress, whose credit loop one more cycle of buffer residency lengthens. The network build loses
+  a cycle whenever a queue committed in the cycle before showed the request stage only two entries.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner, and its worst setup slack is -8887.8 ps. That path runs from the
   current bank of the reconfiguration state, which one inverter in reconf drives into 693 pins,
@@ -68,37 +88,7 @@ Missed targets
   were taken off its long paths. The other units meet, with their worst slack given in the table
   below. The tx row was measured after the switch-wide run above.
 
-  ======  ===========  ==================================================
-  Unit    Slack (ps)   Worst path
-  ======  ===========  ==================================================
-  ibuf    65.4         ``cnt_i`` to ``room_o``
-  tx      194.2        ``debit_i`` to the credit counters
-  drop    310.3        ``rc_i`` to the backlog count
-  csr     329.5        registered counter events to the units-in counters
-  reconf  463.5        ``start_i`` to the target epoch
-  voq     472.1        ``rt_i`` to the write address of the link RAM
-  rx      557.6        ``cfg_i`` to the write data register
-  xbar    667.9        ``issue_i`` to ``issue_o``
-  route   791.2        ``tbl_i`` to the enable of a table RAM
-  ======  ===========  ==================================================
-
-* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf and
-  voq route clean, meet setup and hold at both corners and are proved equal to their RTL, but only
-  on the RTL of commit 51dfbe9. Changes to rx, tx, ibuf and reconf made after that commit have not
-  been laid out. ibuf meets setup at the slow corner by 83.6 ps only.
-* The crossbar routes clean on a die of 440 um square with pins on M4 to M7 and meets setup and
-  hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 65,291
-  buffers, which raise its area by 14%, on the paths into its input registers (``in_data_q``). Its
-  clock tree of 50,112 sinks has 11 levels and reaches them 595 to 603 ps after the edge at WC,
-  while the SDC takes an input to change no earlier than 417 ps (15% of the period) after it. At
-  the clock tree stage 16,710 endpoints missed hold, the worst input register by 179 ps, and the
-  repair there stopped at its buffer limit with 172 ps still missing. The repair after global
-  routing closed the rest. The earlier run on a die of 600 um was stopped during that second
-  repair, and its tree latency was not recorded, so it is not known how much the smaller die
-  gained. The input minimum delay assumes a launching tree as deep as ours, which does not hold for
-  a unit with this many registers. Hold at the fast corner is met by 3.1 ps only, between
-  ``mux_data_q`` and ``out_data_q``.
-* The allocator is not laid out while it is being redesigned. The reduced 4-port switch (about
+  ======  ===========  ===========================================* The allocator is not laid out while it is being redesigned. The reduced 4-port switch (about
   520,000 cells) was not laid out.
 
 Open checks
@@ -152,10 +142,11 @@ Open checks
 Features not yet built
 ----------------------
 
-* The allocator is not yet built to its design (see the allocator design, Current RTL). The
-  pipelined second round, the pending grant register, the third queue entry, ``refused_q`` and the
-  late checks on ``done_i`` are missing, and voq does not show a third entry. The RTL runs both
-  rounds in one cycle. ``deq_t`` has its discard bit, and drop counts head discards on it.
+* The pipelined allocator has not been synthesized, so its stage timing is known only from the
+  estimates in the allocator design (Timing).
+* The mutant table still names lines of the one-stage allocator (``m18`` in the eligibility
+  module has moved, and the text of ``m29`` in the matching module no longer exists), and has not
+  been drawn again.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
