@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part in
 concrete cases through it. A second review of the plan added the cases S1 to S6. After the
 first build a review of the changed plan revised DR1 and added DR12 and DR13, and a review of the
 allocator design added A1 to A5, and a review of a proposed return of the token credit on a
-discard found T1 to T6. Each row gives the
+discard found T1 to T6. A review of the early handover of an output in the built allocator found
+H1 to H3. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
@@ -223,3 +224,45 @@ below. The change is not built, the known issue stands, and none of these cases 
      - When the receiver needed the discarded token (a start that overlapped its running reconfiguration), returning the credit does not bring the token back, and the next reconfiguration still waits for it.
      - None within this change. Overlapping reconfigurations are later work, and the firmware sequence waits for completion on every switch before the next start.
      - not built, the overlap case in the network tests
+
+Early handover of an output
+---------------------------
+
+The built allocator departs from its reviewed design in one place. An output is offered to a new
+source while the old source's packet has at most one flit left to issue (``serv_end_q``), and the
+new grant is held pending until ``done_i`` of the old source instead of being killed at commit.
+The allocator design describes this under Current RTL. A reviewer who had no part in the change
+worked cases through that description on paper, cycle by cycle, and found the faults below. None
+of these cases has been run, and none of the fixes is made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - H1
+     - high
+     - Input 0 has one-cell packets A, B and C for outputs 2, 5 and 7, and input 9 serves a three-flit packet P on output 5 whose last flit, due at t+2, slips to t+3. A commits at t, and B commits at t+1 because output 5 is offered early. At t+2 A issues and done_i of input 0 is high, but done_i of input 9 is low, so B is not taken. Input 0 is still offered through serv_end_q, the first late check passes on done_i of input 0, and C commits over the pending B. B was dequeued and debited but is never read. Its cells and its charge of credit on output 5 are lost for good, and if B is old, its channel never processes its token and the reconfiguration never completes.
+     - The first late check kills every commit, data or discard, on an input whose pending grant is not presented valid on grant_o in that cycle, in place of the test on the input's own busy read engine and done_i. This brings the other inputs' done_i into the late check path, which must be timed again. Not offering an input whose pending grant shares an output with another input's packet in service avoids that path but costs the input one cycle at each handover.
+     - not run, an alloc unit test at both sizes in which the read engine model holds the old packet's last flit while the new source has a packet for a free output, with a check that every dequeued packet is taken by its read engine
+   * - H2
+     - high
+     - Input 2 is idle, and its packet B commits at c on output 5, offered early while input 9's packet P has one flit left. In E at c input 2 forms a discard request for the head of another of its queues, which drop has marked. At c+1 P's last flit slips and B is not taken. Input 2 is offered because its read engine is idle, and the first late check passes because it needs a busy read engine, so the discard commits over B with the loss of H1. This is the fault of A3 again.
+     - The first late check of H1 applies to the discard slot as well.
+     - not run, alloc unit test random traffic with discards and with read stalls on the old source of a handover, top_reconf_hoq_*
+   * - H3
+     - high
+     - Input 9 serves a two-flit packet P on output 5, VL0, and input 4's one-cell packet Q for output 5 on VL1 commits at c, offered early. Q's debit is on debit_o at c+1, and P's last flit, due at c+1, slips to c+2. tx takes the VL of each issued flit from the last debit, so it counts P's tail on VL1. a_arrival_vl fires, and the VL0 count that a token of output 5, VL0 waits for misses an old tail, which is the fault of DR15. The allocator design expects the wrong VL only between packets of one input, but with the early offer it also follows a handover between two inputs.
+     - tx keeps the VLs of the debits in order per output and moves to the next one at each packet's first issued flit, as the allocator design already requires. The tests of that change must include a handover between two inputs on different VLs with a late old tail, and the known issue must name handovers between inputs.
+     - not built, top_token_last_tail_* with another input's packet of another VL following the old tail on its output, and a_arrival_vl
+
+No fault was found in the other cases worked: back-to-back one-cell grants on one input without an
+early offer and on one output from two inputs, two inputs contending for exactly one packet of
+credit on an output whose old packet slips, a multicast reservation that takes effect while an
+output is offered early, a multicast grant whose outputs are freed by two old packets ending in
+different cycles, a drop mark on a head in the cycle it commits, a link going down on the output
+while the new grant is pending, and a reset in mid-traffic.
