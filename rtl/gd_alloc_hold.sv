@@ -78,7 +78,6 @@ module gd_alloc_hold
   pmask_t [NUM_PORTS-1:0] pend_col;
   pmask_t [NUM_PORTS-1:0] serv_col;
   pmask_t [NUM_PORTS-1:0] hard_col;
-  pmask_t [NUM_PORTS-1:0] open_col;
   pmask_t                 blocked;
   pmask_t                 new_source;
 
@@ -88,7 +87,6 @@ module gd_alloc_hold
         pend_col[o][i] = pend_q[i].valid && pend_q[i].mask[o];
         serv_col[o][i] = serv_mask_q[i][o];
         hard_col[o][i] = pend_col[o][i] || (serv_col[o][i] && !near_end[i]);
-        open_col[o][i] = serv_col[o][i] && !done_i[i];
       end
       out_free[o] = (pend_col[o] == '0) && (serv_col[o] == '0);
     end
@@ -119,14 +117,17 @@ module gd_alloc_hold
     end
   end
 
-  // A pending grant waits for another input's packet in service on its outputs to end. This puts
-  // done_i of the other inputs on grant_o.valid, through an OR of their in-service outputs.
+  // A pending grant waits for another input's packet in service on its outputs to end. The inputs
+  // it waits on are found from registers, so done_i of the other inputs reaches grant_o.valid and
+  // the first late check through one AND and a NUM_PORTS-wide OR.
+  pmask_t [NUM_PORTS-1:0] wait_on;
+
   always_comb begin
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-      wait_out[j] = 1'b0;
-      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        wait_out[j] |= pend_q[j].mask[o] && ((open_col[o] & ~(pmask_t'(1) << j)) != '0);
+      for (int unsigned k = 0; k < NUM_PORTS; k++) begin
+        wait_on[j][k] = (k != j) && ((pend_q[j].mask & serv_mask_q[k]) != '0);
       end
+      wait_out[j] = (wait_on[j] & ~done_i) != '0;
     end
   end
 
@@ -160,6 +161,7 @@ module gd_alloc_hold
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
     `GD_ASSERT(a_done_expected, done_i[i] |-> busy_q[i])
     `GD_ASSERT(a_no_commit_over_pending, commit_i[i].valid |-> (!pend_q[i].valid || take[i]))
+    `GD_ASSERT(a_pending_kept, (pend_q[i].valid && !take[i]) |=> $stable(pend_q[i]))
     `GD_ASSERT(a_discard_without_outputs,
                (pend_q[i].valid && pend_q[i].discard) |-> (pend_q[i].mask == '0))
   end
