@@ -237,14 +237,20 @@ the holder, and the other input wins it at the cost of the idle cycle of a hando
 The late checks kill an accept, after the round and before the commit registers, when any of
 these holds:
 
-* its input has a pending grant, the read engine is busy and ``done_i`` of that input is low;
+* its input has a pending grant that the read engine does not take in this cycle (the grant is
+  not presented valid on ``grant_o``), which here means that the read engine is busy and
+  ``done_i`` of that input is low;
 * one of its outputs was offered through ``serv_end_q[k]`` and ``done_i[k]`` is low;
 * one of its outputs has ``out_up_i`` low in this cycle;
 * it is a data grant of a queue that drop marks (``hoq_discard_i``) in this cycle;
 * it is a round-2 accept that the filter above removes.
 
-The first check applies to the discard slot as well. A discard that committed over a pending grant
-not yet taken would overwrite it, and the packet behind it would never be read.
+The first check applies to the discard slot as well. A commit of either kind that landed on a
+pending grant not yet taken would overwrite it, and the packet behind it, already dequeued and
+debited, would never be read. Its cells and its charge of credit would be lost, and an old packet
+would leave its channel's token unprocessed. The ``a_no_commit_over_pending`` and
+``a_pending_kept`` assertions in ``gd_alloc_hold`` check that a grant that is not taken is never
+replaced.
 
 A killed accept leaves no trace, and its request is formed again in the next E. When ``done_i``
 comes while ``serv_end_q`` is still clear (a packet cut short at arrival ends early), the ports
@@ -413,6 +419,27 @@ E forms a discard request D. In *c* tx has little room, P does not issue and ``d
 so Q is not taken. The first late check kills D, which would otherwise overwrite Q. In *c+1* P
 issues, Q is taken and D is requested again.
 
+**A late old tail under a new grant.** This example uses the early offer of Current RTL. Input 9
+serves a three-flit packet P on output 5. Input 0 is idle and has one-cell packets A, B and C
+queued for outputs 2, 5 and 7.
+
+=====  ===========================================================================================
+Cycle  Events
+=====  ===========================================================================================
+t      A commits.
+t+1    A is taken. P has one flit left to issue after this cycle, so output 5 is offered to input 0,
+       and B commits into the pending slot that A leaves.
+t+2    A issues and ``done_i[0]`` is high, but P's last flit slips and ``done_i[9]`` is low, so B
+       is held back and ``grant_o[0].valid`` is low. Input 0 is offered because A ends, and round 1
+       accepts C. The first late check kills C, because B is not taken.
+t+3    P's last flit issues, ``done_i[9]`` is high and B is taken. C is requested again and
+       commits.
+=====  ===========================================================================================
+
+Had C committed at *t+2*, it would have replaced B, which ``deq_o`` had already popped and
+``debit_o`` had charged to output 5, and B would never have been read. A discard on input 0 at
+*t+2* is killed the same way, and so is any commit while input 0's read engine is idle and B waits.
+
 **Two VLs from one input to one output.** Input 0 has queues A (VL0) and B (VL1) of one-cell
 packets, both for output 2, and each VL may send one packet per turn. M1 at *t* commits A's head
 and V turns to VL1, so E at *t* requests B. M1 at *t+1* finds that input 0 committed A to output 2
@@ -459,10 +486,28 @@ The RTL differs from the description in these points:
   pending grant is then held back, not killed, until ``done_i`` of the old source: ``grant_o.valid``
   also needs every other input's packet in service on the grant's outputs to end in that cycle.
   This replaces the second late check, and an output changes source without an idle cycle when
-  the old packet ends on time. The price is an OR of the other inputs' ``done_i`` over their
-  in-service outputs on ``grant_o.valid``, and an input whose pending grant waits on a stalled
-  packet elsewhere. With the idle cycle, ``top_uniform90_full`` accepted only 0.9670 of the
-  offered load (see below).
+  the old packet ends on time. The price is the other inputs' ``done_i`` on ``grant_o.valid``, and
+  an input whose pending grant waits on a stalled packet elsewhere commits nothing until that
+  packet ends. With the idle cycle, ``top_uniform90_full`` accepted only 0.9670 of the offered
+  load (see below).
+* Since a pending grant can now wait on another input, the first late check is the take itself.
+  It kills every commit, data or discard, on an input whose pending grant is not presented valid
+  on ``grant_o`` in that cycle. A check on the input's own read engine and ``done_i`` alone would
+  let a commit overwrite a grant held back by another input's late tail (see the worked example
+  below). We find the inputs that each pending grant waits on from registers, by comparing the
+  grant's outputs with every other input's in-service outputs, so the other inputs' ``done_i``
+  reach ``grant_o.valid`` and the first late check through one AND and a ``NUM_PORTS``-wide OR.
+  That is the depth of the holder select of the second late check that this replaces.
+  ``gd_alloc_hold`` built alone at full size with the unit target of ``make synth``
+  (``build/synth/gd_alloc_hold/netlist.v``) takes 433 ps from ``done_i`` to ``in_late_o``
+  (slack +678.6 ps against the port budgets) and has 1,125 square micrometres of cells. With the
+  OR over the outputs taken after ``done_i``, as first built, it took 944 ps (+166.8 ps) with
+  921 square micrometres.
+* We did not take the cheaper form that leaves such an input unoffered and keeps only its own
+  ``done_i`` in the late check. Registered state cannot tell an old tail that ends on time from
+  one that slips, so the input would sit out the cycle after every commit made through the early
+  offer. With one-cell packets the input then goes a cycle without a grant at each such handover,
+  which is the kind of idle cycle that the early offer removes.
 * ``serv_end`` is decoded from a flit count register and the in-service flag, not kept as a flag
   of its own. It still decides whether an input is offered.
 * ``refused_q`` is set only by a request on the output's chosen VL (or a multicast), so that an
