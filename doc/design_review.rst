@@ -232,8 +232,9 @@ The built allocator departs from its reviewed design in one place. An output is 
 source while the old source's packet has at most one flit left to issue (``serv_end_q``), and the
 new grant is held pending until ``done_i`` of the old source instead of being killed at commit.
 The allocator design describes this under Current RTL. A reviewer who had no part in the change
-worked cases through that description on paper, cycle by cycle, and found the faults below. None
-of these cases has been run, and none of the fixes is made.
+worked cases through that description on paper, cycle by cycle, and found the faults below. H1
+and H2 were then checked against the RTL, which turned out to kill those commits already, so they
+are faults of the description. H3 has not been run, and its fix is not made.
 
 .. list-table::
    :header-rows: 1
@@ -247,13 +248,13 @@ of these cases has been run, and none of the fixes is made.
    * - H1
      - high
      - Input 0 has one-cell packets A, B and C for outputs 2, 5 and 7, and input 9 serves a three-flit packet P on output 5 whose last flit, due at t+2, slips to t+3. A commits at t, and B commits at t+1 because output 5 is offered early. At t+2 A issues and done_i of input 0 is high, but done_i of input 9 is low, so B is not taken. Input 0 is still offered through serv_end_q, the first late check passes on done_i of input 0, and C commits over the pending B. B was dequeued and debited but is never read. Its cells and its charge of credit on output 5 are lost for good, and if B is old, its channel never processes its token and the reconfiguration never completes.
-     - The first late check kills every commit, data or discard, on an input whose pending grant is not presented valid on grant_o in that cycle, in place of the test on the input's own busy read engine and done_i. This brings the other inputs' done_i into the late check path, which must be timed again. Not offering an input whose pending grant shares an output with another input's packet in service avoids that path but costs the input one cycle at each handover.
-     - not run, an alloc unit test at both sizes in which the read engine model holds the old packet's last flit while the new source has a packet for a free output, with a check that every dequeued packet is taken by its read engine
+     - The RTL already made this fix together with the early offer. The first late check in gd_alloc_match is in_late of gd_alloc_hold, which is set whenever the pending grant is not taken in that cycle, for data and discard alike, while the allocator design still gave the check on the input's own read engine. The design now gives the check of the RTL. The inputs that a pending grant waits on are now found from registers, so the other inputs' done_i reach the check and grant_o.valid through one AND and a 16-wide OR. The allocator design gives its timing under Current RTL. Not offering an input whose pending grant waits on another input was not chosen, because it costs the input one cycle after every early handover of a one-cell packet.
+     - a_no_commit_over_pending and a_pending_kept in gd_alloc_hold, in alloc_full and alloc_small (random traffic) and in the top-level tests. With the description's first check applied to a copy of the RTL, the random traffic of alloc_full and alloc_small fails a_no_commit_over_pending and the check that each grant is the committed entry (5,704 and 508 assertion failures). The directed unit test of this case is not written
    * - H2
      - high
      - Input 2 is idle, and its packet B commits at c on output 5, offered early while input 9's packet P has one flit left. In E at c input 2 forms a discard request for the head of another of its queues, which drop has marked. At c+1 P's last flit slips and B is not taken. Input 2 is offered because its read engine is idle, and the first late check passes because it needs a busy read engine, so the discard commits over B with the loss of H1. This is the fault of A3 again.
-     - The first late check of H1 applies to the discard slot as well.
-     - not run, alloc unit test random traffic with discards and with read stalls on the old source of a handover, top_reconf_hoq_*
+     - The first late check of H1 applies to the discard slot as well, and in the RTL it already did. An input whose read engine is idle is offered, but its discard is killed while its pending grant is not taken.
+     - as H1. top_reconf_hoq_* not run for this fix
    * - H3
      - high
      - Input 9 serves a two-flit packet P on output 5, VL0, and input 4's one-cell packet Q for output 5 on VL1 commits at c, offered early. Q's debit is on debit_o at c+1, and P's last flit, due at c+1, slips to c+2. tx takes the VL of each issued flit from the last debit, so it counts P's tail on VL1. a_arrival_vl fires, and the VL0 count that a token of output 5, VL0 waits for misses an old tail, which is the fault of DR15. The allocator design expects the wrong VL only between packets of one input, but with the early offer it also follows a handover between two inputs.
