@@ -249,7 +249,7 @@ are faults of the description. H3 has not been run, and its fix is not made.
      - high
      - Input 0 has one-cell packets A, B and C for outputs 2, 5 and 7, and input 9 serves a three-flit packet P on output 5 whose last flit, due at t+2, slips to t+3. A commits at t, and B commits at t+1 because output 5 is offered early. At t+2 A issues and done_i of input 0 is high, but done_i of input 9 is low, so B is not taken. Input 0 is still offered through serv_end_q, the first late check passes on done_i of input 0, and C commits over the pending B. B was dequeued and debited but is never read. Its cells and its charge of credit on output 5 are lost for good, and if B is old, its channel never processes its token and the reconfiguration never completes.
      - The RTL already made this fix together with the early offer. The first late check in gd_alloc_match is in_late of gd_alloc_hold, which is set whenever the pending grant is not taken in that cycle, for data and discard alike, while the allocator design still gave the check on the input's own read engine. The design now gives the check of the RTL. The inputs that a pending grant waits on are now found from registers, so the other inputs' done_i reach the check and grant_o.valid through one AND and a 16-wide OR. The allocator design gives its timing under Current RTL. Not offering an input whose pending grant waits on another input was not chosen, because it costs the input one cycle after every early handover of a one-cell packet.
-     - a_no_commit_over_pending and a_pending_kept in gd_alloc_hold, in alloc_full and alloc_small (random traffic) and in the top-level tests. With the description's first check applied to a copy of the RTL, the random traffic of alloc_full and alloc_small fails a_no_commit_over_pending and the check that each grant is the committed entry (5,704 and 508 assertion failures). The directed unit test of this case is not written
+     - a_no_commit_over_pending and a_pending_kept in gd_alloc_hold, in alloc_full and alloc_small (random traffic) and in the top-level tests. With the description's first check applied to a copy of the RTL, the random traffic of alloc_full and alloc_small fails a_no_commit_over_pending and the check that each grant is the committed entry (5,704 and 508 assertion failures), and top_uc_random_small and top_uc_random_net lose 6 and 23 packets with as many failures of the assertion. The directed unit test of this case is not written
    * - H2
      - high
      - Input 2 is idle, and its packet B commits at c on output 5, offered early while input 9's packet P has one flit left. In E at c input 2 forms a discard request for the head of another of its queues, which drop has marked. At c+1 P's last flit slips and B is not taken. Input 2 is offered because its read engine is idle, and the first late check passes because it needs a busy read engine, so the discard commits over B with the loss of H1. This is the fault of A3 again.
