@@ -294,6 +294,108 @@ not the older one of its own requests, because its grants commit into the same c
 A release or a new holder therefore takes effect in M1 three cycles after the readiness change,
 and a holder that stops being eligible keeps its outputs closed for at most those three cycles.
 
+Starvation reservation
+----------------------
+
+The rounds alone do not bound the wait of a unicast head. A head takes part in a round only in a
+cycle in which its input is offered, E picks its queue for the output and the output is offered.
+The input is offered about once per packet, E picks the queue on the output's chosen VL, and V
+moves to the next requested VL in every cycle in which the output is open. With a deep backlog on
+an output, each new packet there goes to one of the waiting heads almost at random, and the
+round-robin pointers do not help a head that is seldom present when they reach it. The trace behind
+this is given in the known issues under ``top_reconf_hoq_full``. We therefore let a head that has
+waited half its lifetime reserve its output, in the way a multicast head reserves its mask. This
+stage is not yet in the RTL (see Current RTL).
+
+**Starving head.** drop flags a unicast head as starving once its HOQ timer has reached half the
+lifetime (``timer >= max(1, HOQ_LIMIT / 2)`` in timer ticks), and presents the flags from a
+register on a new port (``starve_o`` of drop, ``starve_i`` of the allocator, one bit per unicast
+queue). The flag clears with the timer, at a dequeue or when the head goes. With the lifetime off
+(``HOQ_LIMIT`` = 0) no head is flagged. The flag therefore counts the same wait as the lifetime,
+for credit and arbitration and never at a closed token gate. At ``HOQ_LIMIT`` = 4 a head that waits
+without a break is flagged after 257 to 512 cycles and is marked 768 cycles later.
+
+**Holder (R).** Every output *o* has a holder register:
+
+=================  ==============================================================================
+Register           Contents
+=================  ==============================================================================
+``ures_q[o]``      valid, the holder's input and the VL of its queue (queue ``uc_queue(o, vl)``)
+``ures_ptr_q[o]``  round-robin pointer over the inputs
+``uc_elig_q``      per input and unicast queue, the head's ``ready`` and ``fit`` as judged in E,
+                   registered (shared by all outputs)
+=================  ==============================================================================
+
+A candidate for *o* is a head of a queue for *o* whose ``starve_i`` and ``uc_elig_q`` bits are set
+and whose queue is not in the ``deq_o`` register. While ``ures_q[o]`` is empty, R picks a candidate
+round robin over the inputs and takes the lowest VL at that input. The holder lets go in the cycle
+after its queue shows in the ``deq_o`` register or ``uc_elig_q`` shows it not ready or not
+fitting, and a new holder can be picked in the cycle after that. Every output has its own holder,
+so up to 16 heads hold at once, and one input can hold several outputs.
+
+**Stages.** ``ures_q`` is read with the stage offsets of the multicast reservation. E at *t-1*
+reads the value written by R in *t-2*. M1 at *t* reads a copy delayed by one cycle, so that it
+judges the reservation its requests were formed with, and M2 at *t+1* follows that copy of M1 of
+allocation *n+1*. A holder thus takes effect in E one cycle and in M1 two cycles after R picks it.
+A release takes effect in M1 three cycles after the holder's commit, or after E first judges the
+head not ready or not fitting.
+
+* In E, the holder's input picks only the holder's queue for *o*, and forms no request for *o* in
+  a cycle in which that queue is not ready or does not fit. Its requests for other outputs are
+  formed as usual.
+* In M1 and M2, *o* is offered to no other input, for unicast and multicast alike, except to the
+  multicast holder (below). Packets of other inputs already pending or in service on *o* end as
+  usual, so *o* goes idle as they end.
+* In the accept of both rounds, an input takes a grant from an output that it holds ahead of its
+  round robin, and among several such grants it uses its round robin. The pointers move as for
+  any other commit.
+* V is not forced. The holder's request is the only one that *o* can grant, so it wins on the
+  chosen VL or off it, and the turn state is charged with its commit as usual.
+
+The input is not reserved. Its pending slot holds one packet, so once *o* is free the holder's
+input is offered again at the latest when its packet in service ends, and the accept priority makes
+it take *o* then. Closing the input as well would only move the idle time from the output to the
+input, and it would need a rule for an input that is also the multicast holder.
+
+**Multicast holder.** The multicast reservation goes first. An output in the multicast holder's
+mask stays closed to the unicast holder, as it is today to every unicast request, and a unicast
+reservation does not close an output to the multicast holder's own multicast. The multicast holder
+never waits on a unicast holder, so the two cannot wait on each other. Any other multicast request
+is kept off an output with a unicast holder like every other request.
+
+**HOQ timer.** The timer is unchanged. The holder's timer keeps running while it holds, because it
+still waits for arbitration, and a holder that releases for want of credit keeps counting that wait.
+A holder that drop marks is no longer ready and releases in the same way.
+
+**Bound.** Once a head holds *o*, it commits within the rest of the packets pending and in service
+on *o* (two at most), then the rest of the packet in service on its own input, plus four cycles from
+R to M1, not counting stalls of the read engines. The input is offered at the latest when that
+packet ends, because its pending packet is taken in the same cycle. At full size with MTU 4096
+(33 flits) that is at most about 103 cycles, and with the packets of at most 600 bytes (5 flits) of
+``top_reconf_hoq_full`` about 19. Starving heads of one output are served one at a time, so the
+reservation ends starvation but meets the lifetime only while the heads flagged on one output fit
+into the second half of it. It does not raise the bandwidth of an output, and an output that is
+offered more than it can carry still drops.
+
+Cases for review:
+
+* Head H of input 3 on queue (5, VL1) shows on ``starve_i`` in cycle *s*, and no output 5 holder
+  exists. Output 5 serves a 5-flit packet of input 7, and input 9 has a packet pending for it. R
+  picks H in *s*. From *s+1* E of input 3 asks output 5 for VL1 only, and from *s+2* M1 offers
+  output 5 to no other input. Input 9's packet is taken when input 7's ends and runs to its end,
+  and no new commit lands on output 5 in between. When input 9's packet has one flit left, output
+  5 is offered to input 3. If input 3 is offered in that cycle it commits H, and otherwise it
+  commits H in the cycle its own packet in service ends.
+* The multicast holder M of input 4 has mask {2, 5} while H holds output 5. Output 5 is closed to
+  H and open to M. M commits once outputs 2 and 5 are free and input 4 is offered. R releases M,
+  and H can commit once M's copy on output 5 has one flit left.
+* Input 3 holds outputs 5 and 6, and both grant it in one round. It accepts the one its round robin
+  reaches first, and the other stays idle and reserved until input 3 is offered again.
+* H's VL runs out of credit on output 5. ``uc_elig_q`` shows H not fitting, R releases, and output
+  5 is open to everyone again. H becomes a candidate again once it fits, its timer still running.
+* A reconfiguration closes the token gate of H's channel. H is no longer ready, R releases, and
+  the timer stops with the gate.
+
 Discard slot
 ------------
 
@@ -438,6 +540,7 @@ Port              Change
 ``debit_o``       unchanged (from a register, the commits of the cycle before)
 ``busy_o``        from the hold state registers: outputs held by a pending or in-service packet
 ``done_i``        read only by the hold state registers and the late checks
+``starve_i``      new input from drop: one starving flag per unicast queue of every input
 ================  ==========================================================================
 
 Current RTL
@@ -454,6 +557,8 @@ and ``deq_o``, ``debit_o``, ``late_old_o`` and ``busy_o`` come from registers.
 
 The RTL differs from the description in these points:
 
+* The starvation reservation is not built. drop has no ``starve_o`` port, R keeps no unicast
+  holder, and the accepts have no priority.
 * An output held only by another input's packet in service is offered to a new source once that
   packet has at most one flit left (``near_end``), one cycle before ``serv_end``. The new source's
   pending grant is then held back, not killed, until ``done_i`` of the old source: ``grant_o.valid``

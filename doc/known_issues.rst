@@ -11,21 +11,59 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.82 accepted). The target
   is met at full size.
-* ``top_reconf_hoq_full`` drops 301 heads as HOQ with the pipelined allocator, with or without
-  the trial VL queue in tx, against about 150 before. Each dropped packet is then reported as not
-  drained. The cause below has not been looked at again.
 * ``top_reconf_hoq_full``: the token gates are held closed for 6000 cycles at 80% unicast load with
-  HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but about 1080 cycles
-  after they open some 150 heads reach the lifetime together and are dropped as HOQ. A trace of
-  seed 1 shows that every one of them was eligible (gate open, whole-packet credit) in every cycle
-  since the gates opened, so the timer counts only the wait that the lifetime rule names. Meanwhile
-  each of their outputs granted about 50 packets of the head's own output VL to other inputs, and
-  two thirds of these heads got none of them, although their own input took about 16 grants from
-  the same output on other VLs. The allocator's round robin therefore does not reach every
-  eligible head of a VL within the lifetime while the backlog drains. With seed 1 the run drops
-  114 heads as HOQ on 15 ports. A build in which every output kept one grant pointer per VL, moved
-  only by grants on that VL, dropped 112, so the sharing of the output pointer across VLs is not
-  the cause, and that build was not kept.
+  HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but from about 1090
+  cycles after they open, 301 heads are dropped as HOQ with seed 1 (114 with the one-stage
+  allocator), with or without the trial VL queue in tx. Each dropped packet is then reported as not
+  drained. Every dropped head was eligible (gate open, whole-packet credit) in every cycle from the
+  start of its wait, so the timer counts only the wait that the lifetime rule names. The allocator
+  does not bound that wait, and the starvation reservation of the allocator design is the fix.
+
+  A probe bound to the allocator outside the repository followed every head of this run. When the
+  gates open, 1504 heads are eligible, about 94 per output, and 176 of them are dropped. The other
+  125 drops are heads that reached the front later. A dropped head waited 1027 to 1278 eligible
+  cycles, and meanwhile its output started 204 to 269 packets (231 on average, 38 of them on the
+  head's output VL). In each of those cycles the probe asked why the head was not the one:
+
+  =========================================================================  =============
+  In the cycle its output started a packet for another queue                 Share
+  =========================================================================  =============
+  the head's input was free and requested the output for another of its      63%
+  queues (E prefers the queue on the output's chosen VL)
+  the head's input was not offered (pending grant and packet in service)     19%
+  the head was requested with both ports offered, and the output granted     10%
+  another input
+  the head's own input took the output for another of its queues             6%
+  the output was not offered to the head's input, or the head was not        2%
+  requested at all
+  =========================================================================  =============
+
+  A dropped head was live in the first round (input and output offered, its own queue requested)
+  in 30 of its roughly 1100 cycles on average, and 24 of the 301 never were. When its output
+  started a packet, its input had accepted another output over it only 0.1 times per head, and the
+  input that took the output was the output's previous source in only 8% of the cases. So neither
+  the accept pointer nor a pair that keeps rematching at the end of its packets is the cause. The
+  head is present in a round only when its input is offered (about once per packet) and V happens
+  to choose its VL, which V moves on in every open cycle. Each packet on a backlogged output
+  therefore goes to one of its waiting heads almost at random. At a chance of one in 94 per
+  packet, a head would miss all of 231 packets with a probability of about 0.08, against 0.12
+  (176 of 1504) seen. These heads of the probe show the pattern (queue given as output and VL):
+
+  ============  ========  ========  ==========  ===========  ==========  ========  ======  =====
+  Input, queue  At head   Eligible  Packets on  Input not    Other       Own       Output  Live
+                (cycles)  (cycles)  output      offered      queue       input     chose   (cyc)
+                                    (on VL)                  asked       took it   other
+  ============  ========  ========  ==========  ===========  ==========  ========  ======  =====
+  0, (6, 3)     6862      1083      229 (36)    46           152         12        17      22
+  1, (3, 5)     7003      1086      216 (45)    51           148         14        3       9
+  3, (5, 1)     6841      1087      234 (25)    48           121         10        50      70
+  12, (1, 1)    6183      1089      240 (39)    44           182         10        4       4
+  14, (4, 2)    6964      1080      225 (38)    32           181         11        1       3
+  ============  ========  ========  ==========  ===========  ==========  ========  ======  =====
+
+  A build in which every output kept one grant pointer per VL, moved only by grants on that VL,
+  dropped 112 heads with the one-stage allocator, which fits this cause.
+
 * ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21 units
   and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest size fits
   beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New packets held
