@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part in
 concrete cases through it. A second review of the plan added the cases S1 to S6. After the
 first build a review of the changed plan revised DR1 and added DR12 and DR13, and a review of the
 allocator design added A1 to A5, and a review of a proposed return of the token credit on a
-discard found T1 to T6. Each row gives the
+discard found T1 to T6, and a review of a proposed starvation reservation in the allocator found
+U1 to U4. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
@@ -223,3 +224,62 @@ below. The change is not built, the known issue stands, and none of these cases 
      - When the receiver needed the discarded token (a start that overlapped its running reconfiguration), returning the credit does not bring the token back, and the next reconfiguration still waits for it.
      - None within this change. Overlapping reconfigurations are later work, and the firmware sequence waits for completion on every switch before the next start.
      - not built, the overlap case in the network tests
+
+Starvation reservation of the allocator
+---------------------------------------
+
+The allocator design proposes that a unicast head which has waited half its lifetime for credit
+or arbitration reserves its output as the output frees, one holder per output, in the way the
+multicast holder reserves its mask. A reviewer who had no part in the proposal worked cases
+through its stages, the pending grant, the hold state and the multicast reservation on paper, and
+showed the faults below. The reservation is not built, and none of these cases has been run.
+
+The figures use the link rate of 0.54 flit per cycle, so a 600-byte packet takes about 9 cycles
+on its output. When the token gates open on a backlog at 80% uniform load, every head on an
+output starts its wait at once. With 16 inputs and four active VLs, output 5 has 64 heads, which
+it can serve in about 576 cycles, inside the lifetime of 1,025 to 1,280 cycles. With eight
+active VLs its 128 heads take about 1,150 cycles, so the last of them can reach the lifetime under
+any order of service, and no reservation can prevent that drop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - U1
+     - high
+     - After the gates open on a backlog, every input keeps a starving head for output 5, so output 5 serves holders only and input 3 gets a turn every 16 holders (144 cycles with 600-byte packets). Input 3 has starving heads on VL0 to VL3 for output 5 at cycle T. R takes the lowest VL at the input, so VL0, VL1 and VL2 go at T, T+144 and T+288. The heads that replace them are flagged 384 cycles after they reach the head and take the turns at T+432, T+576 and T+720. The VL3 head is marked at T+768, although the 64 heads of output 5 need only about 576 cycles in all.
+     - At the picked input, R takes the VL by a round robin of its own per output, or the head with the highest timer, so that every starving head of an input is served within as many turns as the input has starving VLs.
+     - not built; an alloc unit test with four starving VLs on one input and a starving head on every other input for the same output, and top_reconf_hoq_full
+   * - U2
+     - medium
+     - Output 5 gets back one credit unit every 2 cycles because its downstream input channel drains a backlog of its own. Inputs 0 to 2 each have a backlog of one-unit packets for output 5, and head H of input 7 needs 10 units (600 bytes). Each returned unit is taken by a one-unit head within two cycles, so the credit never reaches 10, H never fits, never becomes a candidate, and is marked at the lifetime while output 5 sends all that its credit allows. A head that does fit when R picks it can still lose the hold, because commits of other inputs in the two cycles before the hold reaches M1 take the credit and the holder releases when it no longer fits.
+     - A starving head that is ready but short of credit may hold its output, so that the returns build up for it. The hold for want of credit must end after a bound (one credit loop, about 190 cycles), after which that head holds again only once it fits. Without the bound, a new packet holding output 5 for credit on (5, VL1) can keep off old packet X of input 9 for output 5 on VL2, while the downstream switch's tokens wait for X (through our token on (5, VL2)) and the new packets that fill its VL1 input channel wait for those tokens, so the credit never returns.
+     - not built; an alloc unit test with a credit model that returns one unit every 2 cycles, three inputs of one-unit packets and a 10-unit starving head, and a network run with the gates closed and then opened on a backlog
+   * - U3
+     - medium
+     - Input 3 holds output 5 for head H when the link of output 9 goes down with 200 one-cell packets queued at input 3 for it. drop marks them, E gives input 3 a discard at every offer and holds back H's request, and uc_elig_q still shows H ready and fitting, so R keeps the hold. Output 5 is closed to every other input and idle for at least 200 cycles, while H's timer runs. The same happens while input 3 is the multicast holder, whose input requests only its multicast queue, so output 5 stays idle until the multicast commits.
+     - R releases a holder, and picks no candidate, whose input forms no request for the output in that cycle because a discard is pending or the input is the multicast holder. The bound of the design must also name these waits.
+     - not built; an alloc unit test with a held output and a run of discards on the holder's input, and one in which the holder's input becomes the multicast holder
+   * - U4
+     - low
+     - The bound in the allocator design counts one cycle per flit, but on a busy output a read engine issues at the link rate once the tx backlog is full. At MTU 4096 a holder waits for two 33-flit packets on its output and one on its own input, about 186 cycles rather than 103, and at 600 bytes about 32 cycles rather than 19. Only four starving 4 KB heads per output then fit into the 768 cycles left after the flag.
+     - None in the mechanism. The bound must be given at the link rate, and the lifetime of the test compared with it.
+     - not built; the holder wait measured in top_reconf_hoq_full once the reservation is built
+
+Cases worked without a fault were two starving heads from different inputs on one output (served
+one after the other, with at most one packet of another input between them, inside the stated
+bound), a unicast holder on an output that the multicast holder wants, a token hold or credit
+shortfall while holding (the holder releases, so no new packet keeps an output from an old one), a
+hold that starts while a round-2 grant and a pending grant are in flight (at most two packets of
+other inputs reach the output), a holder marked by drop, bound for a faulty output or behind a link
+that goes down, back-to-back one-cell packets behind the holder (up to two more from its queue
+before the release reaches M1, then the ordinary hold rules), and reset in mid-traffic.
+Note that the token gate of a held head cannot close, because an old packet is not gated and a new
+packet's gate only opens. Under 58-byte permutation traffic no head waits for arbitration, and
+under uniform 90% load a wait of 257 cycles is about 66 packet times, far in the tail of the output
+queue at that load, so neither takes reservations that would idle an output.
