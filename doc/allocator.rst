@@ -472,38 +472,70 @@ The RTL differs from the description in these points:
 * A data commit is killed when drop marks its queue's live head in that cycle, also when the commit
   is for the entry behind a head that leaves in that cycle.
 
-The allocator unit test (``alloc_full`` and ``alloc_small`` of ``make test``) follows the new
-timing: it pops its queue model on ``deq_o``, charges the credit model from the same cycle,
-expects the grant in order once the read engine model is free, and checks every commit against
-the room, link, gate and credit of the cycles the stages read them. The table gives the cases of
-the review rows at both sizes.
+The allocator unit test follows the new timing: it pops its queue model on ``deq_o``, charges
+the credit model from the same cycle, expects the grant in order once the read engine model is
+free, and checks every commit against the room, link, gate and credit of the cycles the stages
+read them. It runs in ``make test`` as ``alloc_full`` and ``alloc_small`` with every case but the
+VL weights, and as ``alloc_vl_full`` and ``alloc_vl_small`` with the VL weight cases alone. The
+table gives the cases of the review rows, with the same results at both sizes.
 
-==============================================  ================================  =============
+==============================================  ================================  ==============
 Case                                            Result                            Bound
-==============================================  ================================  =============
+==============================================  ================================  ==============
 random traffic with reset, discards, marks and  passes, no failed check or        none
 link drops                                      assertion
+pair taken by the next first round (DR1)        0 to 0, then 0 to 1, as the       the matching
+                                                model, all four in 4 cycles       model, 4 cycles
+pair left free by round 1 (DR1)                 0 to 0, then 0 to 1 and 1 to 2,   the matching
+                                                as the model, all four in 4       model, 4 cycles
+                                                cycles
 two sources for output 5 (DR12)                 240 grants to each output in 400  at least 100
-long head behind a stream (DR13), either input  3 cycles                          8 cycles
+the same on one cell of credit for output 5     every commit within the credit    credit model
+                                                model, 41 to 44 per input
+long head behind a stream (DR13), either        3 cycles                          8 cycles
+input, ample credit
+the same with credit for the head and four      3 cycles, all of them with        8 cycles with
+cells                                           credit                            credit
 stream and a waiting input (A1)                 5 cycles                          5 cycles
 idle output beside a late tail (A2)             3 cycles                          4 cycles
 two VLs from one input to one output (A4)       1000 grants in 1000 cycles, 500   998, 450
                                                 per VL
 permutation, both shifts                        one grant per input per cycle     one
-pair left free by round 1 (DR1)                 fails: 1 grant in the first cycle 2
-VL weights, sources on two inputs               fails: 400 to 436 grants in 600,  590, within
-                                                shares off by up to 0.07          0.03
-==============================================  ================================  =============
+VL weights 4 and 1 cells, two inputs            fails: VL 0 turns of 6 packets    turns within
+                                                with an idle cycle inside,        one packet of
+                                                436 grants in 600                 the rule, no
+                                                                                  idle cycle in
+                                                                                  a turn, one
+                                                                                  per handover
+VL weights 1 and 2 cells, two inputs            passes: turns of 2 and 3 packets  as above
+                                                against 1 and 2, 428 grants
+VL 1 high, limit 0, two inputs                  passes: turns of 2 and 2 against  as above
+                                                1 and 1, 400 grants
+VL 1 high, limit 2 cells, two inputs            fails: VL 1 turns of 5 packets    as above
+                                                with an idle cycle inside,
+                                                against 3, 420 grants
+==============================================  ================================  ==============
 
 The bound of the stream case was 4 and is now 5, because Worked examples gives the waiter's grant
 at *h+4*, one cycle later than the one-stage RTL, and the test measures the dequeue, which leaves
-with the grant. The pair case expects both inputs in the first cycle that grants. In the pipeline
-the next allocation's first round runs beside the second round and gives the free output to the
-input that won round 1, whose other request is still standing, so the filter drops the round-2
-grant (as in the first worked example). The VL weight cases feed the two VLs from two inputs, so
-every change of VL is an output handover with its idle cycle (see Known weaknesses), and the
-shares drift because the turn state sees a commit three cycles after its choice. Both failures
-follow from the design, and their checks are unchanged.
+with the grant.
+
+The two pair cases start from reset, when every round-robin pointer is at zero, and compare the
+commits of the first two cycles with a model of the rounds under Rounds. With inputs 0 and 1 both
+requesting outputs 0 and 1, round 1 gives output 0 to input 0 and leaves input 1 and output 1
+free. Beside round 2, the first round of the next allocation gives output 1 to input 0, whose
+request still stands, so the filter drops round 2's grant of output 1 to input 1, as in the first
+worked example. When input 0 also requests output 2 and input 1 requests only output 2, the next
+first round takes output 1 for input 0 and leaves output 2 alone, so round 2 commits input 1 to
+output 2 in the same cycle.
+
+The VL weight cases feed VL 0 and VL 1 of output 0 from two inputs, so that each turn is one
+input's run and every change of VL is an output handover. The interface specification gives the
+rule (a VL keeps its turn until it has sent its weight), Known weaknesses allows a turn to
+drift by one packet and a handover between two streaming inputs to cost one idle cycle, and an
+input keeps its own pace of one packet per cycle. The test checks exactly these. With weights of
+4 and 1 cells, and with VL 1 high and a limit of 2 cells, a turn of the heavier VL runs about twice
+its length with an idle cycle in the middle, where the output has no handover.
 
 The top-level tests below are those of ``make test``, run by name on the RTL as it is. Every run
 that fails does so on ``a_arrival_vl`` in tx alone, and its own checks pass (see below).

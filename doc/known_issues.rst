@@ -40,12 +40,12 @@ Failing tests
   which takes this case out of the specified range, or the network build gets 512 cells. At full
   size the reserve of 66 units holds a whole packet and the case cannot arise.
 
-* ``alloc_full`` and ``alloc_small``: with the pipelined allocator, two cases fail by design. The
-  pair that round 1 leaves free is not matched in the first cycle that grants, because the next
-  allocation's first round gives the free output to the round-1 winner and the filter drops the
-  round-2 grant. The VL weight cases feed two VLs of one output from two inputs, so each change of
-  VL is a handover with an idle cycle (400 to 436 grants in 600 against 590), and the shares drift
-  by up to 0.07 against 0.03 because the turn state sees each commit three cycles after its choice.
+* ``alloc_vl_full`` and ``alloc_vl_small``: two of the four VL weight cases of the allocator fail.
+  Inputs 1 and 2 stream one-cell packets to VL 0 and VL 1 of output 0. With weights of 4 and 1
+  cells, VL 0 sends turns of 6 packets with an idle cycle after the third, where the rule gives 4
+  and the allocator design allows one packet of drift and no idle cycle without a handover. With
+  VL 1 high and a limit of 2 cells, VL 1 sends turns of 5 packets with an idle cycle inside,
+  against 3.
 * Every top-level test with mixed VLs (for example ``top_uc_random_*``, ``top_reconf_*``,
   ``top_uniform90_*``) fails on ``a_arrival_vl`` in tx with the pipelined allocator, while its own
   checks pass. tx takes the

@@ -368,70 +368,78 @@ module tb_alloc;
     drain("reservation drop", 500);
   endtask
 
-  // Share of VL 0 when VL 0 and VL 1 of one output always have a one-cell packet waiting, by
-  // the arbitration rule: high VLs first while the high units sent since the last low packet are
-  // at most the limit, and within a class a VL keeps its turn until it has sent its weight
-  function automatic real vl0_share(int unsigned weight0, int unsigned weight1, bit high1,
-                                    int unsigned limit);
-    int unsigned sent[2] = '{0, 0};
-    int unsigned used[2] = '{0, 0};
-    int unsigned high_run = 0;
-    int unsigned turn_low = 0;
-    int unsigned weight[2];
-    weight[0] = weight0;
-    weight[1] = weight1;
-    for (int unsigned n = 0; n < 1200; n++) begin
-      int unsigned vl;
-      if (high1) begin
-        vl = (high_run <= limit) ? 1 : 0;
-      end else begin
-        if (used[turn_low] >= weight[turn_low]) begin
-          turn_low = 1 - turn_low;
-          used[turn_low] = 0;
-        end
-        vl = turn_low;
-        used[vl] += CELL_UNITS;
-      end
-      high_run = (high1 && vl == 1) ? high_run + CELL_UNITS : 0;
-      sent[vl]++;
-    end
-    return real'(sent[0]) / real'(sent[0] + sent[1]);
-  endfunction
-
+  // Inputs 1 and 2 stream one-cell packets to output 0 on VL 0 and VL 1, so each turn is one
+  // input's run and each change of VL a handover. Every turn must be within one packet of the
+  // rule's turn, a turn must run without an idle cycle, and a handover may cost one idle cycle.
   task automatic vl_share_case(int unsigned weight0, int unsigned weight1, bit high1,
                                int unsigned limit);
-    int unsigned start0;
-    int unsigned start1;
-    int unsigned got0;
-    int unsigned got1;
-    real         share;
-    real         expected;
+    vl_rule_model rule = new(weight0, weight1, 1'b0, high1, limit);
+    int unsigned  shortest[2];
+    int unsigned  longest[2];
+    int unsigned  count[2] = '{0, 0};
+    int unsigned  turns = 0;
+    int unsigned  bad_turns = 0;
+    int unsigned  turn_idle = 0;
+    int unsigned  handover_idle = 0;
+    int unsigned  run = 0;
+    int unsigned  worst_run[2] = '{0, 0};
+    int unsigned  least_run[2] = '{'1, '1};
     env.cfg.vl_weight[0] = 8'(weight0);
     env.cfg.vl_weight[1] = 8'(weight1);
     env.cfg.vl_high = high1 ? vmask_t'(2) : '0;
     env.cfg.high_limit = 8'(limit);
+    rule.turn_lengths(CELL_UNITS, shortest, longest);
     for (int unsigned n = 0; n < 20; n++) begin
       feed_sl(1, 0, 0);
       feed_sl(2, 0, 1);
       step(1);
     end
-    start0 = env.grants_per_input[1];
-    start1 = env.grants_per_input[2];
+    env.watch_vl.delete();
+    env.watch_cycle.delete();
+    env.watch_out = 0;
     for (int unsigned n = 0; n < 600; n++) begin
       feed_sl(1, 0, 0);
       feed_sl(2, 0, 1);
       step(1);
     end
-    got0 = env.grants_per_input[1] - start0;
-    got1 = env.grants_per_input[2] - start1;
-    share = real'(got0) / real'(got0 + got1);
-    expected = vl0_share(weight0, weight1, high1, limit);
-    $display("alloc: VL weights %0d/%0d high %0b limit %0d: VL 0 share %0.3f, rule gives %0.3f",
-             weight0, weight1, high1, limit, share, expected);
-    env.check(got0 + got1 >= 590, $sformatf(
-              "VL arbitration: output 0 idle, %0d grants in 600", got0 + got1));
-    env.check(share >= expected - 0.03 && share <= expected + 0.03, $sformatf(
-              "VL arbitration: VL 0 share %0.3f, expected %0.3f", share, expected));
+    env.watch_out = -1;
+
+    // The first and the last turn of the window are cut, so only the ones between are judged
+    for (int unsigned k = 0; k < env.watch_vl.size(); k++) begin
+      int unsigned vl = env.watch_vl[k];
+      count[vl]++;
+      if (k == 0) begin
+        run = 1;
+        continue;
+      end
+      if (vl == env.watch_vl[k-1]) begin
+        run++;
+        if (env.watch_cycle[k] != env.watch_cycle[k-1] + 1) turn_idle++;
+        continue;
+      end
+      if (env.watch_cycle[k] > env.watch_cycle[k-1] + 2) handover_idle++;
+      if (turns != 0) begin
+        int unsigned last = env.watch_vl[k-1];
+        if (run + 1 < shortest[last] || run > longest[last] + 1) bad_turns++;
+        if (run > worst_run[last]) worst_run[last] = run;
+        if (run < least_run[last]) least_run[last] = run;
+      end
+      turns++;
+      run = 1;
+    end
+    $display("alloc: VL weights %0d/%0d high %0b limit %0d: %0d grants in 600, VL 0 share %0.3f",
+             weight0, weight1, high1, limit, count[0] + count[1],
+             real'(count[0]) / real'(count[0] + count[1]));
+    $display("alloc:   turns of %0d to %0d and %0d to %0d packets, rule gives %0d and %0d",
+             least_run[0], worst_run[0], least_run[1], worst_run[1], longest[0], longest[1]);
+    env.check(turns > 10, $sformatf("VL arbitration: only %0d turns in 600 cycles", turns));
+    env.check(bad_turns == 0, $sformatf(
+              "VL arbitration: %0d of %0d turns more than one packet off the rule", bad_turns,
+              turns - 1));
+    env.check(turn_idle == 0, $sformatf(
+              "VL arbitration: %0d idle cycles inside turns", turn_idle));
+    env.check(handover_idle == 0, $sformatf(
+              "VL arbitration: %0d handovers with more than one idle cycle", handover_idle));
     drain("VL weights", 200);
   endtask
 
@@ -510,40 +518,100 @@ module tb_alloc;
     end
   endfunction
 
-  // Inputs 0 and 1 both want outputs 0 and 1, and the heads show together right after a reset,
-  // when every round-robin pointer is at zero. The first round gives both outputs to input 0,
-  // which takes output 0, and leaves input 1 and output 1 free. Two rounds always match both
-  // inputs of such a pair, so both must be granted in the first cycle that grants at all.
-  task automatic test_second_round();
-    int unsigned start_total;
-    int unsigned start0;
-    int unsigned start1;
+  function automatic string pairs(int match[NUM_PORTS]);
+    string text = "";
+    foreach (match[i]) if (match[i] >= 0) text = {text, $sformatf(" %0d to %0d", i, match[i])};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // One one-cell packet for every requested pair, shown together right after a reset, when every
+  // round-robin pointer is at zero. The commits of the first two cycles that commit must be those
+  // of the matching model, and every packet must be committed within the given number of cycles
+  // from the first commit.
+  task automatic pair_case(string name, bit req[NUM_PORTS][NUM_PORTS], int unsigned bound);
+    match_model model = new();
+    int         first[NUM_PORTS];
+    int         second[NUM_PORTS];
+    int         seen[NUM_PORTS];
+    int         seen_first[NUM_PORTS];
+    int unsigned packets = 0;
+    int unsigned committed = 0;
     int unsigned waited = 0;
+    int unsigned since = 0;
     quiet_knobs();
     fresh_credit(1024, 0, 1024);
     rst_n = 1'b0;
     step(2);
     env.reset_engines();
     done = '0;
-    for (int unsigned i = 0; i < 2; i++) begin
-      for (int unsigned o = 0; o < 2; o++) begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (!req[i][o]) continue;
         void'(env.add_unicast(i, o, 0, '0, len_t'(58), 1'b0));
+        packets++;
       end
     end
     env.drive_heads();
-    start_total = env.grants_total;
-    start0 = env.grants_per_input[0];
-    start1 = env.grants_per_input[1];
+    model.first_two_cycles(req, first, second);
     rst_n = 1'b1;
-    while (env.grants_total == start_total && waited < 10) begin
+
+    // Dequeues show a cycle after their commit
+    do begin
       step(1);
       waited++;
+      foreach (seen[i]) seen[i] = (env.last_deq_q[i] < 0) ? -1 : env.last_deq_q[i] / NUM_VLS;
+    end while (pairs(seen) == " none" && waited < 10);
+    foreach (seen[i]) begin
+      env.check(seen[i] == first[i], $sformatf(
+                "%s: first commit of input %0d to output %0d, model gives %0d", name, i, seen[i],
+                first[i]));
+      if (seen[i] >= 0) committed++;
     end
-    $display("alloc: second round: first grant cycle gave %0d grants",
-             env.grants_total - start_total);
-    env.check(env.grants_per_input[0] == start0 + 1 && env.grants_per_input[1] == start1 + 1,
-              "second round: the pair left free by the first round was not matched");
-    drain("second round", 50);
+    seen_first = seen;
+    step(1);
+    foreach (seen[i]) begin
+      seen[i] = (env.last_deq_q[i] < 0) ? -1 : env.last_deq_q[i] / NUM_VLS;
+      env.check(seen[i] == second[i], $sformatf(
+                "%s: second commit of input %0d to output %0d, model gives %0d", name, i, seen[i],
+                second[i]));
+      if (seen[i] >= 0) committed++;
+    end
+    since = 2;
+    while (committed < packets && since < 20) begin
+      step(1);
+      since++;
+      foreach (env.last_deq_q[i]) if (env.last_deq_q[i] >= 0) committed++;
+    end
+    $display("alloc: %s: commits%s, then%s, all %0d packets in %0d cycles", name,
+             pairs(seen_first), pairs(seen), packets, since);
+    env.check(committed == packets && since <= bound, $sformatf(
+              "%s: %0d of %0d packets committed after %0d cycles", name, committed, packets,
+              since));
+    drain(name, 50);
+  endtask
+
+  // Inputs 0 and 1 both want outputs 0 and 1. Round 1 gives both outputs to input 0, which takes
+  // output 0, and leaves input 1 and output 1 free. Beside round 2, the next first round gives
+  // output 1 to input 0, whose request for it still stands, so round 2's grant is dropped.
+  task automatic test_pair_preempted();
+    bit req[NUM_PORTS][NUM_PORTS] = '{default: 0};
+    req[0][0] = 1;
+    req[0][1] = 1;
+    req[1][0] = 1;
+    req[1][1] = 1;
+    pair_case("pair taken by the next first round", req, 4);
+  endtask
+
+  // Input 0 wants outputs 0, 1 and 2 and input 1 only output 2. Round 1 gives every output to
+  // input 0, which takes output 0, and leaves input 1 and output 2 free. Beside round 2, the next
+  // first round takes output 1 for input 0, so round 2 matches input 1 with output 2.
+  task automatic test_second_round();
+    bit req[NUM_PORTS][NUM_PORTS] = '{default: 0};
+    req[0][0] = 1;
+    req[0][1] = 1;
+    req[0][2] = 1;
+    req[1][2] = 1;
+    pair_case("pair left free by round 1", req, 4);
   endtask
 
   // Input 0 has one-cell packets for outputs 2 and 5, input 1 for output 5. The checks on every
@@ -579,22 +647,54 @@ module tb_alloc;
     env.check(env.grants_per_input[0] - start0 >= 100 && env.grants_per_input[1] - start1 >= 100,
               "two sources: an input starved");
     env.check(env.data_grants_to[out_a] - start_a >= 100, "two sources: output 2 starved");
+
     drain("two sources", 200);
+
+    // Output 5 then has one cell of credit, given back a cycle after tx counts its debit, so a
+    // second debit after one compare overdraws it and fails the credit check of that commit. The
+    // credit changes only while nothing is in flight, because tx never takes credit away.
+    env.credit[out_b] = new(CELL_UNITS, 0, CELL_UNITS);
+    env.trickle[out_b] = CELL_UNITS;
+    start0 = env.queue_pops[0][out_b*NUM_VLS];
+    start1 = env.queue_pops[1][out_b*NUM_VLS];
+    for (int unsigned n = 0; n < 400; n++) begin
+      feed_queue(0, out_a, 0, 0);
+      feed_queue(0, out_b, 0, 0);
+      feed_queue(1, out_b, 0, 0);
+      step(1);
+    end
+    $display("alloc: two sources, one cell of credit: output %0d took %0d and %0d from inputs 0, 1",
+             out_b, env.queue_pops[0][out_b*NUM_VLS] - start0,
+             env.queue_pops[1][out_b*NUM_VLS] - start1);
+    env.check(env.queue_pops[0][out_b*NUM_VLS] - start0 != 0 &&
+              env.queue_pops[1][out_b*NUM_VLS] - start1 != 0,
+              "two sources on one cell of credit: an input never got output 5");
+    drain("two sources", 200);
+    env.trickle[out_b] = 0;
+    env.credit[out_b] = new(60000, 0, 60000);
   endtask
 
   // A maximum-length head on the channel that a stream of one-cell packets keeps busy, either from
-  // another input or from another queue of the streaming input. Credit is always there, so the
-  // head must go within a few cycles.
-  task automatic test_long_behind_stream(bit same_input);
+  // another input or from another queue of the streaming input. With tight credit the channel has
+  // room for the head plus four cells, one cell comes back a cycle after tx counts it, and only
+  // the cycles in which the head fits the credit model count towards its wait. A compare with an
+  // MTU margin never passes there.
+  task automatic test_long_behind_stream(bit same_input, bit tight);
     int unsigned streamer = 3 % NUM_PORTS;
     int unsigned other = (streamer == 0) ? 1 : 0;
     int unsigned out = 5 % NUM_PORTS;
     int unsigned source = same_input ? streamer : other;
     int unsigned in_vl = same_input ? 1 % NUM_VLS : 0;
+    int unsigned charge = pkt_units(len_t'(MAX_PKT_BYTES));
     int unsigned delay;
+    int unsigned fit_cycles = 0;
     quiet_knobs();
-    env.knobs.return_pct = 100;
+    env.knobs.return_pct = tight ? 0 : 100;
     fresh_credit(60000, 0, 60000);
+    if (tight) begin
+      env.credit[out] = new(charge + 4 * CELL_UNITS, 0, charge + 4 * CELL_UNITS);
+      env.trickle[out] = CELL_UNITS;
+    end
     for (int unsigned n = 0; n < 20; n++) begin
       feed_queue(streamer, out, 0, 0);
       step(1);
@@ -606,13 +706,17 @@ module tb_alloc;
         feed_queue(streamer, out, 0, 0);
         @(posedge clk);
         #1;
+        if (env.credit[out].fits(0, charge)) fit_cycles++;
       end
     join
-    $display("alloc: long head behind a stream (%s): granted %0d cycles after reaching the head",
-             same_input ? "same input" : "other input", delay);
-    env.check(delay <= LONG_HEAD_BOUND, $sformatf(
-              "long head behind a stream: granted after %0d cycles", delay));
+    $display("alloc: long head behind a stream (%s, %s credit): after %0d cycles, %0d with credit",
+             same_input ? "same input" : "other input", tight ? "tight" : "ample", delay,
+             fit_cycles);
+    env.check(fit_cycles <= LONG_HEAD_BOUND && delay < 200, $sformatf(
+              "long head behind a stream: granted after %0d cycles with credit", fit_cycles));
+    env.knobs.return_pct = 100;
     drain("long behind stream", 400);
+    env.trickle[out] = 0;
   endtask
 
   // A waiting input's head on an output that another input streams to, with one-cell packets
@@ -722,12 +826,20 @@ module tb_alloc;
     env.cfg.vl_weight = '1;
   endtask
 
+  // +CASES=vl_weights runs the VL weight cases alone and +CASES=main every other case, so that
+  // the weight cases can stand as a known failure apart from the rest
   initial begin
     int unsigned seed;
+    string       cases;
     env = new();
     env.trace = $test$plusargs("trace");
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
+    end
+    if (!$value$plusargs("CASES=%s", cases)) cases = "all";
+    if (cases != "all" && cases != "main" && cases != "vl_weights") begin
+      $error("unknown +CASES=%s", cases);
+      $finish;
     end
     repeat (4) @(posedge clk);
     #1;
@@ -735,22 +847,27 @@ module tb_alloc;
     step(2);
 
     test_single();
-    test_reset_first_cycle();
-    test_second_round();
-    test_two_sources();
-    test_long_behind_stream(1'b0);
-    test_long_behind_stream(1'b1);
-    test_stream_and_waiter();
-    test_idle_beside_late_tail();
-    test_two_vls_one_output();
-    test_permutation(1);
-    test_permutation(NUM_PORTS / 2);
-    test_one_credit();
-    test_two_multicast();
-    test_reservation_drop();
-    test_gated_multicast();
-    test_vl_weights();
-    test_random(4000);
+    if (cases != "vl_weights") begin
+      test_reset_first_cycle();
+      test_pair_preempted();
+      test_second_round();
+      test_two_sources();
+      test_long_behind_stream(1'b0, 1'b0);
+      test_long_behind_stream(1'b1, 1'b0);
+      test_long_behind_stream(1'b0, 1'b1);
+      test_long_behind_stream(1'b1, 1'b1);
+      test_stream_and_waiter();
+      test_idle_beside_late_tail();
+      test_two_vls_one_output();
+      test_permutation(1);
+      test_permutation(NUM_PORTS / 2);
+      test_one_credit();
+      test_two_multicast();
+      test_reservation_drop();
+      test_gated_multicast();
+    end
+    if (cases != "main") test_vl_weights();
+    if (cases != "vl_weights") test_random(4000);
 
     if (env.errors == 0) begin
       $display("alloc: %0d checks passed (%0d grants, %0d multicast, %0d discards)", env.checks,

@@ -97,6 +97,168 @@ package tb_alloc_pkg;
     endfunction
   endclass
 
+  // Two-round separable matching of the allocator design for unicast requests. Each output grants
+  // round robin among the inputs that request it and may take part, and each input accepts round
+  // robin among its grants. First-round commits move both pointers past the matched port.
+  class match_model;
+    int unsigned grant_ptr [NUM_PORTS];
+    int unsigned accept_ptr[NUM_PORTS];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (grant_ptr[o]) grant_ptr[o] = 0;
+      foreach (accept_ptr[i]) accept_ptr[i] = 0;
+    endfunction
+
+    function void round(input bit req[NUM_PORTS][NUM_PORTS], input bit in_ok[NUM_PORTS],
+                        input bit out_ok[NUM_PORTS], output int match[NUM_PORTS]);
+      int granted[NUM_PORTS];
+      foreach (granted[o]) begin
+        granted[o] = -1;
+        if (!out_ok[o]) continue;
+        for (int unsigned k = 0; k < NUM_PORTS; k++) begin
+          int unsigned i = (grant_ptr[o] + k) % NUM_PORTS;
+          if (in_ok[i] && req[i][o]) begin
+            granted[o] = int'(i);
+            break;
+          end
+        end
+      end
+      foreach (match[i]) begin
+        match[i] = -1;
+        if (!in_ok[i]) continue;
+        for (int unsigned k = 0; k < NUM_PORTS; k++) begin
+          int unsigned o = (accept_ptr[i] + k) % NUM_PORTS;
+          if (granted[o] == int'(i)) begin
+            match[i] = int'(o);
+            break;
+          end
+        end
+      end
+    endfunction
+
+    function void move_pointers(int match[NUM_PORTS]);
+      foreach (match[i]) begin
+        if (match[i] < 0) continue;
+        accept_ptr[i] = (match[i] + 1) % NUM_PORTS;
+        grant_ptr[match[i]] = (i + 1) % NUM_PORTS;
+      end
+    endfunction
+
+    // Commits of the first two cycles that commit anything, for one-cell packets, one queue per
+    // requested pair, idle read engines and plenty of credit, all heads judged in the same cycle.
+    // In the second cycle a queue committed in the first has no entry left, an output committed
+    // in the first is open only to its own input, round 2 of the first allocation runs over the
+    // ports that round 1 left unmatched, and its accepts are dropped where they meet an accept
+    // of the first round beside it.
+    function void first_two_cycles(input bit req[NUM_PORTS][NUM_PORTS],
+                                   output int first[NUM_PORTS], output int second[NUM_PORTS]);
+      bit all_ok[NUM_PORTS];
+      bit next_req[NUM_PORTS][NUM_PORTS];
+      bit in_free[NUM_PORTS];
+      bit out_free[NUM_PORTS];
+      int owner[NUM_PORTS];
+      int beside[NUM_PORTS];
+      int late[NUM_PORTS];
+      bit out_taken[NUM_PORTS];
+
+      foreach (all_ok[p]) all_ok[p] = 1'b1;
+      round(req, all_ok, all_ok, first);
+      move_pointers(first);
+
+      foreach (owner[o]) owner[o] = -1;
+      foreach (first[i]) if (first[i] >= 0) owner[first[i]] = int'(i);
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+          next_req[i][o] = req[i][o] && first[i] != int'(o) &&
+              (owner[o] < 0 || owner[o] == int'(i));
+        end
+      end
+      round(next_req, all_ok, all_ok, beside);
+
+      foreach (in_free[i]) in_free[i] = first[i] < 0;
+      foreach (out_free[o]) out_free[o] = owner[o] < 0;
+      round(req, in_free, out_free, late);
+      move_pointers(beside);
+
+      foreach (out_taken[o]) out_taken[o] = 1'b0;
+      foreach (beside[i]) if (beside[i] >= 0) out_taken[beside[i]] = 1'b1;
+      foreach (second[i]) begin
+        second[i] = beside[i];
+        if (late[i] >= 0 && beside[i] < 0 && !out_taken[late[i]]) second[i] = late[i];
+      end
+    endfunction
+  endclass
+
+  // Weighted high and low VL arbitration of one output between VL 0 and VL 1, both always
+  // waiting. High VLs are served while the high units sent since the last low packet are at most
+  // the limit, and within a class a VL keeps its turn until it has sent its weight.
+  class vl_rule_model;
+    int unsigned weight[2];
+    bit          high  [2];
+    int unsigned limit;
+    int unsigned high_units;
+    int unsigned sent  [2];
+    int unsigned turn;
+
+    function new(int unsigned weight0, int unsigned weight1, bit high0, bit high1,
+                 int unsigned high_limit);
+      weight[0] = weight0;
+      weight[1] = weight1;
+      high[0] = high0;
+      high[1] = high1;
+      limit = high_limit;
+      high_units = 0;
+      sent = '{0, 0};
+      turn = 0;
+    endfunction
+
+    // VL of the next packet of the given charge
+    function int unsigned next(int unsigned units);
+      int unsigned vl;
+      if (high[0] != high[1]) begin
+        bit serve_high = high_units <= limit;
+        vl = (high[1] == serve_high) ? 1 : 0;
+      end else begin
+        if (sent[turn] >= weight[turn]) begin
+          turn = 1 - turn;
+          sent[turn] = 0;
+        end
+        vl = turn;
+      end
+      sent[vl] += units;
+      high_units = high[vl] ? high_units + units : 0;
+      return vl;
+    endfunction
+
+    // Shortest and longest run of each VL over many turns
+    function void turn_lengths(int unsigned units, output int unsigned shortest[2],
+                               output int unsigned longest[2]);
+      int unsigned last = next(units);
+      int unsigned run = 1;
+      bit          first_run = 1'b1;
+      shortest = '{'1, '1};
+      longest  = '{0, 0};
+      for (int unsigned n = 0; n < 400; n++) begin
+        int unsigned vl = next(units);
+        if (vl == last) begin
+          run++;
+          continue;
+        end
+        if (!first_run) begin
+          if (run < shortest[last]) shortest[last] = run;
+          if (run > longest[last]) longest[last] = run;
+        end
+        first_run = 1'b0;
+        last = vl;
+        run = 1;
+      end
+    endfunction
+  endclass
+
   // Everything the testbench drives into the allocator for one cycle
   typedef struct packed {
     qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   head;
@@ -177,6 +339,15 @@ package tb_alloc_pkg;
     bit          trace;
     pmask_t      forced_down;
 
+    // Units given back on VL 0 of each output in every cycle, out of those tx counted a cycle
+    // or more before
+    int unsigned trickle         [NUM_PORTS];
+
+    // Debits of one watched output, in order, with their cycles
+    int          watch_out;
+    int unsigned watch_vl        [$];
+    longint      watch_cycle     [$];
+
     function new();
       knobs = new();
       cycle = 0;
@@ -196,6 +367,7 @@ package tb_alloc_pkg;
         foreach (queue_pops[i][q]) queue_pops[i][q] = 0;
         data_grants_to[i] = 0;
         data_commits_to[i] = 0;
+        trickle[i] = 0;
       end
       checks = 0;
       errors = 0;
@@ -204,6 +376,7 @@ package tb_alloc_pkg;
       disc_grants = 0;
       stop_arrivals = 0;
       forced_down = '0;
+      watch_out = -1;
       sl2vl = '0;
       cfg = '0;
       cfg.vl_weight = '1;
@@ -410,6 +583,7 @@ package tb_alloc_pkg;
           flagged[i][pop_q[i]] = 1'b0;
         end
         pop_valid[i] = 0;
+        if (trickle[i] != 0) credit[i].give_back(0, trickle[i]);
         if (debit_valid[i]) credit[i].debit(debit_vl[i], debit_units[i]);
         credit[i].reveal();
         debit_valid[i] = 0;
@@ -577,6 +751,11 @@ package tb_alloc_pkg;
               ));
         check(ans.late_old[o] == late_now[o], $sformatf(
               "output %0d late-old flag %0b", o, ans.late_old[o]));
+      end
+
+      if (watch_out >= 0 && ans.debit[watch_out].valid) begin
+        watch_vl.push_back(int'(ans.debit[watch_out].vl));
+        watch_cycle.push_back(cycle);
       end
 
       // Grants taken by the read engines
