@@ -501,6 +501,8 @@ idle output beside a late tail (A2)             3 cycles                        
 two VLs from one input to one output (A4)       1000 grants in 1000 cycles, 500   998, 450
                                                 per VL
 permutation, both shifts                        one grant per input per cycle     one
+multicast for outputs 2 and 3 among two         24 cycles at most                 35 cycles
+unicast streams on each
 VL weights 4 and 1 cells, two inputs            fails: VL 0 turns of 6 packets    turns within
                                                 with an idle cycle inside,        one packet of
                                                 436 grants in 600                 the rule, no

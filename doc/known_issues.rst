@@ -144,9 +144,8 @@ Features not yet built
 
 * The pipelined allocator has not been synthesized, so its stage timing is known only from the
   estimates in the allocator design (Timing).
-* The mutant table still names lines of the one-stage allocator (``m18`` in the eligibility
-  module has moved, and the text of ``m29`` in the matching module no longer exists), and has not
-  been drawn again.
+* ``make mutants`` has not been run on the whole table since the pipelined allocator. Only the
+  rows changed with it (m18, m33) and m05 were run (see the mutant testing document).
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.

@@ -42,7 +42,11 @@ read one bit off) was drawn in its place with the seed ``gaida-sw mutants draw 2
 test, ``top_uc_random_small``, marks no VL adaptive, so the row names
 ``top_adaptive_spread_small``, which kills it. The first draw read the working
 copy, which then held allocator and tx edits that were not yet committed, so that draw cannot be
-repeated from any commit. Since then ``draw.py`` reads only the committed tree.
+repeated from any commit. Since then ``draw.py`` reads only the committed tree. When the
+pipelined allocator replaced the one-stage one, the text of m18 had moved from line 39 to line 51
+of ``gd_alloc_elig.sv`` and the row was given its new line, and m29 left because its line in
+``gd_alloc_match.sv`` was gone. m33 (reconf, a watchdog limit compare inverted) was drawn as a
+data row in its place with the seed ``gaida-sw mutants draw 3``.
 
 Running
 -------
@@ -362,3 +366,20 @@ then closed with unit tests of their own:
      - waived
      - ``pool_q`` is read only while ``pool_valid_q`` is set, and every write that sets the valid
        bit also loads ``pool_q``.
+
+After the pipelined allocator, the changed rows and m05 were run with ``dv/mutants/run.sh`` on a
+table of those rows alone, at commit b313601 for m18 and m33:
+
+======  ========================  ======================================================
+Row     Test                      Result
+======  ========================  ======================================================
+m18     top_gate_top_vl_small     killed, a new packet on VL 1 is not delivered after its
+                                  token
+m33     reconf_small              killed, the watchdog fires with no stuck channel
+m05     alloc_small               survived at b313601, because no case needed the
+                                  multicast reservation. Killed once the multicast among
+                                  four streams was added, which waits 400 cycles with the
+                                  mutant and at most 24 without
+======  ========================  ======================================================
+
+The other rows were not run again.

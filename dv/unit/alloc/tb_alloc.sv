@@ -325,6 +325,45 @@ module tb_alloc;
     drain("two multicast", 500);
   endtask
 
+  // A multicast head for outputs 2 and 3 among unicast streams of two-cell packets, two on each
+  // output, so that the outputs seldom free together. Once the head has waited MC_WAIT_CYCLES
+  // while eligible it reserves both outputs as they free. It then waits for R to take it, for the
+  // reservation to reach M1 and for the packet in service and the one pending on each output,
+  // which MC_BOUND allows with room to spare.
+  task automatic test_multicast_reservation();
+    localparam int unsigned MC_BOUND = 16 + 3 + 4 * 2 + 8;
+    int unsigned mc_count = env.mc_grants;
+    int unsigned worst = 0;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    for (int unsigned k = 0; k < 4; k++) begin
+      int unsigned waited = 0;
+      for (int unsigned n = 0; n < 10 + k; n++) begin
+        feed(1, 2, 2);
+        feed(2, 2, 2);
+        feed(2, 3, 2);
+        feed(3, 3, 2);
+        step(1);
+      end
+      void'(env.add_multicast(0, pmask_t'(4'b1100), 0, '0, len_t'(58), 1'b0));
+      while (env.mc_grants == mc_count && waited < 400) begin
+        feed(1, 2, 2);
+        feed(2, 2, 2);
+        feed(2, 3, 2);
+        feed(3, 3, 2);
+        step(1);
+        waited++;
+      end
+      mc_count = env.mc_grants;
+      if (waited > worst) worst = waited;
+    end
+    $display("alloc: multicast among four streams: worst %0d cycles to its grant", worst);
+    env.check(worst <= MC_BOUND, $sformatf(
+              "multicast among four streams: granted after %0d cycles", worst));
+    drain("multicast reservation", 400);
+  endtask
+
   // A reserving multicast whose input is still busy loses one output of its mask to a link drop.
   // It keeps its reservation on the other output and goes there alone once its input frees.
   task automatic test_reservation_drop();
@@ -863,6 +902,7 @@ module tb_alloc;
       test_permutation(NUM_PORTS / 2);
       test_one_credit();
       test_two_multicast();
+      test_multicast_reservation();
       test_reservation_drop();
       test_gated_multicast();
     end
