@@ -377,8 +377,8 @@ m18     top_gate_top_vl_small     killed, a new packet on VL 1 is not delivered 
                                   token
 m33     reconf_small              killed, the watchdog fires with no stuck channel
 m05     alloc_small               survived at b313601, because no case needed the
-                                  multicast reservation. Killed once the multicast among
-                                  four streams was added, which waits 400 cycles with the
+                                  multicast reservation. Killed at 2e8a1c3, where the
+                                  multicast among four streams waits 400 cycles with the
                                   mutant and at most 24 without
 ======  ========================  ======================================================
 
