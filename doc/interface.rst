@@ -169,10 +169,40 @@ loop while every other VL keeps its reserve.
 
 After a link comes up, the switch sends its RESERVE and POOL messages only once every packet that
 arrived before the link went down has left its buffer. The returns of those packets are not sent,
-because the upstream sender has cleared its counters. At the reduced builds the buffer cannot hold
-an MTU packet of reserve on every VL, so the default reserve there is 16 units (1 KB), and firmware
-must choose MTU, RESERVE and VL_CAP so that one packet of the largest size fits beside the other
-VLs' reserves.
+because the upstream sender has cleared its counters.
+
+Reserve rule
+~~~~~~~~~~~~
+
+A reconfiguration ends only if every active VL can start one packet of the largest size on its
+reserve alone, whatever the other VLs hold. Firmware must therefore set RESERVE and VL_CAP to at
+least ``pkt_units(MTU + 20)``, and ACTIVE_VLS times RESERVE must not exceed ``BUF_UNITS``. A VL with
+nothing outstanding can then always send its next old packet, however much of the shared pool is
+taken by new packets waiting at closed token gates.
+
+At full size the default reserve of 66 units meets the rule at every MTU with all 8 VLs active. At
+the reduced builds RESERVE resets to 16 units, which does not meet it, so firmware must set MTU,
+ACTIVE_VLS and RESERVE together. The table gives the largest ACTIVE_VLS for some MTUs, with the
+reserve set to the charge of one packet.
+
+====== ============== ========================= =======================
+MTU    charge (units) network build (128 units) small build (64 units)
+====== ============== ========================= =======================
+256    5              4                         2
+512    9              4                         2
+1024   17             4                         2
+2048   33             3                         1
+4096   65             1                         none
+====== ============== ========================= =======================
+
+The small build cannot take an MTU above 4076 on any VL count, because one packet would then be
+larger than its buffer.
+
+Outside this range the credit rule above still holds, but a reconfiguration under load may never
+terminate. New packets held at closed token gates can keep the shared pool, and an old packet of
+another VL whose charge is larger than its reserve then gets no credit upstream. The token behind
+that packet, which those gates wait for, never arrives. For example, the network build with MTU
+4096 on 4 VLs can reserve only 21 units per VL beside one packet of 65 units.
 
 A reconfiguration token costs no data credit but needs the token credit of its VL, which the
 receiver returns (RETURN with ``token`` set) once it has processed the token. Start tokens need no
