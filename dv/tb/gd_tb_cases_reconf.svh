@@ -470,7 +470,8 @@
   endtask
 
   // Token delay at 80% uniform load with the given packet lengths
-  task automatic token_delay_run(int unsigned mtu, int unsigned min_length, int unsigned max_length);
+  task automatic token_delay_run(int unsigned mtu, int unsigned vls, int unsigned min_length,
+                                 int unsigned max_length);
     bit done;
     int unsigned e;
     chmask_t masks[NUM_CH];
@@ -481,7 +482,7 @@
     longint least;
     int unsigned early;
     links_at_line_rate(36);
-    start_switch(mtu, NUM_VLS, 1);
+    start_switch(mtu, vls, 1);
     traffic(80, min_length, max_length, 0);
     step(3000);
     e = env.fw.cur_epoch + 1;
@@ -524,11 +525,30 @@
                           c, env.sb.t_token_out[e][c], i, env.sb.t_token_in[e][i]));
       end
     end
-    $display("token delay at 80%% load, %0d to %0d bytes, MTU %0d: %0d output channels, max %0d cycles, min %0d, mean %0.1f (target 16), %0d ahead of an old tail on another port, %0d with empty masks",
-             min_length, max_length, mtu, count, worst, least,
+    $display("token delay at 80%% load, %0d to %0d bytes, MTU %0d, %0d VLs: %0d output channels, max %0d cycles, min %0d, mean %0.1f (target 16), %0d ahead of an old tail on another port, %0d with empty masks",
+             min_length, max_length, mtu, vls, count, worst, least,
              (count > 0) ? sum / real'(count) : 0.0, early, empty);
     gd_log::check(count > 0, "no token delay measured");
     gd_log::check(worst <= 16, $sformatf("token delay %0d cycles over the target of 16", worst));
+  endtask
+
+  // Long packets at the longest MTU at which at least two VLs can each reserve one, on as many VLs
+  // as can, so that old packets of one VL meet the new packets of others held at closed gates.
+  task automatic test_token_delay_long();
+    int unsigned mtu;
+    int unsigned vls;
+    mtu = MTU_MAX;
+    vls = 0;
+    while (mtu >= MTU_MIN && vls < 2) begin
+      vls = BUF_UNITS / units_of(mtu + MIN_PKT_BYTES);
+      if (vls > NUM_VLS) vls = NUM_VLS;
+      if (vls < 2) mtu = mtu / 2;
+    end
+    if (vls < 2) begin
+      gd_log::check(0, "no MTU of this build reserves a whole packet on two VLs");
+      return;
+    end
+    token_delay_run(mtu, vls, MTU_MIN + MIN_PKT_BYTES, mtu + MIN_PKT_BYTES);
   endtask
 
   // The last old one-cell packet of input channel (j, u) leaves on the token's own output
@@ -832,7 +852,7 @@
       "watchdog": test_watchdog();
       "start_overlap": test_start_overlap();
       "token_mc_stream": test_token_mc_stream();
-      "token_delay_long": token_delay_run(MTU_MAX, 276, MAX_PKT_BYTES);
+      "token_delay_long": test_token_delay_long();
       "token_last_tail": test_token_last_tail();
       "token_overtake": token_past_long(0);
       "token_mid_packet": token_past_long(1);
