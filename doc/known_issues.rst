@@ -23,19 +23,6 @@ Failing tests
   114 heads as HOQ on 15 ports. A build in which every output kept one grant pointer per VL, moved
   only by grants on that VL, dropped 112, so the sharing of the output pointer across VLs is not
   the cause, and that build was not kept.
-* ``top_token_delay_long_net``: at the network build with MTU 4096 and 4 VLs the reserve is 21 units
-  and a packet of 4116 bytes takes 65, which meets the rule that one packet of the largest size fits
-  beside the other VLs' reserves. At 80% load the reconfiguration still never ends. New packets held
-  at closed token gates keep the shared pool, so an old packet of another VL gets no credit at its
-  NIC, and the token behind it, on which those gates wait, never arrives. An old packet is sure of
-  credit only when the reserve of its VL holds one packet of the largest size, because a VL with
-  nothing outstanding can then start such a packet whatever the other VLs hold. That needs
-  ACTIVE_VLS times the largest charge to fit in the buffer. The network build's 128 units allow MTU
-  1024 on 4 VLs, MTU 2048 on 3 and MTU 4096 on one, and the small build's 64 units allow MTU 1024 on
-  2 VLs and MTU 2048 on one. The rule for the reduced builds in the interface specification
-  (Credits) asks for less, so either that rule is raised to a whole packet of reserve per active VL,
-  which takes this case out of the specified range, or the network build gets 512 cells. At full
-  size the reserve of 66 units holds a whole packet and the case cannot arise.
 
 Missed targets
 --------------

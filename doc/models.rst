@@ -202,8 +202,8 @@ than one packet in flight, more than two functions, links that come back up whil
 (the repair restarts the scenario), failures in the ring, overlapping or stale starts,
 faulty-output drops, multicast, inactive VLs, a NIC that sends its tokens some time after the
 start token, and a token credit that returns earlier than the receiving switch's completion. The
-deadlock of ``top_token_delay_long_net`` (see Known issues) needs the shared pool and is outside
-what the model can find.
+deadlock that the reserve rule prevents (interface specification, Credits) needs the shared pool
+and is outside what the model can find.
 
 Reconf pipeline model
 ---------------------
