@@ -47,12 +47,15 @@ Missed targets
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner, and its worst setup slack is -8887.8 ps. That path runs from the
-  current bank of the reconfiguration state, which one inverter in reconf drives into 693 pins,
-  into the multicast reservation of the allocator (``res_vl_q``). The inverter alone takes 4.6 ns.
-  Nets between units get their buffer trees only in layout, so this figure overstates the miss.
-  Driving the bank from several copies of its register, each to one group of units, would take
-  the load off that one cell without changing the cycle in which any unit sees the swap.
+  switch at the slow corner, and its last run gave a worst setup slack of -8887.8 ps. That path
+  ran from the current bank of the reconfiguration state, which one inverter in reconf drove into
+  693 pins, into the multicast reservation of the allocator (``res_vl_q``). The inverter alone
+  took 4.6 ns. reconf now keeps 18 copies of the bank register, one for the route, voq and drop
+  of each input port and one each for alloc and csr, and its own netlist keeps every copy with
+  its own inverter. The copies swap in the same cycle, so no unit sees the swap at another time.
+  ``make synth`` has not been run on the switch since, so the switch-wide slack with the copies
+  and the number of pins on each copy are not known. Nets between units get their buffer trees
+  only in layout, so the figure above overstates the miss.
 * With the 86 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
   is -2694.3 ps. That path runs from the read engine's done (1.1 ns deep in ibuf, from the skid
   count of its store) through the allocator, into the queue flops of voq (``next_q``). The
@@ -66,7 +69,8 @@ Missed targets
   dequeue of the reservation (``res_deq_q``), at 134,358 square micrometres. tx missed by 60.6 ps
   from ``link_up_i`` into its output FIFO's count, and meets since ``link_up_i`` and ``tx_ready_i``
   were taken off its long paths. The other units meet, with their worst slack given in the table
-  below. The tx row was measured after the switch-wide run above.
+  below. The tx row was measured after the switch-wide run above, and so was the reconf row,
+  which is for the build with the bank copies.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
@@ -75,7 +79,7 @@ Missed targets
   tx      194.2        ``debit_i`` to the credit counters
   drop    310.3        ``rc_i`` to the backlog count
   csr     329.5        registered counter events to the units-in counters
-  reconf  463.5        ``start_i`` to the target epoch
+  reconf  483.6        ``cfg_i`` to the stuck channel report of the watchdog
   voq     472.1        ``rt_i`` to the write address of the link RAM
   rx      557.6        ``cfg_i`` to the write data register
   xbar    667.9        ``issue_i`` to ``issue_o``

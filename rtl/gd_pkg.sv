@@ -191,6 +191,12 @@ package gd_pkg;
     epoch_t target_epoch;
   } rc_state_t;
 
+  // Copies of the current bank register, one for the route, voq and drop of each input port and
+  // one each for alloc and csr
+  localparam int unsigned BANK_ALLOC = NUM_PORTS;
+  localparam int unsigned BANK_CSR = NUM_PORTS + 1;
+  localparam int unsigned BANK_COPIES = NUM_PORTS + 2;
+
   typedef struct packed {
     logic   valid;
     epoch_t epoch;

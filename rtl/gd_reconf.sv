@@ -9,30 +9,31 @@
 module gd_reconf
   import gd_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // Only the VL count and the watchdog limit are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                      cfg_i,
+    input  cfg_t                        cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  chmask_t   [   NUM_CH-1:0] dep_mask_i,
-    input  start_t    [NUM_PORTS-1:0] start_i,
-    input  start_t                    csr_start_i,
-    input  logic                      csr_swap_i,
-    input  start_t                    epoch_set_i,
-    input  vmask_t    [NUM_PORTS-1:0] processed_i,
-    input  pmask_t                    link_up_i,
-    input  vmask_t    [NUM_PORTS-1:0] tok_sent_i,
-    input  pmask_t                    start_sent_i,
-    output rc_state_t                 state_o,
-    output logic                      swap_o,
-    output vmask_t    [NUM_PORTS-1:0] tok_req_o,
-    output pmask_t                    start_req_o,
-    output chmask_t                   gate_o,
-    output pmask_t                    port_hold_o,
-    output rc_evt_t                   evt_o,
-    output chmask_t                   stuck_in_o,
-    output chmask_t                   stuck_out_o
+    input  chmask_t   [     NUM_CH-1:0] dep_mask_i,
+    input  start_t    [  NUM_PORTS-1:0] start_i,
+    input  start_t                      csr_start_i,
+    input  logic                        csr_swap_i,
+    input  start_t                      epoch_set_i,
+    input  vmask_t    [  NUM_PORTS-1:0] processed_i,
+    input  pmask_t                      link_up_i,
+    input  vmask_t    [  NUM_PORTS-1:0] tok_sent_i,
+    input  pmask_t                      start_sent_i,
+    output rc_state_t                   state_o,
+    output logic      [BANK_COPIES-1:0] bank_o,
+    output logic                        swap_o,
+    output vmask_t    [  NUM_PORTS-1:0] tok_req_o,
+    output pmask_t                      start_req_o,
+    output chmask_t                     gate_o,
+    output pmask_t                      port_hold_o,
+    output rc_evt_t                     evt_o,
+    output chmask_t                     stuck_in_o,
+    output chmask_t                     stuck_out_o
 );
 
   rc_state_t state;
@@ -54,6 +55,7 @@ module gd_reconf
       .epoch_set_i  (epoch_set_i),
       .complete_i   (complete),
       .state_o      (state),
+      .bank_o       (bank_o),
       .starting_o   (starting),
       .swap_o       (swap_o),
       .evt_dup_o    (evt_o.start_dup),

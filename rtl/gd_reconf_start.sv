@@ -8,37 +8,43 @@
 module gd_reconf_start
   import gd_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  start_t    [NUM_PORTS-1:0] start_i,
-    input  start_t                    csr_start_i,
-    input  logic                      csr_swap_i,
-    input  start_t                    epoch_set_i,
-    input  logic                      complete_i,
-    output rc_state_t                 state_o,
-    output logic                      starting_o,
-    output logic                      swap_o,
-    output logic                      evt_dup_o,
-    output logic                      evt_stale_o,
-    output logic                      evt_overlap_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  start_t    [  NUM_PORTS-1:0] start_i,
+    input  start_t                      csr_start_i,
+    input  logic                        csr_swap_i,
+    input  start_t                      epoch_set_i,
+    input  logic                        complete_i,
+    output rc_state_t                   state_o,
+    output logic      [BANK_COPIES-1:0] bank_o,
+    output logic                        starting_o,
+    output logic                        swap_o,
+    output logic                        evt_dup_o,
+    output logic                        evt_stale_o,
+    output logic                        evt_overlap_o
 );
 
-  logic   active_q;
-  logic   active_d;
-  logic   bank_q;
-  logic   bank_d;
+  logic active_q;
+  logic active_d;
   epoch_t cur_q;
   epoch_t cur_d;
   epoch_t target_q;
   epoch_t target_d;
-  logic   dup_q;
-  logic   stale_q;
-  logic   overlap_q;
+  logic dup_q;
+  logic stale_q;
+  logic overlap_q;
+
+  // The bank reaches every unit, so each group of readers gets a register of its own. The copies
+  // must stay apart in synthesis, which would otherwise join them as equal registers and drive
+  // every reader from one cell.
+  (* dont_touch = "true" *)
+  logic [BANK_COPIES-1:0] bank_q;
+  logic [BANK_COPIES-1:0] bank_d;
 
   start_t first;
-  logic   is_dup;
-  logic   is_stale;
-  logic   is_overlap;
+  logic is_dup;
+  logic is_stale;
+  logic is_overlap;
 
   // First start of the cycle, register last
   always_comb begin
@@ -75,7 +81,7 @@ module gd_reconf_start
     active_d = active_q;
     cur_d = cur_q;
     target_d = target_q;
-    bank_d = bank_q ^ swap_o;
+    bank_d = bank_q ^ {BANK_COPIES{swap_o}};
     if (complete_i) begin
       active_d = 1'b0;
       cur_d = target_q;
@@ -93,7 +99,7 @@ module gd_reconf_start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-      bank_q <= 1'b0;
+      bank_q <= '0;
       cur_q <= '0;
       target_q <= epoch_t'(1);
       dup_q <= 1'b0;
@@ -111,7 +117,8 @@ module gd_reconf_start
   end
 
   assign state_o.active = active_q;
-  assign state_o.cur_bank = bank_q;
+  assign state_o.cur_bank = bank_q[BANK_ALLOC];
+  assign bank_o = bank_q;
   assign state_o.cur_epoch = cur_q;
   assign state_o.target_epoch = target_q;
   assign evt_dup_o = dup_q;
@@ -124,7 +131,8 @@ module gd_reconf_start
   `GD_ASSERT(a_done_ends_active, complete_i |=> !active_q)
   `GD_ASSERT(a_active_from_start, !active_q && active_d |-> starting_o)
   `GD_ASSERT(a_epoch_moves_at_done, active_q && !complete_i |=> $stable(cur_q))
-  `GD_ASSERT(a_swap_bank, swap_o |=> bank_q != $past(bank_q))
+  `GD_ASSERT(a_swap_bank, swap_o |=> bank_q[BANK_ALLOC] != $past(bank_q[BANK_ALLOC]))
+  `GD_ASSERT(a_bank_copies_agree, bank_q == {BANK_COPIES{bank_q[0]}})
   `GD_ASSERT(a_one_outcome, $onehot0({starting_o, is_dup, is_stale, is_overlap}))
   `GD_ASSERT(a_outcome_when_valid, first.valid == (starting_o || is_dup || is_stale || is_overlap))
 

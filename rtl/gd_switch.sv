@@ -53,6 +53,9 @@ module gd_switch
   sl2vl_t sl2vl;
   chmask_t [NUM_CH-1:0] dep_mask;
   rc_state_t rc_state;
+  logic [BANK_COPIES-1:0] rc_bank;
+  rc_state_t [NUM_PORTS-1:0] rc_port;
+  rc_state_t rc_csr;
   logic rc_swap;
   start_t csr_start;
   start_t epoch_set;
@@ -127,11 +130,19 @@ module gd_switch
   // Input side, one slice per port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
 
+    // Reconfiguration state with this port's copy of the bank
+    assign rc_port[p] = '{
+            active: rc_state.active,
+            cur_bank: rc_bank[p],
+            cur_epoch: rc_state.cur_epoch,
+            target_epoch: rc_state.target_epoch
+        };
+
     gd_rx u_rx (
         .clk_i    (clk_i),
         .rst_ni   (rst_n),
         .cfg_i    (cfg),
-        .rc_i     (rc_state),
+        .rc_i     (rc_port[p]),
         .flit_i   (rx_flit_i[p]),
         .link_up_i(link_up_i[p]),
         .room_i   (rx_room[p]),
@@ -149,7 +160,7 @@ module gd_switch
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
         .cfg_i      (cfg),
-        .rc_i       (rc_state),
+        .rc_i       (rc_port[p]),
         .swap_i     (rc_swap),
         .occupancy_i(occupancy),
         .tbl_i      (tbl_req),
@@ -163,7 +174,7 @@ module gd_switch
         .clk_i        (clk_i),
         .rst_ni       (rst_n),
         .cfg_i        (cfg),
-        .rc_i         (rc_state),
+        .rc_i         (rc_port[p]),
         .out_up_i     (link_up_i),
         .rt_i         (rt[p]),
         .rt_o         (rt_filtered[p]),
@@ -179,7 +190,7 @@ module gd_switch
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
         .cfg_i      (cfg),
-        .rc_i       (rc_state),
+        .rc_i       (rc_port[p]),
         .swap_i     (rc_swap),
         .rt_i       (rt_filtered[p]),
         .hcell_i    (ib_hcell[p]),
@@ -335,6 +346,7 @@ module gd_switch
       .tok_sent_i  (tok_sent),
       .start_sent_i(start_sent),
       .state_o     (rc_state),
+      .bank_o      (rc_bank),
       .swap_o      (rc_swap),
       .tok_req_o   (tok_req),
       .start_req_o (start_req),
@@ -344,6 +356,13 @@ module gd_switch
       .stuck_in_o  (stuck_in),
       .stuck_out_o (stuck_out)
   );
+
+  assign rc_csr = '{
+          active: rc_state.active,
+          cur_bank: rc_bank[BANK_CSR],
+          cur_epoch: rc_state.cur_epoch,
+          target_epoch: rc_state.target_epoch
+      };
 
   gd_csr #(
       .AXI_ADDR_W(AXI_ADDR_W)
@@ -380,7 +399,7 @@ module gd_switch
       .start_o        (csr_start),
       .epoch_set_o    (epoch_set),
       .swap_o         (csr_swap),
-      .rc_i           (rc_state),
+      .rc_i           (rc_csr),
       .rc_evt_i       (rc_evt),
       .stuck_in_i     (stuck_in),
       .stuck_out_i    (stuck_out),
