@@ -68,20 +68,23 @@ Missed targets
   both into the cell count of a VL arbiter (``used_cell_q``), the second from the registered
   dequeue of the reservation (``res_deq_q``), at 134,358 square micrometres. tx missed by 60.6 ps
   from ``link_up_i`` into its output FIFO's count, and meets since ``link_up_i`` and ``tx_ready_i``
-  were taken off its long paths. The other units meet, with their worst slack given in the table
-  below. The tx row was measured after the switch-wide run above, and so was the reconf row,
-  which is for the build with the bank copies.
+  were taken off its long paths. ibuf misses by 257.0 ps from ``cnt_i`` into its registered room
+  (``room_q``), because the arriving packet is now taken off before that register. ``cnt_i`` comes
+  straight from a register of rx, so the input budget of 30% of the period overstates its
+  arrival, and with the two netlists linked that path meets by 303.2 ps (see Open checks). The
+  other units meet, with their worst slack given in the table below. The tx row was measured
+  after the switch-wide run above, and so were the reconf and rx rows, for the build with the
+  bank copies and the registered room.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
   ======  ===========  ==================================================
-  ibuf    65.4         ``cnt_i`` to ``room_o``
   tx      194.2        ``debit_i`` to the credit counters
   drop    310.3        ``rc_i`` to the backlog count
   csr     329.5        registered counter events to the units-in counters
   reconf  483.6        ``cfg_i`` to the stuck channel report of the watchdog
   voq     472.1        ``rt_i`` to the write address of the link RAM
-  rx      557.6        ``cfg_i`` to the write data register
+  rx      91.8         ``spare_i`` to the remaining flit count
   xbar    667.9        ``issue_i`` to ``issue_o``
   route   791.2        ``tbl_i`` to the enable of a table RAM
   ======  ===========  ==================================================
@@ -113,16 +116,28 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The credit check at the first flit of a data packet misses at 360 MHz. ibuf registers the
-  charges, sums the VLs in the next cycle and takes the packets of the two previous cycles off
-  that sum at ``room_o``, whose path from ``cnt_i`` meets with 65.4 ps to spare under the port
-  budgets (``make synth``). Across the units the loop is longer. On the netlists that
-  ``make synth`` links, a path report from rx's charge register (``cnt_o``) of port 1 gives
-  -147.1 ps into rx's ``remain_q``. ibuf's room is ready 1.15 ns after the edge, the compare in
-  rx takes 0.55 ns, and two enables of about 300 pins each in rx take another 0.75 ns. The
-  ``make synth`` reports do not show this path, because their 200 worst endpoints all lie
-  elsewhere. Taking the newest packet off in rx rather than in ibuf would leave ibuf a room that
-  comes from registers alone.
+* The credit check at the first flit of a data packet has not been timed across the whole switch
+  since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
+  registers, with every packet up to the one on ``cnt_i`` taken off, and rx takes off the packet
+  in its own charge register (``cnt_o``). rx also loads its write data register at every arrival,
+  so the credit check no longer drives the enable of its 1024 flops. ``make synth`` does not time
+  this pair alone, so we linked the rx and ibuf netlists of ``make synth`` for one port under the
+  same constraints and read the paths between them. The table gives the worst slack of each
+  group of paths, on the tree before the change and after it. The switch-wide report of the
+  earlier tree had given -147.1 ps from ``cnt_o`` of port 1, where ``cnt_o`` also drives csr.
+
+  ===================================  ==============  =============
+  Paths                                Before (ps)     After (ps)
+  ===================================  ==============  =============
+  from rx's ``cnt_o`` into rx          -32.5           270.8
+  from ibuf's registers into rx        -633.5          675.4
+  from rx's registers into ibuf        1021.3          303.2
+  worst of the pair                    -633.5          26.4
+  ===================================  ==============  =============
+
+  The worst path before the change ran from ibuf's spare of the older packet (``cnt_spare_q``)
+  through ``room_o`` into rx's ``remain_q``. After it, the worst lies inside ibuf, from
+  ``owed_q`` to ``room_q``.
 * A multicast packet with several outputs can be lost without a count when their links fall
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter

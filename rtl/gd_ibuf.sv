@@ -26,6 +26,7 @@ module gd_ibuf
     output credit_t                  credit_o,
     output cause_vec_t               cause_o,
     output units_t     [NUM_VLS-1:0] room_o,
+    output units_t     [NUM_VLS-1:0] spare_o,
     output logic                     init_done_o
 );
 
@@ -62,6 +63,7 @@ module gd_ibuf
   logic                     credit_up;
   logic                     credit_open;
   units_t     [NUM_VLS-1:0] reserve;
+  units_t     [NUM_VLS-1:0] reserve_next;
 
   gd_ibuf_store u_store (
       .clk_i           (clk_i),
@@ -127,20 +129,21 @@ module gd_ibuf
   );
 
   gd_ibuf_credit u_credit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .reserve_i   (cfg_i.reserve),
-      .active_vls_i(cfg_i.active_vls),
-      .link_up_i   (link_up_i),
-      .init_done_i (store_init_done),
-      .idle_i      (store_idle && !read_busy),
-      .done_ret_i  (done_ret),
-      .ret_i       (ret_i),
-      .tok_ret_i   (tok_ret_i),
-      .credit_o    (credit_o),
-      .up_o        (credit_up),
-      .open_o      (credit_open),
-      .reserve_o   (reserve)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reserve_i     (cfg_i.reserve),
+      .active_vls_i  (cfg_i.active_vls),
+      .link_up_i     (link_up_i),
+      .init_done_i   (store_init_done),
+      .idle_i        (store_idle && !read_busy),
+      .done_ret_i    (done_ret),
+      .ret_i         (ret_i),
+      .tok_ret_i     (tok_ret_i),
+      .credit_o      (credit_o),
+      .up_o          (credit_up),
+      .open_o        (credit_open),
+      .reserve_o     (reserve),
+      .reserve_next_o(reserve_next)
   );
 
   always_comb begin
@@ -159,23 +162,27 @@ module gd_ibuf
   //
   // The charge arrives late in the cycle, so only an add and a compare with precomputed values
   // follow it. A VL holds its charge or its reserve, whichever is larger, and below_q records which.
-  // The sum over the VLs takes the next cycle, so room_q misses the packets of the two previous
-  // cycles, and they are taken off at the output. A return is registered first and reaches room_q
-  // three cycles after done, which is still before the sender can spend it.
-  units_t   [NUM_VLS-1:0] owed_q;
-  units_t   [NUM_VLS-1:0] owed_d;
-  vmask_t                 below_q;
-  vmask_t                 below_d;
-  ret_t                   ret_q;
-  ret_t                   ret_d;
-  units_t   [NUM_VLS-1:0] held;
-  units_t   [NUM_VLS-1:0] spare;
-  units_t   [NUM_VLS-1:0] room_q;
-  units_t   [NUM_VLS-1:0] room_d;
-  logic                   room_open;
-  cnt_evt_t               cnt_q;
-  units_t                 cnt_spare_q;
-  units_t                 cnt_spare_d;
+  // The sum over the VLs comes from the registered charges, so it misses the packet arriving on
+  // cnt_i. We take that one off before room_q, and rx takes the packet in its own charge register
+  // off room_o with the spare that we give it. room_o and spare_o therefore come straight from
+  // registers, and no path runs from cnt_i back to rx in the same cycle. A return is registered
+  // first and reaches room_q three cycles after done, which is still before the sender can spend
+  // it.
+  units_t [NUM_VLS-1:0] owed_q;
+  units_t [NUM_VLS-1:0] owed_d;
+  vmask_t               below_q;
+  vmask_t               below_d;
+  ret_t                 ret_q;
+  ret_t                 ret_d;
+  units_t [NUM_VLS-1:0] held;
+  units_t [NUM_VLS-1:0] spare;
+  logic   [UNITS_W+4:0] held_total;
+  units_t [NUM_VLS-1:0] room_q;
+  units_t [NUM_VLS-1:0] room_next;
+  units_t [NUM_VLS-1:0] spare_q;
+  units_t [NUM_VLS-1:0] spare_d;
+  logic                 room_open;
+  units_t               cnt_spare;
 
   always_comb begin
     ret_d = done_ret;
@@ -203,60 +210,32 @@ module gd_ibuf
     end
   end
 
-  // Room from the registered state, the pool less the VL's own charge and what the others hold.
-  // An empty VL always holds its reserve, which covers the cycle in which the reserve is written.
+  // Held units from the registered state. The room is the pool less the VL's own charge and what
+  // the others hold. An empty VL always holds its reserve, which covers the cycle in which the
+  // reserve is written.
   assign room_open = credit_open && link_up_i;
 
   always_comb begin
-    logic [UNITS_W+4:0] held_sum;
-    logic [UNITS_W+4:0] room_wide;
-    logic [UNITS_W+4:0] room_used;
-    held_sum = '0;
+    held_total = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      held[v]  = (below_q[v] || owed_q[v] == '0) ? reserve[v] : owed_q[v];
+      held[v] = (below_q[v] || owed_q[v] == '0) ? reserve[v] : owed_q[v];
       spare[v] = held[v] - owed_q[v];
-      held_sum = held_sum + (UNITS_W + 5)'(held[v]);
-    end
-    for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(held[v]);
-      room_used = held_sum + (UNITS_W + 5)'(owed_q[v]);
-      room_d[v] = (room_open && (room_wide > room_used)) ? units_t'(room_wide - room_used) : '0;
+      held_total = held_total + (UNITS_W + 5)'(held[v]);
     end
   end
 
   // Spare of the accepted packet's VL before it
   always_comb begin
-    cnt_spare_d = '0;
+    cnt_spare = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       if (32'(cnt_i.vl) == v) begin
-        cnt_spare_d = spare[v];
+        cnt_spare = spare[v];
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q      <= '0;
-      below_q     <= '1;
-      ret_q       <= '0;
-      room_q      <= '0;
-      cnt_q       <= '0;
-      cnt_spare_q <= '0;
-    end else begin
-      owed_q      <= owed_d;
-      below_q     <= below_d;
-      ret_q       <= ret_d;
-      room_q      <= room_d;
-      cnt_q       <= cnt_i;
-      cnt_spare_q <= cnt_spare_d;
-    end
-  end
-
-  // Take off the packets of the two previous cycles, which room_q does not hold yet. Each costs
-  // its own VL its whole charge and the others whatever it takes beyond its VL's spare reserve.
-  // The older one is known a cycle ahead, so only the newer one is on the path from cnt_i.
-  units_t [NUM_VLS-1:0] room_early;
-
+  // A packet costs its own VL its whole charge and the others whatever it takes beyond its VL's
+  // spare reserve
   function automatic units_t packet_step(cnt_evt_t packet, units_t packet_spare, int unsigned v);
     packet_step = '0;
     if (packet.valid) begin
@@ -268,19 +247,54 @@ module gd_ibuf
     end
   endfunction
 
+  // Room and spare of the next cycle. The arriving packet's step joins the units in use rather
+  // than coming off a room already floored at zero. That gives the same room with one carry chain
+  // after cnt_i.
   always_comb begin
-    units_t older, newer;
+    logic [UNITS_W+4:0] room_wide;
+    logic [UNITS_W+4:0] room_used;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      older         = packet_step(cnt_q, cnt_spare_q, v);
-      newer         = packet_step(cnt_i, cnt_spare_d, v);
-      room_early[v] = (room_q[v] > older) ? room_q[v] - older : '0;
-      room_o[v]     = (room_early[v] > newer) ? room_early[v] - newer : '0;
+      room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(held[v]);
+      room_used = held_total + (UNITS_W + 5)'(owed_q[v]) +
+          (UNITS_W + 5)'(packet_step(cnt_i, cnt_spare, v));
+      room_next[v] = (room_open && (room_wide > room_used)) ? units_t'(room_wide - room_used) : '0;
+      spare_d[v] = (below_d[v] || owed_d[v] == '0) ? reserve_next[v] - owed_d[v] : '0;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q  <= '0;
+      below_q <= '1;
+      ret_q   <= '0;
+      room_q  <= '0;
+      spare_q <= '0;
+    end else begin
+      owed_q  <= owed_d;
+      below_q <= below_d;
+      ret_q   <= ret_d;
+      room_q  <= room_next;
+      spare_q <= spare_d;
+    end
+  end
+
+  assign room_o  = room_q;
+  assign spare_o = spare_q;
+
 `ifndef SYNTHESIS
-  // Room in one cycle, with returns counted at once. The output must never exceed it, and must
-  // equal it once no return has been counted for two cycles.
+  // Room in one cycle, with returns counted at once. The room that rx sees after taking off the
+  // newer packet must never exceed it, and must equal it once no return has been counted for two
+  // cycles.
+  units_t [NUM_VLS-1:0] rx_room;
+
+  always_comb begin
+    units_t newer;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      newer      = packet_step(cnt_i, cnt_spare, v);
+      rx_room[v] = (room_o[v] > newer) ? room_o[v] - newer : '0;
+    end
+  end
+
   units_t [NUM_VLS-1:0] exact_owed_q;
   units_t [NUM_VLS-1:0] exact_owed_d;
   units_t [NUM_VLS-1:0] exact_spare_q;
@@ -354,9 +368,10 @@ module gd_ibuf
   end
 
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_room_check
-    `GD_ASSERT(a_room_not_above_exact, room_o[v] <= exact_room[v])
+    `GD_ASSERT(a_spare_registered, spare_o[v] == spare[v])
+    `GD_ASSERT(a_room_not_above_exact, rx_room[v] <= exact_room[v])
     `GD_ASSERT(a_room_exact_without_returns,
-               recent_open_q == '1 && recent_ret_q == '0 |-> room_o[v] == exact_room[v])
+               recent_open_q == '1 && recent_ret_q == '0 |-> rx_room[v] == exact_room[v])
   end
 
   // Receiver invariant: every VL's reserve stays free for it while the link session runs

@@ -21,7 +21,8 @@ module gd_ibuf_credit
     output credit_t               credit_o,
     output logic                  up_o,
     output logic                  open_o,
-    output units_t  [NUM_VLS-1:0] reserve_o
+    output units_t  [NUM_VLS-1:0] reserve_o,
+    output units_t  [NUM_VLS-1:0] reserve_next_o
 );
 
   localparam int unsigned VL_W = (NUM_VLS > 1) ? $clog2(NUM_VLS) : 1;
@@ -172,6 +173,15 @@ module gd_ibuf_credit
   assign open_o    = (state_q == ST_ADVERTISE) || (state_q == ST_UP);
   assign reserve_o = reserve_q;
 
+  // Reserves of the next cycle
+  always_comb begin
+    reserve_next_o = reserve_q;
+    if (state_q == ST_ADVERTISE && 32'(adv_index_q) < NUM_VLS) begin
+      reserve_next_o[adv_index_q[VL_W-1:0]] = adv_units;
+    end
+  end
+
+  `GD_ASSERT(a_reserve_next, 1'b1 |=> reserve_q == $past(reserve_next_o))
   `GD_ASSERT(a_silent_when_down, !link_up_i |-> !credit_o.valid)
   `GD_ASSERT(a_one_message, credit_q.valid |-> credit_q.op != CR_RSVD)
   `GD_ASSERT(

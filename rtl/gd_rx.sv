@@ -1,8 +1,8 @@
 // Receiver of one port. Flits are registered on arrival and classified at each first flit: a
 // legal data packet is written to the input buffer and sends one header-path entry, tokens turn
 // into start events or in-order token markers, even between two flits of a packet, and a malformed
-// packet, or one whose charge exceeds the credit ibuf reports left on its VL, is swallowed with its
-// charge returned at once. The packet ends where its eop or its length comes first, and a link
+// packet, or one whose charge exceeds the credit left on its VL, is swallowed with its charge
+// returned at once. The packet ends where its eop or its length comes first, and a link
 // that falls closes the open packet and sends a link-down marker behind every earlier entry.
 
 `include "gd_assert.svh"
@@ -20,6 +20,7 @@ module gd_rx
     input  flit_t                    flit_i,
     input  logic                     link_up_i,
     input  units_t     [NUM_VLS-1:0] room_i,
+    input  units_t     [NUM_VLS-1:0] spare_i,
     output wr_t                      wr_o,
     output ret_t                     ret_o,
     output hp_t                      hp_o,
@@ -87,11 +88,35 @@ module gd_rx
   assign hdr_flits = pkt_flits(hdr.length);
   assign hdr_units = pkt_units(hdr.length);
 
+  // The room from ibuf misses the packet we accepted in the previous cycle (cnt_o), so we take it
+  // off here. It costs its own VL its whole charge and the others what it takes beyond the spare
+  // reserve of its VL. Adding the step to the charge rather than taking it off the room needs no
+  // floor at zero, and gives the same answer because a packet of legal length has a charge of at
+  // least one unit.
+  units_t newest_spare;
+  units_t newest_excess;
+
   always_comb begin
+    newest_spare = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (32'(cnt_o.vl) == v) begin
+        newest_spare = spare_i[v];
+      end
+    end
+  end
+
+  assign newest_excess = (cnt_o.num_units > newest_spare) ? cnt_o.num_units - newest_spare : '0;
+
+  always_comb begin
+    logic [UNITS_W:0] newest_step;
     fits = 1'b0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      newest_step = '0;
+      if (cnt_o.valid) begin
+        newest_step = (32'(cnt_o.vl) == v) ? {1'b0, cnt_o.num_units} : {1'b0, newest_excess};
+      end
       if (32'(hdr.vl) == v) begin
-        fits = hdr_units <= room_i[v];
+        fits = {1'b0, hdr_units} + newest_step <= {1'b0, room_i[v]};
       end
     end
   end
@@ -320,8 +345,10 @@ module gd_rx
     end
   end
 
+  // The data register loads at every arrival, so the credit check does not drive the enable of
+  // its flops. Its value counts only where wr_o.valid is set, and then it is the same.
   always_ff @(posedge clk_i) begin
-    if (wr_d.valid) begin
+    if (flit_valid_q) begin
       wr_data_q <= wr_d.data;
     end
   end

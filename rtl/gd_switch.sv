@@ -73,6 +73,7 @@ module gd_switch
   wr_t [NUM_PORTS-1:0] ib_wr;
   ret_t [NUM_PORTS-1:0] rx_ret;
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] rx_room;
+  units_t [NUM_PORTS-1:0][NUM_VLS-1:0] rx_spare;
   hp_t [NUM_PORTS-1:0] hp;
   start_t [NUM_PORTS-1:0] rx_start;
   cnt_evt_t [NUM_PORTS-1:0] cnt_in;
@@ -146,6 +147,7 @@ module gd_switch
         .flit_i   (rx_flit_i[p]),
         .link_up_i(link_up_i[p]),
         .room_i   (rx_room[p]),
+        .spare_i  (rx_spare[p]),
         .wr_o     (ib_wr[p]),
         .ret_o    (rx_ret[p]),
         .hp_o     (hp[p]),
@@ -221,6 +223,7 @@ module gd_switch
         .credit_o   (rx_credit_o[p]),
         .cause_o    (ib_cause[p]),
         .room_o     (rx_room[p]),
+        .spare_o    (rx_spare[p]),
         .init_done_o(ibuf_init_done[p])
     );
 
