@@ -51,11 +51,12 @@ Missed targets
   ran from the current bank of the reconfiguration state, which one inverter in reconf drove into
   693 pins, into the multicast reservation of the allocator (``res_vl_q``). The inverter alone
   took 4.6 ns. reconf now keeps 18 copies of the bank register, one for the route, voq and drop
-  of each input port and one each for alloc and csr, and its own netlist keeps every copy with
-  its own inverter. The copies swap in the same cycle, so no unit sees the swap at another time.
-  ``make synth`` has not been run on the switch since, so the switch-wide slack with the copies
-  and the number of pins on each copy are not known. Nets between units get their buffer trees
-  only in layout, so the figure above overstates the miss.
+  of each input port and one each for alloc and csr. Its own netlist keeps every copy with its
+  own inverter, and the equivalence checker proves that netlist equal to the RTL. The copies swap in the same cycle, so no unit sees the swap at another time.
+  In the unit netlists of ``make synth`` the copy of each input port drives 43 pins (14 in drop,
+  4 in route and 25 in voq), and the copies of alloc and csr were not counted. ``make synth`` has
+  not been run on the switch since, so the switch-wide slack with the copies is not known. Nets
+  between units get their buffer trees only in layout, so the figure above overstates the miss.
 * With the 86 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
   is -2694.3 ps. That path runs from the read engine's done (1.1 ns deep in ibuf, from the skid
   count of its store) through the allocator, into the queue flops of voq (``next_q``). The
