@@ -91,12 +91,16 @@ Missed targets
   ingress, whose credit loop one more cycle of buffer residency lengthens. The network build loses
   a cycle whenever a queue committed in the cycle before showed the request stage only two entries.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner, and its worst setup slack is -8887.8 ps. That path runs from the
-  current bank of the reconfiguration state, which one inverter in reconf drives into 693 pins,
-  into the multicast reservation of the allocator (``res_vl_q``). The inverter alone takes 4.6 ns.
-  Nets between units get their buffer trees only in layout, so this figure overstates the miss.
-  Driving the bank from several copies of its register, each to one group of units, would take
-  the load off that one cell without changing the cycle in which any unit sees the swap.
+  switch at the slow corner, and its last run gave a worst setup slack of -8887.8 ps. That path
+  ran from the current bank of the reconfiguration state, which one inverter in reconf drove into
+  693 pins, into the multicast reservation of the allocator (``res_vl_q``). The inverter alone
+  took 4.6 ns. reconf now keeps 18 copies of the bank register, one for the route, voq and drop
+  of each input port and one each for alloc and csr. Its own netlist keeps every copy with its
+  own inverter, and the equivalence checker proves that netlist equal to the RTL. The copies swap in the same cycle, so no unit sees the swap at another time.
+  In the unit netlists of ``make synth`` the copy of each input port drives 43 pins (14 in drop,
+  4 in route and 25 in voq), and the copies of alloc and csr were not counted. ``make synth`` has
+  not been run on the switch since, so the switch-wide slack with the copies is not known. Nets
+  between units get their buffer trees only in layout, so the figure above overstates the miss.
 * With the 86 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
   is -2694.3 ps. That path runs from the read engine's done (1.1 ns deep in ibuf, from the skid
   count of its store) through the allocator, into the queue flops of voq (``next_q``). The
@@ -109,10 +113,44 @@ Missed targets
   both into the cell count of a VL arbiter (``used_cell_q``), the second from the registered
   dequeue of the reservation (``res_deq_q``), at 134,358 square micrometres. tx missed by 60.6 ps
   from ``link_up_i`` into its output FIFO's count, and meets since ``link_up_i`` and ``tx_ready_i``
-  were taken off its long paths. The other units meet, with their worst slack given in the table
-  below. The tx row was measured after the switch-wide run above.
+  were taken off its long paths. ibuf misses by 257.0 ps from ``cnt_i`` into its registered room
+  (``room_q``), because the arriving packet is now taken off before that register. ``cnt_i`` comes
+  straight from a register of rx, so the input budget of 30% of the period overstates its
+  arrival, and with the two netlists linked that path meets by 303.2 ps (see Open checks). The
+  other units meet, with their worst slack given in the table below. The tx row was measured
+  after the switch-wide run above, and so were the reconf and rx rows, for the build with the
+  bank copies and the registered room.
 
-  ======  ===========  ===========================================* The allocator is not laid out while it is being redesigned. The reduced 4-port switch (about
+  ======  ===========  ==================================================
+  Unit    Slack (ps)   Worst path
+  ======  ===========  ==================================================
+  tx      194.2        ``debit_i`` to the credit counters
+  drop    310.3        ``rc_i`` to the backlog count
+  csr     329.5        registered counter events to the units-in counters
+  reconf  483.6        ``cfg_i`` to the stuck channel report of the watchdog
+  voq     472.1        ``rt_i`` to the write address of the link RAM
+  rx      91.8         ``spare_i`` to the remaining flit count
+  xbar    667.9        ``issue_i`` to ``issue_o``
+  route   791.2        ``tbl_i`` to the enable of a table RAM
+  ======  ===========  ==================================================
+
+* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf and
+  voq route clean, meet setup and hold at both corners and are proved equal to their RTL, but only
+  on the RTL of commit 51dfbe9. Changes to rx, tx, ibuf and reconf made after that commit have not
+  been laid out. ibuf meets setup at the slow corner by 83.6 ps only.
+* The crossbar routes clean on a die of 440 um square with pins on M4 to M7 and meets setup and
+  hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 65,291
+  buffers, which raise its area by 14%, on the paths into its input registers (``in_data_q``). Its
+  clock tree of 50,112 sinks has 11 levels and reaches them 595 to 603 ps after the edge at WC,
+  while the SDC takes an input to change no earlier than 417 ps (15% of the period) after it. At
+  the clock tree stage 16,710 endpoints missed hold, the worst input register by 179 ps, and the
+  repair there stopped at its buffer limit with 172 ps still missing. The repair after global
+  routing closed the rest. The earlier run on a die of 600 um was stopped during that second
+  repair, and its tree latency was not recorded, so it is not known how much the smaller die
+  gained. The input minimum delay assumes a launching tree as deep as ours, which does not hold for
+  a unit with this many registers. Hold at the fast corner is met by 3.1 ps only, between
+  ``mux_data_q`` and ``out_data_q``.
+* The allocator is not laid out while it is being redesigned. The reduced 4-port switch (about
   520,000 cells) was not laid out.
 
 Open checks
@@ -131,16 +169,28 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The credit check at the first flit of a data packet misses at 360 MHz. ibuf registers the
-  charges, sums the VLs in the next cycle and takes the packets of the two previous cycles off
-  that sum at ``room_o``, whose path from ``cnt_i`` meets with 65.4 ps to spare under the port
-  budgets (``make synth``). Across the units the loop is longer. On the netlists that
-  ``make synth`` links, a path report from rx's charge register (``cnt_o``) of port 1 gives
-  -147.1 ps into rx's ``remain_q``. ibuf's room is ready 1.15 ns after the edge, the compare in
-  rx takes 0.55 ns, and two enables of about 300 pins each in rx take another 0.75 ns. The
-  ``make synth`` reports do not show this path, because their 200 worst endpoints all lie
-  elsewhere. Taking the newest packet off in rx rather than in ibuf would leave ibuf a room that
-  comes from registers alone.
+* The credit check at the first flit of a data packet has not been timed across the whole switch
+  since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
+  registers, with every packet up to the one on ``cnt_i`` taken off, and rx takes off the packet
+  in its own charge register (``cnt_o``). rx also loads its write data register at every arrival,
+  so the credit check no longer drives the enable of its 1024 flops. ``make synth`` does not time
+  this pair alone, so we linked the rx and ibuf netlists of ``make synth`` for one port under the
+  same constraints and read the paths between them. The table gives the worst slack of each
+  group of paths, on the tree before the change and after it. The switch-wide report of the
+  earlier tree had given -147.1 ps from ``cnt_o`` of port 1, where ``cnt_o`` also drives csr.
+
+  ===================================  ==============  =============
+  Paths                                Before (ps)     After (ps)
+  ===================================  ==============  =============
+  from rx's ``cnt_o`` into rx          -32.5           270.8
+  from ibuf's registers into rx        -633.5          675.4
+  from rx's registers into ibuf        1021.3          303.2
+  worst of the pair                    -633.5          26.4
+  ===================================  ==============  =============
+
+  The worst path before the change ran from ibuf's spare of the older packet (``cnt_spare_q``)
+  through ``room_o`` into rx's ``remain_q``. After it, the worst lies inside ibuf, from
+  ``owed_q`` to ``room_q``.
 * A multicast packet with several outputs can be lost without a count when their links fall
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter
