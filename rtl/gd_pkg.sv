@@ -324,6 +324,7 @@ package gd_pkg;
 
   typedef struct packed {
     logic    valid;
+    logic    sop;
     pmask_t  mask;
     fbytes_t bytes;
   } rd_issue_t;
@@ -338,6 +339,7 @@ package gd_pkg;
 
   typedef struct packed {
     logic    valid;
+    logic    sop;
     fbytes_t bytes;
   } xb_issue_t;
 
