@@ -83,9 +83,13 @@ Missed targets
   ======  ===========  ==================================================
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf and
-  voq route clean, meet setup and hold at both corners and are proved equal to their RTL, but only
-  on the RTL of commit 51dfbe9. Changes to rx, tx, ibuf and reconf made after that commit have not
-  been laid out. ibuf meets setup at the slow corner by 83.6 ps only.
+  voq route clean, meet setup and hold at both corners and are proved equal to their RTL. ibuf was
+  laid out on the RTL of commit 5c8097d and the others on that of commit 51dfbe9. Changes to rx, tx
+  and reconf made after that commit have not been laid out.
+* ibuf meets setup at the slow corner by 34.7 ps only (83.6 ps on the RTL of commit 51dfbe9). The
+  worst path runs port to port, from ``cnt_i`` through the room step of the newer packet to
+  ``room_o``. Of the 1,111 ps that the port delays leave it, its 31 cells take 1,045 ps and its
+  wires 31 ps, so placing the pins closer together would gain little.
 * The crossbar routes clean on a die of 440 um square with pins on M4 to M7 and meets setup and
   hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 65,291
   buffers, which raise its area by 14%, on the paths into its input registers (``in_data_q``). Its
