@@ -82,10 +82,14 @@ Missed targets
   route   791.2        ``tbl_i`` to the enable of a table RAM
   ======  ===========  ==================================================
 
-* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf and
-  voq route clean, meet setup and hold at both corners and are proved equal to their RTL. ibuf was
-  laid out on the RTL of commit 5c8097d and the others on that of commit 51dfbe9. Changes to rx, tx
-  and reconf made after that commit have not been laid out.
+* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf, voq
+  and the register file route clean, meet setup and hold at both corners and are proved equal to
+  their RTL. ibuf and the register file were laid out on the RTL of commit 5c8097d and the others
+  on that of commit 51dfbe9. Changes to rx, tx and reconf made after that commit have not been
+  laid out.
+* The equivalence proof of the register file's routed netlist took over 780 s of the 900 s that
+  ``make pnr`` allows it, on a machine loaded with other jobs. A slower run will end without an
+  answer and fail the target.
 * ibuf meets setup at the slow corner by 34.7 ps only (83.6 ps on the RTL of commit 51dfbe9). The
   worst path runs port to port, from ``cnt_i`` through the room step of the newer packet to
   ``room_o``. Of the 1,111 ps that the port delays leave it, its 31 cells take 1,045 ps and its
