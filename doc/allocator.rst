@@ -300,7 +300,8 @@ Starvation reservation
 The rounds alone do not bound the wait of a unicast head. A head takes part in a round only in a
 cycle in which its input is offered, E picks its queue for the output and the output is offered.
 The input is offered about once per packet, E picks the queue on the output's chosen VL, and V
-moves to the next requested VL in every cycle in which the output is open. With a deep backlog on
+at the default weight of one unit moves to the next requested VL in every cycle in which the
+output is open. With a deep backlog on
 an output, each new packet there goes to one of the waiting heads almost at random, and the
 round-robin pointers do not help a head that is seldom present when they reach it. The trace behind
 this is given in the known issues under ``top_reconf_hoq_full``. We therefore let a head that has
@@ -377,6 +378,31 @@ reservation ends starvation but meets the lifetime only while the heads flagged 
 into the second half of it. It does not raise the bandwidth of an output, and an output that is
 offered more than it can carry still drops.
 
+A trial copy of the RTL outside the repository was built to size this. It differs from the
+description in three points: the allocator counts each head's wait itself and flags it after 512
+cycles, E and M1 read ``ures_q`` in the cycle after R writes it, and R picks round robin over the
+128 input and VL pairs of an output. The results with seed 1:
+
+==========================  ===================================  ===================================
+Test                        Trial copy                           RTL as it is
+==========================  ===================================  ===================================
+``top_reconf_hoq_full``     9 heads dropped as HOQ, all for      301 heads dropped as HOQ, 34 of
+                            output 6, in 2856 holds              them for output 6
+the same, flag at 256       13 heads dropped as HOQ
+cycles
+``top_uniform90_net``       1.0015 of offered accepted, no       1.0015
+                            holds
+``top_perm58_net``          0.9903 packet per port per cycle,    0.9903
+                            no holds
+``alloc_full``              fails only the pair and VL weight    the same
+                            cases
+==========================  ===================================  ===================================
+
+The two network runs flag no head, so their figures say nothing about the cost of a hold. Output
+6 carries the most traffic of this run, and its flagged heads did not all fit into the second half
+of the lifetime. A flag at a quarter of the lifetime did worse, because more holds left outputs
+idle while the backlog drained.
+
 Cases for review:
 
 * Head H of input 3 on queue (5, VL1) shows on ``starve_i`` in cycle *s*, and no output 5 holder
@@ -395,6 +421,10 @@ Cases for review:
   5 is open to everyone again. H becomes a candidate again once it fits, its timer still running.
 * A reconfiguration closes the token gate of H's channel. H is no longer ready, R releases, and
   the timer stops with the gate.
+* H commits in M1 in the same cycle in which R picks it. R sees the commit in the ``deq_o``
+  register one cycle later and releases. Until M1 stops applying the stale holder two cycles after
+  that, output 5 is closed to the other inputs, and E of input 3 asks it only for the entry behind
+  H in the same queue, which may commit there.
 
 Discard slot
 ------------

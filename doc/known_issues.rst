@@ -17,7 +17,8 @@ Failing tests
   allocator), with or without the trial VL queue in tx. Each dropped packet is then reported as not
   drained. Every dropped head was eligible (gate open, whole-packet credit) in every cycle from the
   start of its wait, so the timer counts only the wait that the lifetime rule names. The allocator
-  does not bound that wait, and the starvation reservation of the allocator design is the fix.
+  does not bound that wait. The starvation reservation of the allocator design is the fix, and a
+  trial copy of it still dropped 9 heads, all for the most loaded output.
 
   A probe bound to the allocator outside the repository followed every head of this run. When the
   gates open, 1504 heads are eligible, about 94 per output, and 176 of them are dropped. The other
@@ -44,7 +45,7 @@ Failing tests
   input that took the output was the output's previous source in only 8% of the cases. So neither
   the accept pointer nor a pair that keeps rematching at the end of its packets is the cause. The
   head is present in a round only when its input is offered (about once per packet) and V happens
-  to choose its VL, which V moves on in every open cycle. Each packet on a backlogged output
+  to choose its VL, which V moves on in every open cycle at the default VL weights. Each packet on a backlogged output
   therefore goes to one of its waiting heads almost at random. At a chance of one in 94 per
   packet, a head would miss all of 231 packets with a probability of about 0.08, against 0.12
   (176 of 1504) seen. These heads of the probe show the pattern (queue given as output and VL):
