@@ -305,16 +305,19 @@ output is open. With a deep backlog on
 an output, each new packet there goes to one of the waiting heads almost at random, and the
 round-robin pointers do not help a head that is seldom present when they reach it. The trace behind
 this is given in the known issues under ``top_reconf_hoq_full``. We therefore let a head that has
-waited half its lifetime reserve its output, in the way a multicast head reserves its mask. This
+waited three quarters of its lifetime reserve its output, in the way a multicast head reserves its
+mask. This
 stage is not yet in the RTL (see Current RTL).
 
-**Starving head.** drop flags a unicast head as starving once its HOQ timer has reached half the
-lifetime (``timer >= max(1, HOQ_LIMIT / 2)`` in timer ticks), and presents the flags from a
-register on a new port (``starve_o`` of drop, ``starve_i`` of the allocator, one bit per unicast
-queue). The flag clears with the timer, at a dequeue or when the head goes. With the lifetime off
-(``HOQ_LIMIT`` = 0) no head is flagged. The flag therefore counts the same wait as the lifetime,
-for credit and arbitration and never at a closed token gate. At ``HOQ_LIMIT`` = 4 a head that waits
-without a break is flagged after 257 to 512 cycles and is marked 768 cycles later.
+**Starving head.** drop flags a unicast head as starving once its HOQ timer has reached three
+quarters of the lifetime (``timer >= max(1, HOQ_LIMIT - HOQ_LIMIT / 4)`` in timer ticks), and
+presents the flags from a register on a new port (``starve_o`` of drop, ``starve_i`` of the
+allocator, one bit per unicast queue). The flag clears with the timer, at a dequeue or when the head
+goes. With the lifetime off (``HOQ_LIMIT`` = 0) no head is flagged. The flag therefore counts the
+same wait as the lifetime, for credit and arbitration and never at a closed token gate. At
+``HOQ_LIMIT`` = 4 a head that waits without a break is flagged after 513 to 768 cycles and is marked
+512 cycles later. The flag comes late on purpose, because every hold leaves its output idle for a
+while (see the trial below).
 
 **Holder (R).** Every output *o* has a holder register:
 
@@ -371,37 +374,42 @@ A holder that drop marks is no longer ready and releases in the same way.
 **Bound.** Once a head holds *o*, it commits within the rest of the packets pending and in service
 on *o* (two at most), then the rest of the packet in service on its own input, plus four cycles from
 R to M1, not counting stalls of the read engines. The input is offered at the latest when that
-packet ends, because its pending packet is taken in the same cycle. At full size with MTU 4096
-(33 flits) that is at most about 103 cycles, and with the packets of at most 600 bytes (5 flits) of
+packet ends, because its pending packet is taken in the same cycle. At full size with MTU 4096 (33
+flits) that is at most about 103 cycles, and with the packets of at most 600 bytes (5 flits) of
 ``top_reconf_hoq_full`` about 19. Starving heads of one output are served one at a time, so the
 reservation ends starvation but meets the lifetime only while the heads flagged on one output fit
-into the second half of it. It does not raise the bandwidth of an output, and an output that is
-offered more than it can carry still drops.
+into the last quarter of it. With ``HOQ_LIMIT`` at 4 that quarter is 512 cycles, room for about five
+holders in turn at the MTU 4096 bound. It does not raise the bandwidth of an output, and an output
+that is offered more than it can carry still drops.
 
 A trial copy of the RTL outside the repository was built to size this. It differs from the
-description in three points: the allocator counts each head's wait itself and flags it after 512
-cycles, E and M1 read ``ures_q`` in the cycle after R writes it, and R picks round robin over the
-128 input and VL pairs of an output. The results with seed 1:
+description in two points: E and M1 read ``ures_q`` in the cycle after R writes it, and R picks
+round robin over the 128 input and VL pairs of an output. In most runs the allocator also counted
+each head's wait itself, per cycle, instead of taking the flag from drop. The results:
 
-==========================  ===================================  ===================================
-Test                        Trial copy                           RTL as it is
-==========================  ===================================  ===================================
-``top_reconf_hoq_full``     9 heads dropped as HOQ, all for      301 heads dropped as HOQ, 34 of
-                            output 6, in 2856 holds              them for output 6
-the same, flag at 256       13 heads dropped as HOQ
-cycles
-``top_uniform90_net``       1.0015 of offered accepted, no       1.0015
-                            holds
-``top_perm58_net``          0.9903 packet per port per cycle,    0.9903
-                            no holds
-``alloc_full``              fails only the pair and VL weight    the same
-                            cases
-==========================  ===================================  ===================================
+====================================  =========================================================
+Run                                   Result
+====================================  =========================================================
+``top_reconf_hoq_full``, RTL as it    seed 1: 301 heads dropped as HOQ (34 of them for output
+is                                    6), seed 2: 336
+the same, flag after 256 cycles       seed 1: 13 dropped in 3839 holds
+flag after 512 cycles                 seed 1: 9 dropped, all for output 6, in 2856 holds,
+                                      seed 2: 23 dropped in 2933 holds
+flag after 768 cycles                 seed 1: none dropped in 1088 holds, and the test passes
+                                      its own checks
+``top_uniform90_net``, flag after     1.0015 of offered accepted, no holds (1.0015 without)
+512 cycles
+``top_perm58_net``, flag after 512    0.9903 packet per port per cycle, no holds (0.9903
+cycles                                without)
+``alloc_full``, flag after 512        directed cases as without it (only the pair and VL
+cycles                                weight cases fail), random case stopped before its end
+====================================  =========================================================
 
-The two network runs flag no head, so their figures say nothing about the cost of a hold. Output
-6 carries the most traffic of this run, and its flagged heads did not all fit into the second half
-of the lifetime. A flag at a quarter of the lifetime did worse, because more holds left outputs
-idle while the backlog drained.
+The two network runs flag no head, so their figures say nothing about the cost of a hold. An
+early flag does worse because more heads hold, and every hold leaves its output idle until the
+holder's input comes round, while the backlog that caused the wait drains by itself. A flag at
+768 cycles lies at the late end of the 513 to 768 cycles of the rule above, which was not run
+with drop's timer.
 
 Cases for review:
 

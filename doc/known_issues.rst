@@ -17,8 +17,9 @@ Failing tests
   allocator), with or without the trial VL queue in tx. Each dropped packet is then reported as not
   drained. Every dropped head was eligible (gate open, whole-packet credit) in every cycle from the
   start of its wait, so the timer counts only the wait that the lifetime rule names. The allocator
-  does not bound that wait. The starvation reservation of the allocator design is the fix, and a
-  trial copy of it still dropped 9 heads, all for the most loaded output.
+  does not bound that wait. The starvation reservation of the allocator design is the fix. In a
+  trial copy it dropped no head with seed 1 when heads were flagged after 768 cycles, and 9 when
+  they were flagged after 512 (see the allocator design, Starvation reservation).
 
   A probe bound to the allocator outside the repository followed every head of this run. When the
   gates open, 1504 heads are eligible, about 94 per output, and 176 of them are dropped. The other
