@@ -298,16 +298,14 @@ Starvation reservation
 ----------------------
 
 The rounds alone do not bound the wait of a unicast head. A head takes part in a round only in a
-cycle in which its input is offered, E picks its queue for the output and the output is offered.
-The input is offered about once per packet, E picks the queue on the output's chosen VL, and V
-at the default weight of one unit moves to the next requested VL in every cycle in which the
-output is open. With a deep backlog on
-an output, each new packet there goes to one of the waiting heads almost at random, and the
-round-robin pointers do not help a head that is seldom present when they reach it. The trace behind
-this is given in the known issues under ``top_reconf_hoq_full``. We therefore let a head that has
-waited three quarters of its lifetime reserve its output, in the way a multicast head reserves its
-mask. This
-stage is not yet in the RTL (see Current RTL).
+cycle in which its input is offered, E picks its queue for the output and the output is offered. The
+input is offered about once per packet, E picks the queue on the output's chosen VL, and V at the
+default weight of one unit moves to the next requested VL in every cycle in which the output is
+open. With a deep backlog on an output, each new packet there goes to one of the waiting heads
+almost at random, and the round-robin pointers do not help a head that is seldom present when they
+reach it. The trace behind this is given in the known issues under ``top_reconf_hoq_full``. We
+therefore let a head that has waited three quarters of its lifetime reserve its output, in the way a
+multicast head reserves its mask. This stage is not yet in the RTL (see Current RTL).
 
 **Starving head.** drop flags a unicast head as starving once its HOQ timer has reached three
 quarters of the lifetime (``timer >= max(1, HOQ_LIMIT - HOQ_LIMIT / 4)`` in timer ticks), and
@@ -392,24 +390,24 @@ Run                                   Result
 ====================================  =========================================================
 ``top_reconf_hoq_full``, RTL as it    seed 1: 301 heads dropped as HOQ (34 of them for output
 is                                    6), seed 2: 336
-the same, flag after 256 cycles       seed 1: 13 dropped in 3839 holds
-flag after 512 cycles                 seed 1: 9 dropped, all for output 6, in 2856 holds,
+trial, flag after 256 cycles          seed 1: 13 dropped in 3839 holds
+trial, flag after 512 cycles          seed 1: 9 dropped, all for output 6, in 2856 holds,
                                       seed 2: 23 dropped in 2933 holds
-flag after 768 cycles                 seed 1: none dropped in 1088 holds, and the test passes
-                                      its own checks
-``top_uniform90_net``, flag after     1.0015 of offered accepted, no holds (1.0015 without)
-512 cycles
-``top_perm58_net``, flag after 512    0.9903 packet per port per cycle, no holds (0.9903
-cycles                                without)
-``alloc_full``, flag after 512        directed cases as without it (only the pair and VL
-cycles                                weight cases fail), random case stopped before its end
+trial, flag after 768 cycles          seed 1: none dropped in 1088 holds, and the test's own
+                                      checks pass
+``top_uniform90_net``, trial, flag    1.0015 of offered accepted, no holds (1.0015 without)
+after 512 cycles
+``top_perm58_net``, trial, flag       0.9903 packet per port per cycle, no holds (0.9903
+after 512 cycles                      without)
+``alloc_full``, trial, flag after     directed cases as without it (only the pair and VL
+512 cycles                            weight cases fail), random case stopped before its end
 ====================================  =========================================================
 
 The two network runs flag no head, so their figures say nothing about the cost of a hold. An
-early flag does worse because more heads hold, and every hold leaves its output idle until the
-holder's input comes round, while the backlog that caused the wait drains by itself. A flag at
-768 cycles lies at the late end of the 513 to 768 cycles of the rule above, which was not run
-with drop's timer.
+earlier flag gives more holds, and every hold leaves its output idle until the holder's input
+comes round, while much of the backlog behind the wait would drain by itself. That is our reading
+of the counts, and the idle time itself was not measured. A flag at 768 cycles lies at the late
+end of the 513 to 768 cycles of the rule above.
 
 Cases for review:
 
