@@ -382,8 +382,8 @@ that is offered more than it can carry still drops.
 
 A trial copy of the RTL outside the repository was built to size this. It differs from the
 description in two points: E and M1 read ``ures_q`` in the cycle after R writes it, and R picks
-round robin over the 128 input and VL pairs of an output. In most runs the allocator also counted
-each head's wait itself, per cycle, instead of taking the flag from drop. The results:
+round robin over the 128 input and VL pairs of an output. In all but one row the allocator also
+counted each head's wait itself, per cycle, instead of taking the flag from drop. The results:
 
 ====================================  =========================================================
 Run                                   Result
@@ -394,7 +394,9 @@ trial, flag after 256 cycles          seed 1: 13 dropped in 3839 holds
 trial, flag after 512 cycles          seed 1: 9 dropped, all for output 6, in 2856 holds,
                                       seed 2: 23 dropped in 2933 holds
 trial, flag after 768 cycles          seed 1: none dropped in 1088 holds, and the test's own
-                                      checks pass
+                                      checks pass, seed 2: 3 dropped in 1095 holds
+trial, flag from drop's timer as      seed 1: 6 dropped in 1816 holds
+described (3 ticks)
 ``top_uniform90_net``, trial, flag    1.0015 of offered accepted, no holds (1.0015 without)
 after 512 cycles
 ``top_perm58_net``, trial, flag       0.9903 packet per port per cycle, no holds (0.9903
@@ -406,8 +408,15 @@ after 512 cycles                      without)
 The two network runs flag no head, so their figures say nothing about the cost of a hold. An
 earlier flag gives more holds, and every hold leaves its output idle until the holder's input
 comes round, while much of the backlog behind the wait would drain by itself. That is our reading
-of the counts, and the idle time itself was not measured. A flag at 768 cycles lies at the late
-end of the 513 to 768 cycles of the rule above.
+of the counts, and the idle time itself was not measured. The flag of the rule above, which
+comes after 513 to 768 cycles, dropped 6 heads where the flag at 768 cycles dropped none.
+
+The reservation is therefore not yet a whole fix. In every late-flag run the heads left to drop
+came in one burst from one input, several VLs for one output (input 14 for output 11 on five VLs
+with drop's timer, input 0 for outputs 12 and 14 with seed 2). One holder per output serves them
+one after another, each waiting for the input again. The review should decide whether a holder
+whose queue commits passes the output straight to another flagged head of the same input, and
+whether drop's timer needs a finer tick for the flag.
 
 Cases for review:
 

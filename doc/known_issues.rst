@@ -17,9 +17,10 @@ Failing tests
   allocator), with or without the trial VL queue in tx. Each dropped packet is then reported as not
   drained. Every dropped head was eligible (gate open, whole-packet credit) in every cycle from the
   start of its wait, so the timer counts only the wait that the lifetime rule names. The allocator
-  does not bound that wait. The starvation reservation of the allocator design is the fix. In a
-  trial copy it dropped no head with seed 1 when heads were flagged after 768 cycles, and 9 when
-  they were flagged after 512 (see the allocator design, Starvation reservation).
+  does not bound that wait. The starvation reservation of the allocator design is meant to bound
+  it. In a trial copy it cut the drops of seed 1 to none with heads flagged after 768 cycles, to 6
+  with the flag from drop's timer and to 9 with heads flagged after 512 cycles, and those of seed 2
+  from 336 to 3 with the flag after 768 cycles (see the allocator design, Starvation reservation).
 
   A probe bound to the allocator outside the repository followed every head of this run. When the
   gates open, 1504 heads are eligible, about 94 per output, and 176 of them are dropped. The other
@@ -40,16 +41,16 @@ Failing tests
   requested at all
   =========================================================================  =============
 
-  A dropped head was live in the first round (input and output offered, its own queue requested)
-  in 30 of its roughly 1100 cycles on average, and 24 of the 301 never were. When its output
-  started a packet, its input had accepted another output over it only 0.1 times per head, and the
-  input that took the output was the output's previous source in only 8% of the cases. So neither
-  the accept pointer nor a pair that keeps rematching at the end of its packets is the cause. The
-  head is present in a round only when its input is offered (about once per packet) and V happens
-  to choose its VL, which V moves on in every open cycle at the default VL weights. Each packet on a backlogged output
-  therefore goes to one of its waiting heads almost at random. At a chance of one in 94 per
-  packet, a head would miss all of 231 packets with a probability of about 0.08, against 0.12
-  (176 of 1504) seen. These heads of the probe show the pattern (queue given as output and VL):
+  A dropped head was live in the first round (input and output offered, its own queue requested) in
+  30 of its roughly 1100 cycles on average, and 24 of the 301 never were. When its output started a
+  packet, its input had accepted another output over it only 0.1 times per head, and the input that
+  took the output was the output's previous source in only 8% of the cases. So neither the accept
+  pointer nor a pair that keeps rematching at the end of its packets is the cause. The head is
+  present in a round only when its input is offered (about once per packet) and V happens to choose
+  its VL, which V moves on in every open cycle at the default VL weights. Each packet on a
+  backlogged output therefore goes to one of its waiting heads almost at random. At a chance of one
+  in 94 per packet, a head would miss all of 231 packets with a probability of about 0.08, against
+  0.12 (176 of 1504) seen. These heads of the probe show the pattern (queue given as output and VL):
 
   ============  ========  ========  ==========  ===========  ==========  ========  ======  =====
   Input, queue  At head   Eligible  Packets on  Input not    Other       Own       Output  Live
