@@ -405,16 +405,18 @@ after 512 cycles                      without)
 512 cycles                            weight cases fail), random case stopped before its end
 ====================================  =========================================================
 
-The two network runs flag no head, so their figures say nothing about the cost of a hold. An
+The two network runs flag no head, so their figures say nothing about the cost of a hold, and a
+later flag cannot flag more heads, so the later variants were not run there. An
 earlier flag gives more holds, and every hold leaves its output idle until the holder's input
 comes round, while much of the backlog behind the wait would drain by itself. That is our reading
 of the counts, and the idle time itself was not measured. The flag of the rule above, which
 comes after 513 to 768 cycles, dropped 6 heads where the flag at 768 cycles dropped none.
 
-The reservation is therefore not yet a whole fix. In every late-flag run the heads left to drop
-came in one burst from one input, several VLs for one output (input 14 for output 11 on five VLs
-with drop's timer, input 0 for outputs 12 and 14 with seed 2). One holder per output serves them
-one after another, each waiting for the input again. The review should decide whether a holder
+The reservation is therefore not yet a whole fix. In every trial run most of the heads left to
+drop came in one burst from one input, on several VLs for one output (input 4 for output 6 on six
+VLs with the flag after 512 cycles, input 14 for output 11 on five VLs with drop's timer, input 0
+for output 14 on two VLs with seed 2). One holder per output serves them one after another, and
+each waits for the input to come round again. The review should decide whether a holder
 whose queue commits passes the output straight to another flagged head of the same input, and
 whether drop's timer needs a finer tick for the flag.
 
