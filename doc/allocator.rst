@@ -304,22 +304,24 @@ Starvation reservation
 ----------------------
 
 The rounds alone do not bound the wait of a unicast head. A head takes part in a round only in a
-cycle in which its input is offered, E picks its queue for the output and the output is offered.
-The input is offered about once per packet, E picks the queue on the output's chosen VL, and V
-moves to the next requested VL in every cycle in which the output is open. With a deep backlog on
-an output, each new packet there goes to one of the waiting heads almost at random, and the
-round-robin pointers do not help a head that is seldom present when they reach it. The trace behind
-this is given in the known issues under ``top_reconf_hoq_full``. We therefore let a head that has
-waited half its lifetime reserve its output, in the way a multicast head reserves its mask. This
-stage is not yet in the RTL (see Current RTL).
+cycle in which its input is offered, E picks its queue for the output and the output is offered. The
+input is offered about once per packet, E picks the queue on the output's chosen VL, and V at the
+default weight of one unit moves to the next requested VL in every cycle in which the output is
+open. With a deep backlog on an output, each new packet there goes to one of the waiting heads
+almost at random, and the round-robin pointers do not help a head that is seldom present when they
+reach it. The trace behind this is given in the known issues under ``top_reconf_hoq_full``. We
+therefore let a head that has waited three quarters of its lifetime reserve its output, in the way a
+multicast head reserves its mask. This stage is not yet in the RTL (see Current RTL).
 
-**Starving head.** drop flags a unicast head as starving once its HOQ timer has reached half the
-lifetime (``timer >= max(1, HOQ_LIMIT / 2)`` in timer ticks), and presents the flags from a
-register on a new port (``starve_o`` of drop, ``starve_i`` of the allocator, one bit per unicast
-queue). The flag clears with the timer, at a dequeue or when the head goes. With the lifetime off
-(``HOQ_LIMIT`` = 0) no head is flagged. The flag therefore counts the same wait as the lifetime,
-for credit and arbitration and never at a closed token gate. At ``HOQ_LIMIT`` = 4 a head that waits
-without a break is flagged after 257 to 512 cycles and is marked 768 cycles later.
+**Starving head.** drop flags a unicast head as starving once its HOQ timer has reached three
+quarters of the lifetime (``timer >= max(1, HOQ_LIMIT - HOQ_LIMIT / 4)`` in timer ticks), and
+presents the flags from a register on a new port (``starve_o`` of drop, ``starve_i`` of the
+allocator, one bit per unicast queue). The flag clears with the timer, at a dequeue or when the head
+goes. With the lifetime off (``HOQ_LIMIT`` = 0) no head is flagged. The flag therefore counts the
+same wait as the lifetime, for credit and arbitration and never at a closed token gate. At
+``HOQ_LIMIT`` = 4 a head that waits without a break is flagged after 513 to 768 cycles and is marked
+512 cycles later. The flag comes late on purpose, because every hold leaves its output idle for a
+while (see the trial below).
 
 **Holder (R).** Every output *o* has a holder register:
 
@@ -376,12 +378,53 @@ A holder that drop marks is no longer ready and releases in the same way.
 **Bound.** Once a head holds *o*, it commits within the rest of the packets pending and in service
 on *o* (two at most), then the rest of the packet in service on its own input, plus four cycles from
 R to M1, not counting stalls of the read engines. The input is offered at the latest when that
-packet ends, because its pending packet is taken in the same cycle. At full size with MTU 4096
-(33 flits) that is at most about 103 cycles, and with the packets of at most 600 bytes (5 flits) of
+packet ends, because its pending packet is taken in the same cycle. At full size with MTU 4096 (33
+flits) that is at most about 103 cycles, and with the packets of at most 600 bytes (5 flits) of
 ``top_reconf_hoq_full`` about 19. Starving heads of one output are served one at a time, so the
 reservation ends starvation but meets the lifetime only while the heads flagged on one output fit
-into the second half of it. It does not raise the bandwidth of an output, and an output that is
-offered more than it can carry still drops.
+into the last quarter of it. With ``HOQ_LIMIT`` at 4 that quarter is 512 cycles, room for about five
+holders in turn at the MTU 4096 bound. It does not raise the bandwidth of an output, and an output
+that is offered more than it can carry still drops.
+
+A trial copy of the RTL outside the repository was built to size this. It differs from the
+description in two points: E and M1 read ``ures_q`` in the cycle after R writes it, and R picks
+round robin over the 128 input and VL pairs of an output. In all but one row the allocator also
+counted each head's wait itself, per cycle, instead of taking the flag from drop. The results:
+
+====================================  =========================================================
+Run                                   Result
+====================================  =========================================================
+``top_reconf_hoq_full``, RTL as it    seed 1: 301 heads dropped as HOQ (34 of them for output
+is                                    6), seed 2: 336
+trial, flag after 256 cycles          seed 1: 13 dropped in 3839 holds
+trial, flag after 512 cycles          seed 1: 9 dropped, all for output 6, in 2856 holds,
+                                      seed 2: 23 dropped in 2933 holds
+trial, flag after 768 cycles          seed 1: none dropped in 1088 holds, and the test's own
+                                      checks pass, seed 2: 3 dropped in 1095 holds
+trial, flag from drop's timer as      seed 1: 6 dropped in 1816 holds
+described (3 ticks)
+``top_uniform90_net``, trial, flag    1.0015 of offered accepted, no holds (1.0015 without)
+after 512 cycles
+``top_perm58_net``, trial, flag       0.9903 packet per port per cycle, no holds (0.9903
+after 512 cycles                      without)
+``alloc_full``, trial, flag after     directed cases as without it (only the pair and VL
+512 cycles                            weight cases fail), random case stopped before its end
+====================================  =========================================================
+
+The two network runs flag no head, so their figures say nothing about the cost of a hold, and a
+later flag cannot flag more heads, so the later variants were not run there. An
+earlier flag gives more holds, and every hold leaves its output idle until the holder's input
+comes round, while much of the backlog behind the wait would drain by itself. That is our reading
+of the counts, and the idle time itself was not measured. The flag of the rule above, which
+comes after 513 to 768 cycles, dropped 6 heads where the flag at 768 cycles dropped none.
+
+The reservation is therefore not yet a whole fix. In every trial run most of the heads left to
+drop came in one burst from one input, on several VLs for one output (input 4 for output 6 on six
+VLs with the flag after 512 cycles, input 14 for output 11 on five VLs with drop's timer, input 0
+for output 14 on two VLs with seed 2). One holder per output serves them one after another, and
+each waits for the input to come round again. The review should decide whether a holder
+whose queue commits passes the output straight to another flagged head of the same input, and
+whether drop's timer needs a finer tick for the flag.
 
 Cases for review:
 
@@ -401,6 +444,10 @@ Cases for review:
   5 is open to everyone again. H becomes a candidate again once it fits, its timer still running.
 * A reconfiguration closes the token gate of H's channel. H is no longer ready, R releases, and
   the timer stops with the gate.
+* H commits in M1 in the same cycle in which R picks it. R sees the commit in the ``deq_o``
+  register one cycle later and releases. Until M1 stops applying the stale holder two cycles after
+  that, output 5 is closed to the other inputs, and E of input 3 asks it only for the entry behind
+  H in the same queue, which may commit there.
 
 Discard slot
 ------------
