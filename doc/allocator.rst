@@ -505,8 +505,8 @@ every change of VL is an output handover with its idle cycle (see Known weakness
 shares drift because the turn state sees a commit three cycles after its choice. Both failures
 follow from the design, and their checks are unchanged.
 
-The top-level tests below are those of ``make test``, run by name on the RTL as it is. Every run
-that fails does so on ``a_arrival_vl`` in tx alone, and its own checks pass (see below).
+The top-level tests below are those of ``make test``, run by name on the RTL as it is, with the
+debit VL queue in tx that is described after the table.
 
 ==================================  ==================================  ====================
 Test                                Result                              Target
@@ -520,31 +520,24 @@ Test                                Result                              Target
 ``top_perm58_full``, ``_net``,      0.9941, 0.9903 and 0.9728 packet    1 packet per port
 ``_small``                          per port per cycle (0.9987, 0.997   per cycle
                                     and 0.998 before)
-``top_uc_random_net``,              own checks pass                     pass
-``top_reconf_net``
+``top_uc_random_*``,                pass at every size, except          pass
+``top_reconf_*``, ``top_link_*``,   ``top_token_delay_long_net`` and
+``top_token_*``,                    ``top_reconf_hoq_full`` (both
+``top_mc_gated_*``                  listed known)
 ``top_reconf_hoq_full``             301 heads dropped as HOQ (about     no HOQ drop
                                     150 before), listed known
 ==================================  ==================================  ====================
 
-tx takes the output VL of the flits it sees issued from the last debit, which was right while an
-output was held from the grant until ``done_i``. Now an input commits its next packet to the same
-output while the current one is in service, so the next debit can arrive before the current
-packet's flits are issued, and with another output VL tx counts those flits on the wrong VL. tx
-must keep the VLs of the debits in order, one entry per packet granted and not yet issued, and
-pop one at each packet's first issued flit. Until it does, ``a_arrival_vl`` fails whenever two
-packets of different output VLs follow each other on one output from one input, which happens
-in every test with mixed VLs.
-
-To see what else fails, tx was given such a queue in a trial copy outside the repository (four
-entries of VL and units, pushed on each debit and counted down by the issued flits). With it,
-these tests pass at the small and network sizes: ``top_smoke``, ``top_latency``,
-``top_uc_random``, ``top_reset_traffic``, ``top_reconf``, ``top_reconf_back_to_back``,
-``top_faulty_reconf``, ``top_reconf_hoq``, ``top_mc_gated``, every ``top_reconf_m*``,
-``top_uniform90_net``, and ``top_link_down_small`` and ``top_reconf_link_down_small``.
-``top_uniform90_full`` passes too. ``top_link_down_net``, ``top_link_down_s3_net`` and
-``top_reconf_link_down_net`` still fail on ``a_arrival_vl``, because the trial queue loses step
-when a link goes down with packets in flight. The rates are the same as without the trial queue.
-The real change belongs to tx and is not made here.
+tx used to take the output VL of the flits it saw issued from the last debit, which was right
+while an output was held from the grant until ``done_i``. Now an input commits its next packet to
+the same output while the current one is in service, so the next debit can arrive before the
+current packet's flits are issued. tx therefore keeps the VLs of the debits in grant order, and
+the first issued flit of each packet takes the oldest. The read engine marks that flit on its
+issue, so the queue keeps step with a packet cut short at arrival, which issues fewer flits than
+its charge. By the hold rules above an output has at most two debited packets whose first flit
+has not been issued (the pending grant and the packet just taken by the read engine), and tx
+asserts that bound. A token of VL *v* also waits for the debited packets of *v* in that queue, as
+the interface specification (Output channels) asks of every flit granted to the port.
 
 With the idle cycle at every output handover of the design above, ``top_uniform90_full``
 accepted only 0.9670 of the offered load. A 256-byte payload takes three 128-byte flits, so a

@@ -11,9 +11,9 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.82 accepted). The target
   is met at full size.
-* ``top_reconf_hoq_full`` drops 301 heads as HOQ with the pipelined allocator, with or without
-  the trial VL queue in tx, against about 150 before. Each dropped packet is then reported as not
-  drained. The cause below has not been looked at again.
+* ``top_reconf_hoq_full`` drops 301 heads as HOQ with the pipelined allocator, against about 150
+  before, and the debit VL queue in tx does not change that count. Each dropped packet is then
+  reported as not drained. The cause below has not been looked at again.
 * ``top_reconf_hoq_full``: the token gates are held closed for 6000 cycles at 80% unicast load with
   HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but about 1080 cycles
   after they open some 150 heads reach the lifetime together and are dropped as HOQ. A trace of
@@ -46,12 +46,6 @@ Failing tests
   round-2 grant. The VL weight cases feed two VLs of one output from two inputs, so each change of
   VL is a handover with an idle cycle (400 to 436 grants in 600 against 590), and the shares drift
   by up to 0.07 against 0.03 because the turn state sees each commit three cycles after its choice.
-* Every top-level test with mixed VLs (for example ``top_uc_random_*``, ``top_reconf_*``,
-  ``top_uniform90_*``) fails on ``a_arrival_vl`` in tx with the pipelined allocator, while its own
-  checks pass. tx takes the
-  VL of issued flits from the last debit, and an input now commits its next packet to an output
-  while the current one is in service, so a debit of another VL can arrive before the current
-  packet's flits are issued. tx needs the debit VLs in order, one per packet not yet issued.
 
 Missed targets
 --------------
