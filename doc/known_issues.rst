@@ -67,18 +67,18 @@ Failing tests
   A build in which every output kept one grant pointer per VL, moved only by grants on that VL,
   dropped 112 heads with the one-stage allocator, which fits this cause.
 
+* ``top_watchdog_full`` and ``top_vl_arb_net``/``top_vl_arb_full`` pass with the one-stage
+  allocator and fail with the pipelined one. In the watchdog test the reconfiguration that should
+  end within the 3000-cycle limit takes 3737 cycles (2543 with the one-stage allocator), so the
+  watchdog fires. The VL shares at one output miss the arbitration rule (at the network build,
+  phase 2 gives VL 1 0.055 against 0.111 and VL 3 0.386 against 0.222). Both point at the output's
+  VL choice, which the unit cases ``alloc_vl_*`` also fail.
 * ``alloc_vl_full`` and ``alloc_vl_small``: two of the four VL weight cases of the allocator fail.
   Inputs 1 and 2 stream one-cell packets to VL 0 and VL 1 of output 0. With weights of 4 and 1
   cells, VL 0 sends turns of 6 packets with an idle cycle after the third, where the rule gives 4
   and the allocator design allows one packet of drift and no idle cycle without a handover. With
   VL 1 high and a limit of 2 cells, VL 1 sends turns of 5 packets with an idle cycle inside,
   against 3.
-* Every top-level test with mixed VLs (for example ``top_uc_random_*``, ``top_reconf_*``,
-  ``top_uniform90_*``) fails on ``a_arrival_vl`` in tx with the pipelined allocator, while its own
-  checks pass. tx takes the
-  VL of issued flits from the last debit, and an input now commits its next packet to an output
-  while the current one is in service, so a debit of another VL can arrive before the current
-  packet's flits are issued. tx needs the debit VLs in order, one per packet not yet issued.
 
 Missed targets
 --------------
