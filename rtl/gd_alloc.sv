@@ -82,6 +82,14 @@ module gd_alloc
 
   // Stage E: the debit leaving now is taken off once more
   seen_map_t credit_e;
+  logic [NUM_PORTS-1:0][VL_SPAN-1:0] tok_gate_wide;
+
+  always_comb begin
+    tok_gate_wide = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      tok_gate_wide[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
+    end
+  end
 
   always_comb begin
     credit_e = '0;
@@ -89,6 +97,24 @@ module gd_alloc
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         credit_e[o][v] =
             seen_t'(less_debit(units_t'(credit_q[o][v]), debit_q[o].valid, debit_q[o].num_units));
+      end
+    end
+  end
+
+  // Credit and gate by bank and SL, shared by every input. A head's SL then selects its credit
+  // directly, and its output VL is looked up beside the compare rather than ahead of it.
+  sl_seen_map_t sl_credit;
+  sl_open_map_t sl_open;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned s = 0; s < NUM_SLS; s++) begin
+          vl_t outvl;
+          outvl = sl2vl_i[b][o][s];
+          sl_credit[o][b][s] = credit_e[o][outvl];
+          sl_open[o][b][s] = (b == 32'(rc_i.cur_bank)) || tok_gate_wide[o][outvl];
+        end
       end
     end
   end
@@ -106,9 +132,9 @@ module gd_alloc
         .cur_bank_i   (rc_i.cur_bank),
         .faulty_i     (cfg_i.faulty),
         .sl2vl_i      (sl2vl_i),
-        .tok_gate_i   (tok_gate_i),
+        .sl_open_i    (sl_open),
         .out_up_i     (up_q),
-        .credit_i     (credit_e),
+        .sl_credit_i  (sl_credit),
         .head_i       (head_i[i]),
         .next_i       (next_i[i]),
         .third_i      (third_i[i]),
@@ -248,6 +274,7 @@ module gd_alloc
   pmask_t  [NUM_PORTS-1:0] want;
   accept_t [NUM_PORTS-1:0] commit;
   pmask_t                  use_next;
+  pmask_t                  from_old;
   pmask_t  [NUM_PORTS-1:0] killed;
   vl_t     [NUM_PORTS-1:0] commit_outvl;
   pmask_t                  in_offer;
@@ -289,23 +316,54 @@ module gd_alloc
       .want_o        (want),
       .commit_o      (commit),
       .use_next_o    (use_next),
+      .from_old_o    (from_old),
       .killed_o      (killed),
       .outvl_o       (commit_outvl)
   );
 
   // Descriptors of the commits, from the live heads, which reflect the commits up to two cycles
-  // back. A queue committed in the cycle before gives its next entry.
-  desc_t  [NUM_PORTS-1:0] granted;
-  grant_t [NUM_PORTS-1:0] commit_grant;
+  // back. A queue committed in the cycle before gives its next entry. Every request's descriptor
+  // is selected from registered fields beside the rounds, so that the accept only picks one of
+  // them.
+  desc_t  [NUM_PORTS-1:0]                uc_desc1;
+  desc_t  [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_desc2;
+  desc_t  [NUM_PORTS-1:0]                mc_desc1;
+  desc_t  [NUM_PORTS-1:0]                mc_desc2;
+  desc_t  [NUM_PORTS-1:0]                disc_desc;
+  desc_t  [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_desc_new;
+  desc_t  [NUM_PORTS-1:0]                granted;
+  grant_t [NUM_PORTS-1:0]                commit_grant;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_desc
+    for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+      qidx_t q_new;
+      qidx_t q_old;
+      logic  repeated;
+      assign q_new = uc_queue(o, uc_req[i][o].vl);
+      assign q_old = uc_queue(o, uc_old_q[i][o].vl);
+      assign repeated = deq_q[i].valid && deq_q[i].q == q_new;
+      assign uc_desc_new[i][o] = repeated ? next_i[i][q_new].desc : head_i[i][q_new].desc;
+      assign uc_desc2[i][o] = head_i[i][q_old].desc;
+    end
+
+    assign mc_desc1[i]  = head_i[i][qidx_t'(MCQ_BASE)+qidx_t'(mc_req[i].vl)].desc;
+    assign mc_desc2[i]  = head_i[i][qidx_t'(MCQ_BASE)+qidx_t'(mc_old_q[i].vl)].desc;
+    assign disc_desc[i] = head_i[i][disc_req[i].q].desc;
+
     always_comb begin
-      granted[i] = '0;
-      for (int unsigned q = 0; q < NUM_Q; q++) begin
-        if (commit[i].q == qidx_t'(q)) begin
-          granted[i] |= use_next[i] ? next_i[i][q].desc : head_i[i][q].desc;
+      uc_desc1[i] = '0;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (commit[i].mask[o]) begin
+          uc_desc1[i] |= from_old[i] ? uc_desc2[i][o] : uc_desc_new[i][o];
         end
       end
+      case (commit[i].kind)
+        ACC_DISC: granted[i] = disc_desc[i];
+        ACC_MC:   granted[i] = from_old[i] ? mc_desc2[i] : mc_desc1[i];
+        ACC_UC:   granted[i] = uc_desc1[i];
+        ACC_NONE: granted[i] = '0;
+        default:  granted[i] = '0;
+      endcase
     end
 
     always_comb begin

@@ -11,44 +11,40 @@ module gd_alloc_elig
 (
     // Clock and reset serve the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    cur_bank_i,
-    input  pmask_t                  faulty_i,
-    input  sl2vl_t                  sl2vl_i,
-    input  chmask_t                 tok_gate_i,
-    input  pmask_t                  out_up_i,
-    input  seen_map_t               credit_i,
-    input  qhead_t    [  NUM_Q-1:0] head_i,
+    input  logic                       cur_bank_i,
+    input  pmask_t                     faulty_i,
+    input  sl2vl_t                     sl2vl_i,
+    input  sl_open_map_t               sl_open_i,
+    input  pmask_t                     out_up_i,
+    input  sl_seen_map_t               sl_credit_i,
+    input  qhead_t       [  NUM_Q-1:0] head_i,
     // Second and third entries matter for unicast queues only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qhead_t    [  NUM_Q-1:0] next_i,
-    input  qhead_t    [  NUM_Q-1:0] third_i,
-    input  logic      [  NUM_Q-1:0] hoq_discard_i,
+    input  qhead_t       [  NUM_Q-1:0] next_i,
+    input  qhead_t       [  NUM_Q-1:0] third_i,
+    input  logic         [  NUM_Q-1:0] hoq_discard_i,
     // A discard pops its queue like any other commit
-    input  deq_t                    deq_i,
+    input  deq_t                       deq_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output uc_eval_t  [NUM_UCQ-1:0] uc_head_o,
-    output uc_eval_t  [NUM_UCQ-1:0] uc_next_o,
-    output mc_eval_t  [NUM_VLS-1:0] mc_head_o,
-    output disc_req_t               disc_o,
-    output logic      [  NUM_Q-1:0] wait_o
+    output uc_eval_t     [NUM_UCQ-1:0] uc_head_o,
+    output uc_eval_t     [NUM_UCQ-1:0] uc_next_o,
+    output mc_eval_t     [NUM_VLS-1:0] mc_head_o,
+    output disc_req_t                  disc_o,
+    output logic         [  NUM_Q-1:0] wait_o
 );
 
-  typedef logic [VL_SPAN-1:0] gate_row_t;
   typedef vl_t [1:0][NUM_SLS-1:0] map_t;
   typedef logic [NUM_Q-1:0] qmask_t;
 
-  gate_row_t [NUM_PORTS-1:0] gate;
-  map_t      [NUM_PORTS-1:0] map;
-  qmask_t                    popped;
+  map_t   [NUM_PORTS-1:0] map;
+  qmask_t                 popped;
 
-  // Gate and SL-to-VL map sliced per output, so that each lookup sees only its own 32 entries
+  // SL-to-VL map sliced per output, so that each lookup sees only its own 32 entries
   always_comb begin
-    gate = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      gate[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
       map[o][0] = sl2vl_i[0][o];
       map[o][1] = sl2vl_i[1][o];
     end
@@ -60,16 +56,16 @@ module gd_alloc_elig
     popped[deq_i.q] = deq_i.valid;
   end
 
-  function automatic uc_eval_t judge(units_t ahead, len_t length, logic valid, logic bank,
-                                     vl_t outvl, gate_row_t gate_row,
-                                     seen_t [VL_SPAN-1:0] credit_row, logic cur_bank);
+  // The credit and gate come already selected by the entry's bank and SL
+  function automatic uc_eval_t judge(units_t ahead, len_t length, logic valid, logic open,
+                                     vl_t outvl, seen_t credit);
     uc_eval_t result;
     units_t   charge;
     charge = ahead + pkt_units(length);
     result.outvl = outvl;
-    result.ready = valid && (bank == cur_bank || gate_row[outvl]);
-    result.fit = charge <= units_t'(credit_row[outvl]);
-    result.fit_after = charge + units_t'(CELL_UNITS) <= units_t'(credit_row[outvl]);
+    result.ready = valid && open;
+    result.fit = charge <= units_t'(credit);
+    result.fit_after = charge + units_t'(CELL_UNITS) <= units_t'(credit);
     return result;
   endfunction
 
@@ -93,11 +89,9 @@ module gd_alloc_elig
           '0,
           head.desc.length,
           head.valid && !marked && !head.desc.discard,
-          head.desc.bank,
+          sl_open_i[o][head.desc.bank][head.desc.sl],
           map[o][head.desc.bank][head.desc.sl],
-          gate[o],
-          credit_i[o],
-          cur_bank_i
+          sl_credit_i[o][head.desc.bank][head.desc.sl]
       );
       assign uc_next_o[Q] = judge(
           pkt_units(
@@ -105,11 +99,9 @@ module gd_alloc_elig
           ),
           next.desc.length,
           next.valid && !next.desc.discard,
-          next.desc.bank,
+          sl_open_i[o][next.desc.bank][next.desc.sl],
           map[o][next.desc.bank][next.desc.sl],
-          gate[o],
-          credit_i[o],
-          cur_bank_i
+          sl_credit_i[o][next.desc.bank][next.desc.sl]
       );
       assign wait_o[Q] = uc_head_o[Q].ready;
 
@@ -142,11 +134,9 @@ module gd_alloc_elig
           '0,
           desc.length,
           1'b1,
-          desc.bank,
+          sl_open_i[o][desc.bank][desc.sl],
           map[o][desc.bank][desc.sl],
-          gate[o],
-          credit_i[o],
-          cur_bank_i
+          sl_credit_i[o][desc.bank][desc.sl]
       );
       assign ready_out[o] = per_out[o].ready;
       assign fit_out[o] = per_out[o].fit;

@@ -37,6 +37,7 @@ module gd_alloc_match
     output pmask_t    [NUM_PORTS-1:0]                want_o,
     output accept_t   [NUM_PORTS-1:0]                commit_o,
     output pmask_t                                   use_next_o,
+    output pmask_t                                   from_old_o,
     output pmask_t    [NUM_PORTS-1:0]                killed_o,
     output vl_t       [NUM_PORTS-1:0]                outvl_o
 );
@@ -280,6 +281,8 @@ module gd_alloc_match
       end
     end
   end
+
+  assign from_old_o = from_old;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
