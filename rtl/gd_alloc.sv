@@ -392,11 +392,28 @@ module gd_alloc
   );
 
   // Dequeue, debit and the commit history that the next stages read
-  deq_t   [NUM_PORTS-1:0] deq_d;
-  debit_t [NUM_PORTS-1:0] debit_d;
-  pmask_t [NUM_PORTS-1:0] last_mask_d;
-  pmask_t                 last_one_d;
-  pmask_t                 late_old_d;
+  deq_t   [NUM_PORTS-1:0]                deq_d;
+  debit_t [NUM_PORTS-1:0]                debit_d;
+  pmask_t [NUM_PORTS-1:0]                last_mask_d;
+  pmask_t                                last_one_d;
+  pmask_t                                late_old_d;
+
+  // Charges of every request, beside the rounds like the descriptors
+  units_t [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_units_new;
+  units_t [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_units_old;
+  units_t [NUM_PORTS-1:0]                mc_units_new;
+  units_t [NUM_PORTS-1:0]                mc_units_old;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        uc_units_new[i][o] = pkt_units(uc_desc_new[i][o].length);
+        uc_units_old[i][o] = pkt_units(uc_desc2[i][o].length);
+      end
+      mc_units_new[i] = pkt_units(mc_desc1[i].length);
+      mc_units_old[i] = pkt_units(mc_desc2[i].length);
+    end
+  end
 
   always_comb begin
     late_old_d = '0;
@@ -407,7 +424,13 @@ module gd_alloc
       deq_d[i].discard = commit[i].kind == ACC_DISC;
       deq_d[i].q = commit[i].q;
       last_mask_d[i] = data ? commit[i].mask : '0;
-      last_one_d[i] = commit[i].kind == ACC_UC && pkt_flits(granted[i].length) == flits_t'(1);
+      last_one_d[i] = 1'b0;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        units_t charge;
+        charge = from_old[i] ? uc_units_old[i][o] : uc_units_new[i][o];
+        last_one_d[i] |= commit[i].kind == ACC_UC && commit[i].mask[o] &&
+            charge == units_t'(CELL_UNITS);
+      end
     end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       debit_d[o] = '0;
@@ -415,7 +438,11 @@ module gd_alloc
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (last_mask_d[i][o]) begin
           debit_d[o].valid = 1'b1;
-          debit_d[o].num_units |= pkt_units(granted[i].length);
+          if (commit[i].kind == ACC_MC) begin
+            debit_d[o].num_units |= from_old[i] ? mc_units_old[i] : mc_units_new[i];
+          end else begin
+            debit_d[o].num_units |= from_old[i] ? uc_units_old[i][o] : uc_units_new[i][o];
+          end
           if (rc_i.active && granted[i].bank == rc_i.cur_bank && tok_gate_i[ch_index(
                   port_t'(o), commit_outvl[o]
               )]) begin
