@@ -579,8 +579,8 @@ micrometres of cells, and its worst slack falls from +369.2 ps to +273.6 ps, on 
 ``rt_i`` into the second-entry flops in both builds. ``deq_o`` carries the ``discard`` bit, set for
 a commit from the discard slot, and drop counts a head discard only on a dequeue with that bit.
 
-The pipelined ``gd_alloc`` has not been synthesized, so the stage estimates under Timing are not
-yet measured. The figures below are of the one-stage RTL that it replaces.
+The pipelined ``gd_alloc`` has been synthesized once (see Timing). The figures below are of the
+one-stage RTL that it replaces.
 
 With two rounds, before the reservation read registered inputs, the one-stage ``gd_alloc`` missed by 1957.6 ps
 from ``done_i`` and by 1653.9 ps between its registers, both on paths through the rounds and the
@@ -592,6 +592,31 @@ figures under Timing below are otherwise of the one-round build.
 
 Timing
 ------
+
+The pipelined ``gd_alloc`` was built once with the unit target of ``make synth``
+(``build/synth/gd_alloc/netlist.v``), with the credit lookup by bank and SL and the descriptor
+select beside the rounds but before the charge select of Current RTL. It misses by 383.9 ps (total
+negative slack 104,400 ps) at 268,259.8 square micrometres of cells, about twice the one-stage
+build. The report lists its 200 worst endpoints, so the stages that do not appear in it are known
+only to be better than the 200th.
+
+=====================================  ===========  =============================================
+Endpoints (``make synth``, gd_alloc)   Worst slack  Worst path
+=====================================  ===========  =============================================
+M1 and M2 commit, ``debit_q``          -383.9 ps    ``left_q`` of the hold state through the
+                                                    offers, a round, the commit select and the
+                                                    charge add into the debit register
+M1 and M2 commit, ``late_old_q``,      -307.5 ps,   the same start
+``last_one_q``                         -305.3 ps
+E, ``mc_req_q``                        -311.5 ps    ``head_i`` (port) through the multicast
+                                                    judgement on every output and the pick
+C, V, R, the hold state, the other E   better than  not in the report's 200 worst endpoints
+registers, ``grant_o`` and ``deq_o``   -190.5 ps
+=====================================  ===========  =============================================
+
+The last 0.9 ns of the worst path lie behind the commit select, mostly in the charge add. The RTL
+now works out the charges beside the rounds (Current RTL), which takes that add off the path, but
+it has not been synthesized since. The figures below are of the one-stage RTL.
 
 The figures below were measured at the ASAP7 slow corner with the synthesis script and the
 switch constraints, the way ``make synth`` builds each unit (see Tools, Synthesis script). The first

@@ -142,13 +142,13 @@ Open checks
 Features not yet built
 ----------------------
 
-* The pipelined allocator has not been synthesized to the end, so its stage timing is known only
-  from the estimates in the allocator design (Timing). With the credit lookup by bank and SL and
-  the descriptor select beside the rounds, the unit run of ``make synth`` (``gd_alloc``) grew past
-  13 GB and 35 minutes without finishing, where the run of the RTL before had reached 6.9 GB when
-  it was stopped. Each of the 6,144 lookups by bank and SL in the request stages now reads 13 bits
-  (output VL, credit and gate) instead of 3 followed by an 8-way select, so the area of the change
-  has to be weighed against its timing once a run finishes.
+* The pipelined allocator misses 360 MHz in the unit run of ``make synth`` (``gd_alloc``) by
+  383.9 ps, from the hold state through a round and the commit into the debit register, and by
+  311.5 ps from ``head_i`` into the multicast request (allocator design, Timing). Its cells take
+  268,259.8 square micrometres, about twice the one-stage build, largely because each of the 6,144
+  lookups by bank and SL in the request stages reads 13 bits (output VL, credit and gate) instead
+  of 3 followed by an 8-way select. The charge select that followed that run has not been
+  synthesized.
 * The mutant table still names lines of the one-stage allocator (``m18`` in the eligibility
   module has moved, and the text of ``m29`` in the matching module no longer exists), and has not
   been drawn again.
