@@ -498,9 +498,9 @@ idle output beside a late tail (A2)             3 cycles                        
 two VLs from one input to one output (A4)       1000 grants in 1000 cycles, 500   998, 450
                                                 per VL
 permutation, both shifts                        one grant per input per cycle     one
-pair left free by round 1 (DR1)                 fails: 1 grant in the first cycle 2
-VL weights, sources on two inputs               fails: 400 to 436 grants in 600,  590, within
-                                                shares off by up to 0.07          0.03
+pair left free by round 1 (DR1)                 fails: 1 grant in first cycle     2
+VL weights, sources on two inputs               fails: 400 to 436 grants in       590, within
+                                                600, shares off by up to 0.07     0.03
 ==============================================  ================================  =============
 
 The bound of the stream case was 4 and is now 5, because Worked examples gives the waiter's grant
