@@ -144,7 +144,8 @@ Features not yet built
 
 * The pipelined allocator misses 360 MHz in the unit run of ``make synth`` (``gd_alloc``) by
   383.9 ps, from the hold state through a round and the commit into the debit register, and by
-  311.5 ps from ``head_i`` into the multicast request (allocator design, Timing). Its cells take
+  about 0.3 ns from ``head_i`` and ``hoq_discard_i`` into the request stage (allocator design,
+  Timing). Its cells take
   268,259.8 square micrometres, about twice the one-stage build, largely because each of the 6,144
   lookups by bank and SL in the request stages reads 13 bits (output VL, credit and gate) instead
   of 3 followed by an 8-way select. The charge select that followed that run has not been
