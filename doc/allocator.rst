@@ -629,6 +629,14 @@ The pending grant, the packet in service, ``serv_end`` and ``refused_q`` are in
 ``gd_alloc_hold``. ``grant_o`` is the pending grant register with ``valid`` as given under Holds,
 and ``deq_o``, ``debit_o``, ``late_old_o`` and ``busy_o`` come from registers.
 
+Two details of E and of the commit are there for timing only. E does not look up an entry's
+output VL and then its credit. The top of ``gd_alloc`` forms, for every output, a table of credit
+and gate by bank and SL (32 entries, shared by all inputs), and each entry's bank and SL select its
+credit and gate from it directly while its output VL is looked up beside the compare. At the commit,
+the descriptor and charge of every request (per input and output for unicast, per input for
+multicast and discard) are selected from the registered request fields while the rounds run, so
+an accept only picks one of them with its one-hot output mask.
+
 The RTL differs from the description in these points:
 
 * The starvation reservation is not built. drop has no ``starve_o`` port, R keeps no unicast
@@ -795,8 +803,8 @@ micrometres of cells, and its worst slack falls from +369.2 ps to +273.6 ps, on 
 ``rt_i`` into the second-entry flops in both builds. ``deq_o`` carries the ``discard`` bit, set for
 a commit from the discard slot, and drop counts a head discard only on a dequeue with that bit.
 
-The pipelined ``gd_alloc`` has not been synthesized, so the stage estimates under Timing are not
-yet measured. The figures below are of the one-stage RTL that it replaces.
+The pipelined ``gd_alloc`` has been synthesized once (see Timing). The figures below are of the
+one-stage RTL that it replaces.
 
 With two rounds, before the reservation read registered inputs, the one-stage ``gd_alloc`` missed by 1957.6 ps
 from ``done_i`` and by 1653.9 ps between its registers, both on paths through the rounds and the
@@ -808,6 +816,44 @@ figures under Timing below are otherwise of the one-round build.
 
 Timing
 ------
+
+The pipelined ``gd_alloc`` was built once with the unit target of ``make synth``
+(``build/synth/gd_alloc/netlist.v``), with the credit lookup by bank and SL and the descriptor
+select beside the rounds but before the charge select of Current RTL. It misses by 383.9 ps (total
+negative slack 104,400 ps) at 268,259.8 square micrometres of cells, about twice the one-stage
+build.
+
+The same netlist was then timed stage by stage, to the registers of each stage in turn.
+
+=========================================  ===========  =========================================
+Registers (``make synth``, gd_alloc)       Worst slack  Worst path
+=========================================  ===========  =========================================
+C, ``credit_q``                            +1208.9 ps   from ``avail_i``
+V, ``vl_q``                                -20.5 ps     from ``cfg_i`` (VL weights)
+R, ``res_vl_q``                            +15.6 ps     from ``cfg_i``
+E, ``uc_req_q``                            -72.2 ps     from ``sl2vl_i``
+E, ``mc_req_q``                            -303.7 ps    from ``head_i`` through the multicast
+                                                        judgement on every output and the pick
+E, ``disc_req_q``                          -304.0 ps    from ``hoq_discard_i`` through the
+                                                        lowest marked queue
+E, ``vl_req_q``                            -101.5 ps    from ``head_i``
+E, ``mc_ready_q``                          +277.3 ps    from ``head_i``
+M1 and M2, ``debit_q``                     -383.9 ps    ``left_q`` of the hold state through the
+                                                        offers, a round, the commit select and
+                                                        the charge add
+M1 and M2, ``last_one_q``                  -305.3 ps    the same start
+M1, round-robin pointers                   -151.3 ps    the same start
+hold state, ``pend_q``                     -121.0 ps    the same start
+M1 and M2, ``deq_q``                       +180.1 ps    the same start
+=========================================  ===========  =========================================
+
+The other hold state registers and ``grant_o`` were not timed apart. They are not among the
+report's 200 worst endpoints, so they are better than -190.5 ps. Paths from ``done_i`` were not
+separated from the worst path into each register.
+
+The last 0.9 ns of the worst path lie behind the commit select, mostly in the charge add. The RTL
+now works out the charges beside the rounds (Current RTL), which takes that add off the path, but
+it has not been synthesized since. The figures below are of the one-stage RTL.
 
 The figures below were measured at the ASAP7 slow corner with the synthesis script and the
 switch constraints, the way ``make synth`` builds each unit (see Tools, Synthesis script). The first
@@ -876,6 +922,23 @@ enqueue and carried in the descriptor, which is safe because the map entry of a 
 bank is not written while the packet waits (table writes are refused while a reconfiguration
 runs, and go only to the bank that no queued packet uses while idle). Only ``BANK_SWAP`` breaks
 this, and it is meant for bring-up before traffic.
+
+Read against the RTL as built, the estimates are weakest in these places:
+
+* E from ``head_i`` has 1.95 ns after the port budget for the entry shift, the SL-to-VL lookup,
+  the credit select by output VL, the compare, the chosen-VL compare, the 8-way pick and the field
+  select. Each map bit of ``sl2vl_i`` drives about 400 lookups in the sixteen request stages. The
+  RTL now selects the credit by bank and SL directly (see Current RTL), which removes the select by
+  output VL from this path at the cost of wider lookups.
+* The M1 and M2 figures add 0.3 to 0.5 ns to the measured round, but the commit behind the round
+  picks a descriptor, adds up the charge and ORs the debits of sixteen inputs, and the M2 filter
+  waits on the OR of all M1 accepts. The RTL now selects descriptors and charges beside the rounds
+  (see Current RTL), so the commit only picks one.
+* The late checks were estimated before ``grant_o.valid`` and the take came to depend on the
+  other inputs' ``done_i`` through their in-service outputs (see Current RTL). ``done_i`` now
+  reaches the commit registers through that OR, the take, the kill and the commit select, and
+  ``grant_o.valid`` through the OR and the take, with both port budgets on the second path.
+* E from registers subtracts the debit from ``credit_q`` a second time ahead of the compare.
 
 Known weaknesses
 ----------------
