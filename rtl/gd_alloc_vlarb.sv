@@ -1,8 +1,8 @@
 // Output VL choice for one output (stage V), registered for the request stage. High VLs go first
 // until they have sent more than high_limit units while a low VL waits, and within each class a VL
 // keeps its turn until it has sent its weight in units. A reserved output is forced onto the
-// multicast's VL. The turn state learns of a commit from the debit a cycle later, so it counts the
-// grant of the previous choice ahead as one cell whenever the output is open.
+// multicast's VL. The turn state follows the commits from the debit register, and the choice is
+// made on that state advanced by the commits that may land before its own.
 
 `include "gd_assert.svh"
 
@@ -32,36 +32,36 @@ module gd_alloc_vlarb
   localparam int unsigned TURN_W = 9;
   typedef logic [TURN_W-1:0] turn_t;
 
-  // Turn state per class, 0 low and 1 high
-  vl_idx_t [1:0] turn_vl_q;
-  vl_idx_t [1:0] turn_vl_d;
-  turn_t   [1:0] used_q;
-  turn_t   [1:0] used_d;
-  turn_t   [1:0] used_cell_q;
-  turn_t   [1:0] used_cell_d;
-  turn_t         high_run_q;
-  turn_t         high_run_d;
-  turn_t         high_run_cell_q;
-  turn_t         high_run_cell_d;
-  vl_t           vl_q;
-  logic          new_turn_q;
-  vl_idx_t [1:0] ahead_vl;
-  turn_t   [1:0] ahead_used;
-  turn_t         ahead_run;
-  turn_t         charge;
+  // Turn of each class (0 low, 1 high) and the high units since the last low packet
+  typedef struct packed {
+    vl_idx_t [1:0] vl;
+    turn_t [1:0]   used;
+    turn_t         high_run;
+  } turn_state_t;
 
-  vmask_t        high_req;
-  vmask_t        low_req;
-  logic          use_high;
-  vmask_t        class_req;
-  vl_idx_t       turn_vl;
-  turn_t         turn_used;
-  logic          stay;
-  vmask_t        rotated;
-  vl_idx_t       rotate_ptr;
-  vl_idx_t       pick;
-  vl_t           choice;
-  logic          choice_new_turn;
+  turn_state_t state_q;
+  vl_t         vl_q;
+  logic        vl_live_q;
+  vl_idx_t     vl_old_q;
+  logic        vl_old_live_q;
+
+  turn_state_t seen;
+  turn_state_t ahead;
+  logic        streaming;
+  turn_t       charge;
+
+  vmask_t      high_req;
+  vmask_t      low_req;
+  logic        use_high;
+  vmask_t      class_req;
+  vl_idx_t     turn_vl;
+  turn_t       turn_used;
+  logic        stay;
+  vmask_t      rotated;
+  vl_idx_t     rotate_ptr;
+  vl_idx_t     pick;
+  vl_t         choice;
+  logic        choice_live;
 
   function automatic turn_t sat_add(turn_t a, turn_t b);
     logic [TURN_W:0] sum;
@@ -69,33 +69,55 @@ module gd_alloc_vlarb
     return sum[TURN_W] ? '1 : sum[TURN_W-1:0];
   endfunction
 
-  // Turn state once the grant in flight is counted as one cell. The sums with one more cell are
-  // kept in registers to keep adders off this path.
+  // One packet of the given charge on a VL, by the rule. A VL that has sent its weight starts a
+  // new turn with its next packet, which is what the rotation gives when it is the only requester.
+  function automatic turn_state_t send(turn_state_t s, vl_idx_t vl, turn_t amount);
+    logic high;
+    high = vl_high_i[vl];
+    if (s.vl[high] != vl || s.used[high] >= turn_t'(weight_i[vl])) begin
+      s.vl[high]   = vl;
+      s.used[high] = amount;
+    end else begin
+      s.used[high] = sat_add(s.used[high], amount);
+    end
+    s.high_run = high ? sat_add(s.high_run, amount) : '0;
+    return s;
+  endfunction
+
+  assign charge = (units_i > units_t'({TURN_W{1'b1}})) ? '1 : turn_t'(units_i);
+
+  // State after every commit up to the cycle before, from the debit register
   always_comb begin
-    logic    high;
-    vl_idx_t last;
-    ahead_vl = turn_vl_q;
-    ahead_used = used_q;
-    ahead_run = high_run_q;
-    last = vl_q[VL_IDX_W-1:0];
-    high = vl_high_i[last];
-    if (open_i) begin
-      if (new_turn_q || turn_vl_q[high] != last) begin
-        ahead_vl[high]   = last;
-        ahead_used[high] = turn_t'(CELL_UNITS);
-      end else begin
-        ahead_used[high] = used_cell_q[high];
-      end
-      ahead_run = high ? high_run_cell_q : '0;
+    seen = state_q;
+    if (grant_i) begin
+      seen = send(state_q, grant_vl_i[VL_IDX_W-1:0], charge);
     end
   end
 
+  // Commits of this cycle and the next, ahead of the choice's own. After a one-cell commit in the
+  // cycle before, the output can take a commit in each of them, so we count the two choices that
+  // feed them as one cell each. After a longer packet at most one commit can land in the two
+  // cycles, and we leave it out, so such a turn can run one packet past its weight.
+  assign streaming = open_i && grant_i && (units_i == units_t'(CELL_UNITS));
+
+  always_comb begin
+    ahead = seen;
+    if (streaming && vl_old_live_q) begin
+      ahead = send(ahead, vl_old_q, turn_t'(CELL_UNITS));
+    end
+    if (streaming && vl_live_q) begin
+      ahead = send(ahead, vl_q[VL_IDX_W-1:0], turn_t'(CELL_UNITS));
+    end
+  end
+
+  // Choice
   assign high_req = req_i & vl_high_i;
   assign low_req = req_i & ~vl_high_i;
-  assign use_high = (high_req != '0) && ((low_req == '0) || (ahead_run <= turn_t'(high_limit_i)));
+  assign use_high = (high_req != '0) &&
+      ((low_req == '0) || (ahead.high_run <= turn_t'(high_limit_i)));
   assign class_req = use_high ? high_req : low_req;
-  assign turn_vl = ahead_vl[use_high];
-  assign turn_used = ahead_used[use_high];
+  assign turn_vl = ahead.vl[use_high];
+  assign turn_used = ahead.used[use_high];
   assign stay = class_req[turn_vl] && (turn_used < turn_t'(weight_i[turn_vl]));
   assign rotate_ptr = (32'(turn_vl) >= NUM_VLS - 1) ? '0 : turn_vl + vl_idx_t'(1);
 
@@ -120,65 +142,34 @@ module gd_alloc_vlarb
 
   always_comb begin
     choice = stay ? vl_t'(turn_vl) : vl_t'(pick);
-    choice_new_turn = !stay;
+    choice_live = req_i != '0;
     if (force_i) begin
       choice = force_vl_i;
-      choice_new_turn = (force_vl_i != vl_t'(ahead_vl[vl_high_i[force_vl_i[VL_IDX_W-1:0]]]));
+      choice_live = 1'b1;
     end
   end
 
   assign vl_q_o = vl_q;
 
-  // Turn accounting on the VL actually granted, which is the registered choice unless the output
-  // had no request on it
-  assign charge = (units_i > units_t'({TURN_W{1'b1}})) ? '1 : turn_t'(units_i);
-
-  always_comb begin
-    logic    high;
-    vl_idx_t granted;
-    turn_vl_d = turn_vl_q;
-    used_d = used_q;
-    high_run_d = high_run_q;
-    granted = grant_vl_i[VL_IDX_W-1:0];
-    high = vl_high_i[granted];
-    if (grant_i) begin
-      if (new_turn_q || turn_vl_q[high] != granted) begin
-        turn_vl_d[high] = granted;
-        used_d[high] = charge;
-      end else begin
-        used_d[high] = sat_add(used_q[high], charge);
-      end
-      high_run_d = high ? sat_add(high_run_q, charge) : '0;
-    end
-    for (int unsigned c = 0; c < 2; c++) begin
-      used_cell_d[c] = sat_add(used_d[c], turn_t'(CELL_UNITS));
-    end
-    high_run_cell_d = sat_add(high_run_d, turn_t'(CELL_UNITS));
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_vl_q <= '0;
-      used_q <= '0;
-      used_cell_q <= '0;
-      high_run_q <= '0;
-      high_run_cell_q <= '0;
+      state_q <= '0;
       vl_q <= '0;
-      new_turn_q <= 1'b1;
+      vl_live_q <= 1'b0;
+      vl_old_q <= '0;
+      vl_old_live_q <= 1'b0;
     end else begin
-      turn_vl_q <= turn_vl_d;
-      used_q <= used_d;
-      used_cell_q <= used_cell_d;
-      high_run_q <= high_run_d;
-      high_run_cell_q <= high_run_cell_d;
+      state_q <= seen;
       vl_q <= choice;
-      new_turn_q <= choice_new_turn;
+      vl_live_q <= choice_live;
+      vl_old_q <= vl_q[VL_IDX_W-1:0];
+      vl_old_live_q <= vl_live_q;
     end
   end
 
   // Choice in range, forced onto the reservation, on a requested VL when there is one
   `GD_ASSERT(a_vl_in_range, 32'(choice) < NUM_VLS)
-  `GD_ASSERT(a_turn_in_range, 32'(turn_vl_q[0]) < NUM_VLS && 32'(turn_vl_q[1]) < NUM_VLS)
+  `GD_ASSERT(a_turn_in_range, 32'(state_q.vl[0]) < NUM_VLS && 32'(state_q.vl[1]) < NUM_VLS)
   `GD_ASSERT(a_forced_vl, force_i |-> (choice == force_vl_i))
   `GD_ASSERT(a_vl_requested, (!force_i && req_i != '0) |-> req_i[choice[VL_IDX_W-1:0]])
 
