@@ -149,12 +149,29 @@ VL choice (V)
 -------------
 
 Each output chooses its VL from the registered VL requests with the weighted high and low rule of
-the one-stage RTL. The choice is registered (``chosen_vl_q``) and used by E in the next cycle, so
-it is two cycles old when its requests meet in M1. An output with no request on the chosen VL
-takes one on another VL, as before. The turn state is charged with the actual units of each
-commit, taken from the ``debit_o`` register, and the grant of the previous choice is counted
-ahead as one cell while the output is open. The open flag is the registered output availability
-of the hold state, never ``done_i``.
+the interface specification. The choice is registered (``chosen_vl_q``) and used by E in the next
+cycle, so it is two cycles old when its requests meet in M1. An output with no request on the
+chosen VL takes one on another VL, as before.
+
+The turn state of an output holds, for each class, the VL that has the turn and the units it has
+sent, and the high units sent since the last low packet. It is kept on the commits alone, by the
+rule. Each commit reaches V from the ``debit_o`` register, with its output VL and actual units. A
+commit on the VL that has its class's turn adds its units, and a commit on another VL, or on a VL
+that has already sent its weight, starts a new turn for that VL with its units.
+
+V in cycle *c* chooses for the commit of M1 in *c+2*. The turn state register holds the commits up
+to *c-2*, and V adds the commit of *c-1* from the ``debit_o`` register before it chooses, so
+every commit up to *c-1* is counted exactly. The commits of *c* and *c+1* are made beside V and
+cannot be seen. After a one-cell commit in *c-1* the output can take a commit in each of them, and
+the choices of V in *c-2* and *c-1* are the ones that feed them. V then counts those two choices
+as one cell each on their VLs, where they were made on a request or forced. After a longer packet
+the output can take at most one commit in those two cycles, and V counts none. The open flag is
+the registered room, link and token hold of the output (``out_open``), never ``done_i``.
+
+For example, with weights of 4 and 1 cells, VL 0 takes its turn and one input streams one-cell
+packets on it from cycle *k*. In *k+2* V has seen the commits of *k* and *k+1* and counts its
+choices of *k* and *k+1* for the commits of *k+2* and *k+3*, so VL 0 has sent 4 cells and V
+chooses VL 1 for *k+4*.
 
 Rounds
 ------
@@ -306,10 +323,10 @@ Starvation reservation
 The rounds alone do not bound the wait of a unicast head. A head takes part in a round only in a
 cycle in which its input is offered, E picks its queue for the output and the output is offered. The
 input is offered about once per packet, E picks the queue on the output's chosen VL, and V at the
-default weight of one unit moves to the next requested VL in every cycle in which the output is
-open. With a deep backlog on an output, each new packet there goes to one of the waiting heads
-almost at random, and the round-robin pointers do not help a head that is seldom present when they
-reach it. The trace behind this is given in the known issues under ``top_reconf_hoq_full``. We
+default weight of one unit moves to the next requested VL after every commit on the output (in
+every open cycle in the RTL that the trace below was taken on). With a deep backlog on an output,
+each new packet there goes to one of the waiting heads almost at random, and the round-robin
+pointers do not help a head that is seldom present when they reach it. The trace behind this is given in the known issues under ``top_reconf_hoq_full``. We
 therefore let a head that has waited three quarters of its lifetime reserve its output, in the way a
 multicast head reserves its mask. This stage is not yet in the RTL (see Current RTL).
 
@@ -672,8 +689,6 @@ The RTL differs from the description in these points:
   of its own. It still decides whether an input is offered.
 * ``refused_q`` is set only by a request on the output's chosen VL (or a multicast), so that an
   input whose VL does not have its turn does not take the output from the holder.
-* The VL choice counts the previous choice ahead as one cell whenever the registered room, link
-  and hold state of the output allow a commit, not from the hold state.
 * A data commit is killed when drop marks its queue's live head in that cycle, also when the commit
   is for the entry behind a head that leaves in that cycle.
 
@@ -708,19 +723,18 @@ two VLs from one input to one output (A4)       1000 grants in 1000 cycles, 500 
 permutation, both shifts                        one grant per input per cycle     one
 multicast for outputs 2 and 3 among two         24 cycles at most                 35 cycles
 unicast streams on each
-VL weights 4 and 1 cells, two inputs            fails: VL 0 turns of 6 packets    turns within
-                                                with an idle cycle inside,        one packet of
-                                                436 grants in 600                 the rule, no
+VL weights 4 and 1 cells, two inputs            turns of 3 and 2 packets against  turns within
+                                                4 and 1, 428 grants in 600        one packet of
+                                                                                  the rule, no
                                                                                   idle cycle in
                                                                                   a turn, one
                                                                                   per handover
-VL weights 1 and 2 cells, two inputs            passes: turns of 2 and 3 packets  as above
-                                                against 1 and 2, 428 grants
-VL 1 high, limit 0, two inputs                  passes: turns of 2 and 2 against  as above
+VL weights 1 and 2 cells, two inputs            turns of 2 and 3 packets against  as above
+                                                1 and 2, 429 grants
+VL 1 high, limit 0, two inputs                  turns of 2 and 2 packets against  as above
                                                 1 and 1, 400 grants
-VL 1 high, limit 2 cells, two inputs            fails: VL 1 turns of 5 packets    as above
-                                                with an idle cycle inside,
-                                                against 3, 420 grants
+VL 1 high, limit 2 cells, two inputs            turns of 2 and 3 packets against  as above
+                                                1 and 3, 428 grants
 ==============================================  ================================  ==============
 
 The bound of the stream case was 4 and is now 5, because Worked examples gives the waiter's grant
@@ -740,9 +754,20 @@ The VL weight cases feed VL 0 and VL 1 of output 0 from two inputs, so that each
 input's run and every change of VL is an output handover. The interface specification gives the
 rule (a VL keeps its turn until it has sent its weight), Known weaknesses allows a turn to
 drift by one packet and a handover between two streaming inputs to cost one idle cycle, and an
-input keeps its own pace of one packet per cycle. The test checks exactly these. With weights of
-4 and 1 cells, and with VL 1 high and a limit of 2 cells, a turn of the heavier VL runs about twice
-its length with an idle cycle in the middle, where the output has no handover.
+input keeps its own pace of one packet per cycle. The test checks exactly these, and all four
+cases pass (``alloc_vl_full``, ``alloc_vl_small``). Two effects of the test's traffic keep the
+turns off the rule by one packet. At a handover the new VL's input is kept out for one cycle by
+the old input's pending grant, so the old input commits once more off the chosen VL, and the turn
+that ends there runs one packet long. The testbench also keeps at most three packets queued per
+input, counting those committed and not yet dequeued, so E sees no fourth entry and a run of one
+queue breaks after three commits in a row. V had counted the choice that feeds the fourth commit,
+so a turn of 4 cells ends after 3 packets and the idle cycle falls at the handover.
+
+Before the turn state was kept on the commits alone, both the 4 and 1 case and the case with
+VL 1 high and a limit of 2 cells failed. The state took its new-turn flag from V's previous
+choice, which belongs to a later allocation than the commit being charged, and it counted one
+cell ahead where three cycles of commits were unseen, so VL 0 sent turns of 6 packets against 4
+and VL 1 turns of 5 against 3.
 
 The top-level tests below are those of ``make test``, run by name on the RTL as it is, with the
 debit VL queue in tx that is described after the table.
@@ -766,6 +791,35 @@ Test                                Result                              Target
 ``top_reconf_hoq_full``             301 heads dropped as HOQ (about     no HOQ drop
                                     150 before), listed known
 ==================================  ==================================  ====================
+
+The VL choice was then changed to keep its turn state on the commits alone (see VL choice), and
+the tests that it affects were run again by name.
+
+==================================  ==================================  ====================
+Test                                Result                              Target
+==================================  ==================================  ====================
+``top_vl_arb_net``                  every share within 0.002 of the     within 0.03
+                                    rule, passes (phase 2 failed
+                                    before, VL 3 at 0.386 against
+                                    0.222)
+``top_vl_arb_full``                 every share within 0.005 of the     within 0.03
+                                    rule, passes (VL 1 starved in
+                                    phase 2 before)
+``top_watchdog_net``                passes                              pass
+``top_watchdog_full``               fails, the last reconfiguration     within 3000 cycles
+                                    takes 3694 cycles (3737 before)
+``top_uniform90_net``               1.0024 of offered accepted          at least 0.99, no
+                                                                        drops
+``top_perm58_net``                  0.9919 packet per port per cycle,   1 packet per port
+                                    listed known                        per cycle
+``top_latency_net``                 16 cycles                           at most 20 cycles
+``alloc_full``, ``alloc_small``     pass                                pass
+``alloc_vl_full``,                  pass (see the unit table)           pass
+``alloc_vl_small``
+==================================  ==================================  ====================
+
+The watchdog run is not held up by the VL choice. Its time follows the old packets queued ahead of
+the tokens (see the known issues).
 
 tx used to take the output VL of the flits it saw issued from the last debit, which was right
 while an output was held from the grant until ``done_i``. Now an input commits its next packet to
@@ -847,7 +901,9 @@ hold state, ``pend_q``                     -121.0 ps    the same start
 M1 and M2, ``deq_q``                       +180.1 ps    the same start
 =========================================  ===========  =========================================
 
-The other hold state registers and ``grant_o`` were not timed apart. They are not among the
+V now applies the debit of the cycle before and up to two one-cell steps of the rule ahead of
+its choice, where this build read registered sums. That puts a 9-bit add and two steps of an
+increment and a compare on its path, which has not been synthesized since. The other hold state registers and ``grant_o`` were not timed apart. They are not among the
 report's 200 worst endpoints, so they are better than -190.5 ps. Paths from ``done_i`` were not
 separated from the worst path into each register.
 
@@ -950,8 +1006,10 @@ These follow from the design by reasoning. The cases measured so far are under C
   every packet on an output comes from a new source, each takes 4 cycles, so the output is busy
   about 91% of the time, against 68% in the one-stage RTL. The uniform throughput test decides.
 * E from ``head_i`` is estimated at the clock period (see Timing).
-* The VL choice counts the commits it cannot yet see as one cell each, so over two cycles the
-  weighted shares can drift from the rule by up to one packet per turn.
+* The VL choice counts the two commits made beside it as one cell each after a one-cell commit,
+  and none after a longer packet. A turn can therefore run one packet past its weight when an
+  input commits two longer packets back to back, and end one packet short when an expected
+  one-cell commit does not come.
 * A multicast holder that stops being eligible keeps its outputs closed for up to three cycles.
 * A request behind a one-cell commit of another queue of its input is judged with one cell taken
   off, so it can wait one cycle when the credit is within one unit of its charge.

@@ -47,7 +47,8 @@ Failing tests
   took the output was the output's previous source in only 8% of the cases. So neither the accept
   pointer nor a pair that keeps rematching at the end of its packets is the cause. The head is
   present in a round only when its input is offered (about once per packet) and V happens to choose
-  its VL, which V moves on in every open cycle at the default VL weights. Each packet on a
+  its VL, which V moved on in every open cycle at the default VL weights in the RTL probed (it now
+  moves on after every commit, and this test was not run again since). Each packet on a
   backlogged output therefore goes to one of its waiting heads almost at random. At a chance of one
   in 94 per packet, a head would miss all of 231 packets with a probability of about 0.08, against
   0.12 (176 of 1504) seen. These heads of the probe show the pattern (queue given as output and VL):
@@ -67,18 +68,16 @@ Failing tests
   A build in which every output kept one grant pointer per VL, moved only by grants on that VL,
   dropped 112 heads with the one-stage allocator, which fits this cause.
 
-* ``top_watchdog_full`` and ``top_vl_arb_net``/``top_vl_arb_full`` pass with the one-stage
-  allocator and fail with the pipelined one. In the watchdog test the reconfiguration that should
-  end within the 3000-cycle limit takes 3737 cycles (2543 with the one-stage allocator), so the
-  watchdog fires. The VL shares at one output miss the arbitration rule (at the network build,
-  phase 2 gives VL 1 0.055 against 0.111 and VL 3 0.386 against 0.222). Both point at the output's
-  VL choice, which the unit cases ``alloc_vl_*`` also fail.
-* ``alloc_vl_full`` and ``alloc_vl_small``: two of the four VL weight cases of the allocator fail.
-  Inputs 1 and 2 stream one-cell packets to VL 0 and VL 1 of output 0. With weights of 4 and 1
-  cells, VL 0 sends turns of 6 packets with an idle cycle after the third, where the rule gives 4
-  and the allocator design allows one packet of drift and no idle cycle without a handover. With
-  VL 1 high and a limit of 2 cells, VL 1 sends turns of 5 packets with an idle cycle inside,
-  against 3.
+* ``top_watchdog_full`` passes with the one-stage allocator and fails with the pipelined one. Its
+  last reconfiguration must end within the 3000-cycle limit, and takes 3694 cycles (3737 before
+  the VL choice was mended, 2543 with the one-stage allocator), so the watchdog fires. The time is
+  set by the old packets queued ahead of the tokens, not by the VL choice or by one starved head.
+  With a probe outside the repository, the input channels of the pipelined switch processed their
+  tokens a median of 2462 cycles after the start (1274 with the one-stage allocator), and the last
+  one at 3660 (2507). Every token entered the switch within the same 12 cycles in both runs. The
+  run leaves a backlog behind the held reconfiguration of the test's first part, and at the start
+  of the second the pipelined switch still held about twice as many packets as the one-stage one
+  (1184 against 589 not yet delivered, in a copy of the test that ran 2800 cycles longer first).
 
 Missed targets
 --------------
@@ -89,10 +88,12 @@ Missed targets
   48,000 packets at full size (0.9987), 14,958 of 15,000 at the network build (0.9972) and 11,973 of
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
-  With the pipelined allocator the rate falls to 0.9903 at the network build and 0.9728 at the
-  small build, and ``top_uniform90_small`` to 0.7724. At full size the permutation rate is 0.9941. The small build loses the packets at its
-  ingress, whose credit loop one more cycle of buffer residency lengthens. The network build loses
-  a cycle whenever a queue committed in the cycle before showed the request stage only two entries.
+  With the pipelined allocator the rate falls to 0.9903 at the network build (0.9919 since the VL
+  choice keeps its turn state on the commits alone) and 0.9728 at the small build, and
+  ``top_uniform90_small`` to 0.7724. At full size the permutation rate is 0.9941. The small build
+  loses the packets at its ingress, whose credit loop one more cycle of buffer residency
+  lengthens. The network build loses a cycle whenever a queue committed in the cycle before showed
+  the request stage only two entries.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner, and its last run gave a worst setup slack of -8887.8 ps. That path
   ran from the current bank of the reconfiguration state, which one inverter in reconf drove into
