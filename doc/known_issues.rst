@@ -78,6 +78,14 @@ Failing tests
   run leaves a backlog behind the held reconfiguration of the test's first part, and at the start
   of the second the pipelined switch still held about twice as many packets as the one-stage one
   (1184 against 589 not yet delivered, in a copy of the test that ran 2800 cycles longer first).
+  The backlog grows because the pipelined allocator commits fewer packets while nearly every
+  output has a request waiting. In the 3000 cycles from cycle 20,000, when the held
+  reconfiguration has just ended, it committed 8,721 packets over the 16 outputs against 10,377
+  with the one-stage allocator (0.18 against 0.22 packet per output per cycle), in the same
+  traffic. Outputs were not left idle more often while a head was ready for them (5,674
+  output-cycles against 6,486 in cycles 23,000 to 26,000), but each commit kept its output held
+  for 4.15 output-cycles against 3.20, where the pipelined count includes the cycle in the pending
+  grant register. Which part of the pipeline adds that cycle under backlog was not separated.
 
 Missed targets
 --------------
