@@ -173,4 +173,11 @@ module gd_alloc_vlarb
   `GD_ASSERT(a_forced_vl, force_i |-> (choice == force_vl_i))
   `GD_ASSERT(a_vl_requested, (!force_i && req_i != '0) |-> req_i[choice[VL_IDX_W-1:0]])
 
+  // A commit leaves its VL holding its class's turn
+  vl_idx_t took_vl;
+  logic    took_high;
+  assign took_vl   = grant_vl_i[VL_IDX_W-1:0];
+  assign took_high = vl_high_i[took_vl];
+  `GD_ASSERT(a_commit_takes_turn, grant_i |=> (state_q.vl[$past(took_high)] == $past(took_vl)))
+
 endmodule
