@@ -262,6 +262,7 @@ module gd_ibuf_read
   end
 
   assign issue_o.valid = data_issue || term_issue;
+  assign issue_o.sop = issued_q == '0;
   assign issue_o.mask = mask_q;
   assign issue_o.bytes = (issued_next_q == flits_q) ? last_bytes_q : fbytes_t'(FLIT_BYTES);
   assign done_o = done;

@@ -330,6 +330,7 @@ package gd_pkg;
 
   typedef struct packed {
     logic    valid;
+    logic    sop;
     pmask_t  mask;
     fbytes_t bytes;
   } rd_issue_t;
@@ -344,6 +345,7 @@ package gd_pkg;
 
   typedef struct packed {
     logic    valid;
+    logic    sop;
     fbytes_t bytes;
   } xb_issue_t;
 

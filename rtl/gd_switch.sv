@@ -411,8 +411,8 @@ module gd_switch
       .cause_i        (cause)
   );
 
-  // tx tags each issued flit with the output VL of the last debit, which holds only while issues
-  // to an output come from the connection that holds it
+  // tx tags each issued flit with the output VL of its packet's debit, which holds only while
+  // issues to an output come from the packets that hold it
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
     `GD_ASSERT(a_issue_in_connection, xb_issue[p].valid |-> out_busy[p])
   end

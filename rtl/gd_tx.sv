@@ -58,6 +58,14 @@ module gd_tx
   // Packets granted to this output whose header has not arrived yet
   localparam int unsigned PKT_CNT_W = 5;
 
+  // Debited packets whose first flit has not been issued. An input holds an output with one
+  // pending grant and one packet in service, and it commits again only once the packet in service
+  // issues its last flit, so two is the most. A handover to another input waits for that last
+  // flit as well.
+  localparam int unsigned DEBIT_DEPTH = 2;
+  localparam int unsigned DEBIT_PTR_W = $clog2(DEBIT_DEPTH);
+  localparam int unsigned DEBIT_CNT_W = $clog2(DEBIT_DEPTH + 1);
+
   typedef logic [VL_CNT_W-1:0] vl_cnt_t;
 
   typedef struct packed {
@@ -83,7 +91,12 @@ module gd_tx
 
   // Issued flits by VL, registered at the input
   xb_issue_t issue_q;
-  vl_t issue_vl_q;
+  vl_t issue_vl;
+  vl_t packet_vl_q;
+  vl_t [DEBIT_DEPTH-1:0] debit_vl_q;
+  logic [DEBIT_PTR_W-1:0] debit_wr_q;
+  logic [DEBIT_PTR_W-1:0] debit_rd_q;
+  logic [DEBIT_CNT_W-1:0] debit_fill_q;
   transit_t [TRANSIT_DEPTH-1:0] transit_q;
   logic [TRANSIT_PTR_W-1:0] transit_wr_q;
   logic [TRANSIT_PTR_W-1:0] transit_rd_q;
@@ -191,18 +204,38 @@ module gd_tx
     end
   end
 
-  // Output VL of each issued flit. The allocator holds an output from its grant until the read
-  // engine issues the tail, and the debit follows the grant by one cycle, so the registered issue
-  // of a packet's first flit always finds its debit's VL here.
+  // Output VL of each issued flit. An input can commit its next packet to this output while the
+  // current one is still being issued, so the VLs of the debits queue here in grant order. The
+  // first flit of a packet takes the oldest, and its other flits keep it. A debit leads the first
+  // issue of its packet by a cycle at least, and the pop waits for the registered issue, so the
+  // queue needs no bypass. Debits queue while the link is down too, because the read engine
+  // still issues the packets granted before the link fell.
+  logic debit_push;
+  logic debit_pop;
+
+  assign debit_push = debit_i.valid;
+  assign debit_pop  = issue_q.valid & issue_q.sop;
+  assign issue_vl   = issue_q.sop ? debit_vl_q[debit_rd_q] : packet_vl_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q    <= '0;
-      issue_vl_q <= '0;
+      issue_q      <= '0;
+      packet_vl_q  <= '0;
+      debit_vl_q   <= '0;
+      debit_wr_q   <= '0;
+      debit_rd_q   <= '0;
+      debit_fill_q <= '0;
     end else begin
       issue_q <= issue_i;
-      if (debit_i.valid) begin
-        issue_vl_q <= debit_i.vl;
+      if (debit_push) begin
+        debit_vl_q[debit_wr_q] <= debit_i.vl;
+        debit_wr_q <= debit_wr_q + 1'b1;
       end
+      if (debit_pop) begin
+        packet_vl_q <= debit_vl_q[debit_rd_q];
+        debit_rd_q  <= debit_rd_q + 1'b1;
+      end
+      debit_fill_q <= debit_fill_q + DEBIT_CNT_W'(debit_push) - DEBIT_CNT_W'(debit_pop);
     end
   end
 
@@ -213,7 +246,7 @@ module gd_tx
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       transit_vl_d[v] = transit_vl_q[v];
-      if (issue_q.valid && 32'(issue_vl_q) == v) begin
+      if (issue_q.valid && 32'(issue_vl) == v) begin
         transit_vl_d[v] = transit_vl_d[v] + vl_cnt_t'(1);
       end
       if (arrive && 32'(arrive_entry.vl) == v) begin
@@ -259,7 +292,7 @@ module gd_tx
 
   always_ff @(posedge clk_i) begin
     if (issue_q.valid) begin
-      transit_q[transit_wr_q] <= '{bytes: issue_q.bytes, vl: issue_vl_q};
+      transit_q[transit_wr_q] <= '{bytes: issue_q.bytes, vl: issue_vl};
     end
   end
 
@@ -414,7 +447,7 @@ module gd_tx
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       tok_waiting[v] = tok_req_i[v] && !tok_served_q[v] && !vl_busy_q[v] &&
-          !(issue_q.valid && 32'(issue_vl_q) == v);
+          !(issue_q.valid && 32'(issue_vl) == v);
       tok_ready[v] = tok_waiting[v] && tok_credit[v] && !(wire_open_d && 32'(wire_vl_d) == v);
     end
     tok_pick  = tok_ready & (~tok_ready + vmask_t'(1'b1));
@@ -601,6 +634,8 @@ module gd_tx
   `GD_ASSERT(a_transit_no_overflow, issue |-> (32'(transit_count_q) < TRANSIT_DEPTH || arrive))
   `GD_ASSERT(a_arrival_was_issued, arrive |-> (transit_count_q != '0 && transit_fill_q != '0))
   `GD_ASSERT(a_arrival_vl, accept && flit_i.sop |-> (flit_hdr.vl == arrive_entry.vl))
+  `GD_ASSERT(a_debit_no_overflow, debit_push |-> (32'(debit_fill_q) < DEBIT_DEPTH || debit_pop))
+  `GD_ASSERT(a_issue_was_debited, debit_pop |-> (debit_fill_q != '0))
   `GD_ASSERT(a_header_was_granted, arrive_head |-> (granted_q != '0))
   `GD_ASSERT(a_granted_no_overflow, debit_i.valid |-> (granted_q != '1 || arrive_head))
   `GD_ASSERT(a_fifo_no_overflow, accept |-> (32'(fifo_count) < FIFO_DEPTH))

@@ -140,6 +140,7 @@ module gd_xbar
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (sel_issue[o][i]) begin
           issue_o[o].valid = 1'b1;
+          issue_o[o].sop   = issue_o[o].sop | issue_i[i].sop;
           issue_o[o].bytes = issue_o[o].bytes | issue_i[i].bytes;
         end
       end
