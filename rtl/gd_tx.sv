@@ -1,9 +1,10 @@
 // Output slice of one port. Crossbar flits get their header VL rewritten and queue in a small
 // FIFO in front of the link, and we count the backlog from the read engine's issue to the link so
-// that room_o keeps it under the configured caps. We also count, per output VL, the flits issued
-// to this port and not yet on the link. A token of VL v leaves from its own register at the next
-// flit boundary once no flit of v is counted, ahead of anything queued for other VLs and, if need
-// be, inside a packet of another VL. The downstream credit accounting sits in gd_tx_credit.
+// that room_o keeps it under the configured caps. We also count, per output VL, the packets
+// debited to this port and not yet issued and the flits issued and not yet on the link. A token of
+// VL v leaves from its own register at the next flit boundary once nothing of v is counted, ahead
+// of anything queued for other VLs and, if need be, inside a packet of another VL. The downstream
+// credit accounting sits in gd_tx_credit.
 
 `include "gd_assert.svh"
 
@@ -97,6 +98,7 @@ module gd_tx
   logic [DEBIT_PTR_W-1:0] debit_wr_q;
   logic [DEBIT_PTR_W-1:0] debit_rd_q;
   logic [DEBIT_CNT_W-1:0] debit_fill_q;
+  logic [NUM_VLS-1:0][DEBIT_CNT_W-1:0] debited_vl_q;
   transit_t [TRANSIT_DEPTH-1:0] transit_q;
   logic [TRANSIT_PTR_W-1:0] transit_wr_q;
   logic [TRANSIT_PTR_W-1:0] transit_rd_q;
@@ -239,12 +241,21 @@ module gd_tx
     end
   end
 
-  // Flits ahead of each VL's token
+  // Packets and flits ahead of each VL's token
+  logic [NUM_VLS-1:0][DEBIT_CNT_W-1:0] debited_vl_d;
   vl_cnt_t [NUM_VLS-1:0] transit_vl_d;
   vl_cnt_t [NUM_VLS-1:0] queued_vl_d;
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      debited_vl_d[v] = debited_vl_q[v];
+      if (debit_push && 32'(debit_i.vl) == v) begin
+        debited_vl_d[v] = debited_vl_d[v] + 1'b1;
+      end
+      if (debit_pop && 32'(issue_vl) == v) begin
+        debited_vl_d[v] = debited_vl_d[v] - 1'b1;
+      end
+
       transit_vl_d[v] = transit_vl_q[v];
       if (issue_q.valid && 32'(issue_vl) == v) begin
         transit_vl_d[v] = transit_vl_d[v] + vl_cnt_t'(1);
@@ -271,6 +282,7 @@ module gd_tx
       transit_wr_q   <= '0;
       transit_rd_q   <= '0;
       transit_fill_q <= '0;
+      debited_vl_q   <= '0;
       transit_vl_q   <= '0;
       queued_vl_q    <= '0;
       vl_busy_q      <= '0;
@@ -282,10 +294,12 @@ module gd_tx
         transit_rd_q <= transit_rd_q + 1'b1;
       end
       transit_fill_q <= transit_fill_q + TRANSIT_CNT_W'(issue_q.valid) - TRANSIT_CNT_W'(arrive);
+      debited_vl_q <= debited_vl_d;
       transit_vl_q <= transit_vl_d;
       queued_vl_q <= queued_vl_d;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        vl_busy_q[v] <= (transit_vl_d[v] != '0) || (queued_vl_d[v] != '0);
+        vl_busy_q[v] <= (debited_vl_d[v] != '0) || (transit_vl_d[v] != '0) ||
+            (queued_vl_d[v] != '0);
       end
     end
   end
@@ -611,6 +625,14 @@ module gd_tx
 
 `ifndef SYNTHESIS
   logic held;
+  int unsigned debited_sum;
+
+  always_comb begin
+    debited_sum = 0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      debited_sum += 32'(debited_vl_q[v]);
+    end
+  end
 
   assign held = out_valid && !link_take && link_up_i;
 
@@ -636,6 +658,7 @@ module gd_tx
   `GD_ASSERT(a_arrival_vl, accept && flit_i.sop |-> (flit_hdr.vl == arrive_entry.vl))
   `GD_ASSERT(a_debit_no_overflow, debit_push |-> (32'(debit_fill_q) < DEBIT_DEPTH || debit_pop))
   `GD_ASSERT(a_issue_was_debited, debit_pop |-> (debit_fill_q != '0))
+  `GD_ASSERT(a_debited_by_vl, debited_sum == 32'(debit_fill_q))
   `GD_ASSERT(a_header_was_granted, arrive_head |-> (granted_q != '0))
   `GD_ASSERT(a_granted_no_overflow, debit_i.valid |-> (granted_q != '1 || arrive_head))
   `GD_ASSERT(a_fifo_no_overflow, accept |-> (32'(fifo_count) < FIFO_DEPTH))
