@@ -59,10 +59,9 @@ module gd_tx
   // Packets granted to this output whose header has not arrived yet
   localparam int unsigned PKT_CNT_W = 5;
 
-  // Debited packets whose first flit has not been issued. An input holds an output with one
-  // pending grant and one packet in service, and it commits again only once the packet in service
-  // issues its last flit, so two is the most. A handover to another input waits for that last
-  // flit as well.
+  // Debited packets whose first flit has not been issued. The allocator hands an output on no
+  // earlier than the last flit of the packet in service, and one more packet at most waits for
+  // its first issue beside it, so two is the most.
   localparam int unsigned DEBIT_DEPTH = 2;
   localparam int unsigned DEBIT_PTR_W = $clog2(DEBIT_DEPTH);
   localparam int unsigned DEBIT_CNT_W = $clog2(DEBIT_DEPTH + 1);
@@ -206,8 +205,8 @@ module gd_tx
     end
   end
 
-  // Output VL of each issued flit. An input can commit its next packet to this output while the
-  // current one is still being issued, so the VLs of the debits queue here in grant order. The
+  // Output VL of each issued flit. The next packet to this output can be debited before the
+  // current one has issued its last flit, so the VLs of the debits queue here in grant order. The
   // first flit of a packet takes the oldest, and its other flits keep it. A debit leads the first
   // issue of its packet by a cycle at least, and the pop waits for the registered issue, so the
   // queue needs no bypass. Debits queue while the link is down too, because the read engine
