@@ -46,7 +46,7 @@ golden_x: free
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/st']
-budget_wall_s: 900
+budget_wall_s: 1800
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOJ

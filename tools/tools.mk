@@ -32,8 +32,9 @@ TIMING_SCRIPTS := tools/timing.tcl tools/common.tcl
 TIMING_CHECK = python3 tools/check_timing.py
 
 # Layout: the stock OpenROAD flow on the router, in folder $(1), from netlist $(2) of module $(3)
+PNR_CORES ?= 4
 PNR_RUN = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  GD_TOP=$(3) GD_NETLIST=$(2) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=4
+  GD_TOP=$(3) GD_NETLIST=$(2) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES)
 
 # Equivalence of a routed netlist: top, file list, netlist, synthesis stages, work folder
 EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
