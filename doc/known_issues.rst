@@ -79,16 +79,17 @@ Missed targets
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf, voq
   and the register file route clean, meet setup and hold at both corners and are proved equal to
-  their RTL. ibuf and the register file were laid out on the RTL of commit 5c8097d and the others
-  on that of commit 51dfbe9. Changes to rx, tx and reconf made after that commit have not been
-  laid out.
-* The equivalence proof of the register file's routed netlist took over 780 s of the 900 s that
-  ``make pnr`` allows it, on a machine loaded with other jobs. A slower run will end without an
-  answer and fail the target.
-* ibuf meets setup at the slow corner by 34.7 ps only (83.6 ps on the RTL of commit 51dfbe9). The
-  worst path runs port to port, from ``cnt_i`` through the room step of the newer packet to
-  ``room_o``. Of the 1,111 ps that the port delays leave it, its 31 cells take 1,045 ps and its
-  wires 31 ps, so placing the pins closer together would gain little.
+  their RTL. ibuf was laid out on the RTL of commit d95d23c, the register file on that of commit
+  5c8097d and the others on that of commit 51dfbe9. Changes to rx, tx and reconf made after that
+  commit have not been laid out.
+* The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
+  with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
+* ibuf's worst setup path at the slow corner now ends in its registered room and meets by
+  293.3 ps. It runs from ``cnt_i`` (which arrives 833 ps after the edge by the input budget)
+  through the room step of the newer packet into ``room_q``, in 42 cells (18 of them full adders)
+  that take 1,906 ps. The timing of ``make synth`` puts the same path 257 ps short, and the two
+  timings were not compared. Hold at the fast corner is met by 16.7 ps, into the write data of a
+  store macro.
 * The crossbar routes clean on a die of 440 um square with pins on M4 to M7 and meets setup and
   hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 65,291
   buffers, which raise its area by 14%, on the paths into its input registers (``in_data_q``). Its
