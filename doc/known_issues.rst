@@ -79,10 +79,10 @@ Missed targets
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf, voq
   and the register file route clean, meet setup and hold at both corners and are proved equal to
-  their RTL. ibuf, reconf and rx were laid out on the RTL of commit d95d23c, the register file on
-  that of commit 5c8097d and the others on that of commit 51dfbe9. Changes to tx made after that
-  commit have not been laid out. The 18 register copies of reconf's current bank
-  (``bank_q``) are still 18 flops in its routed netlist.
+  their RTL. ibuf, reconf, rx and tx were laid out on the RTL of commit d95d23c, the register file
+  on that of commit 5c8097d, and route, drop, voq and the crossbar on that of commit 51dfbe9. The
+  18 register copies of reconf's current bank (``bank_q``) are still 18 flops in its routed
+  netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
 * ibuf's worst setup path at the slow corner now ends in its registered room and meets by
