@@ -79,7 +79,7 @@ Missed targets
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf, voq
   and the register file route clean, meet setup and hold at both corners and are proved equal to
-  their RTL. ibuf, reconf, rx and tx were laid out on the RTL of commit d95d23c, the register file
+  their RTL. ibuf, reconf, rx and tx were laid out on the RTL of commit 14a6aef, the register file
   on that of commit 5c8097d, and route, drop, voq and the crossbar on that of commit 51dfbe9. The
   18 register copies of reconf's current bank (``bank_q``) are still 18 flops in its routed
   netlist.
