@@ -79,8 +79,10 @@ Missed targets
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf, voq
   and the register file route clean, meet setup and hold at both corners and are proved equal to
-  their RTL. ibuf, reconf, rx and tx were laid out on the RTL of commit 14a6aef, the register file
-  on that of commit 5c8097d, and route, drop, voq and the crossbar on that of commit 51dfbe9. The
+  their RTL. drop, ibuf, reconf, rx and tx were laid out on the RTL of commit 14a6aef, the register
+  file on that of commit 5c8097d, and route, voq and the crossbar on that of commit 51dfbe9. The
+  crossbar has changed since by one line (it passes the first-flit mark of the issue to tx), and
+  voq only by a lint waiver. The
   18 register copies of reconf's current bank (``bank_q``) are still 18 flops in its routed
   netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
