@@ -62,7 +62,8 @@ Missed targets
   arrival, and with the two netlists linked that path meets by 303.2 ps (see Open checks). The
   other units meet, with their worst slack given in the table below. The tx row was measured
   after the switch-wide run above, and so were the reconf and rx rows, for the build with the
-  bank copies and the registered room.
+  bank copies and the registered room. The tx row is of the build before its queue of debit VLs,
+  which has not been synthesized alone.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
