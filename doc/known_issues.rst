@@ -34,47 +34,39 @@ Missed targets
   12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
   window, so at least 2998 per port.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner, and its last run gave a worst setup slack of -8887.8 ps. That path
-  ran from the current bank of the reconfiguration state, which one inverter in reconf drove into
-  693 pins, into the multicast reservation of the allocator (``res_vl_q``). The inverter alone
-  took 4.6 ns. reconf now keeps 18 copies of the bank register, one for the route, voq and drop
-  of each input port and one each for alloc and csr. Its own netlist keeps every copy with its
-  own inverter, and the equivalence checker proves that netlist equal to the RTL. The copies swap in the same cycle, so no unit sees the swap at another time.
-  In the unit netlists of ``make synth`` the copy of each input port drives 43 pins (14 in drop,
-  4 in route and 25 in voq), and the copies of alloc and csr were not counted. ``make synth`` has
-  not been run on the switch since, so the switch-wide slack with the copies is not known. Nets
-  between units get their buffer trees only in layout, so the figure above overstates the miss.
-* With the 86 nets of more than 64 pins between units taken as ideal, the switch-wide worst slack
-  is -2694.3 ps. That path runs from the read engine's done (1.1 ns deep in ibuf, from the skid
-  count of its store) through the allocator, into the queue flops of voq (``next_q``). The
-  dequeue into voq and drop and the grant into the ibuf count array are one-cycle paths by
-  design, because a queue granted in every cycle needs its refill read in the cycle of the
-  dequeue. A register on the dequeue needs an allocator that judges the third entry of a queue
-  and steps past the grants of the two cycles before.
-* Unit by unit under ``make synth``, with the switch's port budgets on every port, only the allocator
-  misses, by 1931.4 ps from ``done_i`` and by 1564.1 ps between its own registers,
-  both into the cell count of a VL arbiter (``used_cell_q``), the second from the registered
-  dequeue of the reservation (``res_deq_q``), at 134,358 square micrometres. tx missed by 60.6 ps
-  from ``link_up_i`` into its output FIFO's count, and meets since ``link_up_i`` and ``tx_ready_i``
-  were taken off its long paths. ibuf misses by 257.0 ps from ``cnt_i`` into its registered room
-  (``room_q``), because the arriving packet is now taken off before that register. ``cnt_i`` comes
-  straight from a register of rx, so the input budget of 30% of the period overstates its
-  arrival, and with the two netlists linked that path meets by 303.2 ps (see Open checks). The
-  other units meet, with their worst slack given in the table below. The tx row was measured
-  after the switch-wide run above, and so were the reconf and rx rows, for the build with the
-  bank copies and the registered room. The tx row is of the build before its queue of debit VLs,
-  which has not been synthesized alone.
+  switch at the slow corner. Its worst setup slack is -2928.1 ps, and the same with the 79 nets
+  of more than 64 pins between units taken as ideal. That path runs from the skid count of an
+  input buffer's store (``skid_count_q``) through the read engine's done and the allocator into
+  the queue flops of voq (``next_q``). The dequeue into voq and drop and the grant into the ibuf
+  count array are one-cycle paths by design, because a queue granted in every cycle needs its
+  refill read in the cycle of the dequeue. A register on the dequeue needs an allocator that
+  judges the third entry of a queue and steps past the grants of the two cycles before.
+* The run before this one gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
+  state, which one inverter in reconf drove into 693 pins. reconf now keeps 18 copies of the bank
+  register, one for the route, voq and drop of each input port and one each for alloc and csr,
+  which swap in the same cycle. Its netlist keeps every copy with its own inverter and is proved
+  equal to the RTL, and in the unit netlists the copy of each input port drives 43 pins (14 in
+  drop, 4 in route and 25 in voq). The bank no longer appears among the failing paths.
+* Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
+  misses by 1845.3 ps from ``done_i`` into the cell count of a VL arbiter (``used_cell_q``), at
+  136,874 square micrometres. ibuf misses by 335.5 ps from ``cnt_i`` into its
+  registered room (``room_q``), because the arriving packet is taken off before that register.
+  ``cnt_i`` comes straight from a register of rx, so the input budget of 30% of the period
+  overstates its arrival, and with the two netlists linked that path met by 303.2 ps (see Open
+  checks). The other units meet, with the worst slack in the table below. The figures are of one
+  run with three threads per unit. Earlier runs with four threads, some of them on older RTL, gave
+  the allocator -1931.4 ps, ibuf -257.0 ps, and drop, voq and xbar 310.3, 472.1 and 667.9 ps.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
   ======  ===========  ==================================================
-  tx      194.2        ``debit_i`` to the credit counters
-  drop    310.3        ``rc_i`` to the backlog count
-  csr     329.5        registered counter events to the units-in counters
-  reconf  483.6        ``cfg_i`` to the stuck channel report of the watchdog
-  voq     472.1        ``rt_i`` to the write address of the link RAM
   rx      91.8         ``spare_i`` to the remaining flit count
-  xbar    667.9        ``issue_i`` to ``issue_o``
+  tx      116.9        ``debit_i`` to the credit counters
+  drop    213.4        ``rc_i`` to the backlog count
+  csr     329.5        registered counter events to the units-in counters
+  voq     369.2        ``rt_i`` to the queue flops (``next_q``)
+  reconf  483.6        ``cfg_i`` to the stuck channel report of the watchdog
+  xbar    684.8        ``issue_i`` to ``issue_o``
   route   791.2        ``tbl_i`` to the enable of a table RAM
   ======  ===========  ==================================================
 
