@@ -470,9 +470,10 @@ Measurement (``make test``)                    Result                       Targ
 
 With two rounds, before the reservation read registered inputs, ``gd_alloc`` missed by 1957.6 ps
 from ``done_i`` and by 1653.9 ps between its registers, both on paths through the rounds and the
-dequeue into the reservation state. The current RTL misses by 1931.4 ps from ``done_i`` and by
-1564.1 ps between its registers (``make synth``, gd_alloc alone, 134,358 square micrometres).
-Both paths now end in a turn register of the VL choice, the second starting at the registered
+dequeue into the reservation state. The current RTL missed by 1931.4 ps from ``done_i`` and by
+1564.1 ps between its registers (``make synth``, gd_alloc alone, 134,358 square micrometres), and
+by 1845.3 ps from ``done_i`` in a later run with three threads (136,874 square micrometres).
+Both paths end in a turn register of the VL choice, the second starting at the registered
 dequeue that the reservation reads. The figures under Timing below are otherwise of the one-round
 build.
 
