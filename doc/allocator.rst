@@ -863,10 +863,11 @@ one-stage RTL that it replaces.
 With two rounds, before the reservation read registered inputs, the one-stage ``gd_alloc`` missed by 1957.6 ps
 from ``done_i`` and by 1653.9 ps between its registers, both on paths through the rounds and the
 dequeue into the reservation state. The one-stage RTL, built alone with the unit target of
-``make synth`` (``build/synth/gd_alloc/netlist.v``), misses by 1931.4 ps from ``done_i`` and by
-1564.1 ps between registers, from the registered dequeue that the reservation reads. Both paths
-now end in a turn register of the VL choice rather than in the reservation state. The build has 134,358 square micrometres of cells. The
-figures under Timing below are otherwise of the one-round build.
+``make synth`` (``build/synth/gd_alloc/netlist.v``), missed by 1931.4 ps from ``done_i`` and by
+1564.1 ps between registers, from the registered dequeue that the reservation reads (134,358
+square micrometres), and by 1845.3 ps from ``done_i`` in a later run with three threads (136,874
+square micrometres). Both paths end in a turn register of the VL choice. The figures under Timing
+below are otherwise of the one-round build.
 
 Timing
 ------
