@@ -378,17 +378,55 @@ module gd_alloc
     end
   end
 
+  // One-flit flags of every request, beside the rounds like the descriptors
+  pmask_t [NUM_PORTS-1:0] uc_one_new;
+  pmask_t [NUM_PORTS-1:0] uc_one_old;
+  pmask_t                 mc_one_new;
+  pmask_t                 mc_one_old;
+  pmask_t                 commit_one;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        uc_one_new[i][o] = pkt_flits(uc_desc_new[i][o].length) == flits_t'(1);
+        uc_one_old[i][o] = pkt_flits(uc_desc2[i][o].length) == flits_t'(1);
+      end
+      mc_one_new[i] = pkt_flits(mc_desc1[i].length) == flits_t'(1);
+      mc_one_old[i] = pkt_flits(mc_desc2[i].length) == flits_t'(1);
+    end
+  end
+
+  // A discard holds no output, so it counts as one flit here
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      logic uc_one;
+      uc_one = 1'b0;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        uc_one |= commit[i].mask[o] && (from_old[i] ? uc_one_old[i][o] : uc_one_new[i][o]);
+      end
+      case (commit[i].kind)
+        ACC_DISC: commit_one[i] = 1'b1;
+        ACC_MC:   commit_one[i] = from_old[i] ? mc_one_old[i] : mc_one_new[i];
+        ACC_UC:   commit_one[i] = uc_one;
+        ACC_NONE: commit_one[i] = 1'b0;
+        default:  commit_one[i] = 1'b0;
+      endcase
+    end
+  end
+
   gd_alloc_hold u_hold (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .commit_i   (commit_grant),
-      .want_i     (want),
-      .done_i     (done_i),
-      .grant_o    (grant_o),
-      .in_offer_o (in_offer),
-      .out_offer_o(out_offer),
-      .in_late_o  (in_late),
-      .busy_o     (busy_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .commit_i    (commit_grant),
+      .commit_one_i(commit_one),
+      .want_i      (want),
+      .done_i      (done_i),
+      .room_i      (room_i),
+      .grant_o     (grant_o),
+      .in_offer_o  (in_offer),
+      .out_offer_o (out_offer),
+      .in_late_o   (in_late),
+      .busy_o      (busy_o)
   );
 
   // Dequeue, debit and the commit history that the next stages read

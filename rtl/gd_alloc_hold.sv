@@ -12,8 +12,10 @@ module gd_alloc_hold
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  grant_t [NUM_PORTS-1:0] commit_i,
+    input  pmask_t                 commit_one_i,
     input  pmask_t [NUM_PORTS-1:0] want_i,
     input  logic   [NUM_PORTS-1:0] done_i,
+    input  pmask_t                 room_i,
     output grant_t [NUM_PORTS-1:0] grant_o,
     output pmask_t                 in_offer_o,
     output pmask_t [NUM_PORTS-1:0] out_offer_o,
@@ -29,6 +31,8 @@ module gd_alloc_hold
   pmask_t [NUM_PORTS-1:0] serv_mask_d;
   flits_t [NUM_PORTS-1:0] left_q;
   flits_t [NUM_PORTS-1:0] left_d;
+  pmask_t                 pend_one_q;
+  pmask_t                 pend_one_d;
   pmask_t                 refused_q;
   pmask_t                 refused_d;
 
@@ -37,12 +41,14 @@ module gd_alloc_hold
   pmask_t                 near_end;
   pmask_t                 out_free;
   pmask_t                 serv_end;
+  pmask_t                 stalled;
 
   // Pending grant and packet in service
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     assign take[i] = pend_q[i].valid && (!busy_q[i] || done_i[i]) && !wait_out[i];
     assign serv_end[i] = busy_q[i] && (left_q[i] == '0);
     assign near_end[i] = busy_q[i] && (left_q[i] <= flits_t'(1));
+    assign stalled[i] = (serv_mask_q[i] & ~room_i) != '0;
 
     always_comb begin
       grant_o[i] = pend_q[i];
@@ -53,7 +59,8 @@ module gd_alloc_hold
       pend_d[i] = pend_q[i];
       busy_d[i] = busy_q[i];
       serv_mask_d[i] = serv_mask_q[i];
-      left_d[i] = (left_q[i] != '0) ? left_q[i] - flits_t'(1) : '0;
+      pend_one_d[i] = pend_one_q[i];
+      left_d[i] = (left_q[i] != '0 && !stalled[i]) ? left_q[i] - flits_t'(1) : left_q[i];
       if (done_i[i]) begin
         busy_d[i] = 1'b0;
         serv_mask_d[i] = '0;
@@ -66,11 +73,15 @@ module gd_alloc_hold
       end
       if (commit_i[i].valid) begin
         pend_d[i] = commit_i[i];
+        pend_one_d[i] = commit_one_i[i];
       end
     end
 
-    // An input is offered when a commit cannot find its pending slot taken for good
-    assign in_offer_o[i] = !pend_q[i].valid || !busy_q[i] || serv_end[i];
+    // An input is offered only when a commit now can be taken in the next cycle, as its packet in
+    // service ends then, or the pending grant taken now is a single flit. A commit made earlier
+    // would hold its outputs idle while this input's own packet drains.
+    assign in_offer_o[i] = pend_q[i].valid ? ((!busy_q[i] || serv_end[i]) && pend_one_q[i]) :
+        (!busy_q[i] || near_end[i]);
     assign in_late_o[i]  = pend_q[i].valid && !take[i];
   end
 
@@ -140,9 +151,11 @@ module gd_alloc_hold
       busy_q <= '0;
       serv_mask_q <= '0;
       left_q <= '0;
+      pend_one_q <= '0;
       refused_q <= '0;
     end else begin
       pend_q <= pend_d;
+      pend_one_q <= pend_one_d;
       busy_q <= busy_d;
       serv_mask_q <= serv_mask_d;
       left_q <= left_d;
