@@ -82,7 +82,7 @@ module gd_alloc_hold
     // would hold its outputs idle while this input's own packet drains.
     assign in_offer_o[i] = pend_q[i].valid ? ((!busy_q[i] || serv_end[i]) && pend_one_q[i]) :
         (!busy_q[i] || near_end[i]);
-    assign in_late_o[i]  = pend_q[i].valid && !take[i];
+    assign in_late_o[i] = pend_q[i].valid && !take[i];
   end
 
   // Output holders
