@@ -686,11 +686,33 @@ The RTL differs from the description in these points:
   offer. With one-cell packets the input then goes a cycle without a grant at each such handover,
   which is the kind of idle cycle that the early offer removes.
 * ``serv_end`` is decoded from a flit count register and the in-service flag, not kept as a flag
-  of its own. It still decides whether an input is offered.
+  of its own. The count steps only in cycles in which every output of the packet has room
+  (``room_i``), because the read engine issues a flit only then. It still steps when the read
+  engine waits for its bank or for a cell not yet written, and the take on ``done_i`` and the
+  first late check cover those slips as before.
+* An input is offered only when a commit made now can be taken in the next cycle. With its
+  pending slot empty, that is when its packet in service has at most one flit left (``near_end``)
+  or it has none. With a grant pending, the grant must be taken in this cycle and be a single
+  flit (or a discard). The one-flit flag of the pending grant is a register written beside it,
+  and the flags of the requests are formed from their descriptors beside the rounds, so the offer
+  still reads registers only.
 * ``refused_q`` is set only by a request on the output's chosen VL (or a multicast), so that an
   input whose VL does not have its turn does not take the output from the holder.
 * A data commit is killed when drop marks its queue's live head in that cycle, also when the commit
   is for the entry behind a head that leaves in that cycle.
+
+The last two points came from a count of where the output cycles go under the backlog that the
+held reconfiguration of ``top_watchdog_full`` leaves, taken with a probe bound to ``gd_alloc_hold``
+(outside the repository) on the RTL before them, seed 1, cycles 20,000 to 23,000. Of the 48,000
+output-cycles, 29,065 had a packet in service, 8,349 were free, 4,707 held a pending grant that
+was taken in that cycle, and 5,879 held a pending grant that waited. In 5,222 of those the grant
+waited for its own input's packet in service to end. Commits made while the input's packet had
+two or more flits left by the count waited 2.35 cycles on average to be taken, and commits made
+with none left by the count 1.93 cycles, against 0.97 for commits on an idle input. The probe did
+not separate, among the latter, the packets held by tx backpressure from the commits made beside a
+multi-flit grant taken in the same cycle. So the extra held cycle per commit is mostly an output held idle by a
+grant committed ahead of its own input's packet, as the input offer and the cycle count allowed.
+The same count on the RTL with both points has not been taken yet.
 
 The allocator unit test follows the new timing: it pops its queue model on ``deq_o``, charges
 the credit model from the same cycle, expects the grant in order once the read engine model is

@@ -85,7 +85,12 @@ Failing tests
   traffic. Outputs were not left idle more often while a head was ready for them (5,674
   output-cycles against 6,486 in cycles 23,000 to 26,000), but each commit kept its output held
   for 4.15 output-cycles against 3.20, where the pipelined count includes the cycle in the pending
-  grant register. Which part of the pipeline adds that cycle under backlog was not separated.
+  grant register. A probe bound to the hold state on that RTL (seed 1, cycles 20,000 to 23,000)
+  found 5,879 of 48,000 output-cycles held by a pending grant that waited, 5,222 of them for the
+  grant's own input to end its packet in service. An input was offered whenever its pending slot
+  was empty, and its flit count ran on cycles rather than on the flits that tx had room for. Both
+  rules were changed (see the allocator design, Current RTL). Whether ``top_watchdog_full`` passes
+  with the change has not been measured yet, because the run had not finished.
 
 Missed targets
 --------------
