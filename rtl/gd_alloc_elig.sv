@@ -36,17 +36,62 @@ module gd_alloc_elig
     output logic         [  NUM_Q-1:0] wait_o
 );
 
-  typedef vl_t [1:0][NUM_SLS-1:0] map_t;
   typedef logic [NUM_Q-1:0] qmask_t;
 
-  map_t   [NUM_PORTS-1:0] map;
-  qmask_t                 popped;
+  // Every charge is whole cells, so credit is compared in cells. A head takes at most
+  // 2^FLITS_W - 1 cells and a head with its next entry twice that, so credit past those figures
+  // is folded into one flag ahead of the lookups, which keeps them narrow.
+  localparam int unsigned CELL_SHIFT = $clog2(CELL_UNITS);
+  localparam int unsigned CELLS_W = SEEN_W - CELL_SHIFT;
+  localparam int unsigned PAIR_FLITS_W = FLITS_W + 1;
+  localparam int unsigned HEAD_W = (CELLS_W > FLITS_W) ? FLITS_W : CELLS_W;
+  localparam int unsigned PAIR_W = (CELLS_W > PAIR_FLITS_W) ? PAIR_FLITS_W : CELLS_W;
+  localparam int unsigned ENTRIES = 2 * NUM_SLS;
 
-  // SL-to-VL map sliced per output, so that each lookup sees only its own 32 entries
+  if ((1 << CELL_SHIFT) != CELL_UNITS) begin : g_cell_units
+    $error("gd_alloc_elig compares in cells, CELL_UNITS must be a power of two");
+  end
+
+  typedef logic [CELLS_W-1:0] cells_t;
+  typedef logic [PAIR_FLITS_W-1:0] pair_flits_t;
+  typedef logic [ENTRIES-1:0] entry_sel_t;
+
+  // What a lookup by bank and SL returns
+  typedef struct packed {
+    logic              open;
+    vl_t               outvl;
+    logic              big;
+    logic [HEAD_W-1:0] cells;
+  } head_look_t;
+
+  typedef struct packed {
+    logic              open;
+    vl_t               outvl;
+    logic              big;
+    logic [PAIR_W-1:0] cells;
+  } pair_look_t;
+
+  head_look_t [NUM_PORTS-1:0][ENTRIES-1:0] head_table;
+  pair_look_t [NUM_PORTS-1:0][ENTRIES-1:0] pair_table;
+  qmask_t                                  popped;
+
+  // Tables per output, entry {bank, SL}
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      map[o][0] = sl2vl_i[0][o];
-      map[o][1] = sl2vl_i[1][o];
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned s = 0; s < NUM_SLS; s++) begin
+          cells_t cells;
+          cells = cells_t'(sl_credit_i[o][b][s] >> CELL_SHIFT);
+          head_table[o][b*NUM_SLS+s].open = sl_open_i[o][b][s];
+          head_table[o][b*NUM_SLS+s].outvl = sl2vl_i[b][o][s];
+          head_table[o][b*NUM_SLS+s].big = (cells >> HEAD_W) != '0;
+          head_table[o][b*NUM_SLS+s].cells = cells[HEAD_W-1:0];
+          pair_table[o][b*NUM_SLS+s].open = sl_open_i[o][b][s];
+          pair_table[o][b*NUM_SLS+s].outvl = sl2vl_i[b][o][s];
+          pair_table[o][b*NUM_SLS+s].big = (cells >> PAIR_W) != '0;
+          pair_table[o][b*NUM_SLS+s].cells = cells[PAIR_W-1:0];
+        end
+      end
     end
   end
 
@@ -56,16 +101,47 @@ module gd_alloc_elig
     popped[deq_i.q] = deq_i.valid;
   end
 
-  // The credit and gate come already selected by the entry's bank and SL
-  function automatic uc_eval_t judge(units_t ahead, len_t length, logic valid, logic open,
-                                     vl_t outvl, seen_t credit);
+  // Lookups are AND-OR over a decoded entry, so that each descriptor bit drives only the decoder
+  function automatic entry_sel_t entry_select(logic bank, sl_t sl);
+    return entry_sel_t'(1) << {bank, sl};
+  endfunction
+
+  function automatic head_look_t head_lookup(head_look_t [ENTRIES-1:0] table_in,
+                                             entry_sel_t select);
+    head_look_t result;
+    result = '0;
+    for (int unsigned k = 0; k < ENTRIES; k++) begin
+      if (select[k]) result |= table_in[k];
+    end
+    return result;
+  endfunction
+
+  function automatic pair_look_t pair_lookup(pair_look_t [ENTRIES-1:0] table_in,
+                                             entry_sel_t select);
+    pair_look_t result;
+    result = '0;
+    for (int unsigned k = 0; k < ENTRIES; k++) begin
+      if (select[k]) result |= table_in[k];
+    end
+    return result;
+  endfunction
+
+  // Head alone, or the next entry behind the head's charge
+  function automatic uc_eval_t judge_head(flits_t flits, logic valid, head_look_t look);
     uc_eval_t result;
-    units_t   charge;
-    charge = ahead + pkt_units(length);
-    result.outvl = outvl;
-    result.ready = valid && open;
-    result.fit = charge <= units_t'(credit);
-    result.fit_after = charge + units_t'(CELL_UNITS) <= units_t'(credit);
+    result.outvl = look.outvl;
+    result.ready = valid && look.open;
+    result.fit = look.big || (flits <= flits_t'(look.cells));
+    result.fit_after = look.big || (flits < flits_t'(look.cells));
+    return result;
+  endfunction
+
+  function automatic uc_eval_t judge_pair(pair_flits_t flits, logic valid, pair_look_t look);
+    uc_eval_t result;
+    result.outvl = look.outvl;
+    result.ready = valid && look.open;
+    result.fit = look.big || (flits <= pair_flits_t'(look.cells));
+    result.fit_after = look.big || (flits < pair_flits_t'(look.cells));
     return result;
   endfunction
 
@@ -75,33 +151,32 @@ module gd_alloc_elig
       localparam int unsigned Q = o * NUM_VLS + v;
       // Cell, input VL and mask follow from the queue itself
       /* verilator lint_off UNUSEDSIGNAL */
-      qhead_t head;
-      qhead_t next;
-      logic   marked;
+      qhead_t      head;
+      qhead_t      next;
+      logic        marked;
       /* verilator lint_on UNUSEDSIGNAL */
+      flits_t      head_flits;
+      pair_flits_t pair_flits;
 
       // A mark belongs to the live head, which leaves when the queue was committed
       assign head = popped[Q] ? next_i[Q] : head_i[Q];
       assign next = popped[Q] ? third_i[Q] : next_i[Q];
       assign marked = !popped[Q] && hoq_discard_i[Q];
 
-      assign uc_head_o[Q] = judge(
-          '0,
-          head.desc.length,
+      assign head_flits = pkt_flits(head.desc.length);
+      assign pair_flits = pair_flits_t'(head_flits) + pair_flits_t'(pkt_flits(next.desc.length));
+
+      assign uc_head_o[Q] = judge_head(
+          head_flits,
           head.valid && !marked && !head.desc.discard,
-          sl_open_i[o][head.desc.bank][head.desc.sl],
-          map[o][head.desc.bank][head.desc.sl],
-          sl_credit_i[o][head.desc.bank][head.desc.sl]
+          head_lookup(
+              head_table[o], entry_select(head.desc.bank, head.desc.sl))
       );
-      assign uc_next_o[Q] = judge(
-          pkt_units(
-              head.desc.length
-          ),
-          next.desc.length,
+      assign uc_next_o[Q] = judge_pair(
+          pair_flits,
           next.valid && !next.desc.discard,
-          sl_open_i[o][next.desc.bank][next.desc.sl],
-          map[o][next.desc.bank][next.desc.sl],
-          sl_credit_i[o][next.desc.bank][next.desc.sl]
+          pair_lookup(
+              pair_table[o], entry_select(next.desc.bank, next.desc.sl))
       );
       assign wait_o[Q] = uc_head_o[Q].ready;
 
@@ -116,28 +191,26 @@ module gd_alloc_elig
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_mc
     localparam int unsigned Q = MCQ_BASE + v;
     /* verilator lint_off UNUSEDSIGNAL */
-    desc_t                    desc;
+    desc_t                      desc;
     /* verilator lint_on UNUSEDSIGNAL */
-    uc_eval_t [NUM_PORTS-1:0] per_out;
-    pmask_t                   ready_out;
-    pmask_t                   fit_out;
-    pmask_t                   gated_out;
-    pmask_t                   copies;
-    logic                     live;
+    uc_eval_t   [NUM_PORTS-1:0] per_out;
+    pmask_t                     ready_out;
+    pmask_t                     fit_out;
+    pmask_t                     gated_out;
+    pmask_t                     copies;
+    logic                       live;
+    entry_sel_t                 select;
+    flits_t                     flits;
 
     assign desc   = head_i[Q].desc;
     assign copies = desc.mask & out_up_i & ((desc.bank == cur_bank_i) ? ~faulty_i : '1);
     assign live   = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard && (copies != '0);
 
+    assign select = entry_select(desc.bank, desc.sl);
+    assign flits  = pkt_flits(desc.length);
+
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-      assign per_out[o] = judge(
-          '0,
-          desc.length,
-          1'b1,
-          sl_open_i[o][desc.bank][desc.sl],
-          map[o][desc.bank][desc.sl],
-          sl_credit_i[o][desc.bank][desc.sl]
-      );
+      assign per_out[o] = judge_head(flits, 1'b1, head_lookup(head_table[o], select));
       assign ready_out[o] = per_out[o].ready;
       assign fit_out[o] = per_out[o].fit;
       assign gated_out[o] = per_out[o].ready;
@@ -158,8 +231,15 @@ module gd_alloc_elig
   // in the cycle before
   assign wait_o[DISCQ] = 1'b0;
 
-  qmask_t flagged;
-  qmask_t lowest;
+  // The lowest marked queue is found by a tree of pairwise picks (node n over 2n and 2n+1, the
+  // queues as leaves) rather than by a carry chain over every queue, because the marks arrive
+  // late from drop. A side with no mark never wins, so no mark at all gives queue 0.
+  localparam int unsigned SPAN = 1 << Q_W;
+
+  qmask_t              flagged;
+  logic   [  SPAN-1:0] leaves;
+  logic   [2*SPAN-1:1] found;
+  qidx_t  [2*SPAN-1:1] lowest;
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_Q; q++) begin
@@ -167,16 +247,20 @@ module gd_alloc_elig
     end
     flagged[DISCQ] = head_i[DISCQ].valid;
     flagged = flagged & ~popped;
-    lowest = flagged & (~flagged + qmask_t'(1'b1));
-    disc_o = '0;
-    disc_o.valid = flagged != '0;
-    if (flagged[DISCQ]) begin
-      disc_o.q = qidx_t'(DISCQ);
-    end else begin
-      for (int unsigned q = 0; q < NUM_Q; q++) begin
-        disc_o.q |= lowest[q] ? qidx_t'(q) : '0;
-      end
+    leaves = SPAN'(flagged);
+
+    for (int unsigned q = 0; q < SPAN; q++) begin
+      found[SPAN+q]  = leaves[q];
+      lowest[SPAN+q] = qidx_t'(q);
     end
+    for (int unsigned n = SPAN - 1; n >= 1; n--) begin
+      found[n]  = found[2*n] || found[2*n+1];
+      lowest[n] = (found[2*n] || !found[2*n+1]) ? lowest[2*n] : lowest[2*n+1];
+    end
+
+    disc_o = '0;
+    disc_o.valid = found[1];
+    disc_o.q = flagged[DISCQ] ? qidx_t'(DISCQ) : lowest[1];
   end
 
   `GD_ASSERT(a_discard_pick_valid, disc_o.valid |-> head_i[disc_o.q].valid)
