@@ -908,6 +908,15 @@ increment and a compare on its path, which has not been synthesized since. The o
 report's 200 worst endpoints, so they are better than -190.5 ps. Paths from ``done_i`` were not
 separated from the worst path into each register.
 
+Since that build, E compares credit in cells, because every charge is whole cells. Credit
+beyond what the largest head could need (64 cells at full size) is folded into one flag per
+output, bank and SL ahead of the lookups, so a head's lookup reads 11 bits instead of 13 and a
+next entry's 12. Each lookup decodes the bank and SL once and reads its entry as an AND-OR, so
+that a descriptor bit of ``head_i`` drives only the decoder and not every lookup bit. The discard
+slot takes the lowest marked queue from a tree of pairwise picks instead of a carry chain over all
+137 queues. The outputs of E are unchanged (the old and new eligibility logic were proved equal at
+the small build), and none of this has been synthesized yet.
+
 The last 0.9 ns of the worst path lie behind the commit select, mostly in the charge add. The RTL
 now works out the charges beside the rounds (Current RTL), which takes that add off the path, but
 it has not been synthesized since. The figures below are of the one-stage RTL.
