@@ -187,6 +187,12 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
+* ``make elab`` passes but warns (SV-276) that the unicast descriptor select of ``gd_alloc``
+  reads ``head_i`` and ``next_i`` with a queue index that can pass the end of their ``NUM_Q``
+  entries. The index comes from ``uc_queue`` and is always below ``NUM_UCQ``, so no real read
+  passes the end, but synthesis is free to give any value there and a proof against another
+  synthesis of the allocator may fail on it. A select over the unicast queues alone would remove
+  the warning.
 * The credit check at the first flit of a data packet has not been timed across the whole switch
   since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
   registers, with every packet up to the one on ``cnt_i`` taken off, and rx takes off the packet

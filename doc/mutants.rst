@@ -47,6 +47,11 @@ pipelined allocator replaced the one-stage one, the text of m18 had moved from l
 of ``gd_alloc_elig.sv`` and the row was given its new line, and m29 left because its line in
 ``gd_alloc_match.sv`` was gone. m33 (reconf, a watchdog limit compare inverted) was drawn as a
 data row in its place with the seed ``gaida-sw mutants draw 3``.
+When the token gate table moved from ``gd_alloc_elig.sv`` into ``gd_alloc.sv``, under the
+name ``tok_gate_wide``, the text of m18 was gone, so m18 left the table and m34 (tx, a debit VL
+count decremented instead of incremented) was drawn as a data row with the seed
+``gaida-sw mutants draw 4``. The 19 rows whose text had moved were given the line where it now
+stands, the nearest one where the text occurs twice.
 
 Running
 -------
