@@ -388,3 +388,19 @@ m05     alloc_small               survived at b313601, because no case needed th
 ======  ========================  ======================================================
 
 The other rows were not run again.
+
+At commit e0367f6, with the rows on their new lines, the rows of the allocator and voq and the new
+m34 were run with ``dv/mutants/run.sh`` on a table of those rows alone, two at a time. The unchanged
+tree passed ``alloc_small``, ``voq_small`` and ``top_uc_random_small`` first.
+
+======  ========================  ======================================================
+Row     Test                      Result
+======  ========================  ======================================================
+m05     alloc_small               killed, the multicast among four streams is granted
+                                  after 400 cycles
+m06     voq_small                 killed by ``a_we_known`` of the descriptor array
+m30     top_uc_random_small       killed by ``a_waddr_in_range`` of the link array
+m34     top_uc_random_small       killed by ``a_debited_by_vl`` in tx
+======  ========================  ======================================================
+
+The whole table was not run at this commit.
