@@ -47,6 +47,11 @@ pipelined allocator replaced the one-stage one, the text of m18 had moved from l
 of ``gd_alloc_elig.sv`` and the row was given its new line, and m29 left because its line in
 ``gd_alloc_match.sv`` was gone. m33 (reconf, a watchdog limit compare inverted) was drawn as a
 data row in its place with the seed ``gaida-sw mutants draw 3``.
+When the token gate table moved from ``gd_alloc_elig.sv`` into ``gd_alloc.sv``, under the
+name ``tok_gate_wide``, the text of m18 was gone, so m18 left the table and m34 (tx, a debit VL
+count decremented instead of incremented) was drawn as a data row with the seed
+``gaida-sw mutants draw 4``. The 19 rows whose text had moved were given the line where it now
+stands, the nearest one where the text occurs twice.
 
 Running
 -------
@@ -383,3 +388,19 @@ m05     alloc_small               survived at b313601, because no case needed th
 ======  ========================  ======================================================
 
 The other rows were not run again.
+
+At commit e0367f6, with the rows on their new lines, the rows of the allocator and voq and the new
+m34 were run with ``dv/mutants/run.sh`` on a table of those rows alone, two at a time. The unchanged
+tree passed ``alloc_small``, ``voq_small`` and ``top_uc_random_small`` first.
+
+======  ========================  ======================================================
+Row     Test                      Result
+======  ========================  ======================================================
+m05     alloc_small               killed, the multicast among four streams is granted
+                                  after 400 cycles
+m06     voq_small                 killed by ``a_we_known`` of the descriptor array
+m30     top_uc_random_small       killed by ``a_waddr_in_range`` of the link array
+m34     top_uc_random_small       killed by ``a_debited_by_vl`` in tx
+======  ========================  ======================================================
+
+The whole table was not run at this commit.
