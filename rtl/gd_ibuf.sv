@@ -50,6 +50,8 @@ module gd_ibuf
   cell_t                    wr_hcell;
   flits_t                   wr_count;
   cell_t                    wr_last;
+  logic                     wr_open_next;
+  flits_t                   wr_count_next;
   logic                     commit;
   vl_t                      commit_vl;
   logic                     overrun;
@@ -87,6 +89,8 @@ module gd_ibuf
       .wr_hcell_o      (wr_hcell),
       .wr_count_o      (wr_count),
       .wr_last_o       (wr_last),
+      .wr_open_next_o  (wr_open_next),
+      .wr_count_next_o (wr_count_next),
       .hcell_o         (hcell_o),
       .commit_o        (commit),
       .commit_vl_o     (commit_vl),
@@ -120,6 +124,8 @@ module gd_ibuf
       .wr_hcell_i      (wr_hcell),
       .wr_count_i      (wr_count),
       .wr_last_i       (wr_last),
+      .wr_open_next_i  (wr_open_next),
+      .wr_count_next_i (wr_count_next),
       .rd_o            (rd_o),
       .issue_o         (issue_o),
       .done_o          (done_o),

@@ -32,6 +32,8 @@ module gd_ibuf_read
     input  cell_t            wr_hcell_i,
     input  flits_t           wr_count_i,
     input  cell_t            wr_last_i,
+    input  logic             wr_open_next_i,
+    input  flits_t           wr_count_next_i,
     // outputs
     output rd_flit_t         rd_o,
     output rd_issue_t        issue_o,
@@ -72,6 +74,22 @@ module gd_ibuf_read
   fbytes_t    last_bytes_q;
   units_t     units_q;
 
+  // Look-ahead of the next cycle
+  logic       active_d;
+  logic       following_d;
+  logic       count_pend_d;
+  flits_t     issued_d;
+  flits_t     issued_next_d;
+  flits_t     written_hold_d;
+  flits_t     flits_d;
+  flits_t     written_next;
+  logic       closed_next;
+  logic       has_cell_q;
+  logic       last_cell_q;
+  logic       ended_q;
+  logic       first_q;
+  logic       final_flit_q;
+
   // Output pipeline
   logic       stage_valid_q;
   stage_t     stage_q;
@@ -95,8 +113,9 @@ module gd_ibuf_read
   logic       term_issue;
   logic       walk;
   logic       step;
-  logic       last_step;
-  logic       walk_end;
+  logic       has_cell;
+  logic       last_cell;
+  logic       ended;
   logic       done;
   logic       link_ahead;
   logic       follow_at_grant;
@@ -122,9 +141,22 @@ module gd_ibuf_read
     endcase
   end
 
-  // Issued never passes written, so equality compares are enough here, which keeps done_o
-  // shallow for the allocator
-  assign cell_ok = active_q && (issued_q != written);
+  // The flags that decide done are set a cycle ahead, so done is a few gates after registers and
+  // the output room. Only in the cycle after a grant that does not follow the writer do they come
+  // from the flit count just read, which is itself a register.
+  always_comb begin
+    if (count_pend_q) begin
+      has_cell  = count_rdata_i != '0;
+      last_cell = count_rdata_i == flits_t'(1);
+      ended     = count_rdata_i == '0;
+    end else begin
+      has_cell  = has_cell_q;
+      last_cell = last_cell_q;
+      ended     = ended_q;
+    end
+  end
+
+  assign cell_ok = has_cell;
   assign room_ok = &(room_i | ~mask_q);
   assign reading = active_q && !discard_q;
 
@@ -133,18 +165,42 @@ module gd_ibuf_read
   assign intent = reading && cell_ok && room_ok;
   assign blocked = rd_block_i[cur[CELL_W-1]];
   assign data_issue = intent && !blocked;
-  assign term_issue = reading && closed && !cell_ok && room_ok;
+  assign term_issue = reading && ended && room_ok;
   assign walk = cell_ok && discard_q;
-  assign walk_end = active_q && discard_q && closed && !cell_ok;
   assign step = data_issue || walk;
-  assign last_step = closed && (issued_next_q == written);
-  assign done = (step && last_step) || term_issue || walk_end;
+  assign done = discard_q ? (last_cell || ended) : room_ok && ((last_cell && !blocked) || ended);
 
   // The link of the current cell is valid once the next flit has been written
   assign link_ahead = issued_q + flits_t'(2) <= written;
 
   assign grant_flits = pkt_flits(grant_i.length);
   assign follow_at_grant = wr_open_i && (wr_hcell_i == grant_i.hcell);
+
+  // State of the next cycle, as the registers below take it
+  always_comb begin
+    active_d       = active_q && !done;
+    following_d    = following_q && wr_open_i;
+    count_pend_d   = 1'b0;
+    issued_d       = step ? issued_next_q : issued_q;
+    flits_d        = flits_q;
+    written_hold_d = written_q;
+    if (count_pend_q) begin
+      written_hold_d = count_rdata_i;
+    end
+    if (following_q && !wr_open_i) begin
+      written_hold_d = wr_count_i;
+    end
+    if (grant_i.valid) begin
+      active_d     = 1'b1;
+      following_d  = follow_at_grant;
+      count_pend_d = !follow_at_grant;
+      issued_d     = '0;
+      flits_d      = grant_flits;
+    end
+    issued_next_d = issued_d + flits_t'(1);
+    written_next  = following_d ? wr_count_next_i : written_hold_d;
+    closed_next   = !following_d || !wr_open_next_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,19 +219,28 @@ module gd_ibuf_read
       flits_q       <= '0;
       last_bytes_q  <= '0;
       units_q       <= '0;
+      has_cell_q    <= 1'b0;
+      last_cell_q   <= 1'b0;
+      ended_q       <= 1'b0;
+      first_q       <= 1'b1;
+      final_flit_q  <= 1'b0;
     end else begin
+      // look-ahead flags, unused while the flit count is pending
+      has_cell_q    <= active_d && (written_next != issued_d);
+      last_cell_q   <= active_d && closed_next && (written_next == issued_next_d);
+      ended_q       <= active_d && closed_next && (written_next == issued_d);
+      first_q       <= issued_d == '0;
+      final_flit_q  <= issued_next_d == flits_d;
+
       // packet in service
-      if (count_pend_q) begin
-        written_q    <= count_rdata_i;
-        count_pend_q <= 1'b0;
-      end
-      if (following_q && !wr_open_i) begin
-        written_q   <= wr_count_i;
-        following_q <= 1'b0;
-      end
+      active_q      <= active_d;
+      following_q   <= following_d;
+      count_pend_q  <= count_pend_d;
+      issued_q      <= issued_d;
+      issued_next_q <= issued_next_d;
+      written_q     <= written_hold_d;
+      flits_q       <= flits_d;
       if (step) begin
-        issued_q      <= issued_next_q;
-        issued_next_q <= issued_next_q + 1'b1;
         if (link_ahead) begin
           cur_sel_q <= CUR_LINK;
         end else begin
@@ -186,25 +251,15 @@ module gd_ibuf_read
         cur_sel_q <= CUR_REG;
       end
 
-      if (done) begin
-        active_q <= 1'b0;
-      end
-
       // new grant
       if (grant_i.valid) begin
-        active_q      <= 1'b1;
-        discard_q     <= grant_i.discard;
-        following_q   <= follow_at_grant;
-        count_pend_q  <= !follow_at_grant;
-        issued_q      <= '0;
-        issued_next_q <= flits_t'(1);
-        cur_q         <= grant_i.hcell;
-        cur_sel_q     <= CUR_REG;
-        vl_q          <= grant_i.vl;
-        bank_q        <= grant_i.bank;
-        mask_q        <= grant_i.mask;
-        flits_q       <= grant_flits;
-        units_q       <= pkt_units(grant_i.length);
+        discard_q <= grant_i.discard;
+        cur_q     <= grant_i.hcell;
+        cur_sel_q <= CUR_REG;
+        vl_q      <= grant_i.vl;
+        bank_q    <= grant_i.bank;
+        mask_q    <= grant_i.mask;
+        units_q   <= pkt_units(grant_i.length);
         if (grant_i.length[FLIT_SHIFT-1:0] == '0) begin
           last_bytes_q <= fbytes_t'(FLIT_BYTES);
         end else begin
@@ -226,7 +281,7 @@ module gd_ibuf_read
   end
 
   always_ff @(posedge clk_i) begin
-    stage_q.sop  <= issued_q == '0;
+    stage_q.sop  <= first_q;
     stage_q.eop  <= done;
     stage_q.bank <= bank_q;
     stage_q.zero <= term_issue;
@@ -243,7 +298,7 @@ module gd_ibuf_read
   assign rd_intent_bank_o = cur[CELL_W-1];
   assign rd_req_o         = data_issue;
   assign rd_cell_o        = cur;
-  assign link_re_o        = step && !last_step && link_ahead;
+  assign link_re_o        = step && !last_cell && link_ahead;
   assign link_raddr_o     = cur;
   assign count_re_o       = grant_i.valid;
   assign count_raddr_o    = grant_i.hcell;
@@ -262,9 +317,9 @@ module gd_ibuf_read
   end
 
   assign issue_o.valid = data_issue || term_issue;
-  assign issue_o.sop = issued_q == '0;
+  assign issue_o.sop = first_q;
   assign issue_o.mask = mask_q;
-  assign issue_o.bytes = (issued_next_q == flits_q) ? last_bytes_q : fbytes_t'(FLIT_BYTES);
+  assign issue_o.bytes = final_flit_q ? last_bytes_q : fbytes_t'(FLIT_BYTES);
   assign done_o = done;
   assign depart_o.valid = done;
   assign depart_o.vl = vl_q;
@@ -277,8 +332,14 @@ module gd_ibuf_read
   `GD_ASSERT(a_grant_when_free, grant_i.valid |-> !active_q || done)
   `GD_ASSERT(a_issued_bound, active_q |-> issued_q <= written)
   `GD_ASSERT(a_next_count, issued_next_q == issued_q + flits_t'(1))
+  `GD_ASSERT(a_pend_active, count_pend_q |-> active_q && !following_q)
+  `GD_ASSERT(a_has_cell, has_cell == (active_q && (issued_q != written)))
+  `GD_ASSERT(a_last_cell, last_cell == (active_q && closed && (issued_next_q == written)))
+  `GD_ASSERT(a_ended, ended == (active_q && closed && (issued_q == written)))
+  `GD_ASSERT(a_first, first_q == (issued_q == '0))
+  `GD_ASSERT(a_final_flit, final_flit_q == (issued_next_q == flits_q))
   `GD_ASSERT(a_no_overtake, step |-> issued_q < written)
-  `GD_ASSERT(a_follow_cell, step && !last_step && !link_ahead |-> following_q)
+  `GD_ASSERT(a_follow_cell, step && !last_cell && !link_ahead |-> following_q)
   `GD_ASSERT(a_within_length, step |-> issued_q < flits_q)
   `GD_ASSERT(a_term_after_trunc, term_issue |-> written < flits_q)
   `GD_ASSERT(a_discard_silent, discard_q |-> !issue_o.valid)

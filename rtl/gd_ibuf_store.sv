@@ -31,6 +31,8 @@ module gd_ibuf_store
     output cell_t            wr_hcell_o,
     output flits_t           wr_count_o,
     output cell_t            wr_last_o,
+    output logic             wr_open_next_o,
+    output flits_t           wr_count_next_o,
     output hcell_t           hcell_o,
     output logic             commit_o,
     output vl_t              commit_vl_o,
@@ -66,6 +68,8 @@ module gd_ibuf_store
   logic                     skid_rd_ptr_q;
   logic                     skid_wr_ptr_q;
   logic       [        1:0] skid_count_q;
+  logic                     skid_live_q;
+  logic                     skid_live_d;
   logic                     skid_has;
   logic                     skid_pop;
   logic                     skid_push;
@@ -74,8 +78,10 @@ module gd_ibuf_store
 
   // Writer
   logic                     open_q;
+  logic                     open_d;
   cell_t                    hcell_q;
   flits_t                   count_q;
+  flits_t                   count_d;
   cell_t                    last_q;
   vl_t                      vl_q;
   hcell_t                   hcell_report_q;
@@ -137,7 +143,8 @@ module gd_ibuf_store
 
   // Bank steering. The write takes the bank the read does not want. When that bank has no free
   // cell in its heads, the flit waits a cycle in the skid and then takes the read bank, and the
-  // read slips.
+  // read slips. The block reaches the read engine's done, so the skid's part of it comes from
+  // skid_live_q rather than from the candidate mux.
   //
   // No flit of a sender that keeps the credit rule is ever dropped. Credit comes back at the
   // packet's done, in the cycle its last cell is freed, and reaches the sender cycles later, so
@@ -148,7 +155,7 @@ module gd_ibuf_store
   // free lists are empty, which the rule excludes.
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
-      rd_block_o[b] = skid_has && !orphan && fl_avail[b] && !fl_avail[1-b];
+      rd_block_o[b] = skid_live_q && fl_avail[b] && !fl_avail[1-b];
     end
   end
 
@@ -201,6 +208,28 @@ module gd_ibuf_store
 
   assign commit_cell = {bank, fl_head[bank]};
   assign commit_count = (commit && cand.sop) ? flits_t'(1) : count_q + flits_t'(commit);
+
+  // Writer state of the next cycle, for the read engine's look-ahead
+  always_comb begin
+    open_d = open_q;
+    if (end_packet) begin
+      open_d = 1'b0;
+    end else if (commit && cand.sop) begin
+      open_d = 1'b1;
+    end
+    count_d = commit ? commit_count : count_q;
+  end
+
+  // Skid head of the next cycle that must wait for a bank
+  always_comb begin
+    logic [1:0] remain;
+    logic       head_ptr;
+    logic       head_sop;
+    remain = skid_count_q - 2'(skid_pop);
+    head_ptr = skid_rd_ptr_q ^ skid_pop;
+    head_sop = (remain == '0) ? wr_i.sop : skid_q[head_ptr].sop;
+    skid_live_d = (remain != '0 || skid_push) && (head_sop || open_d);
+  end
 
   // Free lists
   always_comb begin
@@ -284,6 +313,7 @@ module gd_ibuf_store
       skid_rd_ptr_q  <= 1'b0;
       skid_wr_ptr_q  <= 1'b0;
       skid_count_q   <= '0;
+      skid_live_q    <= 1'b0;
       open_q         <= 1'b0;
       hcell_q        <= '0;
       count_q        <= '0;
@@ -304,19 +334,16 @@ module gd_ibuf_store
         skid_wr_ptr_q <= !skid_wr_ptr_q;
       end
       skid_count_q <= skid_count_q + 2'(skid_push) - 2'(skid_pop);
+      skid_live_q <= skid_live_d;
 
+      open_q <= open_d;
+      count_q <= count_d;
       if (commit) begin
-        last_q  <= commit_cell;
-        count_q <= commit_count;
+        last_q <= commit_cell;
         if (cand.sop) begin
           hcell_q <= commit_cell;
           vl_q    <= cand.vl;
         end
-      end
-      if (end_packet) begin
-        open_q <= 1'b0;
-      end else if (commit && cand.sop) begin
-        open_q <= 1'b1;
       end
       hcell_report_q.valid <= commit && cand.sop;
       hcell_report_q.idx   <= commit_cell;
@@ -338,16 +365,18 @@ module gd_ibuf_store
     end
   end
 
-  assign wr_open_o   = open_q;
-  assign wr_hcell_o  = hcell_q;
-  assign wr_count_o  = count_q;
-  assign wr_last_o   = last_q;
-  assign hcell_o     = hcell_report_q;
-  assign commit_o    = commit;
-  assign commit_vl_o = cand.sop ? cand.vl : vl_q;
-  assign overrun_o   = commit_drop || input_drop;
-  assign head_lost_o = (commit_drop && cand.sop) || (input_drop && wr_i.sop);
-  assign init_done_o = init_done_q;
+  assign wr_open_o       = open_q;
+  assign wr_hcell_o      = hcell_q;
+  assign wr_count_o      = count_q;
+  assign wr_last_o       = last_q;
+  assign wr_open_next_o  = open_d;
+  assign wr_count_next_o = count_d;
+  assign hcell_o         = hcell_report_q;
+  assign commit_o        = commit;
+  assign commit_vl_o     = cand.sop ? cand.vl : vl_q;
+  assign overrun_o       = commit_drop || input_drop;
+  assign head_lost_o     = (commit_drop && cand.sop) || (input_drop && wr_i.sop);
+  assign init_done_o     = init_done_q;
 
   always_comb begin
     idle_o = !open_q && !skid_has;
@@ -360,6 +389,7 @@ module gd_ibuf_store
   `GD_ASSERT(a_sop_while_closed, commit && cand.sop |-> !open_q)
   `GD_ASSERT(a_bank_port_shared, !(rd_req_i && commit && (bank == rd_cell_i[CELL_W-1])))
   `GD_ASSERT(a_skid_bound, skid_count_q <= 2'd1)
+  `GD_ASSERT(a_skid_live, skid_live_q == (skid_has && !orphan))
   `GD_ASSERT(a_skid_push_space, skid_push |-> (skid_count_q < 2'd2) || skid_pop)
   `GD_ASSERT(a_skid_drains, skid_has |-> skid_pop)
   `GD_ASSERT(a_no_input_drop, !input_drop)
