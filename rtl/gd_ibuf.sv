@@ -166,29 +166,38 @@ module gd_ibuf
   // packet until its done return and give rx the room left for each VL under the sender's own
   // rule. A return here precedes the sender's, so a conforming sender always finds room.
   //
-  // The charge arrives late in the cycle, so only an add and a compare with precomputed values
-  // follow it. A VL holds its charge or its reserve, whichever is larger, and below_q records which.
-  // The sum over the VLs comes from the registered charges, so it misses the packet arriving on
-  // cnt_i. We take that one off before room_q, and rx takes the packet in its own charge register
-  // off room_o with the spare that we give it. room_o and spare_o therefore come straight from
-  // registers, and no path runs from cnt_i back to rx in the same cycle. A return is registered
-  // first and reaches room_q three cycles after done, which is still before the sender can spend
-  // it.
-  units_t [NUM_VLS-1:0] owed_q;
-  units_t [NUM_VLS-1:0] owed_d;
-  vmask_t               below_q;
-  vmask_t               below_d;
-  ret_t                 ret_q;
-  ret_t                 ret_d;
-  units_t [NUM_VLS-1:0] held;
-  units_t [NUM_VLS-1:0] spare;
-  logic   [UNITS_W+4:0] held_total;
-  units_t [NUM_VLS-1:0] room_q;
-  units_t [NUM_VLS-1:0] room_next;
-  units_t [NUM_VLS-1:0] spare_q;
-  units_t [NUM_VLS-1:0] spare_d;
-  logic                 room_open;
-  units_t               cnt_spare;
+  // A VL holds its charge or its reserve, whichever is larger, and below_q records which. The sum
+  // over the VLs comes from the registered charges, so it misses the packet arriving on cnt_i. We
+  // take that one off before room_q, and rx takes the packet in its own charge register off room_o
+  // with the spare that we give it. room_o and spare_o therefore come straight from registers, and
+  // no path runs from cnt_i back to rx in the same cycle. A return is registered first and reaches
+  // room_q three cycles after done, which is still before the sender can spend it.
+  //
+  // cnt_i comes late in the cycle, so the room of every VL is prepared for each VL the packet can
+  // be on, and only a select, one subtraction and a sign test follow the charge.
+  localparam int unsigned ROOM_W = UNITS_W + 6;
+
+  typedef logic signed [ROOM_W-1:0] room_t;
+
+  units_t [NUM_VLS-1:0]              owed_q;
+  units_t [NUM_VLS-1:0]              owed_d;
+  vmask_t                            below_q;
+  vmask_t                            below_d;
+  ret_t                              ret_q;
+  ret_t                              ret_d;
+  units_t [NUM_VLS-1:0]              held;
+  units_t [NUM_VLS-1:0]              spare;
+  logic   [UNITS_W+4:0]              held_total;
+  room_t  [NUM_VLS-1:0]              room_base;
+  room_t  [NUM_VLS-1:0][NUM_VLS-1:0] room_lift;
+  room_t  [NUM_VLS-1:0]              room_pick;
+  vmask_t                            fits;
+  logic                              fit_pick;
+  units_t [NUM_VLS-1:0]              room_q;
+  units_t [NUM_VLS-1:0]              room_next;
+  units_t [NUM_VLS-1:0]              spare_q;
+  units_t [NUM_VLS-1:0]              spare_d;
+  logic                              room_open;
 
   always_comb begin
     ret_d = done_ret;
@@ -230,40 +239,51 @@ module gd_ibuf
     end
   end
 
-  // Spare of the accepted packet's VL before it
+  // Room of each VL before the arriving packet, which may be negative, and that room with the
+  // spare reserve of the packet's VL added
   always_comb begin
-    cnt_spare = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      if (32'(cnt_i.vl) == v) begin
-        cnt_spare = spare[v];
+      room_base[v] = room_t'(BUF_UNITS) + room_t'(held[v]) - room_t'(held_total) -
+          room_t'(owed_q[v]);
+      for (int unsigned u = 0; u < NUM_VLS; u++) begin
+        room_lift[v][u] = (u == v) ? room_base[v] : room_base[v] + room_t'(spare_q[u]);
       end
     end
   end
 
   // A packet costs its own VL its whole charge and the others whatever it takes beyond its VL's
-  // spare reserve
-  function automatic units_t packet_step(cnt_evt_t packet, units_t packet_spare, int unsigned v);
-    packet_step = '0;
-    if (packet.valid) begin
-      if (32'(packet.vl) == v) begin
-        packet_step = packet.num_units;
-      end else if (packet.num_units > packet_spare) begin
-        packet_step = packet.num_units - packet_spare;
+  // spare reserve. A packet within that spare leaves the other VLs at their base.
+  always_comb begin
+    fit_pick = 1'b0;
+    for (int unsigned u = 0; u < NUM_VLS; u++) begin
+      fits[u] = cnt_i.num_units <= spare_q[u];
+    end
+    for (int unsigned u = 0; u < NUM_VLS; u++) begin
+      if (32'(cnt_i.vl) == u) begin
+        fit_pick = fits[u];
       end
     end
-  endfunction
+  end
 
-  // Room and spare of the next cycle. The arriving packet's step joins the units in use rather
-  // than coming off a room already floored at zero. That gives the same room with one carry chain
-  // after cnt_i.
   always_comb begin
-    logic [UNITS_W+4:0] room_wide;
-    logic [UNITS_W+4:0] room_used;
+    room_t after;
+    logic  keep;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(held[v]);
-      room_used = held_total + (UNITS_W + 5)'(owed_q[v]) +
-          (UNITS_W + 5)'(packet_step(cnt_i, cnt_spare, v));
-      room_next[v] = (room_open && (room_wide > room_used)) ? units_t'(room_wide - room_used) : '0;
+      room_pick[v] = room_base[v];
+      for (int unsigned u = 0; u < NUM_VLS; u++) begin
+        if (32'(cnt_i.vl) == u) begin
+          room_pick[v] = room_lift[v][u];
+        end
+      end
+      after = room_pick[v] - room_t'(cnt_i.num_units);
+      keep  = !cnt_i.valid || (32'(cnt_i.vl) != v && fit_pick);
+      if (!room_open) begin
+        room_next[v] = '0;
+      end else if (keep) begin
+        room_next[v] = room_base[v][ROOM_W-1] ? '0 : units_t'(room_base[v]);
+      end else begin
+        room_next[v] = after[ROOM_W-1] ? '0 : units_t'(after);
+      end
       spare_d[v] = (below_d[v] || owed_d[v] == '0) ? reserve_next[v] - owed_d[v] : '0;
     end
   end
@@ -288,6 +308,46 @@ module gd_ibuf
   assign spare_o = spare_q;
 
 `ifndef SYNTHESIS
+  units_t cnt_spare;
+
+  function automatic units_t packet_step(cnt_evt_t packet, units_t packet_spare, int unsigned v);
+    packet_step = '0;
+    if (packet.valid) begin
+      if (32'(packet.vl) == v) begin
+        packet_step = packet.num_units;
+      end else if (packet.num_units > packet_spare) begin
+        packet_step = packet.num_units - packet_spare;
+      end
+    end
+  endfunction
+
+  always_comb begin
+    cnt_spare = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (32'(cnt_i.vl) == v) begin
+        cnt_spare = spare[v];
+      end
+    end
+  end
+
+  // Room of the next cycle as the whole sum, the arriving packet's step among the units in use
+  units_t [NUM_VLS-1:0] room_sum;
+
+  always_comb begin
+    logic [UNITS_W+4:0] room_wide;
+    logic [UNITS_W+4:0] room_used;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(held[v]);
+      room_used = held_total + (UNITS_W + 5)'(owed_q[v]) +
+          (UNITS_W + 5)'(packet_step(cnt_i, cnt_spare, v));
+      room_sum[v] = (room_open && (room_wide > room_used)) ? units_t'(room_wide - room_used) : '0;
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VLS; v++) begin : g_room_sum
+    `GD_ASSERT(a_room_prepared, room_next[v] == room_sum[v])
+  end
+
   // Room in one cycle, with returns counted at once. The room that rx sees after taking off the
   // newer packet must never exceed it, and must equal it once no return has been counted for two
   // cycles.
