@@ -110,6 +110,10 @@ Missed targets
   count array are one-cycle paths by design, because a queue granted in every cycle needs its
   refill read in the cycle of the dequeue. A register on the dequeue needs an allocator that
   judges the third entry of a queue and steps past the grants of the two cycles before.
+  Since that run the read engine sets its done flags a cycle ahead, so ``done_o`` is a few gates
+  after its own registers, the output room (``room_i``) and the bank block of the store, and no
+  longer passes the skid count. ``make synth`` has not been run on that RTL, so the figure above
+  is of the RTL before it.
 * The run before this one gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
   state, which one inverter in reconf drove into 693 pins. reconf now keeps 18 copies of the bank
   register, one for the route, voq and drop of each input port and one each for alloc and csr,
@@ -122,7 +126,9 @@ Missed targets
   registered room (``room_q``), because the arriving packet is taken off before that register.
   ``cnt_i`` comes straight from a register of rx, so the input budget of 30% of the period
   overstates its arrival, and with the two netlists linked that path met by 303.2 ps (see Open
-  checks). The other units meet, with the worst slack in the table below. The figures are of one
+  checks). Since that run ibuf prepares the room of every VL for each VL the packet can be on, so
+  only a select, one subtraction and a sign test follow ``cnt_i``. ``make synth`` has not been
+  run on that RTL, and the ibuf figures here are of the RTL before it. The other units meet, with the worst slack in the table below. The figures are of one
   run with three threads per unit. Earlier runs with four threads, some of them on older RTL, gave
   the allocator -1931.4 ps, ibuf -257.0 ps, and drop, voq and xbar 310.3, 472.1 and 667.9 ps.
 
