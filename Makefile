@@ -110,8 +110,9 @@ $(SYNTH_DIR)/switch/wns.rpt: $(SYNTH_NETLISTS) $(TIMING_SDC) $(TIMING_SCRIPTS)
 	$(call TIMING_RUN,gd_switch,"$(TIMING_SDC)",$(SYNTH_DIR)/switch,$(SYNTH_NETLISTS))
 
 # Layout and equivalence of the routed netlists, unit by unit at full size, outside CI. The
-# crossbar and the register file get a die sized by their pins (syn/config.mk).
-PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_csr gd_ibuf gd_voq gd_xbar
+# allocator, crossbar, register file, reconf, voq and drop get a die sized by their pins
+# (syn/config.mk).
+PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_csr gd_ibuf gd_voq gd_xbar gd_alloc
 
 pnr: $(foreach u,$(PNR_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)
 	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(SYNTH_DIR)/$(u)/netlist.v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(SYNTH_DIR)/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
