@@ -168,8 +168,13 @@ Missed targets
   gained. The input minimum delay assumes a launching tree as deep as ours, which does not hold for
   a unit with this many registers. Hold at the fast corner is met by 3.1 ps only, between
   ``mux_data_q`` and ``out_data_q``.
-* The allocator is not laid out while it is being redesigned. The reduced 4-port switch (about
-  520,000 cells) was not laid out.
+* The pipelined allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no
+  figures for it. Its ports carry about 332,000 bits (107,408 each on ``head_i``, ``next_i`` and
+  ``third_i``), so its die is sized by pins at 3,450 um square with pins on M4 to M7, about 2%
+  of which its cells (268,260 square micrometres in its last synthesis) fill. The flow's fill is
+  left out for it, and so are the timing repairs of global route, clock tree and last gasp,
+  because its clock is missed by far. Whether the flow finishes a die of this size within memory
+  and time is not known. The reduced 4-port switch (about 520,000 cells) was not laid out.
 
 Open checks
 -----------
