@@ -915,7 +915,7 @@ next entry's 12. Each lookup decodes the bank and SL once and reads its entry as
 that a descriptor bit of ``head_i`` drives only the decoder and not every lookup bit. The discard
 slot takes the lowest marked queue from a tree of pairwise picks instead of a carry chain over all
 137 queues. The outputs of E are unchanged (the old and new eligibility logic were proved equal at
-the small build), and none of this has been synthesized yet.
+the small and network builds), and none of this has been synthesized yet.
 
 The last 0.9 ns of the worst path lie behind the commit select, mostly in the charge add. The RTL
 now works out the charges beside the rounds (Current RTL), which takes that add off the path, but
