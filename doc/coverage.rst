@@ -86,3 +86,36 @@ Without the receive tests (``top_rx_*``), the small build's runs reached 39 of r
 The six missed were a link that falls while a late-eop packet is skipped, a token header without
 eop outside a packet and inside one, a data header while a packet is open, a data header after a
 packet whose length was reached without eop, and a stray flit without ``sop``.
+
+Allocator and voq at the pipelined allocator
+--------------------------------------------
+
+The pipelined allocator (with ``gd_alloc_round``) and the voq with three entries per queue in
+flops were measured by ``dv/coverage/run_coverage.py`` on a list of their own unit tests alone
+(``alloc_small``, ``alloc_vl_small``, ``voq_small`` and ``voq_full``), all four passing. The
+top-level tests would add to these figures, which are therefore a lower bound.
+
+=========================  ============  ======  ============  ======
+file                       lines         %       branches      %
+=========================  ============  ======  ============  ======
+``gd_alloc.sv``            105 of 106    99.1    39 of 41      95.1
+``gd_alloc_elig.sv``       26 of 26      100.0   6 of 6        100.0
+``gd_alloc_hold.sv``       40 of 40      100.0   14 of 14      100.0
+``gd_alloc_match.sv``      65 of 65      100.0   26 of 26      100.0
+``gd_alloc_mcres.sv``      10 of 10      100.0   12 of 12      100.0
+``gd_alloc_req.sv``        36 of 36      100.0   14 of 14      100.0
+``gd_alloc_round.sv``      8 of 8        100.0   4 of 4        100.0
+``gd_alloc_rr.sv``         3 of 3        100.0   2 of 2        100.0
+``gd_alloc_vlarb.sv``      20 of 20      100.0   24 of 26      92.3
+``gd_voq.sv``              91 of 93      97.8    57 of 58      98.3
+=========================  ============  ======  ============  ======
+
+Every file meets 90% on the unit tests alone. The lines missed are the ``default`` item of the
+grant kind case in ``gd_alloc`` and the down-marker register of voq (``mark_down``), which only
+the top-level reconfiguration tests drive. ``voq_small`` and ``voq_full`` hit
+``c_marker_waits_for_cell``, which no top-level test reaches, and ``voq_small`` hits
+``c_pop_same_queue_back_to_back``. ``c_pop_and_push_same_queue`` needs the top-level tests.
+
+A full ``make coverage`` was started on this RTL and did not finish. The C++ compiles of the
+small and network top-level builds were killed for lack of memory on a shared machine, so the
+switch-wide figures above and the exclusions were not measured again on it.
