@@ -403,4 +403,7 @@ m30     top_uc_random_small       killed by ``a_waddr_in_range`` of the link arr
 m34     top_uc_random_small       killed by ``a_debited_by_vl`` in tx
 ======  ========================  ======================================================
 
-The whole table was not run at this commit.
+The 11 rows whose test is a unit testbench of csr, ibuf, reconf or ``gd_tx_credit`` (m01, m02,
+m03, m07, m12, m13, m16, m21, m27, m31 and m33) were run the same way at commit e0367f6, after
+their five tests passed unchanged, and all 11 were killed. The 15 rows that run a top-level test
+were not all run at this commit.
