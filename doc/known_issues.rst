@@ -112,8 +112,9 @@ Missed targets
   judges the third entry of a queue and steps past the grants of the two cycles before.
   Since that run the read engine sets its done flags a cycle ahead, so ``done_o`` is a few gates
   after its own registers, the output room (``room_i``) and the bank block of the store, and no
-  longer passes the skid count. ``make synth`` has not been run on that RTL, so the figure above
-  is of the RTL before it.
+  longer passes the skid count. In ibuf's own run of ``make synth`` on that RTL, ``done_o`` meets
+  its output budget by 817.9 ps, on a path from ``room_i``. The switch-wide timing has not been
+  run again, so the figure above is of the RTL before the change.
 * The run before this one gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
   state, which one inverter in reconf drove into 693 pins. reconf now keeps 18 copies of the bank
   register, one for the route, voq and drop of each input port and one each for alloc and csr,
@@ -126,9 +127,11 @@ Missed targets
   registered room (``room_q``), because the arriving packet is taken off before that register.
   ``cnt_i`` comes straight from a register of rx, so the input budget of 30% of the period
   overstates its arrival, and with the two netlists linked that path met by 303.2 ps (see Open
-  checks). Since that run ibuf prepares the room of every VL for each VL the packet can be on, so
-  only a select, one subtraction and a sign test follow ``cnt_i``. ``make synth`` has not been
-  run on that RTL, and the ibuf figures here are of the RTL before it. The other units meet, with the worst slack in the table below. The figures are of one
+  checks). ibuf now prepares the room of every VL for each VL the packet can be on, so only a
+  select, one subtraction and a sign test follow ``cnt_i``. Its unit run of ``make synth`` on that
+  RTL (two threads) misses by 238.1 ps, from the registered charges (``owed_q``) into ``room_q``,
+  and by 226.1 ps from ``cnt_i``, because synthesis builds the 22-bit subtraction as a ripple
+  chain of full adders. The other figures here are of the RTL before the change. The other units meet, with the worst slack in the table below. The figures are of one
   run with three threads per unit. Earlier runs with four threads, some of them on older RTL, gave
   the allocator -1931.4 ps, ibuf -257.0 ps, and drop, voq and xbar 310.3, 472.1 and 667.9 ps.
 
