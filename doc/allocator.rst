@@ -321,150 +321,164 @@ Starvation reservation
 ----------------------
 
 The rounds alone do not bound the wait of a unicast head. A head takes part in a round only in a
-cycle in which its input is offered, E picks its queue for the output and the output is offered. The
-input is offered about once per packet, E picks the queue on the output's chosen VL, and V at the
-default weight of one unit moves to the next requested VL after every commit on the output (in
-every open cycle in the RTL that the trace below was taken on). With a deep backlog on an output,
-each new packet there goes to one of the waiting heads almost at random, and the round-robin
-pointers do not help a head that is seldom present when they reach it. The trace behind this is given in the known issues under ``top_reconf_hoq_full``. We
-therefore let a head that has waited three quarters of its lifetime reserve its output, in the way a
-multicast head reserves its mask. This stage is not yet in the RTL (see Current RTL).
+cycle in which its input is offered, E picks its queue for the output and V has chosen its VL, so
+an output with a deep backlog serves its waiting heads almost at random (the known issues give the
+trace under ``top_reconf_hoq_full``). We therefore let a head that has waited long reserve what it
+lacks. R keeps two kinds of hold for this. An output hold gives an output to one input that has
+starving heads for it, and a credit hold keeps the returns of one output channel for one starving
+head that does not fit yet. This stage is a proposal and is not yet in the RTL (see Current RTL).
 
 **Starving head.** drop flags a unicast head as starving once its HOQ timer has reached three
-quarters of the lifetime (``timer >= max(1, HOQ_LIMIT - HOQ_LIMIT / 4)`` in timer ticks), and
-presents the flags from a register on a new port (``starve_o`` of drop, ``starve_i`` of the
-allocator, one bit per unicast queue). The flag clears with the timer, at a dequeue or when the head
-goes. With the lifetime off (``HOQ_LIMIT`` = 0) no head is flagged. The flag therefore counts the
-same wait as the lifetime, for credit and arbitration and never at a closed token gate. At
-``HOQ_LIMIT`` = 4 a head that waits without a break is flagged after 513 to 768 cycles and is marked
-512 cycles later. The flag comes late on purpose, because every hold leaves its output idle for a
-while (see the trial below).
+quarters of the lifetime (``timer >= max(1, HOQ_LIMIT - HOQ_LIMIT / 4)``, in the timer's ticks of
+256 cycles), and presents the flags from a register (``starve_o`` of drop, ``starve_i`` of the
+allocator, one bit per queue, always low for the multicast and discard queues). The flag clears
+with the timer, so it counts the same wait as the lifetime, for credit and arbitration and never
+at a closed token gate. With ``HOQ_LIMIT`` = 0 no head is flagged. At ``HOQ_LIMIT`` = 4 a head is
+flagged after 513 to 768 cycles of waiting and marked exactly 512 cycles after its flag. E and R
+ignore the flag of the queue in the ``deq_o`` register, because it belongs to the head that has
+just left.
 
-**Holder (R).** Every output *o* has a holder register:
+**Output hold.** R keeps these registers for every output *o*:
 
-=================  ==============================================================================
-Register           Contents
-=================  ==============================================================================
-``ures_q[o]``      valid, the holder's input and the VL of its queue (queue ``uc_queue(o, vl)``)
-``ures_ptr_q[o]``  round-robin pointer over the inputs
-``uc_elig_q``      per input and unicast queue, the head's ``ready`` and ``fit`` as judged in E,
-                   registered (shared by all outputs)
-=================  ==============================================================================
+==================  =============================================================================
+Register            Contents
+==================  =============================================================================
+``ures_q[o]``       valid, active, and the holding input
+``count_q[o]``      the holder's commits on *o* in this hold, below ``NUM_VLS``
+``ptr_q[o]``        round-robin pointer over the inputs
+``uc_ready_q``,     per input and unicast queue, the head's ``ready``, ``fit`` and output VL as
+``uc_fit_q``,       judged in E, registered (shared by all outputs)
+``uc_outvl_q``
+==================  =============================================================================
 
-A candidate for *o* is a head of a queue for *o* whose ``starve_i`` and ``uc_elig_q`` bits are set
-and whose queue is not in the ``deq_o`` register. While ``ures_q[o]`` is empty, R picks a candidate
-round robin over the inputs and takes the lowest VL at that input. The holder lets go in the cycle
-after its queue shows in the ``deq_o`` register or ``uc_elig_q`` shows it not ready or not
-fitting, and a new holder can be picked in the cycle after that. Every output has its own holder,
-so up to 16 heads hold at once, and one input can hold several outputs.
+An input is a candidate for *o* when one of its heads for *o* is flagged, ready and fits. While
+*o* has no holder, R picks a candidate round robin over the inputs. The holder lets go when it has
+no such head left or has made ``NUM_VLS`` commits on *o* in this hold. R then hands *o* in the same
+cycle to the next candidate after it, so between two holds *o* is not open to other inputs.
 
-**Stages.** ``ures_q`` is read with the stage offsets of the multicast reservation. E at *t-1*
-reads the value written by R in *t-2*. M1 at *t* reads a copy delayed by one cycle, so that it
-judges the reservation its requests were formed with, and M2 at *t+1* follows that copy of M1 of
-allocation *n+1*. A holder thus takes effect in E one cycle and in M1 two cycles after R picks it.
-A release takes effect in M1 three cycles after the holder's commit, or after E first judges the
-head not ready or not fitting.
+A hold is active unless the holder's input has a discard pending in E or holds the multicast
+reservation. Such an input forms no unicast request, so while that lasts the hold is suspended, *o*
+goes through the ordinary rounds, and the holder keeps its place.
 
-* In E, the holder's input picks only the holder's queue for *o*, and forms no request for *o* in
-  a cycle in which that queue is not ready or does not fit. Its requests for other outputs are
-  formed as usual.
-* In M1 and M2, *o* is offered to no other input, for unicast and multicast alike, except to the
-  multicast holder (below). Packets of other inputs already pending or in service on *o* end as
-  usual, so *o* goes idle as they end.
-* In the accept of both rounds, an input takes a grant from an output that it holds ahead of its
-  round robin, and among several such grants it uses its round robin. The pointers move as for
-  any other commit.
-* V is not forced. The holder's request is the only one that *o* can grant, so it wins on the
-  chosen VL or off it, and the turn state is charged with its commit as usual.
+``ures_q`` is read with the stage offsets of the multicast reservation. E at *t-1* reads it as R
+wrote it in *t-2*, and M1 at *t* and M2 at *t+1* read a copy one cycle later. An active hold works
+as follows:
 
-The input is not reserved. Its pending slot holds one packet, so once *o* is free the holder's
-input is offered again at the latest when its packet in service ends, and the accept priority makes
-it take *o* then. Closing the input as well would only move the idle time from the output to the
-input, and it would need a rule for an input that is also the multicast holder.
+* In E, the holder's input picks for *o* only among its flagged heads, round robin over its VLs
+  with the pointer it already keeps per output, and asks for no next entry behind them. Its other
+  outputs are picked as usual.
+* In M1 and M2, *o* is offered to no other input, for unicast or multicast, except to the
+  multicast holder's multicast. The requests kept off *o* do not set ``refused_q``.
+* At the holder's input, a held output that is live in the round (offered, open and requested)
+  takes every other request of that input, unicast and multicast, out of the round. So the input
+  cannot take another output in the cycle in which its held output frees.
+* V is not forced. The holder's request is the only one that *o* can grant.
 
-**Multicast holder.** The multicast reservation goes first. An output in the multicast holder's
-mask stays closed to the unicast holder, as it is today to every unicast request, and a unicast
-reservation does not close an output to the multicast holder's own multicast. The multicast holder
-never waits on a unicast holder, so the two cannot wait on each other. Any other multicast request
-is kept off an output with a unicast holder like every other request.
+One input can hold several outputs at once. The input itself is not reserved, because its pending
+slot holds one packet and it is offered again as soon as its packet in service ends.
 
-**HOQ timer.** The timer is unchanged. The holder's timer keeps running while it holds, because it
-still waits for arbitration, and a holder that releases for want of credit keeps counting that wait.
-A holder that drop marks is no longer ready and releases in the same way.
+**Credit hold.** R also keeps one credit hold per output (``cres_q[o]``: valid, input, input VL
+of the queue and output VL, with a round-robin pointer ``cptr_q[o]``). A candidate is a flagged
+head that is ready but does not fit, picked round robin over the queues of *o* at every input. While
+the hold is set, E leaves out every next entry whose output VL is the held one on *o*, every head
+on it but the held one, and every multicast with a copy on it except the multicast holder's. Heads
+on the other VLs of *o* go ahead as usual. The hold stays once the head fits, so that the returns
+are not taken before its output hold takes effect, and ends when the head leaves or is no longer
+ready (a mark, or its link going down). Only E reads ``cres_q``, one cycle after R writes it, so up
+to two commits already requested can still take that channel's credit after the hold is set.
 
-**Bound.** Once a head holds *o*, it commits within the rest of the packets pending and in service
-on *o* (two at most), then the rest of the packet in service on its own input, plus four cycles from
-R to M1, not counting stalls of the read engines. The input is offered at the latest when that
-packet ends, because its pending packet is taken in the same cycle. At full size with MTU 4096 (33
-flits) that is at most about 103 cycles, and with the packets of at most 600 bytes (5 flits) of
-``top_reconf_hoq_full`` about 19. Starving heads of one output are served one at a time, so the
-reservation ends starvation but meets the lifetime only while the heads flagged on one output fit
-into the last quarter of it. With ``HOQ_LIMIT`` at 4 that quarter is 512 cycles, room for about five
-holders in turn at the MTU 4096 bound. It does not raise the bandwidth of an output, and an output
-that is offered more than it can carry still drops.
+**Multicast.** The multicast reservation goes first. An output in the multicast holder's mask
+stays open to its multicast whatever the unicast holds, and the multicast holder's input
+suspends its own output holds. The multicast holder never waits on a unicast hold, so the two
+cannot wait on each other.
 
-A trial copy of the RTL outside the repository was built to size this. It differs from the
-description in two points: E and M1 read ``ures_q`` in the cycle after R writes it, and R picks
-round robin over the 128 input and VL pairs of an output. In all but one row the allocator also
-counted each head's wait itself, per cycle, instead of taking the flag from drop. The results:
+**No new packet over an old one.** Only a head that is ready and fits keeps an output hold, and
+the hold ends as soon as it is not. Such a head commits once its input is offered, which needs
+only packets that are already granted and have their credit to end, so an output hold never waits
+on a token. A new holder can keep an old packet of another VL off its output only for the time of
+the bound below. A credit hold keeps back only heads of its own output channel. If the held head
+is new, that channel has sent its token and no old packet is left for it. If it is old, the heads
+it keeps back are old ones of the same channel, or new ones that cannot pass the gate before the
+token anyway. So neither hold can build the deadlock of U2, and the credit hold needs no time
+limit.
 
-====================================  =========================================================
-Run                                   Result
-====================================  =========================================================
-``top_reconf_hoq_full``, RTL as it    seed 1: 301 heads dropped as HOQ (34 of them for output
-is                                    6), seed 2: 336
-trial, flag after 256 cycles          seed 1: 13 dropped in 3839 holds
-trial, flag after 512 cycles          seed 1: 9 dropped, all for output 6, in 2856 holds,
-                                      seed 2: 23 dropped in 2933 holds
-trial, flag after 768 cycles          seed 1: none dropped in 1088 holds, and the test's own
-                                      checks pass, seed 2: 3 dropped in 1095 holds
-trial, flag from drop's timer as      seed 1: 6 dropped in 1816 holds
-described (3 ticks)
-``top_uniform90_net``, trial, flag    1.0015 of offered accepted, no holds (1.0015 without)
-after 512 cycles
-``top_perm58_net``, trial, flag       0.9903 packet per port per cycle, no holds (0.9903
-after 512 cycles                      without)
-``alloc_full``, trial, flag after     directed cases as without it (only the pair and VL
-512 cycles                            weight cases fail), random case stopped before its end
-====================================  =========================================================
+Bound
+~~~~~
 
-The two network runs flag no head, so their figures say nothing about the cost of a hold, and a
-later flag cannot flag more heads, so the later variants were not run there. An
-earlier flag gives more holds, and every hold leaves its output idle until the holder's input
-comes round, while much of the backlog behind the wait would drain by itself. That is our reading
-of the counts, and the idle time itself was not measured. The flag of the rule above, which
-comes after 513 to 768 cycles, dropped 6 heads where the flag at 768 cycles dropped none.
+Let *P* be the longest time that one packet holds an output at the link rate. A 200 Gb/s link
+takes 69.4 bytes, or 0.543 flit, per cycle, so *P* is 60.8 cycles at MTU 4096 (33 flits) and
+9.2 cycles for the packets of at most 600 bytes (5 flits) of ``top_reconf_hoq_full``.
 
-The reservation is therefore not yet a whole fix. In every trial run most of the heads left to
-drop came in one burst from one input, on several VLs for one output (input 4 for output 6 on six
-VLs with the flag after 512 cycles, input 14 for output 11 on five VLs with drop's timer, input 0
-for output 14 on two VLs with seed 2). One holder per output serves them one after another, and
-each waits for the input to come round again. The review should decide whether a holder
-whose queue commits passes the output straight to another flagged head of the same input, and
-whether drop's timer needs a finer tick for the flag.
+Take a flagged head H that stays ready and fits, on output *o*. Output holds on *o* go round robin
+over the inputs, and each input's hold serves all its flagged heads for *o*, so H commits within
+the holds of *N* inputs, its own included, with *N* at most ``NUM_PORTS``. When the first of them
+takes effect, *o* can still carry two packets of other inputs (the one in service and a pending
+one). From then on it carries only the holders' flagged heads and one copy for each multicast
+holder whose mask holds *o*. Each holder commits its first head at most one packet of its own
+input on another output after *o* is offered to it, plus 4 cycles from R to M1 and from the
+commit to the grant, and its further heads follow one per packet. So H commits at most
 
-Cases for review:
+   W = (F + 2 + M) P + N (P + 4) + S
 
-* Head H of input 3 on queue (5, VL1) shows on ``starve_i`` in cycle *s*, and no output 5 holder
-  exists. Output 5 serves a 5-flit packet of input 7, and input 9 has a packet pending for it. R
-  picks H in *s*. From *s+1* E of input 3 asks output 5 for VL1 only, and from *s+2* M1 offers
-  output 5 to no other input. Input 9's packet is taken when input 7's ends and runs to its end,
-  and no new commit lands on output 5 in between. When input 9's packet has one flit left, output
-  5 is offered to input 3. If input 3 is offered in that cycle it commits H, and otherwise it
-  commits H in the cycle its own packet in service ends.
-* The multicast holder M of input 4 has mask {2, 5} while H holds output 5. Output 5 is closed to
-  H and open to M. M commits once outputs 2 and 5 are free and input 4 is offered. R releases M,
-  and H can commit once M's copy on output 5 has one flit left.
-* Input 3 holds outputs 5 and 6, and both grant it in one round. It accepts the one its round robin
-  reaches first, and the other stays idle and reserved until input 3 is offered again.
-* H's VL runs out of credit on output 5. ``uc_elig_q`` shows H not fitting, R releases, and output
-  5 is open to everyone again. H becomes a candidate again once it fits, its timer still running.
-* A reconfiguration closes the token gate of H's channel. H is no longer ready, R releases, and
-  the timer stops with the gate.
-* H commits in M1 in the same cycle in which R picks it. R sees the commit in the ``deq_o``
-  register one cycle later and releases. Until M1 stops applying the stale holder two cycles after
-  that, output 5 is closed to the other inputs, and E of input 3 asks it only for the entry behind
-  H in the same queue, which may commit there.
+cycles after its flag, where *F* is the number of flagged heads committed on *o* ahead of H in
+those holds (at most *N* (``NUM_VLS`` + 1), because a holder can commit once more in the cycle
+after it lets go), *M* the multicast copies and *S* the time for which the
+holds were suspended. Only the *N (P + 4)* term leaves *o* idle. Counted in commits, H is served
+within *F + 2 + M* commits of *o*.
+
+In ``top_reconf_hoq_full`` (unicast only, so *M* and *S* are 0) a head is marked 512 cycles after
+its flag. With *P* = 9.2 and all 16 inputs holding, W stays within 512 cycles while *F* is at most
+30, so the bound meets that lifetime as long as no head has more than 30 flagged heads ahead of it
+on its output. Where every one of the 128 queues of an output is flagged at once, W reaches about
+1,410 cycles for those packets and about 8,940 cycles at MTU 4096. The reservation bounds the wait
+but adds no bandwidth, and an output that is offered more than it carries still drops.
+
+How the review is answered
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The review of the first version of this proposal (design review, U1 to U4) is answered as follows.
+
+====  ==========================================================================================
+Case  Answer
+====  ==========================================================================================
+U1    An output hold belongs to an input and serves all its flagged heads for the output, round
+      robin over its VLs, before the next input's turn. Input 3's four starving VLs for output
+      5 go in one hold of four packets, not one per turn of 16 holders.
+U2    A flagged head that is ready but short of credit takes the credit hold of its output
+      channel. The one-unit heads of inputs 0 to 2 on that channel are held back, the returns
+      build up to the 10 units of H, and H then takes an output hold like any other. The other
+      VLs of output 5 keep flowing, and the hold needs no time limit (see No new packet over an
+      old one).
+U3    The hold is suspended while its input has a discard pending or holds the multicast
+      reservation. Output 5 goes through the ordinary rounds during input 3's 200 discards, and
+      input 3 keeps its hold for when they end. The bound counts that time as *S*.
+U4    The bound above is given at the link rate and compared with the lifetime of the test.
+====  ==========================================================================================
+
+Trial
+~~~~~
+
+Copies of the RTL outside the repository were built with this stage and run with the testbenches
+as they are. The first copy handed an output to the next holder one cycle after the last hold
+ended, and the second one, which is the stage as described, hands it over in the same cycle.
+``alloc_full`` drives ``starve_i`` low, so it checks only that the rest of the allocator is
+unchanged.
+
+===========================================  =================================================
+Run                                          Result
+===========================================  =================================================
+``top_reconf_hoq_full``, RTL as it is        seed 1: 301 heads dropped as HOQ, seed 2: 336,
+                                             seed 3: 364
+``top_reconf_hoq_full``, first copy          seed 1: passes, no head dropped
+``top_perm58_net``, second copy              0.9919 packet per port per cycle, no hold (0.9919
+                                             without the stage)
+``alloc_full``, first copy                   every directed case passes as without the stage,
+                                             the random case did not finish
+===========================================  =================================================
+
+Seeds 2 and 3 of ``top_reconf_hoq_full``, ``top_uniform90_full`` and ``alloc_full`` to its end
+have not been run on the copy as described. Under 58-byte permutation and uniform 90% load no head
+waits near 513 cycles, so no hold is expected there, and the permutation run had none.
 
 Discard slot
 ------------
