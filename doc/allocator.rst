@@ -334,9 +334,10 @@ quarters of the lifetime (``timer >= max(1, HOQ_LIMIT - HOQ_LIMIT / 4)``, in the
 allocator, one bit per queue, always low for the multicast and discard queues). The flag clears
 with the timer, so it counts the same wait as the lifetime, for credit and arbitration and never
 at a closed token gate. With ``HOQ_LIMIT`` = 0 no head is flagged. At ``HOQ_LIMIT`` = 4 a head is
-flagged after 513 to 768 cycles of waiting and marked exactly 512 cycles after its flag. E and R
-ignore the flag of the queue in the ``deq_o`` register, because it belongs to the head that has
-just left.
+flagged after 513 to 768 cycles of waiting and marked no earlier than 512 cycles after its flag.
+E and R
+ignore the flag of the queue in the ``deq_o`` register, because it belongs to the head that
+has just left.
 
 **Output hold.** R keeps these registers for every output *o*:
 
@@ -426,12 +427,13 @@ after it lets go), *M* the multicast copies and *S* the time for which the
 holds were suspended. Only the *N (P + 4)* term leaves *o* idle. Counted in commits, H is served
 within *F + 2 + M* commits of *o*.
 
-In ``top_reconf_hoq_full`` (unicast only, so *M* and *S* are 0) a head is marked 512 cycles after
-its flag. With *P* = 9.2 and all 16 inputs holding, W stays within 512 cycles while *F* is at most
-30, so the bound meets that lifetime as long as no head has more than 30 flagged heads ahead of it
-on its output. Where every one of the 128 queues of an output is flagged at once, W reaches about
-1,410 cycles for those packets and about 8,940 cycles at MTU 4096. The reservation bounds the wait
-but adds no bandwidth, and an output that is offered more than it carries still drops.
+In ``top_reconf_hoq_full`` (unicast only, so *M* and *S* are 0) a head is marked at the earliest
+512 cycles after its flag. With *P* = 9.2 and all 16 inputs holding, W stays within 512 cycles
+while *F* is at most 30, so the bound meets that lifetime as long as no head has more than 30
+flagged heads ahead of it on its output. Where every one of the 128 queues of an output is
+flagged at once, W reaches about 1,410 cycles for those packets and about 8,940 cycles at MTU
+4096. The reservation bounds the wait but adds no bandwidth, and an output that is offered more
+than it carries still drops.
 
 How the review is answered
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
