@@ -6,7 +6,8 @@ concrete cases through it. A second review of the plan added the cases S1 to S6.
 first build a review of the changed plan revised DR1 and added DR12 and DR13, and a review of the
 allocator design added A1 to A5, and a review of a proposed return of the token credit on a
 discard found T1 to T6. A review of the early handover of an output in the built allocator found
-H1 to H3, and a review of a proposed starvation reservation in the allocator found U1 to U4. Each
+H1 to H3, and a review of a proposed starvation reservation in the allocator found U1 to U4. A
+review of the second form of that proposal, with output and credit holds, found V1 to V4. Each
 row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
@@ -318,3 +319,58 @@ Note that the token gate of a held head cannot close, because an old packet is n
 packet's gate only opens. Under 58-byte permutation traffic no head waits for arbitration, and
 under uniform 90% load a wait of 257 cycles is about 66 packet times, far in the tail of the output
 queue at that load, so neither takes reservations that would idle an output.
+
+Second form of the starvation reservation
+-----------------------------------------
+
+The allocator design now proposes two holds for a starving head, an output hold that serves all
+of one input's flagged heads for an output and a credit hold that keeps the returns of one output
+channel for one head. A reviewer who had no part in it worked cases through the allocator design
+alone, cycle by cycle where the stage offsets matter, and found the faults below. The holds are
+not built, and none of these cases has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - V1
+     - medium
+     - Input 3 holds output 5 for head H, and drop marks 200 one-cell packets in one queue of input 3 for output 9, whose link went down. The discard queue is granted at most every third cycle, so E has a discard pending in cycles x and x+1 and none in x+2, and input 3 requests H only in the allocation formed in x+2. The suspension reaches M1 two cycles after the requests it belongs to (disc_req_q read by R, then ures_q read by M1), so M1 at t is suspended exactly when E at t-3 had a discard pending. The phases then line up wrongly in every period. M1 in x+3 runs H's request with the hold suspended, so H gets no priority, and M1 in x+5 runs an allocation without H's request with the hold active, so output 5 is closed to every input and idles in that cycle whenever it is free. The same happens with a period of four cycles. The 200 discards also take at least 600 cycles, longer than the 512 cycles from flag to mark, so S alone can let H be marked.
+     - M1 and M2 should decide the suspension from the requests they run. When the registered requests of the allocation show the holder's input with a discard or a multicast request, the held output is open to the other inputs in that allocation, and R's suspension serves only the count and the release. The bound should say that S is not limited by the reservation.
+     - not built; the U3 unit test with the discards drawn from one queue, checking that output 5 commits to another input in every cycle in which it is free and the holder forms no request for it
+   * - V2
+     - high
+     - Input 3 holds outputs 5 and 6, with flagged one-cell heads for both, and both outputs free in the same cycle while input 3 is offered. By the rule at the holder's input, the live held output 5 takes every other request of input 3 out of the round, including the request for 6, and output 6 takes the request for 5 out. Input 3 accepts neither. Neither output is offered to any other input, the state is the same in the next cycle, and both outputs stay idle until drop marks the two heads, up to 512 cycles after their flags.
+     - Among the held outputs of one input that are live in a round, one is picked (round robin per input), and only the requests for outputs that the input does not hold are taken out.
+     - not built; an alloc unit test in which one input holds two outputs that free in the same cycle
+   * - V3
+     - medium
+     - Credit of an output is one pool behind the per-VL reserves, and tx and E take every debit from every VL of the output. Output 5's downstream input has VL1 over its reserve and VL2 over its reserve, and one pool unit comes back every 2 cycles. Head H of input 7 on (5, VL1) needs 10 units and takes the credit hold of (5, VL1). Inputs 0 to 2 stream one-unit packets on (5, VL2), which the hold does not hold back, and each returned unit goes to one of them within two cycles. H never fits and is marked, as in U2. So U2 is answered only when the small heads share H's output VL.
+     - The credit hold must also hold back heads of the other VLs of the output that would draw on the pool. A new head that holds back old packets of other VLs can build the deadlock of U2, so that wider hold needs the time limit of one credit loop that the first answer to U2 gave, or must keep back other VLs only while the held head is old.
+     - not built; the U2 unit test with a pooled credit model and the one-unit heads on another VL of the output
+   * - V4
+     - high
+     - Input 3 holds output 5 for its flagged one-unit head G on (5, VL1), and output 5 is still busy with another input's packet. R then sets the credit hold of (5, VL1) for head H of input 7, which does not fit. From the next E, G is left out as a head on the held channel that is not the held one. uc_ready_q and uc_fit_q are the head judgement of E, and the proposal does not say that the leave-out reaches them, so R still sees G ready and fitting and keeps input 3's hold. Output 5 is then closed to every input but input 3, which requests nothing for it. The returns build up, H fits but cannot take the output hold while input 3 has one, and output 5 idles until G is marked, up to 512 cycles after its flag.
+     - A head that the credit hold leaves out must count as not ready in uc_ready_q, so that its output holder lets go while the credit hold stands, and the design must say so.
+     - not built; an alloc unit test with an output hold on a one-unit head and a credit hold set on the same output channel before that head commits
+
+No fault was found in the other cases worked: back-to-back one-cell grants on the held output
+(one flagged head per cycle, and nothing left for the holder to pick in the two cycles before its
+release reaches M1) and on the holder's input, the last credit unit of a channel when its credit hold is set (at most two
+commits on the output from requests formed earlier, because M2 skips an output with a commit in
+either cycle before it), a multicast reservation that takes effect beside a round 2 that follows
+the output hold of the next M1, two inputs that flag heads for one output in the same cycle (one
+hold after the other), a held head that is discarded, marked or whose link goes down (each ends the
+hold through ready), the token gate (a credit hold keeps back only its own output channel, and an
+output hold needs only packets already granted), reset in mid-traffic, and 58-byte permutation and
+uniform 90% load at full size, where no head waits near 513 cycles. Note that ``top_uniform90_small``
+accepts only 0.7765 of its offered load, and if its queues grow, heads there reach the flag and
+holds will idle its outputs. The bound was recomputed at the link rate and matches the design
+(505.6 cycles at F = 30 against the 512 cycles from flag to mark, which hold only if the mark comes
+when the timer passes ``HOQ_LIMIT``). U1 and U4 are answered. U2 is answered for heads of one
+output channel only (V3 and V4), and U3 for the idle output only in part (V1).
