@@ -168,6 +168,13 @@ Missed targets
   gained. The input minimum delay assumes a launching tree as deep as ours, which does not hold for
   a unit with this many registers. Hold at the fast corner is met by 3.1 ps only, between
   ``mux_data_q`` and ``out_data_q``.
+* voq on the current RTL (commit 716f675, with three queue entries in flops) does not route clean
+  (``make pnr PNR_UNITS=gd_voq``). The router ended with 484 violations, 465 of them on M4 (251
+  metal spacing, 114 end-of-line spacing, 51 end-of-line keep-out, 41 corner spacing), after 139
+  in its last iteration but one, and 19 shorts. The final report then stopped, because extraction
+  refuses a layout with shorts (RCX-0577), so this run has no slack, area or equivalence figures.
+  The run took 812 s with four threads, up to the stopped final report. The cause was not
+  looked into. The die is still the 360 um of the RTL of commit 51dfbe9.
 * The pipelined allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no
   figures for it. Its ports carry about 332,000 bits (107,408 each on ``head_i``, ``next_i`` and
   ``third_i``), so its die is sized by pins at 3,450 um square with pins on M4 to M7, about 2%
