@@ -238,22 +238,6 @@ worked cases through that description on paper, cycle by cycle, and found the fa
 and H2 were then checked against the RTL, which turned out to kill those commits already, so they
 are faults of the description. H3 has not been run, and its fix is not made.
 
-Starvation reservation of the allocator
----------------------------------------
-
-The allocator design proposes that a unicast head which has waited half its lifetime for credit
-or arbitration reserves its output as the output frees, one holder per output, in the way the
-multicast holder reserves its mask. A reviewer who had no part in the proposal worked cases
-through its stages, the pending grant, the hold state and the multicast reservation on paper, and
-showed the faults below. The reservation is not built, and none of these cases has been run.
-
-The figures use the link rate of 0.54 flit per cycle, so a 600-byte packet takes about 9 cycles
-on its output. When the token gates open on a backlog at 80% uniform load, every head on an
-output starts its wait at once. With 16 inputs and four active VLs, output 5 has 64 heads, which
-it can serve in about 576 cycles, inside the lifetime of 1,025 to 1,280 cycles. With eight
-active VLs its 128 heads take about 1,150 cycles, so the last of them can reach the lifetime under
-any order of service, and no reservation can prevent that drop.
-
 .. list-table::
    :header-rows: 1
    :widths: 6 7 30 30 27
@@ -286,6 +270,31 @@ output is offered early, a multicast grant whose outputs are freed by two old pa
 different cycles, a drop mark on a head in the cycle it commits, a link going down on the output
 while the new grant is pending, and a reset in mid-traffic.
 
+Starvation reservation of the allocator
+---------------------------------------
+
+The allocator design proposes that a unicast head which has waited half its lifetime for credit
+or arbitration reserves its output as the output frees, one holder per output, in the way the
+multicast holder reserves its mask. A reviewer who had no part in the proposal worked cases
+through its stages, the pending grant, the hold state and the multicast reservation on paper, and
+showed the faults below. The reservation is not built, and none of these cases has been run.
+
+The figures use the link rate of 0.54 flit per cycle, so a 600-byte packet takes about 9 cycles
+on its output. When the token gates open on a backlog at 80% uniform load, every head on an
+output starts its wait at once. With 16 inputs and four active VLs, output 5 has 64 heads, which
+it can serve in about 576 cycles, inside the lifetime of 1,025 to 1,280 cycles. With eight
+active VLs its 128 heads take about 1,150 cycles, so the last of them can reach the lifetime under
+any order of service, and no reservation can prevent that drop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
    * - U1
      - high
      - After the gates open on a backlog, every input keeps a starving head for output 5, so output 5 serves holders only and input 3 gets a turn every 16 holders (144 cycles with 600-byte packets). Input 3 has starving heads on VL0 to VL3 for output 5 at cycle T. R takes the lowest VL at the input, so VL0, VL1 and VL2 go at T, T+144 and T+288. The heads that replace them are flagged 384 cycles after they reach the head and take the turns at T+432, T+576 and T+720. The VL3 head is marked at T+768, although the 64 heads of output 5 need only about 576 cycles in all.
