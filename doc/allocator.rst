@@ -472,14 +472,19 @@ Run                                          Result
 ``top_reconf_hoq_full``, RTL as it is        seed 1: 301 heads dropped as HOQ, seed 2: 336,
                                              seed 3: 364
 ``top_reconf_hoq_full``, first copy          seed 1: passes, no head dropped
+``top_reconf_hoq_full``, second copy         seed 1: passes, no head dropped, 934 output
+                                             holds, 1,676 flagged heads committed, the
+                                             longest 448 cycles after its flag; seed 2:
+                                             passes, no head dropped, 927 holds, 1,719 heads,
+                                             the longest 465 cycles; no credit hold in either
 ``top_perm58_net``, second copy              0.9919 packet per port per cycle, no hold (0.9919
                                              without the stage)
 ``alloc_full``, first copy                   every directed case passes as without the stage,
                                              the random case did not finish
 ===========================================  =================================================
 
-Seeds 2 and 3 of ``top_reconf_hoq_full``, ``top_uniform90_full`` and ``alloc_full`` to its end
-have not been run on the copy as described. Under 58-byte permutation and uniform 90% load no head
+Seed 3 of ``top_reconf_hoq_full``, ``top_uniform90_full`` and ``alloc_full`` to its end have not
+been run on the copy as described, and the idle time of the holds was not measured apart. Under 58-byte permutation and uniform 90% load no head
 waits near 513 cycles, so no hold is expected there, and the permutation run had none.
 
 Discard slot
