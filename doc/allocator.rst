@@ -484,8 +484,9 @@ Run                                          Result
 ===========================================  =================================================
 
 Seed 3 of ``top_reconf_hoq_full``, ``top_uniform90_full`` and ``alloc_full`` to its end have not
-been run on the copy as described, and the idle time of the holds was not measured apart. Under 58-byte permutation and uniform 90% load no head
-waits near 513 cycles, so no hold is expected there, and the permutation run had none.
+been run on the copy as described, and the idle time of the holds was not measured apart. Under
+58-byte permutation and uniform 90% load no head is expected to wait near 513 cycles, so no hold
+is expected there, and the permutation run had none.
 
 Discard slot
 ------------
