@@ -712,7 +712,10 @@ with none left by the count 1.93 cycles, against 0.97 for commits on an idle inp
 not separate, among the latter, the packets held by tx backpressure from the commits made beside a
 multi-flit grant taken in the same cycle. So the extra held cycle per commit is mostly an output held idle by a
 grant committed ahead of its own input's packet, as the input offer and the cycle count allowed.
-The same count on the RTL with both points has not been taken yet.
+With both points, the same probe and window counted 7,625 commits against 6,913, 32,393
+output-cycles in service, 1,351 held by a waiting grant (877 of them for the grant's own input)
+and 9,539 free. Whether ``top_watchdog_full`` now passes was not known when this was written.
+``alloc_full`` ended with every check passed and ``top_latency_full`` passed at 16 cycles.
 
 The allocator unit test follows the new timing: it pops its queue model on ``deq_o``, charges
 the credit model from the same cycle, expects the grant in order once the read engine model is

@@ -89,7 +89,8 @@ Failing tests
   found 5,879 of 48,000 output-cycles held by a pending grant that waited, 5,222 of them for the
   grant's own input to end its packet in service. An input was offered whenever its pending slot
   was empty, and its flit count ran on cycles rather than on the flits that tx had room for. Both
-  rules were changed (see the allocator design, Current RTL). Whether ``top_watchdog_full`` passes
+  rules were changed (see the allocator design, Current RTL), and the same probe then counted
+  1,351 such output-cycles and 7,625 commits against 6,913. Whether ``top_watchdog_full`` passes
   with the change has not been measured yet, because the run had not finished.
 
 Missed targets
