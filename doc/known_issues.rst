@@ -9,12 +9,13 @@ Failing tests
 -------------
 
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
-  credit loop at line rate, so 90% uniform load is not sustained there (0.82 accepted). The target
+  credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
   is met at full size.
 * ``top_reconf_hoq_full``: the token gates are held closed for 6000 cycles at 80% unicast load with
   HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but from about 1090
-  cycles after they open, 301 heads are dropped as HOQ with seed 1 (114 with the one-stage
-  allocator), with or without the trial VL queue in tx. Each dropped packet is then reported as not
+  cycles after they open, 196 heads are dropped as HOQ with seed 1. The pipelined allocator
+  dropped 301 before its hold state offered an input only near the end of its packet in service,
+  and the one-stage allocator of earlier builds dropped 114. Each dropped packet is then reported as not
   drained. Every dropped head was eligible (gate open, whole-packet credit) in every cycle from the
   start of its wait, so the timer counts only the wait that the lifetime rule names. The allocator
   does not bound that wait. The starvation reservation of the allocator design is meant to bound
@@ -68,59 +69,29 @@ Failing tests
   A build in which every output kept one grant pointer per VL, moved only by grants on that VL,
   dropped 112 heads with the one-stage allocator, which fits this cause.
 
-* ``top_watchdog_full`` passes with the one-stage allocator and fails with the pipelined one. Its
-  last reconfiguration must end within the 3000-cycle limit, and takes 3694 cycles (3737 before
-  the VL choice was mended, 2543 with the one-stage allocator), so the watchdog fires. The time is
-  set by the old packets queued ahead of the tokens, not by the VL choice or by one starved head.
-  With a probe outside the repository, the input channels of the pipelined switch processed their
-  tokens a median of 2462 cycles after the start (1274 with the one-stage allocator), and the last
-  one at 3660 (2507). Every token entered the switch within the same 12 cycles in both runs. The
-  run leaves a backlog behind the held reconfiguration of the test's first part, and at the start
-  of the second the pipelined switch still held about twice as many packets as the one-stage one
-  (1184 against 589 not yet delivered, in a copy of the test that ran 2800 cycles longer first).
-  The backlog grows because the pipelined allocator commits fewer packets while nearly every
-  output has a request waiting. In the 3000 cycles from cycle 20,000, when the held
-  reconfiguration has just ended, it committed 8,721 packets over the 16 outputs against 10,377
-  with the one-stage allocator (0.18 against 0.22 packet per output per cycle), in the same
-  traffic. Outputs were not left idle more often while a head was ready for them (5,674
-  output-cycles against 6,486 in cycles 23,000 to 26,000), but each commit kept its output held
-  for 4.15 output-cycles against 3.20, where the pipelined count includes the cycle in the pending
-  grant register. A probe bound to the hold state on that RTL (seed 1, cycles 20,000 to 23,000)
-  found 5,879 of 48,000 output-cycles held by a pending grant that waited, 5,222 of them for the
-  grant's own input to end its packet in service. An input was offered whenever its pending slot
-  was empty, and its flit count ran on cycles rather than on the flits that tx had room for. Both
-  rules were changed (see the allocator design, Current RTL), and the same probe then counted
-  1,351 such output-cycles and 7,625 commits against 6,913. Whether ``top_watchdog_full`` passes
-  with the change has not been measured yet, because the run had not finished.
-
 Missed targets
 --------------
 
 * Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
   cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
-  per cycle and all of them enter, but over a window of 3000 cycles the outputs carry 47,936 of
-  48,000 packets at full size (0.9987), 14,958 of 15,000 at the network build (0.9972) and 11,973 of
-  12,000 at the small build (0.9978). The test allows one packet per port at each edge of the
-  window, so at least 2998 per port.
-  With the pipelined allocator the rate falls to 0.9903 at the network build (0.9919 since the VL
-  choice keeps its turn state on the commits alone) and 0.9728 at the small build, and
-  ``top_uniform90_small`` to 0.7724. At full size the permutation rate is 0.9941. The small build
-  loses the packets at its ingress, whose credit loop one more cycle of buffer residency
-  lengthens. The network build loses a cycle whenever a queue committed in the cycle before showed
-  the request stage only two entries.
+  per cycle, but over a window of 3000 cycles the outputs carry 47,682 of 48,000 packets at full
+  size (0.9934), 14,879 of 15,000 at the network build (0.9919) and 11,651 of 12,000 at the small
+  build (0.9709). The test allows one packet per port at each edge of the window, so at least 2998
+  per port. The best figures so far came from the one-stage allocator of earlier builds (0.9987,
+  0.9972 and 0.9978), which did not meet the clock. The pipelined allocator loses a cycle at the
+  network build whenever a queue committed in the cycle before showed the request stage only two
+  entries, and at the small build fewer packets enter (11,741 of 12,000), because one more cycle
+  of buffer residency lengthens its short credit loop.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner. Its worst setup slack is -2928.1 ps, and the same with the 79 nets
-  of more than 64 pins between units taken as ideal. That path runs from the skid count of an
-  input buffer's store (``skid_count_q``) through the read engine's done and the allocator into
-  the queue flops of voq (``next_q``). The dequeue into voq and drop and the grant into the ibuf
-  count array are one-cycle paths by design, because a queue granted in every cycle needs its
-  refill read in the cycle of the dequeue. A register on the dequeue needs an allocator that
-  judges the third entry of a queue and steps past the grants of the two cycles before.
-  Since that run the read engine sets its done flags a cycle ahead, so ``done_o`` is a few gates
-  after its own registers, the output room (``room_i``) and the bank block of the store, and no
-  longer passes the skid count. In ibuf's own run of ``make synth`` on that RTL, ``done_o`` meets
-  its output budget by 817.9 ps, on a path from ``room_i``. The switch-wide timing has not been
-  run again, so the figure above is of the RTL before the change.
+  switch at the slow corner. Its last run, on an RTL with the one-stage allocator, gave -2928.1
+  ps, and the same with the 79 nets of more than 64 pins between units taken as ideal. That path
+  ran from the skid count of an input buffer's store (``skid_count_q``) through the read engine's
+  done and the allocator into the queue flops of voq (``next_q``). Since then the allocator is
+  pipelined and gives its dequeue, grant and debit from registers, and the read engine sets its
+  done flags a cycle ahead, so ``done_o`` is a few gates after its own registers, the output room
+  (``room_i``) and the bank block of the store. In ibuf's own run of ``make synth`` on that RTL,
+  ``done_o`` meets its output budget by 817.9 ps, on a path from ``room_i``. The switch-wide run
+  has not been repeated on the current RTL.
 * The run before this one gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
   state, which one inverter in reconf drove into 693 pins. reconf now keeps 18 copies of the bank
   register, one for the route, voq and drop of each input port and one each for alloc and csr,
@@ -128,18 +99,30 @@ Missed targets
   equal to the RTL, and in the unit netlists the copy of each input port drives 43 pins (14 in
   drop, 4 in route and 25 in voq). The bank no longer appears among the failing paths.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
-  misses by 1845.3 ps from ``done_i`` into the cell count of a VL arbiter (``used_cell_q``), at
-  136,874 square micrometres. ibuf misses by 335.5 ps from ``cnt_i`` into its
-  registered room (``room_q``), because the arriving packet is taken off before that register.
-  ``cnt_i`` comes straight from a register of rx, so the input budget of 30% of the period
-  overstates its arrival, and with the two netlists linked that path met by 303.2 ps (see Open
-  checks). ibuf now prepares the room of every VL for each VL the packet can be on, so only a
-  select, one subtraction and a sign test follow ``cnt_i``. Its unit run of ``make synth`` on that
-  RTL (two threads) misses by 238.1 ps, from the registered charges (``owed_q``) into ``room_q``,
-  and by 226.1 ps from ``cnt_i``, because synthesis builds the 22-bit subtraction as a ripple
-  chain of full adders. The other figures here are of the RTL before the change. The other units meet, with the worst slack in the table below. The figures are of one
-  run with three threads per unit. Earlier runs with four threads, some of them on older RTL, gave
-  the allocator -1931.4 ps, ibuf -257.0 ps, and drop, voq and xbar 310.3, 472.1 and 667.9 ps.
+  misses the clock in both of its designs. The one-stage allocator, with both rounds in one cycle,
+  missed by 1845.3 ps from ``done_i`` into the cell count of a VL arbiter (``used_cell_q``), at
+  136,874 square micrometres. The pipelined allocator now in the RTL missed by 383.9 ps in its one
+  finished run, on an earlier RTL of the same design, from the flit count of the hold state
+  (``left_q``) through a round and the commit select into the debit register, and by about 0.3 ns
+  from ``head_i`` and ``hoq_discard_i`` into the request stage, at 268,260 square micrometres. The
+  changes made since (charges worked out beside the rounds, credit compared in cells, narrower
+  bank and SL lookups, and the input offer and flit count of the hold state, which add logic on
+  the first of those paths) have not been synthesized. A run of gd_alloc alone takes about 13 GB
+  and close to an hour with three threads on this machine, and the two runs started on the
+  later RTL did not finish while other jobs shared the machine.
+
+  ibuf misses by 238.1 ps in its unit run (two threads), from the registered charges
+  (``owed_q``) into its registered room (``room_q``), and by 226.1 ps from ``cnt_i``, because
+  synthesis builds the 22-bit subtraction that follows it as a ripple chain of full adders. ibuf
+  prepares the room of every VL for each VL the packet can be on, so only a select, one
+  subtraction and a sign test follow ``cnt_i``. ``cnt_i`` comes straight from a register of rx, so
+  the input budget of 30% of the period overstates its arrival, and with the two netlists linked
+  the path of the RTL before that change met by 303.2 ps (see Open checks).
+
+  The other units meet, with the worst slack in the table below, from one run with three threads
+  per unit. voq and the crossbar were synthesized again on the current RTL with two threads.
+  Earlier runs with four threads, some of them on older RTL, gave drop and xbar 310.3 and 667.9
+  ps.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
@@ -148,7 +131,7 @@ Missed targets
   tx      116.9        ``debit_i`` to the credit counters
   drop    213.4        ``rc_i`` to the backlog count
   csr     329.5        registered counter events to the units-in counters
-  voq     369.2        ``rt_i`` to the queue flops (``next_q``)
+  voq     273.6        not recorded in that run
   reconf  483.6        ``cfg_i`` to the stuck channel report of the watchdog
   xbar    684.8        ``issue_i`` to ``issue_o``
   route   791.2        ``tbl_i`` to the enable of a table RAM
