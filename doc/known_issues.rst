@@ -184,10 +184,6 @@ Missed targets
 Open checks
 -----------
 
-* The test runner (``dv/run_tests.sh``) counts a test marked as a known failure as such whenever
-  it exits with an error, also when it crashed or was killed before it printed its figure. A
-  known failure is therefore not told apart from a run that measured nothing, and its figure in
-  these lists is to be read from its log.
 * Some tests of the network and small builds configure more active VLs than the reserve rule of
   the interface specification (Credits) allows at their MTU: ``top_token_mc_stream_net``,
   ``top_token_overtake_net``, ``top_token_mid_packet_net`` and ``top_token_into_packet_net`` (MTU

@@ -23,10 +23,18 @@ run_one() {
   if [[ $rc -eq 0 ]] && grep -qiE '(^|[^a-z])passed' "$log" && ! grep -qE 'FAILED|Error|error:' "$log"; then
     verdict=PASS
   fi
+  # A known failure counts only when the testbench ran to its own verdict; a crash stays a failure
+  local note=$log
   if [[ $known == known ]]; then
-    [[ $verdict == PASS ]] && verdict=XPASS || verdict=XFAIL
+    if [[ $verdict == PASS ]]; then
+      verdict=XPASS
+    elif [[ $rc -eq 1 ]] && grep -qE 'FAILED.*[0-9]+ of [0-9]+ checks' "$log"; then
+      verdict=XFAIL
+    else
+      note="$log (known test ended without its verdict, exit $rc)"
+    fi
   fi
-  printf '%-6s %-28s %4ds  %s\n' "$verdict" "$name" $((SECONDS - start)) "$log"
+  printf '%-6s %-28s %4ds  %s\n' "$verdict" "$name" $((SECONDS - start)) "$note"
 }
 export -f run_one
 export SIM BUILD
