@@ -174,7 +174,8 @@ module gd_ibuf
   // room_q three cycles after done, which is still before the sender can spend it.
   //
   // cnt_i comes late in the cycle, so the room of every VL is prepared for each VL the packet can
-  // be on, and only a select, one subtraction and a sign test follow the charge.
+  // be on, and only a select, one subtraction and a sign test follow the charge. The held units
+  // are registered from the next charges, so the sum over the VLs starts at a flop.
   localparam int unsigned ROOM_W = UNITS_W + 6;
 
   typedef logic signed [ROOM_W-1:0] room_t;
@@ -185,12 +186,14 @@ module gd_ibuf
   vmask_t                            below_d;
   ret_t                              ret_q;
   ret_t                              ret_d;
-  units_t [NUM_VLS-1:0]              held;
+  units_t [NUM_VLS-1:0]              held_q;
+  units_t [NUM_VLS-1:0]              held_d;
   units_t [NUM_VLS-1:0]              spare;
   logic   [UNITS_W+4:0]              held_total;
   room_t  [NUM_VLS-1:0]              room_base;
   room_t  [NUM_VLS-1:0][NUM_VLS-1:0] room_lift;
   room_t  [NUM_VLS-1:0]              room_pick;
+  vmask_t                            on_vl;
   vmask_t                            fits;
   logic                              fit_pick;
   units_t [NUM_VLS-1:0]              room_q;
@@ -204,38 +207,55 @@ module gd_ibuf
     ret_d.valid = credit_up && link_up_i && done_ret.valid;
   end
 
-  // Charges and returns
+  // Charges and returns. Every VL is worked out both with and without the arriving charge, and
+  // the packet's VL picks one at the end. The picks are masks because synthesis turned a select
+  // into one adder behind the VL decode. A charge that wraps the count to zero is caught by
+  // comparing it with the negated base.
   always_comb begin
     units_t base;
     units_t gap;
-    units_t charge;
+    units_t charged;
+    logic   hit;
+    logic   empty_select;
+    logic   charged_select;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       base = owed_q[v];
       if (ret_q.valid && (32'(ret_q.vl) == v)) begin
         base = (owed_q[v] > ret_q.num_units) ? owed_q[v] - ret_q.num_units : '0;
       end
       gap = (reserve[v] > base) ? reserve[v] - base : '0;
-      charge = (cnt_i.valid && (32'(cnt_i.vl) == v)) ? cnt_i.num_units : '0;
-      owed_d[v] = base + charge;
-      below_d[v] = charge < gap;
+      charged = base + cnt_i.num_units;
+      hit = cnt_i.valid && (32'(cnt_i.vl) == v);
+
+      empty_select = (gap != '0) || (base == '0);
+      charged_select = (cnt_i.num_units < gap) || (cnt_i.num_units == -base);
+
+      owed_d[v] = hit ? charged : base;
+      below_d[v] = hit ? cnt_i.num_units < gap : gap != '0;
+      held_d[v] = ({UNITS_W{hit && charged_select}} & reserve_next[v]) |
+          ({UNITS_W{hit && !charged_select}} & charged) |
+          ({UNITS_W{!hit}} & (empty_select ? reserve_next[v] : base));
+      spare_d[v] = ({UNITS_W{hit && charged_select}} & (reserve_next[v] - charged)) |
+          ({UNITS_W{!hit && empty_select}} & (reserve_next[v] - base));
+
       if (!credit_open || !link_up_i) begin
         owed_d[v]  = '0;
         below_d[v] = 1'b1;
+        held_d[v]  = reserve_next[v];
+        spare_d[v] = reserve_next[v];
       end
     end
   end
 
-  // Held units from the registered state. The room is the pool less the VL's own charge and what
-  // the others hold. An empty VL always holds its reserve, which covers the cycle in which the
-  // reserve is written.
+  // Held units. The room is the pool less the VL's own charge and what the others hold. An empty
+  // VL always holds its reserve, which covers the cycle in which the reserve is written.
   assign room_open = credit_open && link_up_i;
 
   always_comb begin
     held_total = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      held[v] = (below_q[v] || owed_q[v] == '0) ? reserve[v] : owed_q[v];
-      spare[v] = held[v] - owed_q[v];
-      held_total = held_total + (UNITS_W + 5)'(held[v]);
+      spare[v]   = held_q[v] - owed_q[v];
+      held_total = held_total + (UNITS_W + 5)'(held_q[v]);
     end
   end
 
@@ -243,7 +263,7 @@ module gd_ibuf
   // spare reserve of the packet's VL added
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      room_base[v] = room_t'(BUF_UNITS) + room_t'(held[v]) - room_t'(held_total) -
+      room_base[v] = room_t'(BUF_UNITS) + room_t'(held_q[v]) - room_t'(held_total) -
           room_t'(owed_q[v]);
       for (int unsigned u = 0; u < NUM_VLS; u++) begin
         room_lift[v][u] = (u == v) ? room_base[v] : room_base[v] + room_t'(spare_q[u]);
@@ -256,35 +276,37 @@ module gd_ibuf
   always_comb begin
     fit_pick = 1'b0;
     for (int unsigned u = 0; u < NUM_VLS; u++) begin
-      fits[u] = cnt_i.num_units <= spare_q[u];
-    end
-    for (int unsigned u = 0; u < NUM_VLS; u++) begin
-      if (32'(cnt_i.vl) == u) begin
+      on_vl[u] = 32'(cnt_i.vl) == u;
+      fits[u]  = cnt_i.num_units <= spare_q[u];
+      if (on_vl[u]) begin
         fit_pick = fits[u];
       end
     end
   end
 
+  // The charge is subtracted on the low UNITS_W bits alone. The sign comes from the high bits of
+  // the room and the borrow, which keeps the carry chain after cnt_i to the width of the charge.
   always_comb begin
-    room_t after;
-    logic  keep;
+    logic [UNITS_W:0] low;
+    logic             negative;
+    logic             keep;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       room_pick[v] = room_base[v];
       for (int unsigned u = 0; u < NUM_VLS; u++) begin
-        if (32'(cnt_i.vl) == u) begin
+        if (on_vl[u]) begin
           room_pick[v] = room_lift[v][u];
         end
       end
-      after = room_pick[v] - room_t'(cnt_i.num_units);
-      keep  = !cnt_i.valid || (32'(cnt_i.vl) != v && fit_pick);
+      low = {1'b0, units_t'(room_pick[v])} - {1'b0, cnt_i.num_units};
+      negative = room_pick[v][ROOM_W-1] || ((room_pick[v][ROOM_W-1:UNITS_W] == '0) && low[UNITS_W]);
+      keep = !cnt_i.valid || (!on_vl[v] && fit_pick);
       if (!room_open) begin
         room_next[v] = '0;
       end else if (keep) begin
         room_next[v] = room_base[v][ROOM_W-1] ? '0 : units_t'(room_base[v]);
       end else begin
-        room_next[v] = after[ROOM_W-1] ? '0 : units_t'(after);
+        room_next[v] = negative ? '0 : low[UNITS_W-1:0];
       end
-      spare_d[v] = (below_d[v] || owed_d[v] == '0) ? reserve_next[v] - owed_d[v] : '0;
     end
   end
 
@@ -292,12 +314,14 @@ module gd_ibuf
     if (!rst_ni) begin
       owed_q  <= '0;
       below_q <= '1;
+      held_q  <= '0;
       ret_q   <= '0;
       room_q  <= '0;
       spare_q <= '0;
     end else begin
       owed_q  <= owed_d;
       below_q <= below_d;
+      held_q  <= held_d;
       ret_q   <= ret_d;
       room_q  <= room_next;
       spare_q <= spare_d;
@@ -308,7 +332,14 @@ module gd_ibuf
   assign spare_o = spare_q;
 
 `ifndef SYNTHESIS
-  units_t cnt_spare;
+  units_t [NUM_VLS-1:0] held;
+  units_t               cnt_spare;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      held[v] = (below_q[v] || owed_q[v] == '0) ? reserve[v] : owed_q[v];
+    end
+  end
 
   function automatic units_t packet_step(cnt_evt_t packet, units_t packet_spare, int unsigned v);
     packet_step = '0;
@@ -345,6 +376,7 @@ module gd_ibuf
   end
 
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_room_sum
+    `GD_ASSERT(a_held_registered, held_q[v] == held[v])
     `GD_ASSERT(a_room_prepared, room_next[v] == room_sum[v])
   end
 
