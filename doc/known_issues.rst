@@ -111,13 +111,19 @@ Missed targets
   and close to an hour with three threads on this machine, and the two runs started on the
   later RTL did not finish while other jobs shared the machine.
 
-  ibuf misses by 238.1 ps in its unit run (two threads), from the registered charges
-  (``owed_q``) into its registered room (``room_q``), and by 226.1 ps from ``cnt_i``, because
-  synthesis builds the 22-bit subtraction that follows it as a ripple chain of full adders. ibuf
-  prepares the room of every VL for each VL the packet can be on, so only a select, one
-  subtraction and a sign test follow ``cnt_i``. ``cnt_i`` comes straight from a register of rx, so
-  the input budget of 30% of the period overstates its arrival, and with the two netlists linked
-  the path of the RTL before that change met by 303.2 ps (see Open checks).
+  ibuf misses by 206.8 ps in its unit run of ``make synth`` (two threads), from ``cnt_i`` into its
+  registered room (``room_q``), and every failing endpoint is a bit of ``room_q`` on a path from
+  ``cnt_i``. The held units of each VL now come from a register of their own (``held_q``), loaded
+  with the next charges, so the sum over the VLs starts at a flop. The paths into ``room_q`` from
+  the registered charges (``owed_q``) and from ``held_q`` meet by 955.4 and 293.9 ps, where the
+  one from ``owed_q`` had missed by 238.1 ps. From ``cnt_i``, the decode of the packet's VL, whose
+  first gate drives 97 loads, takes some 0.75 ns up to the select of the room, and synthesis
+  builds the 16-bit subtraction of the charge that follows as a ripple chain of full adders. Three
+  other arrangements (the subtraction ahead of the select, carry-select blocks of four bits, and
+  one subtraction from the picked spare reserve) came out 49 to 193 ps worse in the same unit run.
+  ``cnt_i`` comes straight from a register of rx, so the input budget of 30% of the period
+  overstates its arrival, and with the two netlists linked the path of an earlier RTL met by 303.2
+  ps (see Open checks).
 
   The other units meet, with the worst slack in the table below, from one run with three threads
   per unit. voq and the crossbar were synthesized again on the current RTL with two threads.
