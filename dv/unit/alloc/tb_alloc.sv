@@ -364,6 +364,55 @@ module tb_alloc;
     drain("multicast reservation", 400);
   endtask
 
+  // Keeps a unicast queue six one-cell packets deep, so that its input can commit in every cycle
+  function automatic void feed_deep(int unsigned i, int unsigned o);
+    while (env.queue[i][o*NUM_VLS].size() < 6) begin
+      void'(env.add_unicast(i, o, 0, '0, len_t'(58), 1'b0));
+    end
+  endfunction
+
+  // Input 0 streams one-cell packets to output 2 and input 1 to output 3, while input 0 also has a
+  // multicast head for both. Input 0 commits to output 2 in every cycle, which voids its multicast
+  // request in every first round and keeps it out of every second round, so the head can only go
+  // through its reservation, after which input 0 requests nothing else. The bound adds the cycle
+  // in which the head first shows, 17 counted cycles of waiting, one for R to read the readiness
+  // that E registers, one to choose the holder, three for the reservation to reach M1, one in
+  // which the last unicast commit voids the request, one for the commit and one for the grant.
+  task automatic test_multicast_behind_own_stream();
+    localparam int unsigned MC_WAIT = 16;
+    localparam int unsigned BOUND = 1 + MC_WAIT + 1 + 1 + 1 + 3 + 1 + 1 + 1;
+    int unsigned mc_count = env.mc_grants;
+    int unsigned worst = 0;
+    int unsigned granted = 0;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    for (int unsigned k = 0; k < 4; k++) begin
+      int unsigned waited = 0;
+      for (int unsigned n = 0; n < 10 + k; n++) begin
+        feed_deep(0, 2);
+        feed_deep(1, 3);
+        step(1);
+      end
+      void'(env.add_multicast(0, pmask_t'(4'b1100), 0, '0, len_t'(58), 1'b0));
+      while (env.mc_grants == mc_count && waited < 400) begin
+        feed_deep(0, 2);
+        feed_deep(1, 3);
+        step(1);
+        waited++;
+      end
+      if (env.mc_grants != mc_count) granted++;
+      mc_count = env.mc_grants;
+      if (waited > worst) worst = waited;
+    end
+    $display("alloc: multicast behind its own input's stream: %0d of 4 granted, worst %0d cycles",
+             granted, worst);
+    env.check(granted == 4 && worst <= BOUND, $sformatf(
+              "multicast behind its own input's stream: %0d of 4 granted, worst wait %0d cycles",
+              granted, worst));
+    drain("multicast behind own stream", 400);
+  endtask
+
   // A reserving multicast whose input is still busy loses one output of its mask to a link drop.
   // It keeps its reservation on the other output and goes there alone once its input frees.
   task automatic test_reservation_drop();
@@ -903,6 +952,7 @@ module tb_alloc;
       test_one_credit();
       test_two_multicast();
       test_multicast_reservation();
+      test_multicast_behind_own_stream();
       test_reservation_drop();
       test_gated_multicast();
     end
