@@ -407,3 +407,18 @@ The 11 rows whose test is a unit testbench of csr, ibuf, reconf or ``gd_tx_credi
 m03, m07, m12, m13, m16, m21, m27, m31 and m33) were run the same way at commit e0367f6, after
 their five tests passed unchanged, and all 11 were killed. The 15 rows that run a top-level test
 were not all run at this commit.
+
+After the allocator's commit rate changed, m05 survived ``alloc_small``: the multicast among four
+streams was granted after at most 7 cycles with the mutant as without it, because its two outputs
+now free together. ``alloc_small`` gained a case in which the multicast's own input streams
+one-cell packets to one output of its mask, which voids the multicast request in every round
+until the reservation stops that stream. At commit 4239b03 m05 was run alone with
+``dv/mutants/run.sh`` on a table of that row, after the unchanged tree passed ``alloc_small``:
+
+======  ========================  ======================================================
+Row     Test                      Result
+======  ========================  ======================================================
+m05     alloc_small               killed, the multicast behind its own input's stream is
+                                  not granted in 400 cycles in any of 4 tries, against at
+                                  most 23 cycles without the mutant (bound 26)
+======  ========================  ======================================================
