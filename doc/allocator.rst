@@ -323,10 +323,9 @@ Starvation reservation
 The rounds alone do not bound the wait of a unicast head. A head takes part in a round only in a
 cycle in which its input is offered, E picks its queue for the output and V has chosen its VL, so
 an output with a deep backlog serves its waiting heads almost at random (the known issues give the
-trace under ``top_reconf_hoq_full``). We therefore let a head that has waited long reserve what it
-lacks. R keeps two kinds of hold for this. An output hold gives an output to one input that has
-starving heads for it, and a credit hold keeps the returns of one output channel for one starving
-head that does not fit yet. This stage is a proposal and is not yet in the RTL (see Current RTL).
+trace under ``top_reconf_hoq_full``). We therefore let an input whose head has waited long hold
+the head's output until the head has left. This output hold is built. It takes only heads that are
+ready and fit, so a head that waits for credit is not helped (see What is left out).
 
 **Starving head.** drop flags a unicast head as starving once its HOQ timer has reached three
 quarters of the lifetime (``timer >= max(1, HOQ_LIMIT - HOQ_LIMIT / 4)``, in the timer's ticks of
@@ -335,73 +334,62 @@ allocator, one bit per queue, always low for the multicast and discard queues). 
 with the timer, so it counts the same wait as the lifetime, for credit and arbitration and never
 at a closed token gate. With ``HOQ_LIMIT`` = 0 no head is flagged. At ``HOQ_LIMIT`` = 4 a head is
 flagged after 513 to 768 cycles of waiting and marked no earlier than 512 cycles after its flag.
-E and R
-ignore the flag of the queue in the ``deq_o`` register, because it belongs to the head that
-has just left.
+E and R ignore the flag of the queue in the ``deq_o`` register, because it belongs to the head
+that has just left.
 
-**Output hold.** R keeps these registers for every output *o*:
+**Registers.** R keeps these for every output *o*:
 
-==================  =============================================================================
-Register            Contents
-==================  =============================================================================
-``ures_q[o]``       valid, active, and the holding input
-``count_q[o]``      the holder's commits on *o* in this hold, below ``NUM_VLS``
-``ptr_q[o]``        round-robin pointer over the inputs
-``uc_ready_q``,     per input and unicast queue, the head's ``ready``, ``fit`` and output VL as
-``uc_fit_q``,       judged in E, registered (shared by all outputs)
-``uc_outvl_q``
-==================  =============================================================================
+=======================  ========================================================================
+Register                 Contents
+=======================  ========================================================================
+``ures_q[o]``            valid and the holding input
+``count_q[o]``           the holder's data commits on *o* in this hold, below ``NUM_VLS``
+``ptr_q[o]``             round-robin pointer over the inputs
+``uc_ready_q``,          per input and unicast queue, the head's ``ready`` and ``fit`` as judged
+``uc_fit_q``             in E, registered (shared by all outputs)
+=======================  ========================================================================
 
-An input is a candidate for *o* when one of its heads for *o* is flagged, ready and fits. While
-*o* has no holder, R picks a candidate round robin over the inputs. The holder lets go when it has
-no such head left or has made ``NUM_VLS`` commits on *o* in this hold. R then hands *o* in the same
-cycle to the next candidate after it, so between two holds *o* is not open to other inputs.
-
-A hold is active unless the holder's input has a discard pending in E or holds the multicast
-reservation. Such an input forms no unicast request, so while that lasts the hold is suspended, *o*
-goes through the ordinary rounds, and the holder keeps its place.
+**Holder.** An input is a candidate for *o* when one of its heads for *o* is flagged, ready and
+fits (``uc_ready_q`` and ``uc_fit_q``). While *o* has no holder, R picks a candidate round robin
+over the inputs. The holder lets go when it has no such head left or has made ``NUM_VLS`` data
+commits on *o* in this hold. R then hands *o* in the same cycle to the next candidate after it.
+R keeps the hold while the holder's input is busy with discards or holds the multicast
+reservation, so the holder keeps its place, but the hold has no effect in those cycles (see V1
+below).
 
 ``ures_q`` is read with the stage offsets of the multicast reservation. E at *t-1* reads it as R
-wrote it in *t-2*, and M1 at *t* and M2 at *t+1* read a copy one cycle later. An active hold works
-as follows:
+wrote it in *t-2*, and M1 at *t* and M2 at *t+1* read a copy one cycle later (``ures_stage_q``),
+so M2 of allocation *n* follows the hold of M1 of allocation *n+1*.
 
-* In E, the holder's input picks for *o* only among its flagged heads, round robin over its VLs
-  with the pointer it already keeps per output, and asks for no next entry behind them. Its other
-  outputs are picked as usual.
-* In M1 and M2, *o* is offered to no other input, for unicast or multicast, except to the
-  multicast holder's multicast. The requests kept off *o* do not set ``refused_q``.
-* At the holder's input, a held output that is live in the round (offered, open and requested)
-  takes every other request of that input, unicast and multicast, out of the round. So the input
-  cannot take another output in the cycle in which its held output frees.
-* V is not forced. The holder's request is the only one that *o* can grant.
+**Requests (E).** For a held output the holder's input picks only among its flagged heads that are
+ready and fit, round robin over its VLs with the pointer it already keeps per output, and asks for
+no next entry behind the picked head. Without a flagged head it picks as usual. Its other outputs
+are picked as usual.
 
-One input can hold several outputs at once. The input itself is not reserved, because its pending
-slot holds one packet and it is offered again as soon as its packet in service ends.
+**Rounds (M1 and M2).** Each round decides from the requests that it runs whether a hold closes
+*o*. Output *o* is *closed* in a round when it has a holder and the holder's input has a unicast
+request for *o* among that round's requests (``uc_req`` in M1, ``uc_old_q`` in M2). A closed
+output is offered to no other input, for unicast or multicast, except to the multicast holder's
+multicast, and the requests kept off it do not set ``refused_q``. An output with a holder that has
+no request in that round (a discard pending, the multicast reservation, or a head that has just
+stopped fitting) goes through the ordinary round. At the holder's input, when one or more of its
+closed outputs are live in the round (offered, open and requested), the requests of that input for
+every output that it does not hold, and its multicast, are taken out of the round. The requests
+for its held outputs stay, and the input's accept round robin takes one of those that grant it.
 
-**Credit hold.** R also keeps one credit hold per output (``cres_q[o]``: valid, input, input VL
-of the queue and output VL, with a round-robin pointer ``cptr_q[o]``). A candidate is a flagged
-head that is ready but does not fit, picked round robin over the queues of *o* at every input. While
-the hold is set, E leaves out every next entry whose output VL is the held one on *o*, every head
-on it but the held one, and every multicast with a copy on it except the multicast holder's. Heads
-on the other VLs of *o* go ahead as usual. The hold stays once the head fits, so that the returns
-are not taken before its output hold takes effect, and ends when the head leaves or is no longer
-ready (a mark, or its link going down). Only E reads ``cres_q``, one cycle after R writes it, so up
-to two commits already requested can still take that channel's credit after the hold is set.
+A held output is therefore granted only to its holder, or to the multicast holder's multicast. Two
+assertions in ``gd_alloc_match`` and ``gd_alloc_ucres`` check this and that a hold ends in the
+cycle after its holder has no flagged head that is ready and fits.
 
-**Multicast.** The multicast reservation goes first. An output in the multicast holder's mask
-stays open to its multicast whatever the unicast holds, and the multicast holder's input
-suspends its own output holds. The multicast holder never waits on a unicast hold, so the two
-cannot wait on each other.
+**Multicast.** The multicast reservation goes first. An output in the multicast holder's mask stays
+open to its multicast whatever the unicast holds, and the multicast holder never waits on a
+unicast hold, so the two cannot wait on each other.
 
-**No new packet over an old one.** Only a head that is ready and fits keeps an output hold, and
-the hold ends as soon as it is not. Such a head commits once its input is offered, which needs
-only packets that are already granted and have their credit to end, so an output hold never waits
-on a token. A new holder can keep an old packet of another VL off its output only for the time of
-the bound below. A credit hold keeps back only heads of its own output channel. If the held head
-is new, that channel has sent its token and no old packet is left for it. If it is old, the heads
-it keeps back are old ones of the same channel, or new ones that cannot pass the gate before the
-token anyway. So neither hold can build the deadlock of U2, and the credit hold needs no time
-limit.
+**No new packet over an old one.** Only a head that is ready and fits keeps a hold, and the hold
+ends as soon as it is not. Such a head commits once its input is offered, which needs only packets
+that are already granted and have their credit to end, so a hold never waits on a token and cannot
+build the deadlock of U2. A new holder can keep an old packet of another input off its output only
+for the time of the bound below.
 
 Bound
 ~~~~~
@@ -410,83 +398,65 @@ Let *P* be the longest time that one packet holds an output at the link rate. A 
 takes 69.4 bytes, or 0.543 flit, per cycle, so *P* is 60.8 cycles at MTU 4096 (33 flits) and
 9.2 cycles for the packets of at most 600 bytes (5 flits) of ``top_reconf_hoq_full``.
 
-Take a flagged head H that stays ready and fits, on output *o*. Output holds on *o* go round robin
-over the inputs, and each input's hold serves all its flagged heads for *o*, so H commits within
-the holds of *N* inputs, its own included, with *N* at most ``NUM_PORTS``. When the first of them
-takes effect, *o* can still carry two packets of other inputs (the one in service and a pending
-one). From then on it carries only the holders' flagged heads and one copy for each multicast
-holder whose mask holds *o*. Each holder commits its first head at most one packet of its own
-input on another output after *o* is offered to it, plus 4 cycles from R to M1 and from the
-commit to the grant, and its further heads follow one per packet. So H commits at most
+Take a flagged head H that stays ready and fits, on output *o*. Holds on *o* go round robin over the
+inputs, and each input's hold serves its flagged heads for *o*, so H commits within the holds of
+*N* inputs, its own included, with *N* at most ``NUM_PORTS``. When the first of them takes effect,
+*o* can still carry two packets of other inputs (the one in service and a pending one). From then
+on it carries only the holders' flagged heads and one copy for each multicast holder whose mask
+holds *o*, except in the cycles in which a holder forms no request for it. Once *o* is offered to a
+holder, the holder's input is offered within one packet of its own, and then takes *o* or another
+output that it holds. With *K* the largest number of outputs that one input holds at once, each
+holder commits its first head within *K P + 4* cycles (4 from R to M1 and from the commit to the
+grant), and its further heads follow one per packet. So H commits at most
 
-   W = (F + 2 + M) P + N (P + 4) + S
+   W = (F + 2 + M) P + N (K P + 4) + S
 
 cycles after its flag, where *F* is the number of flagged heads committed on *o* ahead of H in
 those holds (at most *N* (``NUM_VLS`` + 1), because a holder can commit once more in the cycle
-after it lets go), *M* the multicast copies and *S* the time for which the
-holds were suspended. Only the *N (P + 4)* term leaves *o* idle. Counted in commits, H is served
-within *F + 2 + M* commits of *o*.
+after it lets go), *M* the multicast copies, and *S* the cycles in which a holder formed no request
+for *o* although its flagged head was ready and fit. *S* is not limited by the reservation. A run
+of discards on the holder's input lasts as long as its marked heads, at least three cycles each
+when they come from one queue.
 
 In ``top_reconf_hoq_full`` (unicast only, so *M* and *S* are 0) a head is marked at the earliest
-512 cycles after its flag. With *P* = 9.2 and all 16 inputs holding, W stays within 512 cycles
-while *F* is at most 30, so the bound meets that lifetime as long as no head has more than 30
-flagged heads ahead of it on its output. Where every one of the 128 queues of an output is
-flagged at once, W reaches about 1,410 cycles for those packets and about 8,940 cycles at MTU
-4096. The reservation bounds the wait but adds no bandwidth, and an output that is offered more
-than it carries still drops.
+512 cycles after its flag. With *P* = 9.2, *K* = 1 and all 16 inputs holding, W is 505.6 cycles at
+*F* = 30, so the bound meets that lifetime while no head has more than 30 flagged heads ahead of it
+on its output. With *K* = 2 the limit is *F* = 14. Where every one of the 128 queues of an output
+is flagged at once, W reaches about 1,410 cycles for those packets and about 8,940 cycles at MTU
+4096. The hold bounds the wait but adds no bandwidth, and an output that is offered more than it
+carries still drops.
 
-How the review is answered
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+What is left out
+~~~~~~~~~~~~~~~~
 
-The review of the first version of this proposal (design review, U1 to U4) is answered as follows.
+A flagged head that is ready but does not fit is no candidate, and nothing keeps the returns of its
+output channel for it. While one-unit heads of other inputs take each returned unit, it never fits
+and is marked at the lifetime (U2, and V3 for heads on other VLs of the output that share the
+pool). Its wait is not bounded. A credit hold for such heads was proposed and is not built, so V3
+and V4 do not arise in this RTL. The known issues list the open case.
+
+How the reviews are answered
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ====  ==========================================================================================
 Case  Answer
 ====  ==========================================================================================
-U1    An output hold belongs to an input and serves all its flagged heads for the output, round
-      robin over its VLs, before the next input's turn. Input 3's four starving VLs for output
-      5 go in one hold of four packets, not one per turn of 16 holders.
-U2    A flagged head that is ready but short of credit takes the credit hold of its output
-      channel. The one-unit heads of inputs 0 to 2 on that channel are held back, the returns
-      build up to the 10 units of H, and H then takes an output hold like any other. The other
-      VLs of output 5 keep flowing, and the hold needs no time limit (see No new packet over an
-      old one).
-U3    The hold is suspended while its input has a discard pending or holds the multicast
-      reservation. Output 5 goes through the ordinary rounds during input 3's 200 discards, and
-      input 3 keeps its hold for when they end. The bound counts that time as *S*.
-U4    The bound above is given at the link rate and compared with the lifetime of the test.
+U1    A hold belongs to an input and serves all its flagged heads for the output, round robin
+      over its VLs, before the next input's turn.
+U2    Not answered. A hold takes only heads that fit (What is left out).
+U3    A hold closes its output only in a round whose requests hold a request of the holder for
+      it, so output 5 goes through the ordinary rounds during input 3's discards. The bound
+      counts that time as *S*.
+U4    The bound is given at the link rate and compared with the lifetime of the test.
+V1    As for U3. The closing follows the requests of the round itself, not a suspension that R
+      derived from older requests, so an allocation without the holder's request never idles
+      the output and one with it is always closed.
+V2    Only the requests for outputs that the input does not hold are taken out. Outputs 5 and 6
+      both grant input 3, which accepts one by its accept round robin. The other idles for that
+      cycle and is taken one packet later.
+V3    Does not arise, because the credit hold is not built. The case of U2 stays open.
+V4    Does not arise, because the credit hold is not built.
 ====  ==========================================================================================
-
-Trial
-~~~~~
-
-Copies of the RTL outside the repository were built with this stage and run with the testbenches
-as they are. The first copy handed an output to the next holder one cycle after the last hold
-ended, and the second one, which is the stage as described, hands it over in the same cycle.
-``alloc_full`` drives ``starve_i`` low, so it checks only that the rest of the allocator is
-unchanged.
-
-===========================================  =================================================
-Run                                          Result
-===========================================  =================================================
-``top_reconf_hoq_full``, RTL as it is        seed 1: 301 heads dropped as HOQ, seed 2: 336,
-                                             seed 3: 364
-``top_reconf_hoq_full``, first copy          seed 1: passes, no head dropped
-``top_reconf_hoq_full``, second copy         seed 1: passes, no head dropped, 934 output
-                                             holds, 1,676 flagged heads committed, the
-                                             longest 448 cycles after its flag; seed 2:
-                                             passes, no head dropped, 927 holds, 1,719 heads,
-                                             the longest 465 cycles; no credit hold in either
-``top_perm58_net``, second copy              0.9919 packet per port per cycle, no hold (0.9919
-                                             without the stage)
-``alloc_full``, first copy                   every directed case passes as without the stage,
-                                             the random case did not finish
-===========================================  =================================================
-
-Seed 3 of ``top_reconf_hoq_full``, ``top_uniform90_full`` and ``alloc_full`` to its end have not
-been run on the copy as described, and the idle time of the holds was not measured apart. Under
-58-byte permutation and uniform 90% load no head is expected to wait near 513 cycles, so no hold
-is expected there, and the permutation run had none.
 
 Discard slot
 ------------
@@ -678,8 +648,6 @@ an accept only picks one of them with its one-hot output mask.
 
 The RTL differs from the description in these points:
 
-* The starvation reservation is not built. drop has no ``starve_o`` port, R keeps no unicast
-  holder, and the accepts have no priority.
 * An output held only by another input's packet in service is offered to a new source once that
   packet has at most one flit left (``near_end``), one cycle before ``serv_end``. The new source's
   pending grant is then held back, not killed, until ``done_i`` of the old source: ``grant_o.valid``
