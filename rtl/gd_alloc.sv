@@ -23,6 +23,7 @@ module gd_alloc
     input  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] next_i,
     input  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] third_i,
     input  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq_discard_i,
+    input  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] starve_i,
     input  units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail_i,
     input  pmask_t                                 room_i,
     input  pmask_t                                 out_up_i,
@@ -191,6 +192,59 @@ module gd_alloc
     );
   end
 
+  // Output holds (R) for starving heads, from E's registered judgement. The multicast and discard
+  // flags of drop are always low.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [NUM_PORTS-1:0][  NUM_Q-1:0] starve_all;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] uc_starve;
+  logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] uc_flag;
+  logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] uc_ready_q;
+  logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] uc_fit_q;
+  uc_hold_t [NUM_PORTS-1:0]              uc_hold;
+  uc_hold_t [NUM_PORTS-1:0]              hold_stage_q;
+  pmask_t   [NUM_PORTS-1:0]              uc_hold_mine;
+
+  assign starve_all = starve_i;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+        uc_starve[i][q] = starve_all[i][q];
+        uc_flag[i][q]   = starve_all[i][q] && !(deq_q[i].valid && 32'(deq_q[i].q) == q);
+      end
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        uc_hold_mine[i][o] = uc_hold[o].valid && uc_hold[o].port == port_t'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uc_ready_q   <= '0;
+      uc_fit_q     <= '0;
+      hold_stage_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+          uc_ready_q[i][q] <= uc_head[i][q].ready;
+          uc_fit_q[i][q]   <= uc_head[i][q].fit;
+        end
+      end
+      hold_stage_q <= uc_hold;
+    end
+  end
+
+  gd_alloc_ucres u_ucres (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .starve_i(uc_starve),
+      .ready_i (uc_ready_q),
+      .fit_i   (uc_fit_q),
+      .deq_i   (deq_q),
+      .hold_o  (uc_hold)
+  );
+
   // Requests of E, and a copy one cycle older for M2
   uc_req_t   [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_req;
   mc_req_t   [NUM_PORTS-1:0]                mc_req;
@@ -207,6 +261,8 @@ module gd_alloc
         .mc_head_i  (mc_head[i]),
         .disc_i     (disc[i]),
         .chosen_vl_i(chosen_vl_q),
+        .starve_i   (uc_flag[i]),
+        .hold_i     (uc_hold_mine[i]),
         .holder_i   (res.valid && res.port == port_t'(i)),
         .holder_vl_i(res.vl),
         .deq_i      (deq_q[i]),
@@ -307,6 +363,7 @@ module gd_alloc
       .old_out_busy_i(old_out_busy),
       .old_killed_i  (killed_q),
       .res_i         (res_stage_q),
+      .hold_i        (hold_stage_q),
       .in_offer_i    (in_offer),
       .out_offer_i   (out_offer),
       .in_late_i     (in_late),

@@ -27,6 +27,7 @@ module gd_alloc_match
     input  pmask_t                                   old_out_busy_i,
     input  pmask_t    [NUM_PORTS-1:0]                old_killed_i,
     input  mc_res_t                                  res_i,
+    input  uc_hold_t  [NUM_PORTS-1:0]                hold_i,
     // Hold state and live checks
     input  pmask_t                                   in_offer_i,
     input  pmask_t    [NUM_PORTS-1:0]                out_offer_i,
@@ -60,6 +61,32 @@ module gd_alloc_match
   pmask_t                                disc_live;
   pmask_t                                in_open1;
 
+  // Output holds. A held output is closed in a round only when the round has the holder's
+  // request for it, so a holder busy with discards or a multicast leaves it to the others.
+  pmask_t [NUM_PORTS-1:0]                held;
+  pmask_t                                closed1;
+  pmask_t                                closed2;
+  pmask_t [NUM_PORTS-1:0]                shut1;
+  pmask_t [NUM_PORTS-1:0]                shut2;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      closed1[o] = hold_i[o].valid && uc_req_i[hold_i[o].port][o].head;
+      closed2[o] = hold_i[o].valid && uc_old_i[hold_i[o].port][o].head;
+    end
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        held[i][o]  = hold_i[o].valid && hold_i[o].port == port_t'(i);
+        shut1[i][o] = closed1[o] && !held[i][o];
+        shut2[i][o] = closed2[o] && !held[i][o];
+      end
+    end
+  end
+
+  // An input with a held output live in the round offers only its held outputs
+  pmask_t [NUM_PORTS-1:0] uc_base1;
+  pmask_t                 held_live1;
+
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_m1
     assign disc_live[i] = disc_req_i[i].valid && in_offer_i[i] &&
         !(last_deq_i[i].valid && last_deq_i[i].q == disc_req_i[i].q);
@@ -75,25 +102,29 @@ module gd_alloc_match
           own_before ? (req.head && last_one_i[i] && req.head_fit_after) : req.head;
       assign uc_chosen1[i][o] = repeat1[i][o] ? req.next_chosen : req.head_chosen;
       assign outvl1[i][o] = repeat1[i][o] ? req.next_outvl : req.head_outvl;
-      assign uc_live1[i][o] = uc_want[i][o] && in_open1[i] && out_offer_i[i][o] &&
-          out_open_i[o] && !res_i.mask[o];
+      assign uc_base1[i][o] = uc_want[i][o] && in_open1[i] && out_offer_i[i][o] &&
+          out_open_i[o] && !res_i.mask[o] && !shut1[i][o];
+      assign uc_live1[i][o] = uc_base1[i][o] && (!held_live1[i] || held[i][o]);
     end
+
+    assign held_live1[i] = (uc_base1[i] & held[i]) != '0;
 
     // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
     mc_req_t mc;
     /* verilator lint_on UNUSEDSIGNAL */
     logic    mc_allowed;
+    logic    mc_holder;
     assign mc = mc_req_i[i];
-    assign mc_allowed = ((mc.mask & res_i.mask) == '0) ||
-        (res_i.valid && res_i.port == port_t'(i) && res_i.vl == mc.vl);
+    assign mc_holder = res_i.valid && res_i.port == port_t'(i) && res_i.vl == mc.vl;
+    assign mc_allowed = ((mc.mask & (res_i.mask | shut1[i])) == '0) || mc_holder;
     assign mc_mask1[i] = mc.mask;
-    assign mc_live1[i] = mc.valid && in_open1[i] && mc_allowed &&
+    assign mc_live1[i] = mc.valid && in_open1[i] && mc_allowed && (!held_live1[i] || mc_holder) &&
         !(last_deq_i[i].valid && last_deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc.vl)) &&
         ((mc.mask & last_mask_i[i]) == '0) &&
         ((mc.mask & ~(out_offer_i[i] & out_open_i)) == '0);
 
-    assign want_o[i] = (uc_want[i] & uc_chosen1[i]) | (mc.valid ? mc.mask : '0);
+    assign want_o[i] = ((uc_want[i] & uc_chosen1[i]) | (mc.valid ? mc.mask : '0)) & ~shut1[i];
   end
 
   // M2 requests, on ports without a commit in the last two cycles
@@ -104,23 +135,31 @@ module gd_alloc_match
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_m2
     pmask_t open2;
-    assign open2 = out_offer_i[i] & out_open_i & ~old_out_busy_i & ~old_killed_i[i] & ~res_i.mask;
+    pmask_t base2;
+    logic   held_live2;
+    assign open2 = out_offer_i[i] & out_open_i & ~old_out_busy_i & ~old_killed_i[i] & ~res_i.mask &
+        ~shut2[i];
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-      assign uc_live2[i][o] = uc_old_i[i][o].head && !old_in_busy_i[i] && in_offer_i[i] && open2[o];
+      assign base2[o] = uc_old_i[i][o].head && !old_in_busy_i[i] && in_offer_i[i] && open2[o];
+      assign uc_live2[i][o] = base2[o] && (!held_live2 || held[i][o]);
       assign uc_chosen2[i][o] = uc_old_i[i][o].head_chosen;
     end
+
+    assign held_live2 = (base2 & held[i]) != '0;
 
     // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
     mc_req_t mc;
     /* verilator lint_on UNUSEDSIGNAL */
     logic    mc_allowed;
+    logic    mc_holder;
     assign mc = mc_old_i[i];
-    assign mc_allowed = ((mc.mask & res_i.mask) == '0) ||
-        (res_i.valid && res_i.port == port_t'(i) && res_i.vl == mc.vl);
+    assign mc_holder = res_i.valid && res_i.port == port_t'(i) && res_i.vl == mc.vl;
+    assign mc_allowed = ((mc.mask & (res_i.mask | shut2[i])) == '0) || mc_holder;
     assign mc_mask2[i] = mc.mask;
     assign mc_live2[i] = mc.valid && !old_in_busy_i[i] && in_offer_i[i] && mc_allowed &&
+        (!held_live2 || mc_holder) &&
         ((mc.mask & ~(out_offer_i[i] & out_open_i & ~old_out_busy_i & ~old_killed_i[i])) == '0);
   end
 
@@ -318,6 +357,19 @@ module gd_alloc_match
     `GD_ASSERT(a_old_commit_on_quiet_input, from_old[i] |-> !old_in_busy_i[i])
     `GD_ASSERT(a_old_commit_on_quiet_outputs,
                from_old[i] |-> ((commit_o[i].mask & old_out_busy_i) == '0))
+  end
+
+  // A held output goes only to its holder, or to the multicast holder's multicast, in a round
+  // that has the holder's request for it
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_hold_check
+    pmask_t taken;
+    pmask_t excused;
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+      assign taken[i] = commit_o[i].mask[o] && hold_i[o].valid && hold_i[o].port != port_t'(i) &&
+          (from_old[i] ? uc_old_i[hold_i[o].port][o].head : uc_req_i[hold_i[o].port][o].head);
+      assign excused[i] = commit_o[i].kind == ACC_MC && res_i.valid && res_i.port == port_t'(i);
+    end
+    `GD_ASSERT(a_held_output_to_holder, (taken & ~excused) == '0)
   end
 
 endmodule

@@ -74,6 +74,12 @@ package gd_alloc_pkg;
     pmask_t mask;
   } mc_res_t;
 
+  // Output hold of one output for an input with starving heads on it
+  typedef struct packed {
+    logic  valid;
+    port_t port;
+  } uc_hold_t;
+
   // Matching result of one input
   typedef enum logic [1:0] {
     ACC_NONE = 2'd0,

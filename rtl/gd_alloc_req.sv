@@ -17,6 +17,8 @@ module gd_alloc_req
     input  mc_eval_t  [  NUM_VLS-1:0] mc_head_i,
     input  disc_req_t                 disc_i,
     input  vl_t       [NUM_PORTS-1:0] chosen_vl_i,
+    input  logic      [  NUM_UCQ-1:0] starve_i,
+    input  pmask_t                    hold_i,
     input  logic                      holder_i,
     input  vl_t                       holder_vl_i,
     input  deq_t                      deq_i,
@@ -43,14 +45,20 @@ module gd_alloc_req
     vmask_t chosen;
     vmask_t cand;
     vmask_t pick;
+    vmask_t starving;
 
     for (genvar v = 0; v < NUM_VLS; v++) begin : g_cand
       localparam int unsigned Q = o * NUM_VLS + v;
       assign any[v] = uc_head_i[Q].ready && uc_head_i[Q].fit;
       assign chosen[v] = any[v] && (uc_head_i[Q].outvl == chosen_vl_i[o]);
+      assign starving[v] = any[v] && starve_i[Q];
     end
 
-    assign cand = (chosen != '0) ? chosen : any;
+    // On a held output only the starving heads are asked for
+    assign cand = (hold_i[o] && starving != '0) ? starving : (chosen != '0) ? chosen : any;
+
+    `GD_ASSERT(a_uc_held_asks_starving,
+               (hold_i[o] && starving != '0) |-> ((pick & ~starving) == '0))
 
     gd_alloc_rr #(
         .N(NUM_VLS)
@@ -77,7 +85,7 @@ module gd_alloc_req
       uc_req_d[o].head_chosen = chosen != '0;
       uc_req_d[o].head_fit_after = head.fit_after;
       uc_req_d[o].head_outvl = head.outvl;
-      uc_req_d[o].next = uc_req_d[o].head && next.ready && next.fit;
+      uc_req_d[o].next = uc_req_d[o].head && next.ready && next.fit && !hold_i[o];
       uc_req_d[o].next_chosen = next.outvl == chosen_vl_i[o];
       uc_req_d[o].next_outvl = next.outvl;
     end

@@ -29,6 +29,7 @@ module gd_drop
     input  logic       [NUM_Q-1:0] hol_wait_i,
     input  logic       [ PORT_W:0] out_lost_i,
     output logic       [NUM_Q-1:0] hoq_discard_o,
+    output logic       [NUM_Q-1:0] starve_o,
     output cause_vec_t             cause_o
 );
 
@@ -100,11 +101,16 @@ module gd_drop
   assign hoq_on = (cfg_i.hoq_limit != '0);
   assign hoq_limit = {1'b0, cfg_i.hoq_limit};
 
+  // Starving from three quarters of the lifetime, and from the first tick at the shortest one
+  timer_t starve_at;
+  assign starve_at = (hoq_limit > timer_t'(1)) ? (hoq_limit - (hoq_limit >> 2)) : timer_t'(1);
+
   // Head checks
-  logic        [NUM_Q-1:0] left_marked_q;
-  logic        [NUM_Q-1:0] mark_q;
-  head_cause_e [NUM_Q-1:0] mark_cause_q;
-  timer_t      [NUM_Q-1:0] timer_q;
+  logic        [  NUM_Q-1:0] left_marked_q;
+  logic        [  NUM_Q-1:0] mark_q;
+  head_cause_e [  NUM_Q-1:0] mark_cause_q;
+  timer_t      [  NUM_Q-1:0] timer_q;
+  logic        [NUM_UCQ-1:0] starve_q;
 
   for (genvar q = 0; q < NUM_Q; q++) begin : g_head
     logic   checked;
@@ -165,6 +171,20 @@ module gd_drop
       end
     end
 
+    // Starving flag of a unicast head, cleared with its timer
+    if (q < NUM_UCQ) begin : g_starve
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          starve_q[q] <= 1'b0;
+        end else if (popped || !head_i[q].valid || !hoq_on) begin
+          starve_q[q] <= 1'b0;
+        end else begin
+          starve_q[q] <= checked && (timer_q[q] >= starve_at);
+        end
+      end
+      `GD_ASSERT(a_starve_has_timer, starve_q[q] |-> (timer_q[q] != '0))
+    end
+
     `GD_ASSERT(a_mark_has_head, mark_q[q] |-> head_i[q].valid)
     `GD_ASSERT(a_hoq_counted,
                (popped && deq_i.discard && mark_q[q] && (mark_cause_q[q] == HEAD_HOQ)) |->
@@ -173,6 +193,7 @@ module gd_drop
   end
 
   assign hoq_discard_o = mark_q;
+  assign starve_o = NUM_Q'(starve_q);
 
   // Head discards are counted in the cycle after they leave, at most one per cycle
   logic        head_counted;

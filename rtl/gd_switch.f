@@ -22,6 +22,7 @@ rtl/gd_alloc_round.sv
 rtl/gd_alloc_match.sv
 rtl/gd_alloc_hold.sv
 rtl/gd_alloc_mcres.sv
+rtl/gd_alloc_ucres.sv
 rtl/gd_alloc.sv
 rtl/gd_xbar.sv
 rtl/gd_tx_fifo.sv

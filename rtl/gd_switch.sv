@@ -87,6 +87,7 @@ module gd_switch
   qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_third;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] hoq_discard;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] hol_wait;
+  logic [NUM_PORTS-1:0][NUM_Q-1:0] starve;
   vmask_t [NUM_PORTS-1:0] processed;
   vmask_t [NUM_PORTS-1:0] tok_ret;
   grant_t [NUM_PORTS-1:0] grant;
@@ -186,6 +187,7 @@ module gd_switch
         .hol_wait_i   (hol_wait[p]),
         .out_lost_i   (out_lost[p]),
         .hoq_discard_o(hoq_discard[p]),
+        .starve_o     (starve[p]),
         .cause_o      (drop_cause[p])
     );
 
@@ -243,6 +245,7 @@ module gd_switch
       .next_i       (voq_next),
       .third_i      (voq_third),
       .hoq_discard_i(hoq_discard),
+      .starve_i     (starve),
       .avail_i      (tx_avail),
       .room_i       (tx_room),
       .out_up_i     (link_up_i),

@@ -51,6 +51,7 @@ module tb_alloc;
       .next_i       (next),
       .third_i      (third),
       .hoq_discard_i(hoq),
+      .starve_i     ('0),
       .avail_i      (avail),
       .room_i       (room),
       .out_up_i     (up),
