@@ -7,8 +7,8 @@ first build a review of the changed plan revised DR1 and added DR12 and DR13, an
 allocator design added A1 to A5, and a review of a proposed return of the token credit on a
 discard found T1 to T6. A review of the early handover of an output in the built allocator found
 H1 to H3, and a review of a proposed starvation reservation in the allocator found U1 to U4. A
-review of the second form of that proposal, with output and credit holds, found V1 to V4. Each
-row gives the
+review of the second form of that proposal, with output and credit holds, found V1 to V4, and a
+review of the output hold as built found W1 to W4. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
@@ -383,3 +383,63 @@ holds will idle its outputs. The bound was recomputed at the link rate and match
 (505.6 cycles at F = 30 against the 512 cycles from flag to mark, which hold only if the mark comes
 when the timer passes ``HOQ_LIMIT``). U1 and U4 are answered. U2 is answered for heads of one
 output channel only (V3 and V4), and U3 for the idle output only in part (V1).
+
+Starvation output hold
+----------------------
+
+The allocator now builds the output hold for starving unicast heads that the allocator design
+describes under Starvation reservation, without the credit hold. A review by someone who had no
+part in it worked cases through that description and the stages before it on paper, cycle by cycle
+where the stage offsets matter, and found the faults below. The RTL and the testbench were not
+read, and none of these cases has been run. *P* is 9.2 cycles, a 600-byte packet of five flits at
+0.543 flit per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - W1
+     - high
+     - Nothing limits the number of outputs that one input holds. No hold has been made since reset, so ``ptr_q`` of every output rests on input 0. The token gates open on the backlog of ``top_reconf_hoq_full``, and at one tick T every input has two flagged 600-byte heads (VL0 and VL1) for every output, ready and fitting, because their timers all started when the gates opened. At T+1 R makes input 0 the holder of all 16 outputs. From M1 at T+3 input 0 has a request for each of them, so every output is closed to inputs 1 to 15, which commit nothing. Input 0 commits about once per 5 cycles (five flits into an empty tx FIFO, or slower if the tx backlog cap is below five flits), and its accept round robin visits the outputs in turn, so each output carries one packet every 80 cycles and is released after input 0's second commit on it, between T+80 and T+160. R hands each output to input 1, which repeats the pattern, and input j takes its first output at about T+80j. The links run at under a quarter of their rate, and inputs 7 to 15 commit nothing before T+512, when all their 288 flagged heads are marked. The 32 flagged heads of one output need 294 cycles of link time. The bound uses *K* = 1 or 2, but with *K* > 1 a holder's further heads do not follow one per packet either, because each waits for the holder's other held outputs.
+     - R gives an input at most one output hold, so that *K* = 1 as the figures of the bound assume. Outputs without a holder pick their holders in R as one round of a separable match, each output taking its round-robin candidate among the inputs that hold no output and each such input keeping one of the outputs that picked it. A candidate passed over because it holds another output keeps its place in that output's round robin, and the design must bound how long such an input can wait and add it to the bound.
+     - not built; an alloc unit test with two flagged heads on every input for every output in one cycle and the hold pointers as after reset, checking that no input holds two outputs, and ``top_reconf_hoq_full``
+   * - W2
+     - medium
+     - Input 3 holds output 5. Its last flagged head H for output 5 is a one-cell packet in queue q, with an unflagged 600-byte packet Q2 behind it, and input 7 has a flagged head G for output 5. H commits in M1 at c. At c+1 E ignores q's flag (q is in the ``deq_o`` register), finds no flagged head of input 3 for output 5 and picks as usual, which gives Q2 by the entry shift, and R releases output 5 to input 7. M1 at c+2 still reads the hold that R wrote at c, and input 3 has a request for output 5, so output 5 is closed to input 7. Input 3 is offered because H is one flit, and Q2 commits ahead of G. Each hold that ends this way adds an unflagged packet of up to *P* that the bound does not count, because *F* counts flagged heads. With one per hold, the example of 16 holders at *F* = 30 gives W = 505.6 + 16 x 9.2 = 652.8 cycles, past the 512 cycles from flag to mark. The same happens at a handover when the new holder's flagged head no longer fits once E reads the hold (the commits of the two cycles before were not in its credit), because E then picks an unflagged head for the held output.
+     - A request closes a held output only when E formed it from a flagged head, which takes one more bit in the request. An unflagged request of the holder goes through the ordinary round. The one flagged commit that can follow a release on the count stays in the range of *F*.
+     - not built; an alloc unit test with the holder's last flagged head one cell and an unflagged 600-byte packet behind it, checking that the next commit on the output is input 7's
+   * - W3
+     - low
+     - The design says that drop presents ``starve_o`` from a register and that E and R ignore the flag of the queue in the ``deq_o`` register, but not in which cycle the flag reflects a dequeue. Queue q of input 3 commits its flagged head at c, and drop sees the dequeue on ``deq_o`` at c+1. If drop registers the flag from its timer register, which clears at the end of c+1, ``starve_i`` at c+2 still shows q flagged while ``deq_o`` no longer names q. E at c+2 then takes q's new head, which has not waited, as flagged and picks it for a held output of input 3, and R at c+3 keeps or gives input 3 a hold for it.
+     - State that ``starve_i`` in cycle c reflects every dequeue on ``deq_o`` up to c-1, as ``head_i`` does, so that drop forms the flag register from the cleared timer in the cycle in which it sees the dequeue.
+     - not built; a check in the drop unit test that ``starve_o`` is low in the cycle after a dequeue of a flagged head is presented
+   * - W4
+     - low
+     - For ``HOQ_LIMIT`` of 1 to 3, ``HOQ_LIMIT / 4`` is 0, so the threshold is the limit itself and the flag comes one tick (256 cycles) before the mark. With *K* = 1, *N* = 16 and *P* = 9.2 cycles the bound fits into 256 cycles only for *F* of 2 or less. At ``HOQ_LIMIT`` = 1 a head that waits one cycle across a tick boundary is flagged, so holds form under ordinary load on heads that are nowhere near their lifetime.
+     - Flag a head only from a timer of 2 ticks, and give in the design and the interface specification the range of ``HOQ_LIMIT`` (4 and above) in which the hold is meant to keep heads from the lifetime.
+     - not built; the ``HOQ_LIMIT`` row of the interface specification
+
+No fault was found in the other cases worked. Two inputs that flag heads for one output in the same
+cycle get one hold after the other. At a handover R ignores the committed queue's flag through the
+``deq_o`` register, so it releases one cycle after the last flagged commit, and the new holder meets
+the old holder's packets and at most one more (W2). A release on the count lets exactly one more
+flagged commit through, as the bound says. A held output that frees while its holder's input
+finishes one packet on an unheld output idles for at most that packet, the *K P* term at *K* = 1.
+With the multicast reservation on a held output, the output is open to the multicast holder only,
+the unicast holder's request is not live, and its other requests stay in the round. A holder's input
+that runs discards or holds the multicast reservation forms no unicast request, so its held output
+goes through the ordinary rounds. A held head that is marked, whose output goes down or turns
+faulty, or whose output channel gets a token request stops being ready, and the hold ends without
+keeping the token back. A hold never waits on a token gate, because it needs only packets already
+granted and with their credit to end, so a new holder cannot deadlock an old packet, even in W1,
+where the waits are long but finite. Round 2 at a handover follows the hold of the next round 1 and
+adds nothing beyond W2. Reset clears every hold register with the rest of the switch. The bound was
+recomputed at the link rate and matches the design at *K* = 1 (505.6 cycles at *F* = 30). Under
+58-byte permutation traffic no head waits for another input, and under uniform 90% load at full
+size with ``HOQ_LIMIT`` = 4 no head waits near 513 cycles, so neither forms holds, except at
+``HOQ_LIMIT`` below 4 (W4).
