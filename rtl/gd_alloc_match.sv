@@ -62,7 +62,8 @@ module gd_alloc_match
   pmask_t                                in_open1;
 
   // Output holds. A held output is closed in a round only when the round has the holder's
-  // request for it, so a holder busy with discards or a multicast leaves it to the others.
+  // request for a starving head on it, so a holder busy with discards or a multicast, or left
+  // with ordinary heads, leaves it to the others.
   pmask_t [NUM_PORTS-1:0]                held;
   pmask_t                                closed1;
   pmask_t                                closed2;
@@ -71,8 +72,8 @@ module gd_alloc_match
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      closed1[o] = hold_i[o].valid && uc_req_i[hold_i[o].port][o].head;
-      closed2[o] = hold_i[o].valid && uc_old_i[hold_i[o].port][o].head;
+      closed1[o] = hold_i[o].valid && uc_req_i[hold_i[o].port][o].starving;
+      closed2[o] = hold_i[o].valid && uc_old_i[hold_i[o].port][o].starving;
     end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
@@ -93,7 +94,10 @@ module gd_alloc_match
     assign in_open1[i] = in_offer_i[i] && !disc_live[i];
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+      // The starving bit of the request is read by the holds above
+      /* verilator lint_off UNUSEDSIGNAL */
       uc_req_t req;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic    own_before;
       assign req = uc_req_i[i][o];
       assign repeat1[i][o] = last_deq_i[i].valid && (last_deq_i[i].q == uc_queue(o, req.vl));
@@ -104,10 +108,10 @@ module gd_alloc_match
       assign outvl1[i][o] = repeat1[i][o] ? req.next_outvl : req.head_outvl;
       assign uc_base1[i][o] = uc_want[i][o] && in_open1[i] && out_offer_i[i][o] &&
           out_open_i[o] && !res_i.mask[o] && !shut1[i][o];
-      assign uc_live1[i][o] = uc_base1[i][o] && (!held_live1[i] || held[i][o]);
+      assign uc_live1[i][o] = uc_base1[i][o] && (!held_live1[i] || (held[i][o] && closed1[o]));
     end
 
-    assign held_live1[i] = (uc_base1[i] & held[i]) != '0;
+    assign held_live1[i] = (uc_base1[i] & held[i] & closed1) != '0;
 
     // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -142,11 +146,11 @@ module gd_alloc_match
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       assign base2[o] = uc_old_i[i][o].head && !old_in_busy_i[i] && in_offer_i[i] && open2[o];
-      assign uc_live2[i][o] = base2[o] && (!held_live2 || held[i][o]);
+      assign uc_live2[i][o] = base2[o] && (!held_live2 || (held[i][o] && closed2[o]));
       assign uc_chosen2[i][o] = uc_old_i[i][o].head_chosen;
     end
 
-    assign held_live2 = (base2 & held[i]) != '0;
+    assign held_live2 = (base2 & held[i] & closed2) != '0;
 
     // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -366,7 +370,8 @@ module gd_alloc_match
     pmask_t excused;
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
       assign taken[i] = commit_o[i].mask[o] && hold_i[o].valid && hold_i[o].port != port_t'(i) &&
-          (from_old[i] ? uc_old_i[hold_i[o].port][o].head : uc_req_i[hold_i[o].port][o].head);
+          (from_old[i] ? uc_old_i[hold_i[o].port][o].starving :
+           uc_req_i[hold_i[o].port][o].starving);
       assign excused[i] = commit_o[i].kind == ACC_MC && res_i.valid && res_i.port == port_t'(i);
     end
     `GD_ASSERT(a_held_output_to_holder, (taken & ~excused) == '0)

@@ -47,11 +47,12 @@ package gd_alloc_pkg;
     logic head;
     logic head_chosen;
     logic head_fit_after;
-    vl_t  head_outvl;
+    vl_t head_outvl;
     logic next;
     logic next_chosen;
-    vl_t  next_outvl;
-    vl_t  vl;
+    vl_t next_outvl;
+    vl_t vl;
+    logic starving;  // a starving head picked for an output that this input holds
   } uc_req_t;
 
   typedef struct packed {

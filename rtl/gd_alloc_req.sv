@@ -82,6 +82,7 @@ module gd_alloc_req
         uc_req_d[o].vl |= pick[v] ? vl_t'(v) : '0;
       end
       uc_req_d[o].head = (cand != '0) && !disc_i.valid;
+      uc_req_d[o].starving = uc_req_d[o].head && hold_i[o] && (starving != '0);
       uc_req_d[o].head_chosen = chosen != '0;
       uc_req_d[o].head_fit_after = head.fit_after;
       uc_req_d[o].head_outvl = head.outvl;

@@ -1,8 +1,9 @@
 // Output holds for starving unicast heads. Each output is held for one input at a time, picked
-// round robin among the inputs with a flagged head for it that is ready and fits. The holder lets
-// go when no such head is left or after NUM_VLS data commits on the output, and the output passes
-// in the same cycle to the next candidate. Whether a hold closes the output is decided by the
-// rounds, from the holder's requests.
+// round robin among the inputs with a flagged head for it that is ready and fits, and an input
+// holds one output at most, so free outputs and free inputs are matched in one separable round.
+// The holder lets go when no such head is left or after NUM_VLS data commits on the output, and
+// the output passes in the same cycle to the next candidate. Whether a hold closes the output is
+// decided by the rounds, from the holder's requests.
 
 `include "gd_assert.svh"
 
@@ -30,6 +31,8 @@ module gd_alloc_ucres
   count_t   [NUM_PORTS-1:0]              count_d;
   ptr_t     [NUM_PORTS-1:0]              ptr_q;
   ptr_t     [NUM_PORTS-1:0]              ptr_d;
+  ptr_t     [NUM_PORTS-1:0]              in_ptr_q;
+  ptr_t     [NUM_PORTS-1:0]              in_ptr_d;
 
   // Flags of the queue committed in the cycle before belong to the head that has left
   logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] popped;
@@ -42,10 +45,13 @@ module gd_alloc_ucres
     end
   end
 
+  // Release, and each free output's round-robin pick among its candidates
+  uc_hold_t [NUM_PORTS-1:0] kept;
+  pmask_t   [NUM_PORTS-1:0] cand;
+  pmask_t   [NUM_PORTS-1:0] pick;
+
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-    pmask_t cand;
     pmask_t next_cand;
-    pmask_t pick;
     logic   counted;
 
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
@@ -54,12 +60,31 @@ module gd_alloc_ucres
         localparam int unsigned Q = o * NUM_VLS + v;
         assign starving[v] = starve_i[i][Q] && ready_i[i][Q] && fit_i[i][Q] && !popped[i][Q];
       end
-      assign cand[i] = starving != '0;
+      assign cand[o][i] = starving != '0;
+    end
+
+    // Data commits of the holder on this output
+    always_comb begin
+      counted = 1'b0;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        counted |= deq_i[hold_q[o].port].q == uc_queue(o, vl_t'(v));
+      end
+      counted &= hold_q[o].valid && deq_i[hold_q[o].port].valid && !deq_i[hold_q[o].port].discard;
+    end
+
+    always_comb begin
+      kept[o]    = hold_q[o];
+      count_d[o] = counted ? count_q[o] + count_t'(1) : count_q[o];
+      if (hold_q[o].valid &&
+          (!cand[o][hold_q[o].port] || (counted && 32'(count_q[o]) + 1 >= NUM_VLS))) begin
+        kept[o]    = '0;
+        count_d[o] = '0;
+      end
     end
 
     // A holder that lets go hands the output straight to the next candidate
     always_comb begin
-      next_cand = cand;
+      next_cand = kept[o].valid ? '0 : cand[o];
       if (hold_q[o].valid) begin
         next_cand[hold_q[o].port] = 1'b0;
       end
@@ -72,64 +97,93 @@ module gd_alloc_ucres
         .rst_ni(rst_ni),
         .req_i (next_cand),
         .ptr_i (ptr_q[o]),
-        .gnt_o (pick)
+        .gnt_o (pick[o])
     );
-
-    // Data commits of the holder on this output
-    always_comb begin
-      counted = 1'b0;
-      for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        counted |= deq_i[hold_q[o].port].q == uc_queue(o, vl_t'(v));
-      end
-      counted &= hold_q[o].valid && deq_i[hold_q[o].port].valid && !deq_i[hold_q[o].port].discard;
-    end
-
-    always_comb begin
-      hold_d[o]  = hold_q[o];
-      count_d[o] = count_q[o];
-      ptr_d[o]   = ptr_q[o];
-
-      // Count and release
-      if (counted) begin
-        count_d[o] = count_q[o] + count_t'(1);
-      end
-      if (hold_q[o].valid && (!cand[hold_q[o].port] || (counted && 32'(count_q[o]) + 1 >= NUM_VLS)))
-      begin
-        hold_d[o]  = '0;
-        count_d[o] = '0;
-      end
-
-      // Next holder
-      if (!hold_d[o].valid && next_cand != '0) begin
-        hold_d[o].valid = 1'b1;
-        for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-          if (pick[i]) begin
-            hold_d[o].port = port_t'(i);
-            ptr_d[o] = (i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1);
-          end
-        end
-      end
-    end
 
     `GD_ASSERT(a_hold_ptr_in_range, 32'(ptr_q[o]) < NUM_PORTS)
     `GD_ASSERT(a_hold_count_bound, 32'(count_q[o]) < NUM_VLS)
     `GD_ASSERT(a_hold_taken_by_candidate,
-               (hold_d[o].valid && hold_d[o] != hold_q[o]) |-> cand[hold_d[o].port])
+               (hold_d[o].valid && hold_d[o] != hold_q[o]) |-> cand[o][hold_d[o].port])
     `GD_ASSERT(a_hold_ends_without_head,
-               (hold_q[o].valid && !cand[hold_q[o].port]) |->
+               (hold_q[o].valid && !cand[o][hold_q[o].port]) |->
                (!hold_d[o].valid || hold_d[o].port != hold_q[o].port))
     `GD_ASSERT(a_hold_count_clear, !hold_q[o].valid |-> (count_q[o] == '0))
   end
 
+  // An input holds one output at most. An input that still holds one is not taken by another
+  // output, and an output that picked it keeps its pointer there and waits without a holder.
+  pmask_t                 busy;
+  pmask_t [NUM_PORTS-1:0] offer;
+  pmask_t [NUM_PORTS-1:0] accept;
+
+  always_comb begin
+    busy = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      busy |= kept[o].valid ? (pmask_t'(1) << kept[o].port) : '0;
+    end
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        offer[i][o] = pick[o][i] && !busy[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_pick
+    gd_alloc_rr #(
+        .N(NUM_PORTS)
+    ) u_rr (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .req_i (offer[i]),
+        .ptr_i (in_ptr_q[i]),
+        .gnt_o (accept[i])
+    );
+  end
+
+  always_comb begin
+    hold_d   = kept;
+    ptr_d    = ptr_q;
+    in_ptr_d = in_ptr_q;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (accept[i][o]) begin
+          hold_d[o].valid = 1'b1;
+          hold_d[o].port = port_t'(i);
+          ptr_d[o] = (i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1);
+          in_ptr_d[i] = (o == NUM_PORTS - 1) ? '0 : ptr_t'(o + 1);
+        end
+      end
+    end
+  end
+
+  // One hold per input
+  logic one_per_input;
+
+  always_comb begin
+    pmask_t holders;
+    holders = '0;
+    one_per_input = 1'b1;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      if (hold_q[o].valid) begin
+        one_per_input &= !holders[hold_q[o].port];
+        holders[hold_q[o].port] = 1'b1;
+      end
+    end
+  end
+
+  `GD_ASSERT(a_one_hold_per_input, one_per_input)
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q  <= '0;
-      count_q <= '0;
-      ptr_q   <= '0;
+      hold_q   <= '0;
+      count_q  <= '0;
+      ptr_q    <= '0;
+      in_ptr_q <= '0;
     end else begin
-      hold_q  <= hold_d;
-      count_q <= count_d;
-      ptr_q   <= ptr_d;
+      hold_q   <= hold_d;
+      count_q  <= count_d;
+      ptr_q    <= ptr_d;
+      in_ptr_q <= in_ptr_d;
     end
   end
 

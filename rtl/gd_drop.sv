@@ -101,9 +101,10 @@ module gd_drop
   assign hoq_on = (cfg_i.hoq_limit != '0);
   assign hoq_limit = {1'b0, cfg_i.hoq_limit};
 
-  // Starving from three quarters of the lifetime, and from the first tick at the shortest one
+  // Starving from three quarters of the lifetime, and never before two ticks. Below a limit of 4
+  // the flag comes with the mark or one tick before it, too late to help.
   timer_t starve_at;
-  assign starve_at = (hoq_limit > timer_t'(1)) ? (hoq_limit - (hoq_limit >> 2)) : timer_t'(1);
+  assign starve_at = (hoq_limit > timer_t'(2)) ? (hoq_limit - (hoq_limit >> 2)) : timer_t'(2);
 
   // Head checks
   logic        [  NUM_Q-1:0] left_marked_q;
@@ -183,6 +184,7 @@ module gd_drop
         end
       end
       `GD_ASSERT(a_starve_has_timer, starve_q[q] |-> (timer_q[q] != '0))
+      `GD_ASSERT(a_starve_clear_after_pop, popped |=> !starve_q[q])
     end
 
     `GD_ASSERT(a_mark_has_head, mark_q[q] |-> head_i[q].valid)
