@@ -1,9 +1,7 @@
-// Output holds for starving unicast heads. Each output is held for one input at a time, picked
-// round robin among the inputs with a flagged head for it that is ready and fits, and an input
-// holds one output at most, so free outputs and free inputs are matched in one separable round.
-// The holder lets go when no such head is left or after NUM_VLS data commits on the output, and
-// the output passes in the same cycle to the next candidate. Whether a hold closes the output is
-// decided by the rounds, from the holder's requests.
+// Output holds for starving unicast heads. Free outputs and inputs that hold no output are
+// matched in one separable round, each output picking round robin among the inputs with a flagged
+// head for it that is ready and fits. The holder lets go when no such head is left or after
+// NUM_VLS data commits on the output, and the rounds decide from its requests whether it closes.
 
 `include "gd_assert.svh"
 
