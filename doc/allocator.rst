@@ -322,74 +322,90 @@ Starvation reservation
 
 The rounds alone do not bound the wait of a unicast head. A head takes part in a round only in a
 cycle in which its input is offered, E picks its queue for the output and V has chosen its VL, so
-an output with a deep backlog serves its waiting heads almost at random (the known issues give the
-trace under ``top_reconf_hoq_full``). We therefore let an input whose head has waited long hold
-the head's output until the head has left. This output hold is built. It takes only heads that are
-ready and fit, so a head that waits for credit is not helped (see What is left out).
+an output with a deep backlog serves its waiting heads almost at random. Without a hold,
+``top_reconf_hoq_full`` dropped 196 heads as HOQ with seed 1 after the token gates opened on its
+backlog, although every one of them was eligible in every cycle of its wait. We therefore let an input whose head has waited long hold
+the head's output until the head has left. This output hold is built (``gd_alloc_ucres``). It
+takes only heads that are ready and fit, so a head that waits for credit is not helped (see What
+is left out).
 
 **Starving head.** drop flags a unicast head as starving once its HOQ timer has reached three
-quarters of the lifetime (``timer >= max(1, HOQ_LIMIT - HOQ_LIMIT / 4)``, in the timer's ticks of
-256 cycles), and presents the flags from a register (``starve_o`` of drop, ``starve_i`` of the
-allocator, one bit per queue, always low for the multicast and discard queues). The flag clears
-with the timer, so it counts the same wait as the lifetime, for credit and arbitration and never
-at a closed token gate. With ``HOQ_LIMIT`` = 0 no head is flagged. At ``HOQ_LIMIT`` = 4 a head is
-flagged after 513 to 768 cycles of waiting and marked no earlier than 512 cycles after its flag.
-E and R ignore the flag of the queue in the ``deq_o`` register, because it belongs to the head
-that has just left.
+quarters of the lifetime and at least two ticks (``timer >= max(2, HOQ_LIMIT - HOQ_LIMIT / 4)``, in
+the timer's ticks of 256 cycles), and presents the flags from a register (``starve_o`` of drop,
+``starve_i`` of the allocator, one bit per queue, always low for the multicast and discard queues).
+Like ``head_i``, ``starve_i`` in cycle *c* reflects every dequeue presented on ``deq_o`` up to
+*c-1*, because drop clears the flag register in the cycle in which it sees the dequeue. The flag
+clears with the timer, so it counts the same wait as the lifetime, for credit and arbitration and
+never at a closed token gate. With ``HOQ_LIMIT`` = 0 no head is flagged. At ``HOQ_LIMIT`` = 4 a
+head is flagged after 513 to 768 cycles of waiting and marked no earlier than 512 cycles after its
+flag. The hold is meant to keep heads from the lifetime at ``HOQ_LIMIT`` of 4 and above. Below 4
+the flag comes at most one tick before the mark, or with it. E and R ignore the flag of the queue
+in the ``deq_o`` register, because it belongs to the head that has just left.
 
-**Registers.** R keeps these for every output *o*:
+**Registers.** R keeps these:
 
 =======================  ========================================================================
 Register                 Contents
 =======================  ========================================================================
-``ures_q[o]``            valid and the holding input
-``count_q[o]``           the holder's data commits on *o* in this hold, below ``NUM_VLS``
-``ptr_q[o]``             round-robin pointer over the inputs
+``hold_q[o]``            per output, valid and the holding input
+``count_q[o]``           per output, the holder's data commits on *o* in this hold, below
+                         ``NUM_VLS``
+``ptr_q[o]``             per output, round-robin pointer over the inputs
+``in_ptr_q[i]``          per input, round-robin pointer over the outputs
 ``uc_ready_q``,          per input and unicast queue, the head's ``ready`` and ``fit`` as judged
 ``uc_fit_q``             in E, registered (shared by all outputs)
 =======================  ========================================================================
 
 **Holder.** An input is a candidate for *o* when one of its heads for *o* is flagged, ready and
-fits (``uc_ready_q`` and ``uc_fit_q``). While *o* has no holder, R picks a candidate round robin
-over the inputs. The holder lets go when it has no such head left or has made ``NUM_VLS`` data
-commits on *o* in this hold. R then hands *o* in the same cycle to the next candidate after it.
+fits (``uc_ready_q`` and ``uc_fit_q``). An input holds one output at most. The holder of *o* lets go
+when it has no such head left or has made ``NUM_VLS`` data commits on *o* in this hold. Outputs
+without a holder then pick in one round of a separable match. Each such output picks its next
+candidate round robin (a holder that has just let go is not a candidate of that output), and each
+input that holds no other output takes one of the outputs that picked it, round robin over its
+outputs. An output whose pick holds another output, or takes another one, stays without a holder
+in that cycle and keeps its pointer on that input, so the input keeps its place. The output runs
+the ordinary rounds meanwhile. A hold that ends on one output and its next holder are decided in
+the same cycle.
+
 R keeps the hold while the holder's input is busy with discards or holds the multicast
 reservation, so the holder keeps its place, but the hold has no effect in those cycles (see V1
 below).
 
-``ures_q`` is read with the stage offsets of the multicast reservation. E at *t-1* reads it as R
-wrote it in *t-2*, and M1 at *t* and M2 at *t+1* read a copy one cycle later (``ures_stage_q``),
+``hold_q`` is read with the stage offsets of the multicast reservation. E at *t-1* reads it as R
+wrote it in *t-2*, and M1 at *t* and M2 at *t+1* read a copy one cycle later (``hold_stage_q``),
 so M2 of allocation *n* follows the hold of M1 of allocation *n+1*.
 
 **Requests (E).** For a held output the holder's input picks only among its flagged heads that are
-ready and fit, round robin over its VLs with the pointer it already keeps per output, and asks for
-no next entry behind the picked head. Without a flagged head it picks as usual. Its other outputs
-are picked as usual.
+ready and fit, round robin over its VLs with the pointer it already keeps per output, asks for no
+next entry behind the picked head, and sets the request's ``starving`` bit. Without a flagged head
+it picks as usual and the bit is clear. Its other outputs are picked as usual.
 
 **Rounds (M1 and M2).** Each round decides from the requests that it runs whether a hold closes
-*o*. Output *o* is *closed* in a round when it has a holder and the holder's input has a unicast
-request for *o* among that round's requests (``uc_req`` in M1, ``uc_old_q`` in M2). A closed
-output is offered to no other input, for unicast or multicast, except to the multicast holder's
-multicast, and the requests kept off it do not set ``refused_q``. An output with a holder that has
-no request in that round (a discard pending, the multicast reservation, or a head that has just
-stopped fitting) goes through the ordinary round. At the holder's input, when one or more of its
-closed outputs are live in the round (offered, open and requested), the requests of that input for
-every output that it does not hold, and its multicast, are taken out of the round. The requests
-for its held outputs stay, and the input's accept round robin takes one of those that grant it.
+*o*. Output *o* is *closed* in a round when it has a holder and the holder's request for *o* among
+that round's requests (``uc_req`` in M1, ``uc_old_q`` in M2) has ``starving`` set. A closed output
+is offered to no other input, for unicast or multicast, except to the multicast holder's multicast,
+and the requests kept off it do not set ``refused_q``. An output whose holder has no starving
+request in that round (a discard pending, the multicast reservation, only unflagged heads left,
+or a head that has just stopped fitting) goes through the ordinary round. At the holder's input,
+when its closed output is live in the round (offered, open and requested), the requests of that
+input for every other output, and its multicast unless the input is the multicast holder, are
+taken out of the round.
 
-A held output is therefore granted only to its holder, or to the multicast holder's multicast. Two
-assertions in ``gd_alloc_match`` and ``gd_alloc_ucres`` check this and that a hold ends in the
-cycle after its holder has no flagged head that is ready and fits.
+A held output is therefore granted only to its holder, or to the multicast holder's multicast, in
+a round that carries the holder's starving request. Assertions in ``gd_alloc_match`` and
+``gd_alloc_ucres`` check this, that no input holds two outputs, and that a hold ends in the cycle
+after its holder has no flagged head that is ready and fits.
 
 **Multicast.** The multicast reservation goes first. An output in the multicast holder's mask stays
-open to its multicast whatever the unicast holds, and the multicast holder never waits on a
-unicast hold, so the two cannot wait on each other.
+open to its multicast whatever the unicast holds, and the multicast holder's multicast is never
+taken out for its own input's hold, so the two cannot wait on each other.
 
 **No new packet over an old one.** Only a head that is ready and fits keeps a hold, and the hold
 ends as soon as it is not. Such a head commits once its input is offered, which needs only packets
 that are already granted and have their credit to end, so a hold never waits on a token and cannot
-build the deadlock of U2. A new holder can keep an old packet of another input off its output only
-for the time of the bound below.
+build the deadlock of U2. An output that waits for its picked input waits for holds that end on
+their own, so no cycle of waits forms. A new holder can keep an old packet of another input off
+its output only for the time of the bound below.
 
 Bound
 ~~~~~
@@ -403,28 +419,57 @@ inputs, and each input's hold serves its flagged heads for *o*, so H commits wit
 *N* inputs, its own included, with *N* at most ``NUM_PORTS``. When the first of them takes effect,
 *o* can still carry two packets of other inputs (the one in service and a pending one). From then
 on it carries only the holders' flagged heads and one copy for each multicast holder whose mask
-holds *o*, except in the cycles in which a holder forms no request for it. Once *o* is offered to a
-holder, the holder's input is offered within one packet of its own, and then takes *o* or another
-output that it holds. With *K* the largest number of outputs that one input holds at once, each
-holder commits its first head within *K P + 4* cycles (4 from R to M1 and from the commit to the
-grant), and its further heads follow one per packet. So H commits at most
+holds *o*, except in the cycles in which a holder forms no starving request for it. Once *o* is
+offered to a holder, the holder's input is offered within one packet of its own on another output
+and then takes *o*, because it holds no other output. Each holder commits its first head within
+*P + 4* cycles (4 from R to M1 and from the commit to the grant), and its further heads follow one
+per packet. So H commits at most
 
-   W = (F + 2 + M) P + N (K P + 4) + S
+   W = (F + 2 + M) P + N (P + 4) + S + J
 
 cycles after its flag, where *F* is the number of flagged heads committed on *o* ahead of H in
 those holds (at most *N* (``NUM_VLS`` + 1), because a holder can commit once more in the cycle
-after it lets go), *M* the multicast copies, and *S* the cycles in which a holder formed no request
-for *o* although its flagged head was ready and fit. *S* is not limited by the reservation. A run
-of discards on the holder's input lasts as long as its marked heads, at least three cycles each
-when they come from one queue.
+after it lets go), *M* the multicast copies, and *S* the cycles in which a holder formed no
+starving request for *o* although its flagged head was ready and fit. *S* is not limited by the
+reservation. A run of discards on the holder's input lasts as long as its marked heads, at least
+three cycles each when they come from one queue.
+
+*J* is the time in which *o* waits without a holder for a picked input that holds another output.
+The input takes the outputs that wait for it round robin, so each wait lasts at most *N* - 1 of its
+holds, each at most (``NUM_VLS`` + 3) *P* + 4 cycles plus its own *S* (105.2 cycles at 600 bytes).
+*o* is not idle in that time, but its flagged heads are not helped. *J* is 0 when no candidate of
+*o* holds another output at the time of its pick, and in the worst case, where every pick of *o*
+waits this long, it is far past the lifetime.
 
 In ``top_reconf_hoq_full`` (unicast only, so *M* and *S* are 0) a head is marked at the earliest
-512 cycles after its flag. With *P* = 9.2, *K* = 1 and all 16 inputs holding, W is 505.6 cycles at
+512 cycles after its flag. With *P* = 9.2, *J* = 0 and all 16 inputs holding, W is 505.6 cycles at
 *F* = 30, so the bound meets that lifetime while no head has more than 30 flagged heads ahead of it
-on its output. With *K* = 2 the limit is *F* = 14. Where every one of the 128 queues of an output
-is flagged at once, W reaches about 1,410 cycles for those packets and about 8,940 cycles at MTU
-4096. The hold bounds the wait but adds no bandwidth, and an output that is offered more than it
-carries still drops.
+on its output. Where every one of the 128 queues of an output is flagged at once, W reaches about
+1,410 cycles for those packets and about 8,940 cycles at MTU 4096. The hold bounds the wait but
+adds no bandwidth, and an output that is offered more than it carries still drops.
+
+Runs
+~~~~
+
+The tests below run in ``make test``. The hold counts and waits of ``top_reconf_hoq_full`` were
+taken with a probe bound to ``gd_alloc_ucres`` outside the repository. Tests without
+``HOQ_LIMIT`` flag no head and form no hold.
+
+=====================================  ========================================================
+Test                                   Result
+=====================================  ========================================================
+``top_reconf_hoq_full``, seeds 1 to 3  pass, no HOQ drop (196 with seed 1 before), 642, 624 and
+                                       612 holds, 1,083, 1,037 and 1,052 flagged heads
+                                       committed, the longest 266, 311 and 258 cycles after
+                                       its flag (512 from flag to mark)
+``top_reconf_hoq_net``, ``_small``     pass
+``top_drop_hoq_*`` (``HOQ_LIMIT`` 1)   pass
+``top_uniform90_full``                 0.9988 of offered accepted, as before
+``top_perm58_full``, ``_net``          0.9934 and 0.9919 packet per port per cycle, as before
+                                       (missed target, listed known)
+``alloc_full``, ``alloc_small``,       pass, with ``starve_i`` low
+``alloc_vl_full``
+=====================================  ========================================================
 
 What is left out
 ~~~~~~~~~~~~~~~~
@@ -444,18 +489,23 @@ Case  Answer
 U1    A hold belongs to an input and serves all its flagged heads for the output, round robin
       over its VLs, before the next input's turn.
 U2    Not answered. A hold takes only heads that fit (What is left out).
-U3    A hold closes its output only in a round whose requests hold a request of the holder for
-      it, so output 5 goes through the ordinary rounds during input 3's discards. The bound
-      counts that time as *S*.
+U3    A hold closes its output only in a round whose requests hold a starving request of the
+      holder for it, so output 5 goes through the ordinary rounds during input 3's discards.
+      The bound counts that time as *S*.
 U4    The bound is given at the link rate and compared with the lifetime of the test.
 V1    As for U3. The closing follows the requests of the round itself, not a suspension that R
       derived from older requests, so an allocation without the holder's request never idles
       the output and one with it is always closed.
-V2    Only the requests for outputs that the input does not hold are taken out. Outputs 5 and 6
-      both grant input 3, which accepts one by its accept round robin. The other idles for that
-      cycle and is taken one packet later.
+V2    An input holds one output at most (W1), so two held outputs of one input cannot block
+      each other.
 V3    Does not arise, because the credit hold is not built. The case of U2 stays open.
 V4    Does not arise, because the credit hold is not built.
+W1    One hold per input, with holders picked in one separable round. A picked input that holds
+      another output keeps its place, and the wait is *J* in the bound.
+W2    Only a request with ``starving`` set closes a held output.
+W3    ``starve_i`` reflects every dequeue on ``deq_o`` up to the cycle before, as ``head_i``.
+W4    The flag needs a timer of at least two ticks, and the hold is meant for ``HOQ_LIMIT`` of 4
+      and above.
 ====  ==========================================================================================
 
 Discard slot

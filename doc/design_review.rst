@@ -74,8 +74,8 @@ named here runs in ``make test``, and a name ending in ``*`` runs at several bui
    * - DR11
      - medium
      - A head-of-queue lifetime counting the token wait drops packets in a long reconfiguration.
-     - The timer runs only during credit or arbitration waits.
-     - top_reconf_hoq_* (fails at full size, see the known issues)
+     - The timer runs only during credit or arbitration waits, and a head that has waited three quarters of its lifetime, ready and fitting, holds its output until it leaves (allocator design, Starvation reservation).
+     - top_reconf_hoq_*, with top_reconf_hoq_full on seeds 1 to 3
    * - S1
      - high
      - Two multicast heads each reserve an output the other needs, so neither is ever granted.
@@ -277,7 +277,8 @@ The allocator design proposes that a unicast head which has waited half its life
 or arbitration reserves its output as the output frees, one holder per output, in the way the
 multicast holder reserves its mask. A reviewer who had no part in the proposal worked cases
 through its stages, the pending grant, the hold state and the multicast reservation on paper, and
-showed the faults below. The reservation is not built, and none of these cases has been run.
+showed the faults below. The reservation was not built when they were found, and the output hold
+built later answers U1, U3 and U4 (see Starvation output hold).
 
 The figures use the link rate of 0.54 flit per cycle, so a 600-byte packet takes about 9 cycles
 on its output. When the token gates open on a backlog at 80% uniform load, every head on an
@@ -299,22 +300,22 @@ any order of service, and no reservation can prevent that drop.
      - high
      - After the gates open on a backlog, every input keeps a starving head for output 5, so output 5 serves holders only and input 3 gets a turn every 16 holders (144 cycles with 600-byte packets). Input 3 has starving heads on VL0 to VL3 for output 5 at cycle T. R takes the lowest VL at the input, so VL0, VL1 and VL2 go at T, T+144 and T+288. The heads that replace them are flagged 384 cycles after they reach the head and take the turns at T+432, T+576 and T+720. The VL3 head is marked at T+768, although the 64 heads of output 5 need only about 576 cycles in all.
      - At the picked input, R takes the VL by a round robin of its own per output, or the head with the highest timer, so that every starving head of an input is served within as many turns as the input has starving VLs.
-     - not built; an alloc unit test with four starving VLs on one input and a starving head on every other input for the same output, and top_reconf_hoq_full
+     - built as the output hold (an input's hold serves all its flagged heads, round robin over its VLs); top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). The alloc unit test is not written yet
    * - U2
      - medium
      - Output 5 gets back one credit unit every 2 cycles because its downstream input channel drains a backlog of its own. Inputs 0 to 2 each have a backlog of one-unit packets for output 5, and head H of input 7 needs 10 units (600 bytes). Each returned unit is taken by a one-unit head within two cycles, so the credit never reaches 10, H never fits, never becomes a candidate, and is marked at the lifetime while output 5 sends all that its credit allows. A head that does fit when R picks it can still lose the hold, because commits of other inputs in the two cycles before the hold reaches M1 take the credit and the holder releases when it no longer fits.
-     - A starving head that is ready but short of credit may hold its output, so that the returns build up for it. The hold for want of credit must end after a bound (one credit loop, about 190 cycles), after which that head holds again only once it fits. Without the bound, a new packet holding output 5 for credit on (5, VL1) can keep off old packet X of input 9 for output 5 on VL2, while the downstream switch's tokens wait for X (through our token on (5, VL2)) and the new packets that fill its VL1 input channel wait for those tokens, so the credit never returns.
-     - not built; an alloc unit test with a credit model that returns one unit every 2 cycles, three inputs of one-unit packets and a 10-unit starving head, and a network run with the gates closed and then opened on a backlog
+     - Not answered. The credit hold that would answer it is not built, and the output hold takes only heads that fit, so a flagged head short of credit is not bounded (listed in the known issues).
+     - open; no test
    * - U3
      - medium
      - Input 3 holds output 5 for head H when the link of output 9 goes down with 200 one-cell packets queued at input 3 for it. drop marks them, E gives input 3 a discard at every offer and holds back H's request, and uc_elig_q still shows H ready and fitting, so R keeps the hold. Output 5 is closed to every other input and idle for at least 200 cycles, while H's timer runs. The same happens while input 3 is the multicast holder, whose input requests only its multicast queue, so output 5 stays idle until the multicast commits.
-     - R releases a holder, and picks no candidate, whose input forms no request for the output in that cycle because a discard is pending or the input is the multicast holder. The bound of the design must also name these waits.
-     - not built; an alloc unit test with a held output and a run of discards on the holder's input, and one in which the holder's input becomes the multicast holder
+     - A held output is closed only in a round whose own requests carry the holder's starving request, so while the holder runs discards or the multicast reservation the output goes through the ordinary rounds. The bound names that time S and does not limit it.
+     - built; no test is known to reach the case. The alloc unit test is not written yet
    * - U4
      - low
      - The bound in the allocator design counts one cycle per flit, but on a busy output a read engine issues at the link rate once the tx backlog is full. At MTU 4096 a holder waits for two 33-flit packets on its output and one on its own input, about 186 cycles rather than 103, and at 600 bytes about 32 cycles rather than 19. Only four starving 4 KB heads per output then fit into the 768 cycles left after the flag.
      - None in the mechanism. The bound must be given at the link rate, and the lifetime of the test compared with it.
-     - not built; the holder wait measured in top_reconf_hoq_full once the reservation is built
+     - built; the longest wait from flag to commit, measured with a probe outside the repository, was 266, 311 and 258 cycles in top_reconf_hoq_full on seeds 1, 2 and 3, against 512 cycles from flag to mark
 
 Cases worked without a fault were two starving heads from different inputs on one output (served
 one after the other, with at most one packet of another input between them, inside the stated
@@ -335,8 +336,8 @@ Second form of the starvation reservation
 The allocator design now proposes two holds for a starving head, an output hold that serves all
 of one input's flagged heads for an output and a credit hold that keeps the returns of one output
 channel for one head. A reviewer who had no part in it worked cases through the allocator design
-alone, cycle by cycle where the stage offsets matter, and found the faults below. The holds are
-not built, and none of these cases has been run.
+alone, cycle by cycle where the stage offsets matter, and found the faults below. Only the output
+hold was built after this review, and none of these cases has been run as a directed test.
 
 .. list-table::
    :header-rows: 1
@@ -350,23 +351,23 @@ not built, and none of these cases has been run.
    * - V1
      - medium
      - Input 3 holds output 5 for head H, and drop marks 200 one-cell packets in one queue of input 3 for output 9, whose link went down. The discard queue is granted at most every third cycle, so E has a discard pending in cycles x and x+1 and none in x+2, and input 3 requests H only in the allocation formed in x+2. The suspension reaches M1 two cycles after the requests it belongs to (disc_req_q read by R, then ures_q read by M1), so M1 at t is suspended exactly when E at t-3 had a discard pending. The phases then line up wrongly in every period. M1 in x+3 runs H's request with the hold suspended, so H gets no priority, and M1 in x+5 runs an allocation without H's request with the hold active, so output 5 is closed to every input and idles in that cycle whenever it is free. The same happens with a period of four cycles. The 200 discards also take at least 600 cycles, longer than the 512 cycles from flag to mark, so S alone can let H be marked.
-     - M1 and M2 should decide the suspension from the requests they run. When the registered requests of the allocation show the holder's input with a discard or a multicast request, the held output is open to the other inputs in that allocation, and R's suspension serves only the count and the release. The bound should say that S is not limited by the reservation.
-     - not built; the U3 unit test with the discards drawn from one queue, checking that output 5 commits to another input in every cycle in which it is free and the holder forms no request for it
+     - Built as given. M1 and M2 close a held output only when the registered requests that they run carry the holder's starving request, and R keeps no suspension. The bound says that S is not limited.
+     - built; no test is known to reach the case. The U3 unit test is not written yet
    * - V2
      - high
      - Input 3 holds outputs 5 and 6, with flagged one-cell heads for both, and both outputs free in the same cycle while input 3 is offered. By the rule at the holder's input, the live held output 5 takes every other request of input 3 out of the round, including the request for 6, and output 6 takes the request for 5 out. Input 3 accepts neither. Neither output is offered to any other input, the state is the same in the next cycle, and both outputs stay idle until drop marks the two heads, up to 512 cycles after their flags.
-     - Among the held outputs of one input that are live in a round, one is picked (round robin per input), and only the requests for outputs that the input does not hold are taken out.
-     - not built; an alloc unit test in which one input holds two outputs that free in the same cycle
+     - An input holds one output at most (W1), so two held outputs of one input cannot meet. At the holder's input only the requests for outputs that it does not hold are taken out.
+     - built; a_one_hold_per_input in gd_alloc_ucres in every simulation, and top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop)
    * - V3
      - medium
      - Credit of an output is one pool behind the per-VL reserves, and tx and E take every debit from every VL of the output. Output 5's downstream input has VL1 over its reserve and VL2 over its reserve, and one pool unit comes back every 2 cycles. Head H of input 7 on (5, VL1) needs 10 units and takes the credit hold of (5, VL1). Inputs 0 to 2 stream one-unit packets on (5, VL2), which the hold does not hold back, and each returned unit goes to one of them within two cycles. H never fits and is marked, as in U2. So U2 is answered only when the small heads share H's output VL.
-     - The credit hold must also hold back heads of the other VLs of the output that would draw on the pool. A new head that holds back old packets of other VLs can build the deadlock of U2, so that wider hold needs the time limit of one credit loop that the first answer to U2 gave, or must keep back other VLs only while the held head is old.
-     - not built; the U2 unit test with a pooled credit model and the one-unit heads on another VL of the output
+     - Does not arise, because the credit hold is not built. U2 stays open.
+     - none
    * - V4
      - high
      - Input 3 holds output 5 for its flagged one-unit head G on (5, VL1), and output 5 is still busy with another input's packet. R then sets the credit hold of (5, VL1) for head H of input 7, which does not fit. From the next E, G is left out as a head on the held channel that is not the held one. uc_ready_q and uc_fit_q are the head judgement of E, and the proposal does not say that the leave-out reaches them, so R still sees G ready and fitting and keeps input 3's hold. Output 5 is then closed to every input but input 3, which requests nothing for it. The returns build up, H fits but cannot take the output hold while input 3 has one, and output 5 idles until G is marked, up to 512 cycles after its flag.
-     - A head that the credit hold leaves out must count as not ready in uc_ready_q, so that its output holder lets go while the credit hold stands, and the design must say so.
-     - not built; an alloc unit test with an output hold on a one-unit head and a credit hold set on the same output channel before that head commits
+     - Does not arise, because the credit hold is not built.
+     - none
 
 No fault was found in the other cases worked: back-to-back one-cell grants on the held output
 (one flagged head per cycle, and nothing left for the holder to pick in the two cycles before its
@@ -406,23 +407,23 @@ read, and none of these cases has been run. *P* is 9.2 cycles, a 600-byte packet
    * - W1
      - high
      - Nothing limits the number of outputs that one input holds. No hold has been made since reset, so ``ptr_q`` of every output rests on input 0. The token gates open on the backlog of ``top_reconf_hoq_full``, and at one tick T every input has two flagged 600-byte heads (VL0 and VL1) for every output, ready and fitting, because their timers all started when the gates opened. At T+1 R makes input 0 the holder of all 16 outputs. From M1 at T+3 input 0 has a request for each of them, so every output is closed to inputs 1 to 15, which commit nothing. Input 0 commits about once per 5 cycles (five flits into an empty tx FIFO, or slower if the tx backlog cap is below five flits), and its accept round robin visits the outputs in turn, so each output carries one packet every 80 cycles and is released after input 0's second commit on it, between T+80 and T+160. R hands each output to input 1, which repeats the pattern, and input j takes its first output at about T+80j. The links run at under a quarter of their rate, and inputs 7 to 15 commit nothing before T+512, when all their 288 flagged heads are marked. The 32 flagged heads of one output need 294 cycles of link time. The bound uses *K* = 1 or 2, but with *K* > 1 a holder's further heads do not follow one per packet either, because each waits for the holder's other held outputs.
-     - R gives an input at most one output hold, so that *K* = 1 as the figures of the bound assume. Outputs without a holder pick their holders in R as one round of a separable match, each output taking its round-robin candidate among the inputs that hold no output and each such input keeping one of the outputs that picked it. A candidate passed over because it holds another output keeps its place in that output's round robin, and the design must bound how long such an input can wait and add it to the bound.
-     - not built; an alloc unit test with two flagged heads on every input for every output in one cycle and the hold pointers as after reset, checking that no input holds two outputs, and ``top_reconf_hoq_full``
+     - Built. R gives an input one output hold at most. Outputs without a holder pick in one separable round, each output taking its round-robin candidate and each input that holds no output keeping one of the outputs that picked it, round robin. An output whose pick holds or takes another output stays without a holder and keeps its pointer on that input, which so keeps its place, and the output runs the ordinary rounds meanwhile. The wait is the term J of the bound, at most N - 1 holds of that input per pick.
+     - built; a_one_hold_per_input in gd_alloc_ucres in every simulation, and top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). The alloc unit test is not written yet
    * - W2
      - medium
      - Input 3 holds output 5. Its last flagged head H for output 5 is a one-cell packet in queue q, with an unflagged 600-byte packet Q2 behind it, and input 7 has a flagged head G for output 5. H commits in M1 at c. At c+1 E ignores q's flag (q is in the ``deq_o`` register), finds no flagged head of input 3 for output 5 and picks as usual, which gives Q2 by the entry shift, and R releases output 5 to input 7. M1 at c+2 still reads the hold that R wrote at c, and input 3 has a request for output 5, so output 5 is closed to input 7. Input 3 is offered because H is one flit, and Q2 commits ahead of G. Each hold that ends this way adds an unflagged packet of up to *P* that the bound does not count, because *F* counts flagged heads. With one per hold, the example of 16 holders at *F* = 30 gives W = 505.6 + 16 x 9.2 = 652.8 cycles, past the 512 cycles from flag to mark. The same happens at a handover when the new holder's flagged head no longer fits once E reads the hold (the commits of the two cycles before were not in its credit), because E then picks an unflagged head for the held output.
-     - A request closes a held output only when E formed it from a flagged head, which takes one more bit in the request. An unflagged request of the holder goes through the ordinary round. The one flagged commit that can follow a release on the count stays in the range of *F*.
-     - not built; an alloc unit test with the holder's last flagged head one cell and an unflagged 600-byte packet behind it, checking that the next commit on the output is input 7's
+     - Built. E sets a starving bit on a request that it formed from a flagged head for an output that its input holds, and only such a request closes the held output.
+     - built; a_held_output_to_holder in gd_alloc_match in every simulation, and top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). The alloc unit test is not written yet
    * - W3
      - low
      - The design says that drop presents ``starve_o`` from a register and that E and R ignore the flag of the queue in the ``deq_o`` register, but not in which cycle the flag reflects a dequeue. Queue q of input 3 commits its flagged head at c, and drop sees the dequeue on ``deq_o`` at c+1. If drop registers the flag from its timer register, which clears at the end of c+1, ``starve_i`` at c+2 still shows q flagged while ``deq_o`` no longer names q. E at c+2 then takes q's new head, which has not waited, as flagged and picks it for a held output of input 3, and R at c+3 keeps or gives input 3 a hold for it.
-     - State that ``starve_i`` in cycle c reflects every dequeue on ``deq_o`` up to c-1, as ``head_i`` does, so that drop forms the flag register from the cleared timer in the cycle in which it sees the dequeue.
-     - not built; a check in the drop unit test that ``starve_o`` is low in the cycle after a dequeue of a flagged head is presented
+     - Stated in the allocator design. drop clears the flag register in the cycle in which it sees the dequeue on deq_o, which the RTL already did.
+     - a_starve_clear_after_pop in gd_drop in every simulation; no drop unit test
    * - W4
      - low
      - For ``HOQ_LIMIT`` of 1 to 3, ``HOQ_LIMIT / 4`` is 0, so the threshold is the limit itself and the flag comes one tick (256 cycles) before the mark. With *K* = 1, *N* = 16 and *P* = 9.2 cycles the bound fits into 256 cycles only for *F* of 2 or less. At ``HOQ_LIMIT`` = 1 a head that waits one cycle across a tick boundary is flagged, so holds form under ordinary load on heads that are nowhere near their lifetime.
-     - Flag a head only from a timer of 2 ticks, and give in the design and the interface specification the range of ``HOQ_LIMIT`` (4 and above) in which the hold is meant to keep heads from the lifetime.
-     - not built; the ``HOQ_LIMIT`` row of the interface specification
+     - Built. The flag needs a timer of at least 2 ticks, and the allocator design and the interface specification (Drops) give HOQ_LIMIT of 4 and above as the range of the hold.
+     - top_drop_hoq_small, top_drop_hoq_net and top_drop_hoq_full (HOQ_LIMIT 1) still pass
 
 No fault was found in the other cases worked. Two inputs that flag heads for one output in the same
 cycle get one hold after the other. At a handover R ignores the committed queue's flag through the

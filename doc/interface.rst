@@ -298,6 +298,12 @@ The head-of-queue timer counts only the cycles in which the head waits for credi
 arbitration, never the wait of a new packet for its output channel's token, because a long
 reconfiguration must not turn into loss.
 
+A head whose timer has reached three quarters of HOQ_LIMIT (and at least 2 units) while it is
+eligible (gate open, whole-packet credit) is given its output ahead of heads that have not waited
+as long, so that it leaves before HOQ_LIMIT. This holds for HOQ_LIMIT of 4 and above
+within the bound given in the allocator design (Starvation reservation), and not for a head that
+waits for credit.
+
 Reconfiguration
 ---------------
 

@@ -11,63 +11,6 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
   is met at full size.
-* ``top_reconf_hoq_full``: the token gates are held closed for 6000 cycles at 80% unicast load with
-  HOQ_LIMIT at 1024 cycles. No packet is dropped while the gates are closed, but from about 1090
-  cycles after they open, 196 heads are dropped as HOQ with seed 1. The pipelined allocator
-  dropped 301 before its hold state offered an input only near the end of its packet in service,
-  and the one-stage allocator of earlier builds dropped 114. Each dropped packet is then reported as not
-  drained. Every dropped head was eligible (gate open, whole-packet credit) in every cycle from the
-  start of its wait, so the timer counts only the wait that the lifetime rule names. The allocator
-  does not bound that wait. The starvation reservation of the allocator design is meant to bound
-  it. In a trial copy it cut the drops of seed 1 to none with heads flagged after 768 cycles, to 6
-  with the flag from drop's timer and to 9 with heads flagged after 512 cycles, and those of seed 2
-  from 336 to 3 with the flag after 768 cycles (see the allocator design, Starvation reservation).
-
-  A probe bound to the allocator outside the repository followed every head of this run. When the
-  gates open, 1504 heads are eligible, about 94 per output, and 176 of them are dropped. The other
-  125 drops are heads that reached the front later. A dropped head waited 1027 to 1278 eligible
-  cycles, and meanwhile its output started 204 to 269 packets (231 on average, 38 of them on the
-  head's output VL). In each of those cycles the probe asked why the head was not the one:
-
-  =========================================================================  =============
-  In the cycle its output started a packet for another queue                 Share
-  =========================================================================  =============
-  the head's input was free and requested the output for another of its      63%
-  queues (E prefers the queue on the output's chosen VL)
-  the head's input was not offered (pending grant and packet in service)     19%
-  the head was requested with both ports offered, and the output granted     10%
-  another input
-  the head's own input took the output for another of its queues             6%
-  the output was not offered to the head's input, or the head was not        2%
-  requested at all
-  =========================================================================  =============
-
-  A dropped head was live in the first round (input and output offered, its own queue requested) in
-  30 of its roughly 1100 cycles on average, and 24 of the 301 never were. When its output started a
-  packet, its input had accepted another output over it only 0.1 times per head, and the input that
-  took the output was the output's previous source in only 8% of the cases. So neither the accept
-  pointer nor a pair that keeps rematching at the end of its packets is the cause. The head is
-  present in a round only when its input is offered (about once per packet) and V happens to choose
-  its VL, which V moved on in every open cycle at the default VL weights in the RTL probed (it now
-  moves on after every commit, and this test was not run again since). Each packet on a
-  backlogged output therefore goes to one of its waiting heads almost at random. At a chance of one
-  in 94 per packet, a head would miss all of 231 packets with a probability of about 0.08, against
-  0.12 (176 of 1504) seen. These heads of the probe show the pattern (queue given as output and VL):
-
-  ============  ========  ========  ==========  ===========  ==========  ========  ======  =====
-  Input, queue  At head   Eligible  Packets on  Input not    Other       Own       Output  Live
-                (cycles)  (cycles)  output      offered      queue       input     chose   (cyc)
-                                    (on VL)                  asked       took it   other
-  ============  ========  ========  ==========  ===========  ==========  ========  ======  =====
-  0, (6, 3)     6862      1083      229 (36)    46           152         12        17      22
-  1, (3, 5)     7003      1086      216 (45)    51           148         14        3       9
-  3, (5, 1)     6841      1087      234 (25)    48           121         10        50      70
-  12, (1, 1)    6183      1089      240 (39)    44           182         10        4       4
-  14, (4, 2)    6964      1080      225 (38)    32           181         11        1       3
-  ============  ========  ========  ==========  ===========  ==========  ========  ======  =====
-
-  A build in which every output kept one grant pointer per VL, moved only by grants on that VL,
-  dropped 112 heads with the one-stage allocator, which fits this cause.
 
 Missed targets
 --------------
@@ -270,6 +213,18 @@ Features not yet built
   lookups by bank and SL in the request stages reads 13 bits (output VL, credit and gate) instead
   of 3 followed by an 8-way select. The charge select that followed that run has not been
   synthesized.
+* A starving head that is ready but short of credit is not helped by the output hold of the
+  allocator and its wait is not bounded. Output 5 gets back one credit unit every 2 cycles, inputs
+  0 to 2 stream one-unit packets to it (on the head's VL or on another VL that draws on the same
+  pool), and head H of input 7 needs 10 units. Each returned unit goes to a one-unit head, H never
+  fits, never becomes a candidate for a hold, and is dropped as HOQ at the lifetime (design review,
+  U2 and V3). The credit hold that was proposed for it is not built.
+* The bound of the output hold (allocator design, Starvation reservation) does not limit the time
+  in which a holder's input runs discards or the multicast reservation (*S*), nor, in the worst
+  case, the time in which an output waits for a picked input that holds another output (*J*).
+  Both can take a flagged head past its lifetime. No test reaches either case.
+* The allocator unit tests drive ``starve_i`` low, so the output hold is exercised only by the
+  top-level tests with ``HOQ_LIMIT`` set (``top_reconf_hoq_*`` and ``top_drop_hoq_*``).
 * ``make mutants`` has not been run on the whole table since the pipelined allocator. Only the
   rows changed with it (m18, m33) and m05 were run (see the mutant testing document).
 
