@@ -367,26 +367,26 @@ in that cycle and keeps its pointer on that input, so the input keeps its place.
 the ordinary rounds meanwhile. A hold that ends on one output and its next holder are decided in
 the same cycle.
 
-R keeps the hold while the holder's input is busy with discards or holds the multicast
-reservation, so the holder keeps its place, but the hold has no effect in those cycles (see V1
-below).
+R keeps the hold while the holder's input is busy with discards, so the holder keeps its place,
+but the hold has no effect in those cycles (see V1 below).
 
 ``hold_q`` is read with the stage offsets of the multicast reservation. E at *t-1* reads it as R
 wrote it in *t-2*, and M1 at *t* and M2 at *t+1* read a copy one cycle later (``hold_stage_q``),
 so M2 of allocation *n* follows the hold of M1 of allocation *n+1*.
 
 **Requests (E).** For a held output the holder's input picks only among its flagged heads that are
-ready and fit, round robin over its VLs with the pointer it already keeps per output, asks for no
-next entry behind the picked head, and sets the request's ``starving`` bit. Without a flagged head
-it picks as usual and the bit is clear. Its other outputs are picked as usual.
+ready and fit, round robin over its VLs with the pointer it already keeps per output, and sets the
+request's ``starving`` bit. Without a flagged head it picks as usual and the bit is clear. Either
+way it asks for no next entry behind the picked head on a held output. Its other outputs are
+picked as usual.
 
 **Rounds (M1 and M2).** Each round decides from the requests that it runs whether a hold closes
 *o*. Output *o* is *closed* in a round when it has a holder and the holder's request for *o* among
 that round's requests (``uc_req`` in M1, ``uc_old_q`` in M2) has ``starving`` set. A closed output
 is offered to no other input, for unicast or multicast, except to the multicast holder's multicast,
 and the requests kept off it do not set ``refused_q``. An output whose holder has no starving
-request in that round (a discard pending, the multicast reservation, only unflagged heads left,
-or a head that has just stopped fitting) goes through the ordinary round. At the holder's input,
+request in that round (a discard pending, only unflagged heads left, or a head that has just
+stopped fitting) goes through the ordinary round. At the holder's input,
 when its closed output is live in the round (offered, open and requested), the requests of that
 input for every other output, and its multicast unless the input is the multicast holder, are
 taken out of the round.

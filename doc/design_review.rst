@@ -309,7 +309,7 @@ any order of service, and no reservation can prevent that drop.
    * - U3
      - medium
      - Input 3 holds output 5 for head H when the link of output 9 goes down with 200 one-cell packets queued at input 3 for it. drop marks them, E gives input 3 a discard at every offer and holds back H's request, and uc_elig_q still shows H ready and fitting, so R keeps the hold. Output 5 is closed to every other input and idle for at least 200 cycles, while H's timer runs. The same happens while input 3 is the multicast holder, whose input requests only its multicast queue, so output 5 stays idle until the multicast commits.
-     - A held output is closed only in a round whose own requests carry the holder's starving request, so while the holder runs discards or the multicast reservation the output goes through the ordinary rounds. The bound names that time S and does not limit it.
+     - A held output is closed only in a round whose own requests carry the holder's starving request, so while the holder runs discards the output goes through the ordinary rounds. An output in the multicast reservation's mask is open to the multicast holder only, whatever the hold. The bound names that time S and does not limit it.
      - built; no test is known to reach the case. The alloc unit test is not written yet
    * - U4
      - low

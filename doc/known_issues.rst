@@ -220,7 +220,7 @@ Features not yet built
   fits, never becomes a candidate for a hold, and is dropped as HOQ at the lifetime (design review,
   U2 and V3). The credit hold that was proposed for it is not built.
 * The bound of the output hold (allocator design, Starvation reservation) does not limit the time
-  in which a holder's input runs discards or the multicast reservation (*S*), nor, in the worst
+  in which a holder's input runs discards (*S*), nor, in the worst
   case, the time in which an output waits for a picked input that holds another output (*J*).
   Both can take a flagged head past its lifetime. No test reaches either case.
 * The allocator unit tests drive ``starve_i`` low, so the output hold is exercised only by the
