@@ -47,11 +47,12 @@ package gd_alloc_pkg;
     logic head;
     logic head_chosen;
     logic head_fit_after;
-    vl_t  head_outvl;
+    vl_t head_outvl;
     logic next;
     logic next_chosen;
-    vl_t  next_outvl;
-    vl_t  vl;
+    vl_t next_outvl;
+    vl_t vl;
+    logic starving;  // a starving head picked for an output that this input holds
   } uc_req_t;
 
   typedef struct packed {
@@ -73,6 +74,12 @@ package gd_alloc_pkg;
     vl_t vl;
     pmask_t mask;
   } mc_res_t;
+
+  // Output hold of one output for an input with starving heads on it
+  typedef struct packed {
+    logic  valid;
+    port_t port;
+  } uc_hold_t;
 
   // Matching result of one input
   typedef enum logic [1:0] {
