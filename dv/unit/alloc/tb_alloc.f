@@ -9,6 +9,7 @@ rtl/gd_alloc_round.sv
 rtl/gd_alloc_match.sv
 rtl/gd_alloc_hold.sv
 rtl/gd_alloc_mcres.sv
+rtl/gd_alloc_ucres.sv
 rtl/gd_alloc.sv
 dv/unit/alloc/tb_alloc_pkg.sv
 dv/unit/alloc/tb_alloc.sv

@@ -24,6 +24,7 @@ module tb_alloc;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] next;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] third;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq;
+  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] starve;
   units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
   pmask_t                                 room;
   pmask_t                                 up;
@@ -51,6 +52,7 @@ module tb_alloc;
       .next_i       (next),
       .third_i      (third),
       .hoq_discard_i(hoq),
+      .starve_i     (starve),
       .avail_i      (avail),
       .room_i       (room),
       .out_up_i     (up),
@@ -80,6 +82,7 @@ module tb_alloc;
     next <= env.now.next;
     third <= env.now.third;
     hoq <= env.now.hoq;
+    starve <= env.now.starve;
     avail <= env.now.avail;
     room <= env.now.room;
     up <= env.now.up;
@@ -233,13 +236,20 @@ module tb_alloc;
     env.credit[0] = new(1024, 0, 1024);
   endtask
 
-  // Random traffic during a reconfiguration, then a full drain
-  task automatic test_random(int unsigned cycles);
+  // Random traffic during a reconfiguration, then a full drain. With starving flags every unicast
+  // head is flagged after eight cycles at the head, and only old packets arrive, because drop's
+  // timer does not count a head at a closed token gate.
+  task automatic test_random(int unsigned cycles, bit starve = 1'b0);
     quiet_knobs();
     env.knobs.arrival_pct = 40;
     env.knobs.mc_pct = 15;
     env.knobs.disc_pct = 4;
-    env.knobs.new_pct = 30;
+    env.knobs.new_pct = starve ? 0 : 30;
+    if (starve) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned q = 0; q < NUM_UCQ; q++) env.starve_after[i][q] = 8;
+      end
+    end
     env.knobs.short_pct = 60;
     env.knobs.jumbo_pct = 3;
     env.knobs.gate_rise_pct = 1;
@@ -276,6 +286,7 @@ module tb_alloc;
     env.knobs.down_pct = 0;
     env.knobs.return_pct = 100;
     drain("random", 20000);
+    starve_off();
     env.now.rc.active = 1'b0;
     env.now.gate = '1;
     env.sl2vl = '0;
@@ -914,8 +925,382 @@ module tb_alloc;
     env.cfg.vl_weight = '1;
   endtask
 
-  // +CASES=vl_weights runs the VL weight cases alone and +CASES=main every other case, so that
-  // the weight cases can stand as a known failure apart from the rest
+  // Starvation hold
+
+  // Wait from a flag to its head's commit by the starvation bound of the allocator design, with
+  // packet times of the unit's read engines and no multicast copies
+  function automatic longint starve_bound(int unsigned flagged_ahead, int unsigned packet,
+                                          int unsigned holders, int unsigned held,
+                                          int unsigned silent);
+    return longint'((flagged_ahead + 2) * packet + holders * (held * packet + 4) + silent);
+  endfunction
+
+  // Keeps queue (o, VL 0) of input i six packets deep
+  function automatic void stream_to(int unsigned i, int unsigned o, int unsigned flits);
+    while (env.queue[i][o*NUM_VLS].size() < 6) begin
+      void'(env.add_unicast(i, o, 0, '0, len_t'(flits * FLIT_BYTES), 1'b0));
+    end
+  endfunction
+
+  function automatic void stream_all_but(int unsigned skip, int unsigned o, int unsigned flits);
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (i != skip) stream_to(i, o, flits);
+    end
+  endfunction
+
+  function automatic void starve_off();
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned q = 0; q < NUM_Q; q++) begin
+        env.starve_after[i][q] = -1;
+        env.keep_marked[i][q]  = 1'b0;
+      end
+    end
+  endfunction
+
+  // Checks every logged commit of a flagged head and every head still flagged, but the one given,
+  // against the bound
+  function automatic longint check_starve_waits(string name, longint bound, int skip_input = -1,
+                                                int skip_queue = -1);
+    longint worst = 0;
+    foreach (env.starve_wait[k]) begin
+      if (env.starve_wait[k] > worst) worst = env.starve_wait[k];
+      env.check(env.starve_wait[k] <= bound, $sformatf(
+                "%s: input %0d queue %0d committed %0d cycles after its flag, bound %0d", name,
+                env.starve_input[k], env.starve_queue[k], env.starve_wait[k], bound));
+    end
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+        if (!env.starving[i][q] || (int'(i) == skip_input && int'(q) == skip_queue)) continue;
+        env.check(env.cycle - env.flag_cycle[i][q] <= bound, $sformatf(
+                  "%s: input %0d queue %0d still waits %0d cycles after its flag, bound %0d",
+                  name, i, q, env.cycle - env.flag_cycle[i][q], bound));
+      end
+    end
+    return worst;
+  endfunction
+
+  // Cycles from first to last, both included, in which output o had no data commit
+  function automatic int unsigned idle_commit_cycles(int unsigned o, longint first, longint last);
+    int unsigned idle = 0;
+    for (longint c = first; c <= last; c++) begin
+      bit found = 0;
+      for (int k = 0; k < env.commit_cycle[o].size(); k++) begin
+        if (env.commit_cycle[o][k] == c) found = 1;
+      end
+      if (!found) idle++;
+    end
+    return idle;
+  endfunction
+
+  function automatic bit queues_empty(int unsigned i, int unsigned first, int unsigned count);
+    for (int unsigned q = first; q < first + count; q++) begin
+      if (env.queue[i][q].size() != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Input 1 has one flagged head for output 2 on every VL, SL v on output VL v, while every other
+  // input streams one-cell packets to output 2 on VL 0. One hold serves all of them, so the bound
+  // has the other flagged heads of input 1 ahead of each and a single holder. The hold reaches M1
+  // two cycles after R sees the flag, or three if R registers the flag first, and from then on only
+  // input 1 commits to output 2 until its last flagged head has gone.
+  task automatic test_starve_one_input();
+    int unsigned out = 2 % NUM_PORTS;
+    int unsigned holder = 1;
+    longint      bound = starve_bound(NUM_VLS - 1, 1, 1, 1, 0);
+    longint      flagged_at;
+    longint      last = 0;
+    int unsigned others = 0;
+    int unsigned waited = 0;
+    longint      worst;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned s = 0; s < NUM_SLS; s++) env.sl2vl[b][out][s] = vl_t'(s % NUM_VLS);
+    end
+    for (int unsigned n = 0; n < 20; n++) begin
+      stream_all_but(holder, out, 1);
+      step(1);
+    end
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      void'(env.add_unicast(holder, out, v, sl_t'(v), len_t'(58), 1'b0));
+      env.starve_after[holder][out*NUM_VLS+v] = 1;
+    end
+    while (!queues_empty(holder, out * NUM_VLS, NUM_VLS) && waited < 400) begin
+      stream_all_but(holder, out, 1);
+      step(1);
+      waited++;
+    end
+    step(2);
+    flagged_at = env.cycle;
+    foreach (env.starve_wait[k]) begin
+      longint at = env.flag_cycle[holder][env.starve_queue[k]];
+      if (at < flagged_at) flagged_at = at;
+    end
+    for (int k = 0; k < env.commit_input[out].size(); k++) begin
+      if (env.commit_input[out][k] == holder && env.commit_cycle[out][k] > last) begin
+        last = env.commit_cycle[out][k];
+      end
+    end
+    for (int k = 0; k < env.commit_input[out].size(); k++) begin
+      if (env.commit_input[out][k] != holder && env.commit_cycle[out][k] >= flagged_at + 3 &&
+          env.commit_cycle[out][k] <= last) begin
+        others++;
+      end
+    end
+    worst = check_starve_waits("one input's flagged heads", bound);
+    $write("alloc: %0d flagged heads of one input among %0d streams: %0d committed, worst %0d",
+           NUM_VLS, NUM_PORTS - 1, env.starve_wait.size(), worst);
+    $display(" cycles after the flag, bound %0d, %0d commits of other inputs under the hold",
+             bound, others);
+    env.check(env.starve_wait.size() == NUM_VLS, $sformatf(
+              "one input's flagged heads: %0d of %0d committed while flagged",
+              env.starve_wait.size(), NUM_VLS));
+    env.check(others == 0, $sformatf(
+              "one input's flagged heads: output %0d committed %0d times to others under the hold",
+              out, others));
+    starve_off();
+    drain("one input's flagged heads", 400);
+    env.sl2vl = '0;
+  endtask
+
+  // Input 1 holds output 2 for a flagged head while it has discards pending, from its discard
+  // queue and marked heads on every VL of output 0, so that a discard request is formed in every
+  // cycle and input 1 forms no unicast request. Input 3 streams one-cell packets to output 2, which
+  // must then commit in every cycle until the discards run short. The flagged head then commits
+  // within the bound, which counts every cycle from its flag to the last discard as silent.
+  task automatic test_starve_hold_discards();
+    int unsigned out = 2 % NUM_PORTS;
+    int unsigned marked_out = 0;
+    int unsigned holder = 1;
+    int unsigned streamer = 3 % NUM_PORTS;
+    int unsigned flag_q = out * NUM_VLS;
+    int unsigned waited = 0;
+    int unsigned start_disc;
+    longint      first_disc = -1;
+    longint      last_disc = -1;
+    longint      window_end = -1;
+    longint      flagged_at;
+    longint      bound;
+    longint      worst;
+    int unsigned idle;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned n = 0; n < 20; n++) begin
+      stream_to(streamer, out, 1);
+      step(1);
+    end
+    start_disc = env.disc_grants;
+    for (int unsigned n = 0; n < 12; n++) begin
+      void'(env.add_discard(holder, 0, len_t'(58)));
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        void'(env.add_unicast(holder, marked_out, v, '0, len_t'(58), 1'b0));
+      end
+    end
+    for (int unsigned v = 0; v < NUM_VLS; v++) env.keep_marked[holder][marked_out*NUM_VLS+v] = 1'b1;
+    void'(env.add_unicast(holder, out, 0, '0, len_t'(58), 1'b0));
+    env.starve_after[holder][flag_q] = 1;
+
+    // The window ends when fewer than two discard sources are left
+    while (env.queue[holder][flag_q].size() != 0 && waited < 1000) begin
+      int unsigned sources = (env.queue[holder][DISCQ].size() != 0) ? 1 : 0;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        if (env.queue[holder][marked_out*NUM_VLS+v].size() != 0) sources++;
+      end
+      if (sources < 2 && window_end < 0) window_end = env.cycle - 2;
+      stream_to(streamer, out, 1);
+      step(1);
+      waited++;
+      if (env.disc_grants != start_disc && first_disc < 0) first_disc = env.cycle;
+      if (queues_empty(holder, marked_out * NUM_VLS, NUM_VLS) &&
+          env.queue[holder][DISCQ].size() == 0 && last_disc < 0) begin
+        last_disc = env.cycle;
+      end
+    end
+    flagged_at = env.flag_cycle[holder][flag_q];
+    if (last_disc < 0) last_disc = env.cycle;
+    bound = starve_bound(0, 1, 1, 1, int'(last_disc - flagged_at + 1));
+    idle = (first_disc < 0 || window_end < first_disc + 4) ? 0 :
+        idle_commit_cycles(out, first_disc + 4, window_end);
+    worst = check_starve_waits("hold beside discards", bound);
+    $write("alloc: hold beside %0d discards: output %0d idle in %0d of %0d cycles of the",
+           env.disc_grants - start_disc, out, idle, window_end - first_disc - 3);
+    $display(" window, flagged head after %0d cycles, bound %0d", worst, bound);
+    env.check(first_disc >= 0 && window_end > first_disc + 20, $sformatf(
+              "hold beside discards: discard window of %0d cycles too short to judge",
+              window_end - first_disc));
+    env.check(idle == 0, $sformatf(
+              "hold beside discards: output %0d idle in %0d cycles while the holder had discards",
+              out, idle));
+    env.check(env.starve_wait.size() == 1, "hold beside discards: flagged head not committed");
+    starve_off();
+    drain("hold beside discards", 400);
+  endtask
+
+  // Input 1 has flagged two-cell heads for outputs 2 and 3, which inputs 0 and 3 keep busy with
+  // streams of eight-cell packets started in the same cycle. The heads are added just after the
+  // streams take a packet, so that the hold is in place before both outputs free in the same
+  // cycle. Both grant input 1, which takes one at once and the other after its first packet.
+  // Neither may idle for longer than the first-commit term of the bound with two held outputs, and
+  // the first may idle only the handover cycle.
+  task automatic test_starve_two_outputs();
+    localparam int unsigned STREAM_FLITS = 8;
+    int unsigned holder = 1;
+    int unsigned out[2] = '{2 % NUM_PORTS, 3 % NUM_PORTS};
+    int unsigned source[2] = '{0, 3 % NUM_PORTS};
+    int          key[2];
+    longint      gap[2];
+    longint      freed[2];
+    int unsigned waited = 0;
+    int unsigned taken;
+    longint      bound = starve_bound(0, STREAM_FLITS, 1, 2, 0);
+    longint      idle_bound = 2 * STREAM_FLITS + 4;
+    longint      worst;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned n = 0; n < 30; n++) begin
+      foreach (out[k]) stream_to(source[k], out[k], STREAM_FLITS);
+      step(1);
+    end
+    taken = env.grants_per_input[source[0]];
+    while (env.grants_per_input[source[0]] == taken && waited < 2 * STREAM_FLITS) begin
+      foreach (out[k]) stream_to(source[k], out[k], STREAM_FLITS);
+      step(1);
+      waited++;
+    end
+    waited = 0;
+    foreach (out[k]) begin
+      void'(env.add_unicast(holder, out[k], 0, '0, len_t'(2 * FLIT_BYTES), 1'b0));
+      key[k] = int'(holder * CELLS + env.queue[holder][out[k]*NUM_VLS][0].hcell);
+      env.starve_after[holder][out[k]*NUM_VLS] = 1;
+    end
+    while ((!env.grant_at.exists(key[0]) || !env.grant_at.exists(key[1])) && waited < 400) begin
+      foreach (out[k]) stream_to(source[k], out[k], STREAM_FLITS);
+      step(1);
+      waited++;
+    end
+    foreach (out[k]) begin
+      gap[k] = env.grant_gap.exists(key[k]) ? env.grant_gap[key[k]] : longint'(waited);
+      freed[k] = env.grant_at.exists(key[k]) ? env.grant_at[key[k]] - gap[k] : -1;
+    end
+    worst = check_starve_waits("two held outputs", bound);
+    $write("alloc: two held outputs freed in cycles %0d and %0d: idle %0d and %0d cycles before",
+           freed[0], freed[1], gap[0], gap[1]);
+    $display(" the flagged heads, worst %0d cycles after the flag, bound %0d", worst, bound);
+    env.check(env.starve_wait.size() == 2, "two held outputs: flagged heads not both committed");
+    env.check(freed[0] == freed[1], "two held outputs: the streams did not end in the same cycle");
+    env.check((gap[0] <= 1 || gap[1] <= 1) && gap[0] <= idle_bound && gap[1] <= idle_bound,
+              $sformatf("two held outputs: outputs idle %0d and %0d cycles, bounds 1 and %0d",
+                        gap[0], gap[1], idle_bound));
+    starve_off();
+    drain("two held outputs", 400);
+  endtask
+
+  // Input 1 has a flagged head of the largest size for output 2, whose channel never has that
+  // much credit, while input 3 streams one-cell packets there on one cell of returns per cycle.
+  // The head is no candidate, so output 2 must commit in every cycle. A one-cell flagged head of
+  // input 0 then holds the output and commits within the bound of a single holder.
+  task automatic test_starve_no_fit();
+    int unsigned out = 2 % NUM_PORTS;
+    int unsigned big = 1;
+    int unsigned small_in = 0;
+    int unsigned streamer = 3 % NUM_PORTS;
+    int unsigned charge = pkt_units(len_t'(MAX_PKT_BYTES));
+    int unsigned idle;
+    int unsigned waited = 0;
+    longint      first;
+    longint      bound = starve_bound(0, 1, 1, 1, 0);
+    longint      worst;
+    quiet_knobs();
+    env.knobs.return_pct = 0;
+    fresh_credit(60000, 0, 60000);
+    env.credit[out] = new(charge - CELL_UNITS, 0, charge - CELL_UNITS);
+    env.trickle[out] = CELL_UNITS;
+    env.clear_starve_log();
+    for (int unsigned n = 0; n < 20; n++) begin
+      stream_to(streamer, out, 1);
+      step(1);
+    end
+    void'(env.add_unicast(big, out, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    env.starve_after[big][out*NUM_VLS] = 1;
+    for (int unsigned n = 0; n < 200; n++) begin
+      stream_to(streamer, out, 1);
+      step(1);
+    end
+    first = env.flag_cycle[big][out*NUM_VLS] + 4;
+    idle = idle_commit_cycles(out, first, env.cycle - 2);
+    $display("alloc: flagged head short of credit: output %0d idle in %0d of %0d cycles",
+             out, idle, env.cycle - 1 - first);
+    env.check(env.starving[big][out*NUM_VLS] && env.queue[big][out*NUM_VLS].size() != 0,
+              "flagged head short of credit: head left or lost its flag");
+    env.check(idle == 0, $sformatf(
+              "flagged head short of credit: output %0d idle in %0d cycles", out, idle));
+
+    void'(env.add_unicast(small_in, out, 0, '0, len_t'(58), 1'b0));
+    env.starve_after[small_in][out*NUM_VLS] = 1;
+    while (env.queue[small_in][out*NUM_VLS].size() != 0 && waited < 400) begin
+      stream_to(streamer, out, 1);
+      step(1);
+      waited++;
+    end
+    worst = check_starve_waits("flagged head short of credit", bound, big, out * NUM_VLS);
+    $write("alloc: flagged head beside one short of credit: committed %0d cycles after its", worst);
+    $display(" flag, bound %0d", bound);
+    env.check(env.starve_wait.size() == 1,
+              "flagged head short of credit: the fitting flagged head was not committed");
+    starve_off();
+    env.trickle[out] = 0;
+    env.credit[out].pool = 60000;
+    env.credit[out].cap = 60000;
+    env.knobs.return_pct = 100;
+    drain("flagged head short of credit", 400);
+  endtask
+
+  // Every input keeps every VL queue for output 2 three packets deep, of one to the given number
+  // of cells, and a head is flagged once it has waited 16 cycles. Each flagged head must commit
+  // within the bound with every input holding in turn and each hold's heads and the one after it
+  // ahead of it.
+  task automatic test_starve_backlog(int unsigned cycles, int unsigned longest);
+    int unsigned out = 2 % NUM_PORTS;
+    longint      bound = starve_bound(NUM_PORTS * (NUM_VLS + 1), longest, NUM_PORTS, 1, 0);
+    longint      worst;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) env.starve_after[i][out*NUM_VLS+v] = 16;
+    end
+    for (int unsigned n = 0; n < cycles; n++) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned v = 0; v < NUM_VLS; v++) begin
+          if (env.queue[i][out*NUM_VLS+v].size() < 3) begin
+            void'(env.add_unicast(i, out, v, sl_t'(v), len_t'($urandom_range(
+                  MIN_PKT_BYTES, longest * FLIT_BYTES)), 1'b0));
+          end
+        end
+      end
+      step(1);
+    end
+    worst = check_starve_waits("backlog", bound);
+    $write("alloc: backlog of %0d queues on one output, packets of up to %0d cells: %0d",
+           NUM_PORTS * NUM_VLS, longest, env.starve_wait.size());
+    $display(" flagged heads committed, worst %0d cycles after the flag, bound %0d", worst, bound);
+    env.check(env.starve_wait.size() > 0, "backlog: no flagged head committed");
+    starve_off();
+    drain("backlog", 4000);
+  endtask
+
+  // +CASES=vl_weights runs the VL weight cases alone, +CASES=starve_cells the starvation hold
+  // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
+  // starvation hold cases and +CASES=main every other case, so that each group can stand as a
+  // known failure apart from the rest
   initial begin
     int unsigned seed;
     string       cases;
@@ -925,7 +1310,8 @@ module tb_alloc;
       void'($urandom(seed));
     end
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
-    if (cases != "all" && cases != "main" && cases != "vl_weights") begin
+    if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
+        cases != "starve_cells") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -935,7 +1321,18 @@ module tb_alloc;
     step(2);
 
     test_single();
-    if (cases != "vl_weights") begin
+    if (cases == "all" || cases == "starve_cells") begin
+      test_starve_one_input();
+      test_starve_backlog(NUM_PORTS * 200, 1);
+    end
+    if (cases == "all" || cases == "starve") begin
+      test_starve_hold_discards();
+      test_starve_two_outputs();
+      test_starve_no_fit();
+      test_starve_backlog(NUM_PORTS * 200, 4);
+      test_random(4000, 1'b1);
+    end
+    if (cases == "all" || cases == "main") begin
       test_reset_first_cycle();
       test_pair_preempted();
       test_second_round();
@@ -956,8 +1353,8 @@ module tb_alloc;
       test_reservation_drop();
       test_gated_multicast();
     end
-    if (cases != "main") test_vl_weights();
-    if (cases != "vl_weights") test_random(4000);
+    if (cases == "all" || cases == "vl_weights") test_vl_weights();
+    if (cases == "all" || cases == "main") test_random(4000);
 
     if (env.errors == 0) begin
       $display("alloc: %0d checks passed (%0d grants, %0d multicast, %0d discards)", env.checks,

@@ -265,6 +265,7 @@ package tb_alloc_pkg;
     qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   next;
     qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   third;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     hoq;
+    logic [NUM_PORTS-1:0][NUM_Q-1:0]     starve;
     units_t [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
     pmask_t                              room;
     pmask_t                              up;
@@ -294,6 +295,27 @@ package tb_alloc_pkg;
     desc_t       queue           [NUM_PORTS] [NUM_Q] [$];
     int unsigned free_cells      [NUM_PORTS] [    $];
     bit          flagged         [NUM_PORTS] [NUM_Q];
+
+    // Starving flags as drop presents them: a unicast head is flagged once it has been at the
+    // head for starve_after cycles (never while that is negative), and the flag clears when the
+    // head leaves. Every data commit of a flagged head is logged with its wait since the flag.
+    bit          starving        [NUM_PORTS] [NUM_Q];
+    int          starve_after    [NUM_PORTS] [NUM_Q];
+    int unsigned head_age        [NUM_PORTS] [NUM_Q];
+    longint      flag_cycle      [NUM_PORTS] [NUM_Q];
+    int unsigned starve_input    [$];
+    int unsigned starve_queue    [$];
+    longint      starve_wait     [$];
+
+    // Marks kept on the head of these queues, so that each of their entries is discarded
+    bit          keep_marked     [NUM_PORTS] [NUM_Q];
+
+    // Data commits per output, with their inputs, and the cycle of each data grant by input and
+    // cell with the idle cycles on its output before it
+    longint      commit_cycle    [NUM_PORTS] [$];
+    int unsigned commit_input    [NUM_PORTS] [$];
+    longint      grant_gap       [int];
+    longint      grant_at        [int];
 
     // Inputs of the current cycle and of the three before
     drive_t      now;
@@ -387,6 +409,12 @@ package tb_alloc_pkg;
           now.next[i][q] = '0;
           now.third[i][q] = '0;
           now.hoq[i][q]  = 1'b0;
+          now.starve[i][q] = 1'b0;
+          starving[i][q] = 1'b0;
+          starve_after[i][q] = -1;
+          head_age[i][q] = 0;
+          flag_cycle[i][q] = 0;
+          keep_marked[i][q] = 1'b0;
         end
       end
       now.avail = '0;
@@ -439,6 +467,10 @@ package tb_alloc_pkg;
         prev_deq_q[i]  = -1;
         expect_grant[i].delete();
         expect_discard[i].delete();
+        for (int unsigned q = 0; q < NUM_Q; q++) begin
+          starving[i][q] = 1'b0;
+          head_age[i][q] = 0;
+        end
       end
       now.done = '0;
     endfunction
@@ -581,6 +613,8 @@ package tb_alloc_pkg;
           desc_t gone = queue[i][pop_q[i]].pop_front();
           free_cells[i].push_back(int'(gone.hcell));
           flagged[i][pop_q[i]] = 1'b0;
+          starving[i][pop_q[i]] = 1'b0;
+          head_age[i][pop_q[i]] = 0;
         end
         pop_valid[i] = 0;
         if (trickle[i] != 0) credit[i].give_back(0, trickle[i]);
@@ -589,6 +623,7 @@ package tb_alloc_pkg;
         debit_valid[i] = 0;
       end
       cycle++;
+      age_heads();
 
       if (!stop_arrivals) begin
         if (knobs.perm_shift >= 0) permutation_arrivals();
@@ -596,6 +631,36 @@ package tb_alloc_pkg;
       end
       random_conditions();
       drive_heads();
+    endfunction
+
+    // Counts the cycles each unicast head has waited and raises its flag as drop would
+    function void age_heads();
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+          if (queue[i][q].size() == 0) continue;
+          head_age[i][q]++;
+          if (!starving[i][q] && starve_after[i][q] >= 0 && head_age[i][q] > starve_after[i][q])
+          begin
+            starving[i][q] = 1'b1;
+            flag_cycle[i][q] = cycle;
+          end
+        end
+        for (int unsigned q = 0; q < NUM_Q; q++) begin
+          if (keep_marked[i][q] && queue[i][q].size() != 0) flagged[i][q] = 1'b1;
+        end
+      end
+    endfunction
+
+    function void clear_starve_log();
+      starve_input.delete();
+      starve_queue.delete();
+      starve_wait.delete();
+      grant_gap.delete();
+      grant_at.delete();
+      foreach (commit_cycle[o]) begin
+        commit_cycle[o].delete();
+        commit_input[o].delete();
+      end
     endfunction
 
     function void drive_heads();
@@ -617,6 +682,7 @@ package tb_alloc_pkg;
             now.third[i][q].desc  = queue[i][q][2];
           end
           now.hoq[i][q] = flagged[i][q];
+          now.starve[i][q] = (q < NUM_UCQ) && starving[i][q];
         end
         now.done[i] = 0;
         while (done_at[i].size() != 0 && done_at[i][0] == cycle) begin
@@ -680,6 +746,11 @@ package tb_alloc_pkg;
         end
 
         check(q != DISCQ, $sformatf("input %0d discard queue granted as data", i));
+        if (q < NUM_UCQ && starving[i][q]) begin
+          starve_input.push_back(i);
+          starve_queue.push_back(q);
+          starve_wait.push_back(cycle - 1 - flag_cycle[i][q]);
+        end
         check(!prev.hoq[i][q], $sformatf(
               "input %0d queue %0d committed as data while drop marked it", i, q));
         // A multicast copies to the outputs that were up when its request was formed, less the
@@ -707,6 +778,8 @@ package tb_alloc_pkg;
           target = (q >= MCQ_BASE) ? targets[o] : (o == q / NUM_VLS);
           if (!target) continue;
           data_commits_to[o]++;
+          commit_cycle[o].push_back(cycle - 1);
+          commit_input[o].push_back(i);
           outvl  = int'(sl2vl[d.bank][o][d.sl]);
           charge = int'(pkt_units(d.length));
           check(!used[o], $sformatf("output %0d committed to two inputs", o));
@@ -802,6 +875,8 @@ package tb_alloc_pkg;
         for (int unsigned o = 0; o < NUM_PORTS; o++) begin
           if (!g.mask[o]) continue;
           data_grants_to[o]++;
+          grant_gap[int'(i*CELLS+g.hcell)] = cycle - out_busy_until[o];
+          grant_at[int'(i*CELLS+g.hcell)] = cycle;
           check(out_busy_until[o] <= cycle, $sformatf("output %0d granted while connected", o));
         end
 
