@@ -68,6 +68,15 @@ Failing tests
 
   A build in which every output kept one grant pointer per VL, moved only by grants on that VL,
   dropped 112 heads with the one-stage allocator, which fits this cause.
+* ``alloc_starve_cells_full``: an input that holds an output for its starving heads commits its
+  flagged one-cell heads of different queues there only every second cycle, where the bound of the
+  allocator design (Starvation reservation, Bound) takes one head per packet. With eight flagged
+  heads of one input among 15 streams, the last commits 17 cycles after its flag against a bound of
+  14. In a backlog of 128 queues of one-cell packets for one output, with heads flagged after 16
+  cycles, 1314 of 1415 flagged heads commit later than the bound of 226 cycles (worst 285), and 19
+  heads still wait past it when the case ends. Longer packets hide the gap, so the same backlog
+  with packets of one to four cells stays within its bound of 712 cycles (worst 374), and the
+  small build, with two VLs, passes both cases.
 
 Missed targets
 --------------
