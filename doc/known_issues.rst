@@ -73,7 +73,7 @@ Failing tests
   allocator design (Starvation reservation, Bound) takes one head per packet. With eight flagged
   heads of one input among 15 streams, the last commits 17 cycles after its flag against a bound of
   14. In a backlog of 128 queues of one-cell packets for one output, with heads flagged after 16
-  cycles, 1314 of 1415 flagged heads commit later than the bound of 226 cycles (worst 285), and 19
+  cycles, 1478 of 1591 flagged heads commit later than the bound of 226 cycles (worst 255), and 6
   heads still wait past it when the case ends. Longer packets hide the gap, so the same backlog
   with packets of one to four cells stays within its bound of 712 cycles (worst 374), and the
   small build, with two VLs, passes both cases.
