@@ -75,7 +75,7 @@ Failing tests
   14. In a backlog of 128 queues of one-cell packets for one output, with heads flagged after 16
   cycles, 1478 of 1591 flagged heads commit later than the bound of 226 cycles (worst 255), and 6
   heads still wait past it when the case ends. Longer packets hide the gap, so the same backlog
-  with packets of one to four cells stays within its bound of 712 cycles (worst 374), and the
+  with packets of one to four cells stays within its bound of 712 cycles (worst 381), and the
   small build, with two VLs, passes both cases.
 
 Missed targets

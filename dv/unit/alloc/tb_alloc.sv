@@ -930,9 +930,14 @@ module tb_alloc;
   // Wait from a flag to its head's commit by the starvation bound of the allocator design, with
   // packet times of the unit's read engines and no multicast copies
   function automatic longint starve_bound(int unsigned flagged_ahead, int unsigned packet,
-                                          int unsigned holders, int unsigned held,
-                                          int unsigned silent);
-    return longint'((flagged_ahead + 2) * packet + holders * (held * packet + 4) + silent);
+                                          int unsigned holders, int unsigned silent,
+                                          int unsigned unheld);
+    return longint'((flagged_ahead + 2) * packet + holders * (packet + 4) + silent + unheld);
+  endfunction
+
+  // Longest hold of one input, which an output that picked it may wait for without a holder
+  function automatic int unsigned hold_time(int unsigned packet);
+    return (NUM_VLS + 3) * packet + 4;
   endfunction
 
   // Keeps queue (o, VL 0) of input i six packets deep
@@ -1007,7 +1012,7 @@ module tb_alloc;
   task automatic test_starve_one_input();
     int unsigned out = 2 % NUM_PORTS;
     int unsigned holder = 1;
-    longint      bound = starve_bound(NUM_VLS - 1, 1, 1, 1, 0);
+    longint      bound = starve_bound(NUM_VLS - 1, 1, 1, 0, 0);
     longint      flagged_at;
     longint      last = 0;
     int unsigned others = 0;
@@ -1123,7 +1128,7 @@ module tb_alloc;
     end
     flagged_at = env.flag_cycle[holder][flag_q];
     if (last_disc < 0) last_disc = env.cycle;
-    bound = starve_bound(0, 1, 1, 1, int'(last_disc - flagged_at + 1));
+    bound = starve_bound(0, 1, 1, int'(last_disc - flagged_at + 1), 0);
     idle = (first_disc < 0 || window_end < first_disc + 4) ? 0 :
         idle_commit_cycles(out, first_disc + 4, window_end);
     worst = check_starve_waits("hold beside discards", bound);
@@ -1143,10 +1148,11 @@ module tb_alloc;
 
   // Input 1 has flagged two-cell heads for outputs 2 and 3, which inputs 0 and 3 keep busy with
   // streams of eight-cell packets started in the same cycle. The heads are added just after the
-  // streams take a packet, so that the hold is in place before both outputs free in the same
-  // cycle. Both grant input 1, which takes one at once and the other after its first packet.
-  // Neither may idle for longer than the first-commit term of the bound with two held outputs, and
-  // the first may idle only the handover cycle.
+  // streams take a packet, so that a hold is in place before both outputs free in the same cycle.
+  // Input 1 holds one of them and takes it at once, and the other output waits for input 1 without
+  // a holder, for at most one hold of input 1, while it runs the ordinary rounds. Neither output
+  // may idle for longer than the first-commit term of the bound, and the first may idle only the
+  // handover cycle.
   task automatic test_starve_two_outputs();
     localparam int unsigned STREAM_FLITS = 8;
     int unsigned holder = 1;
@@ -1157,8 +1163,8 @@ module tb_alloc;
     longint      freed[2];
     int unsigned waited = 0;
     int unsigned taken;
-    longint      bound = starve_bound(0, STREAM_FLITS, 1, 2, 0);
-    longint      idle_bound = 2 * STREAM_FLITS + 4;
+    longint      bound = starve_bound(0, STREAM_FLITS, 1, 0, hold_time(STREAM_FLITS));
+    longint      idle_bound = STREAM_FLITS + 4;
     longint      worst;
     quiet_knobs();
     env.knobs.return_pct = 100;
@@ -1215,7 +1221,7 @@ module tb_alloc;
     int unsigned idle;
     int unsigned waited = 0;
     longint      first;
-    longint      bound = starve_bound(0, 1, 1, 1, 0);
+    longint      bound = starve_bound(0, 1, 1, 0, 0);
     longint      worst;
     quiet_knobs();
     env.knobs.return_pct = 0;
@@ -1268,7 +1274,7 @@ module tb_alloc;
   // ahead of it.
   task automatic test_starve_backlog(int unsigned cycles, int unsigned longest);
     int unsigned out = 2 % NUM_PORTS;
-    longint      bound = starve_bound(NUM_PORTS * (NUM_VLS + 1), longest, NUM_PORTS, 1, 0);
+    longint      bound = starve_bound(NUM_PORTS * (NUM_VLS + 1), longest, NUM_PORTS, 0, 0);
     longint      worst;
     quiet_knobs();
     env.knobs.return_pct = 100;
@@ -1295,6 +1301,51 @@ module tb_alloc;
     env.check(env.starve_wait.size() > 0, "backlog: no flagged head committed");
     starve_off();
     drain("backlog", 4000);
+  endtask
+
+  // Every input has two flagged heads, on VL 0 and VL 1, for every output, all shown in one cycle
+  // right after a reset, so that every hold pointer rests on input 0. An input holds one output at
+  // most, which the allocator's own assertions check under this load. Every flagged head must
+  // commit within the bound, with every other flagged head of its output ahead of it, every input
+  // holding in turn and, in the worst case, every pick of its output waiting for all other holds
+  // of the picked input.
+  task automatic test_starve_every_output(int unsigned flits);
+    int unsigned vls = (NUM_VLS < 2) ? NUM_VLS : 2;
+    longint      bound = starve_bound(NUM_PORTS * vls - 1, flits, NUM_PORTS, 0,
+                                      NUM_PORTS * (NUM_PORTS - 1) * hold_time(flits));
+    int unsigned waited = 0;
+    longint      worst;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    rst_n = 1'b0;
+    step(2);
+    env.reset_engines();
+    done = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        for (int unsigned v = 0; v < vls; v++) begin
+          void'(env.add_unicast(i, o, v, sl_t'(v), len_t'(flits * FLIT_BYTES), 1'b0));
+          env.starve_after[i][o*NUM_VLS+v] = 0;
+        end
+      end
+    end
+    env.drive_heads();
+    rst_n = 1'b1;
+    while (!env.all_empty() && waited < 20000) begin
+      step(1);
+      waited++;
+    end
+    worst = check_starve_waits("flagged heads on every output", bound);
+    $write("alloc: two flagged heads of every input for every output: %0d committed in %0d",
+           env.starve_wait.size(), waited);
+    $display(" cycles, worst %0d cycles after the flag, bound %0d", worst, bound);
+    env.check(env.starve_wait.size() == NUM_PORTS * NUM_PORTS * vls, $sformatf(
+              "flagged heads on every output: %0d of %0d committed while flagged",
+              env.starve_wait.size(), NUM_PORTS * NUM_PORTS * vls));
+    starve_off();
+    drain("flagged heads on every output", 400);
   endtask
 
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=starve_cells the starvation hold
@@ -1326,6 +1377,7 @@ module tb_alloc;
       test_starve_backlog(NUM_PORTS * 200, 1);
     end
     if (cases == "all" || cases == "starve") begin
+      test_starve_every_output(2);
       test_starve_hold_discards();
       test_starve_two_outputs();
       test_starve_no_fit();
