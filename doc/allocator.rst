@@ -941,7 +941,11 @@ The pipelined ``gd_alloc`` was built once with the unit target of ``make synth``
 (``build/synth/gd_alloc/netlist.v``), with the credit lookup by bank and SL and the descriptor
 select beside the rounds but before the charge select of Current RTL. It misses by 383.9 ps (total
 negative slack 104,400 ps) at 268,259.8 square micrometres of cells, about twice the one-stage
-build.
+build. The RTL before the starvation hold, with the charge select, credit in cells and the input
+offer of the hold state, was built again the same way and misses by 292.1 ps (total negative
+slack 97,280 ps) at 253,056 square micrometres and 2,046,901 cells. Its worst paths end in
+``late_old_q``, from ``deq_q`` and from ``pend_q`` of the hold state. The table below is of the
+first build.
 
 The same netlist was then timed stage by stage, to the registers of each stage in turn.
 

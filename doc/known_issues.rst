@@ -53,15 +53,16 @@ Missed targets
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
   misses the clock in both of its designs. The one-stage allocator, with both rounds in one cycle,
   missed by 1845.3 ps from ``done_i`` into the cell count of a VL arbiter (``used_cell_q``), at
-  136,874 square micrometres. The pipelined allocator now in the RTL missed by 383.9 ps in its one
-  finished run, on an earlier RTL of the same design, from the flit count of the hold state
-  (``left_q``) through a round and the commit select into the debit register, and by about 0.3 ns
-  from ``head_i`` and ``hoq_discard_i`` into the request stage, at 268,260 square micrometres. The
-  changes made since (charges worked out beside the rounds, credit compared in cells, narrower
-  bank and SL lookups, and the input offer and flit count of the hold state, which add logic on
-  the first of those paths) have not been synthesized. A run of gd_alloc alone takes about 13 GB
-  and close to an hour with three threads on this machine, and the two runs started on the
-  later RTL did not finish while other jobs shared the machine.
+  136,874 square micrometres. The pipelined allocator misses by 292.1 ps on the RTL before the
+  starvation hold was added, with 2,046,901 cells on 253,056 square micrometres (three threads,
+  about 25 minutes and 12 GB). Its worst paths run from the dequeue register (``deq_q``) and the
+  pending grants of the hold state (``pend_q``) through the late checks into ``late_old_q``, then
+  by 213 ps from ``cfg_i`` (the VL weights) into the VL choice (``vl_q``) and by 186 ps from
+  ``sl2vl_i`` into the unicast requests (``uc_req_q``). An earlier RTL of the same design, before
+  the credit was compared in cells and the hold state offered an input only near the end of its
+  packet, had missed by 383.9 ps at 268,260 square micrometres. The starvation hold adds a select
+  of the holder's starving bit ahead of M1 and a pick ahead of E's VL round robin, and it has not
+  been synthesized.
 
   ibuf misses by 206.8 ps in its unit run of ``make synth`` (two threads), from ``cnt_i`` into its
   registered room (``room_q``), and every failing endpoint is a bit of ``room_q`` on a path from
@@ -134,8 +135,8 @@ Missed targets
 * The pipelined allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no
   figures for it. Its ports carry about 332,000 bits (107,408 each on ``head_i``, ``next_i`` and
   ``third_i``), so its die is sized by pins at 3,450 um square with pins on M4 to M7, about 2%
-  of which its cells (268,260 square micrometres in its last synthesis) fill. The flow's fill is
-  left out for it, and so are the timing repairs of global route, clock tree and last gasp,
+  of which its 2,046,901 cells (253,056 square micrometres in its last synthesis) fill. The
+  flow's fill is left out for it, and so are the timing repairs of global route, clock tree and last gasp,
   because its clock is missed by far. Whether the flow finishes a die of this size within memory
   and time is not known. The reduced 4-port switch (about 520,000 cells) was not laid out.
 
@@ -217,13 +218,12 @@ Features not yet built
 ----------------------
 
 * The pipelined allocator misses 360 MHz in the unit run of ``make synth`` (``gd_alloc``) by
-  383.9 ps, from the hold state through a round and the commit into the debit register, and by
-  about 0.3 ns from ``head_i`` and ``hoq_discard_i`` into the request stage (allocator design,
-  Timing). Its cells take
-  268,259.8 square micrometres, about twice the one-stage build, largely because each of the 6,144
-  lookups by bank and SL in the request stages reads 13 bits (output VL, credit and gate) instead
-  of 3 followed by an 8-way select. The charge select that followed that run has not been
-  synthesized.
+  292.1 ps (see Missed targets). Its 2,046,901 cells are largely the lookups by bank and SL in the
+  request stages: synthesis counts 36% of its gates in 8,192 selects of up to 11 bits and 20% in
+  4,096 selects of up to 12 bits, in the 16 copies of the eligibility stage. Each lookup reads the
+  output VL, credit and gate together. A lookup of the output VL alone, followed by an 8-way
+  select of credit and gate per output VL, would read fewer bits per lookup, and it has not been
+  built.
 * A starving head that is ready but short of credit is not helped by the output hold of the
   allocator and its wait is not bounded. Output 5 gets back one credit unit every 2 cycles, inputs
   0 to 2 stream one-unit packets to it (on the head's VL or on another VL that draws on the same
