@@ -231,11 +231,14 @@ Features not yet built
   fits, never becomes a candidate for a hold, and is dropped as HOQ at the lifetime (design review,
   U2 and V3). The credit hold that was proposed for it is not built.
 * The bound of the output hold (allocator design, Starvation reservation) does not limit the time
-  in which a holder's input runs discards (*S*), nor, in the worst
-  case, the time in which an output waits for a picked input that holds another output (*J*).
-  Both can take a flagged head past its lifetime. No test reaches either case.
-* The allocator unit tests drive ``starve_i`` low, so the output hold is exercised only by the
-  top-level tests with ``HOQ_LIMIT`` set (``top_reconf_hoq_*`` and ``top_drop_hoq_*``).
+  in which a holder's input runs discards (*S*), nor, in the worst case, the time in which an
+  output waits for a picked input that holds another output (*J*). Both can take a flagged head
+  past its lifetime. In the unit case with discards on the holder's input (``alloc_starve_full``)
+  the flagged head commits within its bound.
+* Between two holds of one output, the output can go through one ordinary round. In the allocator
+  unit test, input 1's last flagged one-cell head commits, input 0 is flagged a cycle later and
+  input 3 streams to the same output, and input 3's unflagged packet commits between the two
+  holds. The bound counts no such packet (in *F*, *S* or *J*). This case is not in the test list.
 * ``make mutants`` has not been run on the whole table since the pipelined allocator. Only the
   rows changed with it (m18, m33) and m05 were run (see the mutant testing document).
 
