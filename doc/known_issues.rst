@@ -137,42 +137,59 @@ Missed targets
   route   791.2        ``tbl_i`` to the enable of a table RAM
   ======  ===========  ==================================================
 
-* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf, voq
-  and the register file route clean, meet setup and hold at both corners and are proved equal to
-  their RTL. drop, ibuf, reconf, rx and tx were laid out on the RTL of commit 14a6aef, the register
-  file on that of commit 5c8097d, and route, voq and the crossbar on that of commit 51dfbe9. The
-  crossbar has changed since by one line (it passes the first-flit mark of the issue to tx), and
-  voq keeps the third entry of every queue in flops since, so neither layout is of the current RTL.
-  The
-  18 register copies of reconf's current bank (``bank_q``) are still 18 flops in its routed
-  netlist.
+* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf, the
+  crossbar and the register file route clean, meet setup and hold at both corners and are proved
+  equal to their RTL. ibuf and the crossbar were laid out on the RTL of commit 98d23fb, drop,
+  reconf, rx and tx on that of commit 14a6aef, the register file on that of commit 5c8097d and
+  route on that of commit 51dfbe9. voq does not route clean on the current RTL (see below). The 18
+  register copies of reconf's current bank (``bank_q``) are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
-* ibuf's worst setup path at the slow corner now ends in its registered room and meets by
-  293.3 ps. It runs from ``cnt_i`` (which arrives 833 ps after the edge by the input budget)
-  through the room step of the newer packet into ``room_q``, in 42 cells (18 of them full adders)
-  that take 1,906 ps. The timing of ``make synth`` puts the same path 257 ps short, and the two
-  timings were not compared. Hold at the fast corner is met by 16.7 ps, into the write data of a
-  store macro.
+* ibuf's worst setup path at the slow corner, on the RTL of commit 98d23fb (room prepared for
+  every VL of the arriving packet, the read engine's done flags a cycle ahead), ends at the output
+  ``cause_o`` and meets by 406.8 ps. On the RTL of commit 14a6aef the worst path ended in the
+  registered room and met by 293.3 ps. The unit's synthesis in ``make synth`` still puts it 238 ps
+  short (from ``owed_q`` to ``room_q``), and the two timings were not compared. Hold at the fast
+  corner is met by 26.0 ps, into ``u_read.rd_mask_q``.
 * The crossbar routes clean on a die of 440 um square with pins on M4 to M7 and meets setup and
-  hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 65,291
-  buffers, which raise its area by 14%, on the paths into its input registers (``in_data_q``). Its
-  clock tree of 50,112 sinks has 11 levels and reaches them 595 to 603 ps after the edge at WC,
-  while the SDC takes an input to change no earlier than 417 ps (15% of the period) after it. At
-  the clock tree stage 16,710 endpoints missed hold, the worst input register by 179 ps, and the
-  repair there stopped at its buffer limit with 172 ps still missing. The repair after global
-  routing closed the rest. The earlier run on a die of 600 um was stopped during that second
-  repair, and its tree latency was not recorded, so it is not known how much the smaller die
-  gained. The input minimum delay assumes a launching tree as deep as ours, which does not hold for
-  a unit with this many registers. Hold at the fast corner is met by 3.1 ps only, between
-  ``mux_data_q`` and ``out_data_q``.
-* voq on the current RTL (commit 716f675, with three queue entries in flops) does not route clean
-  (``make pnr PNR_UNITS=gd_voq``). The router ended with 484 violations, 465 of them on M4 (251
-  metal spacing, 114 end-of-line spacing, 51 end-of-line keep-out, 41 corner spacing), after 139
-  in its last iteration but one, and 19 shorts. The final report then stopped, because extraction
-  refuses a layout with shorts (RCX-0577), so this run has no slack, area or equivalence figures.
-  The run took 812 s with four threads, up to the stopped final report. The cause was not
-  looked into. The die is still the 360 um of the RTL of commit 51dfbe9.
+  hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 51,060
+  buffers, which take 4,419 square micrometres, 11% on top of the rest of its area. Its clock tree
+  of 50,112 sinks reaches them 489 to 497 ps after the edge at WC, while the SDC takes an input to
+  change no earlier than 417 ps (15% of the period) after it. At the clock tree stage 16,640
+  endpoints missed hold and 46,207 buffers were added, and the repair after global routing added
+  4,853 more for 4,967 endpoints. The input minimum delay assumes a launching tree as deep as ours,
+  which does not hold for a unit with this many registers. Hold at the fast corner is met by 8.0 ps
+  only, into ``out_data_q``.
+* voq on the current RTL (commit 98d23fb, with three queue entries in flops) does not route clean
+  (``make pnr PNR_UNITS=gd_voq``) on its die of 360 um, which its 13,770 pins set and which its
+  cells fill to 16%. In the run of ``syn/config.mk`` the router left 484 violations, almost all on
+  M4 at the signal pin edges of two of its eight register file macros, with 19 shorts among them.
+  Extraction refuses a layout with shorts (RCX-0577), so no run has slack or equivalence figures.
+  Three runs were made:
+
+  ============================================ ========== ====== ====== ========
+  floorplan                                    violations shorts routed time (s)
+  ============================================ ========== ====== ====== ========
+  macro placer, rows 6 um from the macros      484        19     yes    812
+  macro placer, rows 10 um from the macros     472        19     yes    419
+  macros placed by hand, turned R0             1,125      263    no     571
+  ============================================ ========== ====== ====== ========
+
+  The first two runs placed the macros alike, and the same two descriptor macros failed in both.
+  Each of those had about 90 tie cells (its write mask and unused write data bits) 6 um from its
+  pins, but the link macros had as many at the same distance and routed clean, so the tie cells
+  are not known to be the cause. In the third run the eight macros stood in two rows of four,
+  27 um apart, with every pin edge half way between two pairs of M5 straps as in the buffer unit.
+  The pin edges of the first and third column had 531 and 537 violations, those of the second and
+  fourth 4 between them, and 53 lay elsewhere. The columns differ only by where the 48 nm M5
+  track grid falls on the 24 nm pins (27 um is 562.5 tracks). On the first and third column an M5
+  track runs over the pins, and on the others two tracks pass on either side of them. One
+  descriptor macro of the first runs had a track over its pins and still routed clean, so this is
+  a lead and not a proof. A placement that keeps every pin edge at the phase of the second and
+  fourth column has not been tried. None of these settings is in ``syn/config.mk``, which still
+  holds those of the first run. The times are wall times with four threads for the first run
+  and three for the others. The third run was stopped once by a memory guard after placement,
+  when other jobs filled the machine, and went on from there.
 * The pipelined allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no
   figures for it. Its ports carry about 332,000 bits (107,408 each on ``head_i``, ``next_i`` and
   ``third_i``), so its die is sized by pins at 3,450 um square with pins on M4 to M7, about 2%
