@@ -68,6 +68,9 @@ ifneq ($(GD_PIN_EDGE),)
   export DIE_AREA = 0 0 $(GD_PIN_EDGE) $(GD_PIN_EDGE)
   export CORE_AREA = 5 5 $(GD_CORE_EDGE) $(GD_CORE_EDGE)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+  ifeq ($(GD_TOP),gd_voq)
+    export MACRO_PLACEMENT_TCL = $(GD_SYN_DIR)/gd_voq_macros.tcl
+  endif
 else ifeq ($(GD_TOP),gd_ibuf)
   export CORE_UTILIZATION = 20
   export CORE_ASPECT_RATIO = 1
@@ -79,8 +82,9 @@ endif
 
 # The SRAM and register file macros have all their pins on M4 along one edge, where the router
 # left violations with a 2 um halo. The buffer and queue units get wider channels and keep the
-# rows further back from that edge. The buffer unit's macros are placed by hand (see its
-# placement file), because the macro placer put one pin edge under a pair of M5 straps.
+# rows further back from that edge. The macros of the buffer and queue units are placed by hand
+# (see their placement files), because the router left violations at pin edges where the macro
+# placer had put them.
 ifneq ($(filter $(GD_TOP),gd_ibuf gd_voq),)
   export MACRO_PLACE_HALO = 10 10
   export MACRO_ROWS_HALO_X = 6
