@@ -96,11 +96,11 @@ Missed targets
   route   791.2        ``tbl_i`` to the enable of a table RAM
   ======  ===========  ==================================================
 
-* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf, the
-  crossbar and the register file route clean, meet setup and hold at both corners and are proved
-  equal to their RTL. ibuf and the crossbar were laid out on the RTL of commit 98d23fb, drop,
-  reconf, rx and tx on that of commit 14a6aef, the register file on that of commit 5c8097d and
-  route on that of commit 51dfbe9. voq does not route clean on the current RTL (see below). The 18
+* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
+  voq, the crossbar and the register file route clean, meet setup and hold at both corners and
+  are proved equal to their RTL. ibuf, voq and the crossbar were laid out on the RTL of commit
+  98d23fb, drop, reconf, rx and tx on that of commit 14a6aef, the register file on that of commit
+  5c8097d and route on that of commit 51dfbe9. The 18
   register copies of reconf's current bank (``bank_q``) are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
@@ -119,36 +119,36 @@ Missed targets
   4,853 more for 4,967 endpoints. The input minimum delay assumes a launching tree as deep as ours,
   which does not hold for a unit with this many registers. Hold at the fast corner is met by 8.0 ps
   only, into ``out_data_q``.
-* voq on the current RTL (commit 98d23fb, with three queue entries in flops) does not route clean
-  (``make pnr PNR_UNITS=gd_voq``) on its die of 360 um, which its 13,770 pins set and which its
-  cells fill to 16%. In the run of ``syn/config.mk`` the router left 484 violations, almost all on
-  M4 at the signal pin edges of two of its eight register file macros, with 19 shorts among them.
-  Extraction refuses a layout with shorts (RCX-0577), so no run has slack or equivalence figures.
-  Three runs were made:
+* voq (RTL of commit 98d23fb) routes clean only with its macros placed by hand at one phase to
+  the M5 track grid (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood.
+  The unit has a die of 360 um, which its 13,770 pins set and which its cells fill to 16%. Four
+  runs were made (``make pnr PNR_UNITS=gd_voq``):
 
   ============================================ ========== ====== ====== ========
   floorplan                                    violations shorts routed time (s)
   ============================================ ========== ====== ====== ========
   macro placer, rows 6 um from the macros      484        19     yes    812
   macro placer, rows 10 um from the macros     472        19     yes    419
-  macros placed by hand, turned R0             1,125      263    no     571
+  by hand, R0, columns 27 um apart             1,125      263    no     571
+  by hand, R0, columns 32.4 um apart           0          0      yes    532
   ============================================ ========== ====== ====== ========
 
-  The first two runs placed the macros alike, and the same two descriptor macros failed in both.
-  Each of those had about 90 tie cells (its write mask and unused write data bits) 6 um from its
-  pins, but the link macros had as many at the same distance and routed clean, so the tie cells
-  are not known to be the cause. In the third run the eight macros stood in two rows of four,
-  27 um apart, with every pin edge half way between two pairs of M5 straps as in the buffer unit.
-  The pin edges of the first and third column had 531 and 537 violations, those of the second and
-  fourth 4 between them, and 53 lay elsewhere. The columns differ only by where the 48 nm M5
-  track grid falls on the 24 nm pins (27 um is 562.5 tracks). On the first and third column an M5
-  track runs over the pins, and on the others two tracks pass on either side of them. One
-  descriptor macro of the first runs had a track over its pins and still routed clean, so this is
-  a lead and not a proof. A placement that keeps every pin edge at the phase of the second and
-  fourth column has not been tried. None of these settings is in ``syn/config.mk``, which still
-  holds those of the first run. The times are wall times with four threads for the first run
-  and three for the others. The third run was stopped once by a memory guard after placement,
-  when other jobs filled the machine, and went on from there.
+  In the first two runs the router left its violations almost all on M4 at the signal pin edges
+  of the same two descriptor macros. Each of those had about 90 tie cells (its write mask and
+  unused write data bits) 6 um from its pins, but the link macros had as many at the same
+  distance and routed clean. In the last two runs the eight macros stood in two rows of four,
+  with every pin edge half way between two pairs of M5 straps as in the buffer unit. With columns
+  27 um apart (562.5 tracks of 48 nm) an M5 track ran over the 24 nm pins of the first and third
+  column, which had 531 and 537 violations, and two tracks passed on either side of the pins of
+  the second and fourth, which had 4 between them. With columns 32.4 um apart every pin edge lies
+  18 nm to the right of an M5 track, as in the second and fourth column before, and the unit
+  routes clean. The first three layouts had shorts, which extraction refuses (RCX-0577), so only
+  the last has slack and equivalence figures (Gaida-SW, section Layout). The rule is not general.
+  Half of the buffer unit's macros stand at the other phase, and so did one descriptor macro of
+  the first runs, and both route clean. A change to voq's pins or die must
+  therefore be laid out again before the placement is trusted. The times are wall times with
+  four threads for the first run and three for the others. The third run was stopped once by a
+  memory guard after placement, when other jobs filled the machine, and went on from there.
 * The pipelined allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no
   figures for it. Its ports carry about 332,000 bits (107,408 each on ``head_i``, ``next_i`` and
   ``third_i``), so its die is sized by pins at 3,450 um square with pins on M4 to M7, about 2%
