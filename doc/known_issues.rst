@@ -98,18 +98,17 @@ Missed targets
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
   voq, the crossbar and the register file route clean, meet setup and hold at both corners and
-  are proved equal to their RTL. ibuf, voq and the crossbar were laid out on the RTL of commit
-  98d23fb, drop, reconf, rx and tx on that of commit 14a6aef, the register file on that of commit
+  are proved equal to their RTL. ibuf was laid out on the RTL of commit 1644e9f, voq and the
+  crossbar on that of commit 98d23fb, drop, reconf, rx and tx on that of commit 14a6aef, the register file on that of commit
   5c8097d and route on that of commit 51dfbe9. The 18
   register copies of reconf's current bank (``bank_q``) are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
-* ibuf's worst setup path at the slow corner, on the RTL of commit 98d23fb (room prepared for
-  every VL of the arriving packet, the read engine's done flags a cycle ahead), ends at the output
-  ``cause_o`` and meets by 406.8 ps. On the RTL of commit 14a6aef the worst path ended in the
-  registered room and met by 293.3 ps. The unit's synthesis in ``make synth`` still puts it 238 ps
-  short (from ``owed_q`` to ``room_q``), and the two timings were not compared. Hold at the fast
-  corner is met by 26.0 ps, into ``u_read.rd_mask_q``.
+* ibuf's worst setup path at the slow corner, on the RTL of commit 1644e9f (held units
+  registered), runs from ``cnt_i`` into the registered room (``room_q``) and meets by 552.2 ps in
+  the layout. The unit's synthesis in ``make synth`` puts the same path 206.8 ps short, and the
+  two timings were not compared. On the RTL of commit 98d23fb the layout's worst path ended at
+  the output ``cause_o`` and met by 406.8 ps. Hold at the fast corner is met by 21.3 ps.
 * The crossbar routes clean on a die of 440 um square with pins on M4 to M7 and meets setup and
   hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 51,060
   buffers, which take 4,419 square micrometres, 11% on top of the rest of its area. Its clock tree
