@@ -408,12 +408,12 @@ read, and none of these cases has been run. *P* is 9.2 cycles, a 600-byte packet
      - high
      - Nothing limits the number of outputs that one input holds. No hold has been made since reset, so ``ptr_q`` of every output rests on input 0. The token gates open on the backlog of ``top_reconf_hoq_full``, and at one tick T every input has two flagged 600-byte heads (VL0 and VL1) for every output, ready and fitting, because their timers all started when the gates opened. At T+1 R makes input 0 the holder of all 16 outputs. From M1 at T+3 input 0 has a request for each of them, so every output is closed to inputs 1 to 15, which commit nothing. Input 0 commits about once per 5 cycles (five flits into an empty tx FIFO, or slower if the tx backlog cap is below five flits), and its accept round robin visits the outputs in turn, so each output carries one packet every 80 cycles and is released after input 0's second commit on it, between T+80 and T+160. R hands each output to input 1, which repeats the pattern, and input j takes its first output at about T+80j. The links run at under a quarter of their rate, and inputs 7 to 15 commit nothing before T+512, when all their 288 flagged heads are marked. The 32 flagged heads of one output need 294 cycles of link time. The bound uses *K* = 1 or 2, but with *K* > 1 a holder's further heads do not follow one per packet either, because each waits for the holder's other held outputs.
      - Built. R gives an input one output hold at most. Outputs without a holder pick in one separable round, each output taking its round-robin candidate and each input that holds no output keeping one of the outputs that picked it, round robin. An output whose pick holds or takes another output stays without a holder and keeps its pointer on that input, which so keeps its place, and the output runs the ordinary rounds meanwhile. The wait is the term J of the bound, at most N - 1 holds of that input per pick.
-     - built; a_one_hold_per_input in gd_alloc_ucres in every simulation, and top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). The alloc unit test is not written yet
+     - built; a_one_hold_per_input in gd_alloc_ucres in every simulation, top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop), and alloc_starve_full with every input flagged for every output in one cycle (its bound comes from the worst case of J, so the one hold per input is checked there by the assertion only)
    * - W2
      - medium
      - Input 3 holds output 5. Its last flagged head H for output 5 is a one-cell packet in queue q, with an unflagged 600-byte packet Q2 behind it, and input 7 has a flagged head G for output 5. H commits in M1 at c. At c+1 E ignores q's flag (q is in the ``deq_o`` register), finds no flagged head of input 3 for output 5 and picks as usual, which gives Q2 by the entry shift, and R releases output 5 to input 7. M1 at c+2 still reads the hold that R wrote at c, and input 3 has a request for output 5, so output 5 is closed to input 7. Input 3 is offered because H is one flit, and Q2 commits ahead of G. Each hold that ends this way adds an unflagged packet of up to *P* that the bound does not count, because *F* counts flagged heads. With one per hold, the example of 16 holders at *F* = 30 gives W = 505.6 + 16 x 9.2 = 652.8 cycles, past the 512 cycles from flag to mark. The same happens at a handover when the new holder's flagged head no longer fits once E reads the hold (the commits of the two cycles before were not in its credit), because E then picks an unflagged head for the held output.
      - Built. E sets a starving bit on a request that it formed from a flagged head for an output that its input holds, and only such a request closes the held output.
-     - built; a_held_output_to_holder in gd_alloc_match in every simulation, and top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). The alloc unit test is not written yet
+     - built; a_held_output_to_holder in gd_alloc_match in every simulation, and top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). A unit case of exactly this stimulus showed input 1's unflagged packet no longer first, but an ordinary round between the two holds, which the bound does not count (see the known issues); it is not in the test list
    * - W3
      - low
      - The design says that drop presents ``starve_o`` from a register and that E and R ignore the flag of the queue in the ``deq_o`` register, but not in which cycle the flag reflects a dequeue. Queue q of input 3 commits its flagged head at c, and drop sees the dequeue on ``deq_o`` at c+1. If drop registers the flag from its timer register, which clears at the end of c+1, ``starve_i`` at c+2 still shows q flagged while ``deq_o`` no longer names q. E at c+2 then takes q's new head, which has not waited, as flagged and picks it for a held output of input 3, and R at c+3 keeps or gives input 3 a hold for it.
