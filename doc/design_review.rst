@@ -300,7 +300,7 @@ any order of service, and no reservation can prevent that drop.
      - high
      - After the gates open on a backlog, every input keeps a starving head for output 5, so output 5 serves holders only and input 3 gets a turn every 16 holders (144 cycles with 600-byte packets). Input 3 has starving heads on VL0 to VL3 for output 5 at cycle T. R takes the lowest VL at the input, so VL0, VL1 and VL2 go at T, T+144 and T+288. The heads that replace them are flagged 384 cycles after they reach the head and take the turns at T+432, T+576 and T+720. The VL3 head is marked at T+768, although the 64 heads of output 5 need only about 576 cycles in all.
      - At the picked input, R takes the VL by a round robin of its own per output, or the head with the highest timer, so that every starving head of an input is served within as many turns as the input has starving VLs.
-     - built as the output hold (an input's hold serves all its flagged heads, round robin over its VLs); top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). The alloc unit test is not written yet
+     - built as the output hold (an input's hold serves all its flagged heads, round robin over its VLs); top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). alloc_starve_cells_full, with eight flagged one-cell heads of one input, fails its bound (known issues)
    * - U2
      - medium
      - Output 5 gets back one credit unit every 2 cycles because its downstream input channel drains a backlog of its own. Inputs 0 to 2 each have a backlog of one-unit packets for output 5, and head H of input 7 needs 10 units (600 bytes). Each returned unit is taken by a one-unit head within two cycles, so the credit never reaches 10, H never fits, never becomes a candidate, and is marked at the lifetime while output 5 sends all that its credit allows. A head that does fit when R picks it can still lose the hold, because commits of other inputs in the two cycles before the hold reaches M1 take the credit and the holder releases when it no longer fits.
@@ -310,7 +310,7 @@ any order of service, and no reservation can prevent that drop.
      - medium
      - Input 3 holds output 5 for head H when the link of output 9 goes down with 200 one-cell packets queued at input 3 for it. drop marks them, E gives input 3 a discard at every offer and holds back H's request, and uc_elig_q still shows H ready and fitting, so R keeps the hold. Output 5 is closed to every other input and idle for at least 200 cycles, while H's timer runs. The same happens while input 3 is the multicast holder, whose input requests only its multicast queue, so output 5 stays idle until the multicast commits.
      - A held output is closed only in a round whose own requests carry the holder's starving request, so while the holder runs discards the output goes through the ordinary rounds. An output in the multicast reservation's mask is open to the multicast holder only, whatever the hold. The bound names that time S and does not limit it.
-     - built; no test is known to reach the case. The alloc unit test is not written yet
+     - built; alloc_starve_full, the case of V1 (the holder's discards drawn from its discard queue and marked heads, output 2 idle in 0 of 258 cycles)
    * - U4
      - low
      - The bound in the allocator design counts one cycle per flit, but on a busy output a read engine issues at the link rate once the tx backlog is full. At MTU 4096 a holder waits for two 33-flit packets on its output and one on its own input, about 186 cycles rather than 103, and at 600 bytes about 32 cycles rather than 19. Only four starving 4 KB heads per output then fit into the 768 cycles left after the flag.
@@ -352,12 +352,12 @@ hold was built after this review, and none of these cases has been run as a dire
      - medium
      - Input 3 holds output 5 for head H, and drop marks 200 one-cell packets in one queue of input 3 for output 9, whose link went down. The discard queue is granted at most every third cycle, so E has a discard pending in cycles x and x+1 and none in x+2, and input 3 requests H only in the allocation formed in x+2. The suspension reaches M1 two cycles after the requests it belongs to (disc_req_q read by R, then ures_q read by M1), so M1 at t is suspended exactly when E at t-3 had a discard pending. The phases then line up wrongly in every period. M1 in x+3 runs H's request with the hold suspended, so H gets no priority, and M1 in x+5 runs an allocation without H's request with the hold active, so output 5 is closed to every input and idles in that cycle whenever it is free. The same happens with a period of four cycles. The 200 discards also take at least 600 cycles, longer than the 512 cycles from flag to mark, so S alone can let H be marked.
      - Built as given. M1 and M2 close a held output only when the registered requests that they run carry the holder's starving request, and R keeps no suspension. The bound says that S is not limited.
-     - built; no test is known to reach the case. The U3 unit test is not written yet
+     - built; alloc_starve_full, where input 1 holds output 2 while its discards are pending and output 2 commits to input 3 in every free cycle (idle in 0 of 258 cycles), and the flagged head then commits within its bound
    * - V2
      - high
      - Input 3 holds outputs 5 and 6, with flagged one-cell heads for both, and both outputs free in the same cycle while input 3 is offered. By the rule at the holder's input, the live held output 5 takes every other request of input 3 out of the round, including the request for 6, and output 6 takes the request for 5 out. Input 3 accepts neither. Neither output is offered to any other input, the state is the same in the next cycle, and both outputs stay idle until drop marks the two heads, up to 512 cycles after their flags.
      - An input holds one output at most (W1), so two held outputs of one input cannot meet. At the holder's input only the requests for outputs that it does not hold are taken out.
-     - built; a_one_hold_per_input in gd_alloc_ucres in every simulation, and top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop)
+     - built; a_one_hold_per_input in gd_alloc_ucres in every simulation, top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop), and alloc_starve_full with two flagged heads of one input whose outputs free in the same cycle (one commits at once, the other within its bound)
    * - V3
      - medium
      - Credit of an output is one pool behind the per-VL reserves, and tx and E take every debit from every VL of the output. Output 5's downstream input has VL1 over its reserve and VL2 over its reserve, and one pool unit comes back every 2 cycles. Head H of input 7 on (5, VL1) needs 10 units and takes the credit hold of (5, VL1). Inputs 0 to 2 stream one-unit packets on (5, VL2), which the hold does not hold back, and each returned unit goes to one of them within two cycles. H never fits and is marked, as in U2. So U2 is answered only when the small heads share H's output VL.
