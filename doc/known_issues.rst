@@ -256,8 +256,6 @@ Features not yet built
   unit test, input 1's last flagged one-cell head commits, input 0 is flagged a cycle later and
   input 3 streams to the same output, and input 3's unflagged packet commits between the two
   holds. The bound counts no such packet (in *F*, *S* or *J*). This case is not in the test list.
-* ``make mutants`` has not been run on the whole table since the pipelined allocator. Only the
-  rows changed with it (m18, m33) and m05 were run (see the mutant testing document).
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.

@@ -350,7 +350,9 @@ then closed with unit tests of their own:
   synthesized mutant of ``gd_tx_credit`` against the original from reset, gave no answer within
   a budget of 900 s, nor of 2,400 s in a second run, so the row was not proved either way.
 
-``make mutants`` at commit 86c7f99 gives 27 killed, one proved equivalent and two waived:
+``make mutants`` at commit 86c7f99 gave 27 killed, one proved equivalent and two waived, and at
+commit bdc462d, after the pipelined allocator, the starvation hold and m05's new case, the same
+(m34 in place of m18):
 
 .. list-table::
    :header-rows: 1
