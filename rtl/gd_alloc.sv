@@ -193,11 +193,11 @@ module gd_alloc
   end
 
   // Output holds (R) for starving heads, from E's registered judgement. The multicast and discard
-  // flags of drop are always low.
+  // flags of drop are always low. E and R both drop the flag of the queue in deq_q, because it
+  // belongs to the head that has just left.
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [NUM_PORTS-1:0][  NUM_Q-1:0] starve_all;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] uc_starve;
   logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] uc_flag;
   logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] uc_ready_q;
   logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] uc_fit_q;
@@ -210,8 +210,7 @@ module gd_alloc
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-        uc_starve[i][q] = starve_all[i][q];
-        uc_flag[i][q]   = starve_all[i][q] && !(deq_q[i].valid && 32'(deq_q[i].q) == q);
+        uc_flag[i][q] = starve_all[i][q] && !(deq_q[i].valid && 32'(deq_q[i].q) == q);
       end
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         uc_hold_mine[i][o] = uc_hold[o].valid && uc_hold[o].port == port_t'(i);
@@ -238,7 +237,7 @@ module gd_alloc
   gd_alloc_ucres u_ucres (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .starve_i(uc_starve),
+      .starve_i(uc_flag),
       .ready_i (uc_ready_q),
       .fit_i   (uc_fit_q),
       .deq_i   (deq_q),

@@ -23,25 +23,14 @@ module gd_alloc_ucres
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [PORT_W-1:0] ptr_t;
 
-  uc_hold_t [NUM_PORTS-1:0]              hold_q;
-  uc_hold_t [NUM_PORTS-1:0]              hold_d;
-  count_t   [NUM_PORTS-1:0]              count_q;
-  count_t   [NUM_PORTS-1:0]              count_d;
-  ptr_t     [NUM_PORTS-1:0]              ptr_q;
-  ptr_t     [NUM_PORTS-1:0]              ptr_d;
-  ptr_t     [NUM_PORTS-1:0]              in_ptr_q;
-  ptr_t     [NUM_PORTS-1:0]              in_ptr_d;
-
-  // Flags of the queue committed in the cycle before belong to the head that has left
-  logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] popped;
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-        popped[i][q] = deq_i[i].valid && (32'(deq_i[i].q) == q);
-      end
-    end
-  end
+  uc_hold_t [NUM_PORTS-1:0] hold_q;
+  uc_hold_t [NUM_PORTS-1:0] hold_d;
+  count_t   [NUM_PORTS-1:0] count_q;
+  count_t   [NUM_PORTS-1:0] count_d;
+  ptr_t     [NUM_PORTS-1:0] ptr_q;
+  ptr_t     [NUM_PORTS-1:0] ptr_d;
+  ptr_t     [NUM_PORTS-1:0] in_ptr_q;
+  ptr_t     [NUM_PORTS-1:0] in_ptr_d;
 
   // Release, and each free output's round-robin pick among its candidates
   uc_hold_t [NUM_PORTS-1:0] kept;
@@ -56,7 +45,7 @@ module gd_alloc_ucres
       logic [NUM_VLS-1:0] starving;
       for (genvar v = 0; v < NUM_VLS; v++) begin : g_vl
         localparam int unsigned Q = o * NUM_VLS + v;
-        assign starving[v] = starve_i[i][Q] && ready_i[i][Q] && fit_i[i][Q] && !popped[i][Q];
+        assign starving[v] = starve_i[i][Q] && ready_i[i][Q] && fit_i[i][Q];
       end
       assign cand[o][i] = starving != '0;
     end
