@@ -314,8 +314,16 @@ package tb_alloc_pkg;
     // cell with the idle cycles on its output before it
     longint      commit_cycle    [NUM_PORTS] [$];
     int unsigned commit_input    [NUM_PORTS] [$];
+    int unsigned commit_vl       [NUM_PORTS] [$];
+    bit          commit_flagged  [NUM_PORTS] [$];
     longint      grant_gap       [int];
     longint      grant_at        [int];
+
+    // Data grants per output as the read engines take them, with input, cell and flits
+    longint      taken_cycle     [NUM_PORTS] [$];
+    int unsigned taken_input     [NUM_PORTS] [$];
+    int unsigned taken_cell      [NUM_PORTS] [$];
+    int unsigned taken_flits     [NUM_PORTS] [$];
 
     // Inputs of the current cycle and of the three before
     drive_t      now;
@@ -660,6 +668,12 @@ package tb_alloc_pkg;
       foreach (commit_cycle[o]) begin
         commit_cycle[o].delete();
         commit_input[o].delete();
+        commit_vl[o].delete();
+        commit_flagged[o].delete();
+        taken_cycle[o].delete();
+        taken_input[o].delete();
+        taken_cell[o].delete();
+        taken_flits[o].delete();
       end
     endfunction
 
@@ -780,8 +794,10 @@ package tb_alloc_pkg;
           data_commits_to[o]++;
           commit_cycle[o].push_back(cycle - 1);
           commit_input[o].push_back(i);
+          commit_flagged[o].push_back(q < NUM_UCQ && starving[i][q]);
           outvl  = int'(sl2vl[d.bank][o][d.sl]);
           charge = int'(pkt_units(d.length));
+          commit_vl[o].push_back(outvl);
           check(!used[o], $sformatf("output %0d committed to two inputs", o));
           used[o] = 1'b1;
           check(prev2.room[o] && prev2.up[o] && prev.up[o], $sformatf(
@@ -877,6 +893,10 @@ package tb_alloc_pkg;
           data_grants_to[o]++;
           grant_gap[int'(i*CELLS+g.hcell)] = cycle - out_busy_until[o];
           grant_at[int'(i*CELLS+g.hcell)] = cycle;
+          taken_cycle[o].push_back(cycle);
+          taken_input[o].push_back(i);
+          taken_cell[o].push_back(int'(g.hcell));
+          taken_flits[o].push_back(int'(pkt_flits(g.length)));
           check(out_busy_until[o] <= cycle, $sformatf("output %0d granted while connected", o));
         end
 
