@@ -1348,10 +1348,661 @@ module tb_alloc;
     drain("flagged heads on every output", 400);
   endtask
 
+  // Claims on one output
+
+  localparam int unsigned MC_WAIT_CYCLES = 16;
+  localparam int unsigned MC_FLAG_OFFSETS[7] = '{0, 4, 8, 12, 16, 18, 20};
+
+  // Keeps queue (o, in_vl) of input i six packets deep, on service level sl
+  function automatic void stream_vl(int unsigned i, int unsigned o, int unsigned in_vl,
+                                    int unsigned sl, int unsigned flits);
+    while (env.queue[i][o*NUM_VLS+in_vl].size() < 6) begin
+      void'(env.add_unicast(i, o, in_vl, sl_t'(sl), len_t'(flits * FLIT_BYTES), 1'b0));
+    end
+  endfunction
+
+  // Commit of a multicast head that waits on outputs busy with other inputs' packets of the given
+  // flits, counted from the first cycle the head shows. E registers its readiness, R counts
+  // MC_WAIT_CYCLES cycles and one more and picks the holder, the reservation reaches M1 two
+  // cycles later, and each output of the mask then frees within its packet in service and its
+  // pending one.
+  function automatic longint mc_bound(int unsigned packet);
+    return longint'(1 + MC_WAIT_CYCLES + 1 + 1 + 2 + 2 * packet);
+  endfunction
+
+  // A second multicast holder after the first commits in c: R sees the commit in the deq_o
+  // register at c+1, picks the new holder at c+2, M1 applies it at c+4, and the outputs free
+  // within the first holder's packet and one pending packet of another input
+  function automatic longint mc_next_bound(int unsigned packet);
+    return longint'(4 + 2 * packet);
+  endfunction
+
+  // W of the starvation bound with multicast copies and without S and J
+  function automatic longint hold_bound(int unsigned flagged_ahead, int unsigned copies,
+                                        int unsigned packet, int unsigned holders);
+    return longint'((flagged_ahead + 2 + copies) * packet + holders * (packet + 4));
+  endfunction
+
+  // Cycles from the flag to the mark of a head by the lifetime in the testbench's configuration,
+  // in ticks of 256 cycles: flagged at max(2, L - L/4) ticks, marked past L
+  function automatic longint flag_lifetime();
+    int unsigned limit = int'(env.cfg.hoq_limit);
+    int unsigned flag_ticks = (limit - limit / 4 > 2) ? limit - limit / 4 : 2;
+    return longint'((limit + 1 - flag_ticks) * 256);
+  endfunction
+
+  // Commit cycle of the k-th commit on output o by input i at or after cycle from, or -1
+  function automatic longint commit_of(int unsigned o, int unsigned i, longint from,
+                                       int unsigned k = 0);
+    int unsigned seen = 0;
+    foreach (env.commit_cycle[o][n]) begin
+      if (env.commit_input[o][n] != i || env.commit_cycle[o][n] < from) continue;
+      if (seen == k) return env.commit_cycle[o][n];
+      seen++;
+    end
+    return -1;
+  endfunction
+
+  // Longest run of cycles from first to last, both included, without a data commit on o
+  function automatic int unsigned longest_idle(int unsigned o, longint first, longint last);
+    int unsigned run = 0;
+    int unsigned worst = 0;
+    for (longint c = first; c <= last; c++) begin
+      bit found = 0;
+      foreach (env.commit_cycle[o][n]) if (env.commit_cycle[o][n] == c) found = 1;
+      run = found ? 0 : run + 1;
+      if (run > worst) worst = run;
+    end
+    return worst;
+  endfunction
+
+  // Ports of the claim cases, with the reduced builds folded onto four ports
+  typedef struct {
+    int unsigned out;
+    int unsigned other;
+    int unsigned mc;
+    int unsigned mc2;
+    int unsigned flagged;
+    int unsigned flagged2;
+    int unsigned stream_out;
+    int unsigned stream_other;
+  } claim_ports_t;
+
+  // Two inputs stream two-cell packets to both outputs of the multicast mask, so that the
+  // outputs seldom free together
+  localparam int unsigned MC_STREAM_FLITS = 2;
+
+  function automatic void mask_streams(claim_ports_t p);
+    stream_to(p.stream_out, p.out, MC_STREAM_FLITS);
+    stream_to(p.stream_other, p.out, MC_STREAM_FLITS);
+    stream_to(p.stream_out, p.other, MC_STREAM_FLITS);
+    stream_to(p.stream_other, p.other, MC_STREAM_FLITS);
+  endfunction
+
+  function automatic claim_ports_t claim_ports();
+    claim_ports_t p;
+    if (NUM_PORTS >= 8) p = '{5, 2, 4, 6, 7, 6, 3, 1};
+    else p = '{1, 2, 0, 3, 3, 0, 2, 1};
+    return p;
+  endfunction
+
+  // VL 0 of output o starts with no credit under a cap that VL 1 never reaches. The allocator
+  // must see the empty VL before any head for it shows, because tx never takes credit back.
+  localparam int unsigned VL_CAP_UNITS = 1000;
+
+  function automatic void vl0_starved(int unsigned o);
+    env.credit[o] = new(60000, 0, VL_CAP_UNITS);
+    env.credit[o].outstanding[0] = VL_CAP_UNITS;
+  endfunction
+
+  // Inputs 0 and 1 stream two-cell packets to output 3 on VL 0. Each input sends one packet
+  // every two cycles, and under the early offer of the allocator design (Current RTL) an output
+  // changes source without an idle cycle when the old packet ends on time, which every packet of
+  // the unit's read engines does here. So the output must carry a flit in every cycle.
+  task automatic test_two_cell_handover();
+    localparam int unsigned WINDOW = 200;
+    int unsigned out = 3 % NUM_PORTS;
+    int unsigned source[2] = '{0, 1};
+    longint      first;
+    longint      last;
+    int unsigned busy = 0;
+    int unsigned packets = 0;
+    int unsigned per_input[2] = '{0, 0};
+    int unsigned handovers = 0;
+    longint      worst_own = 0;
+    longint      worst_handover = 0;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned n = 0; n < 20; n++) begin
+      foreach (source[k]) stream_vl(source[k], out, 0, 0, 2);
+      step(1);
+    end
+    first = env.cycle + 1;
+    last  = first + WINDOW - 1;
+    while (env.cycle < last + 4) begin
+      foreach (source[k]) stream_vl(source[k], out, 0, 0, 2);
+      step(1);
+    end
+
+    // A packet taken in cycle g issues its flits in g+1 to g+flits
+    for (longint c = first; c <= last; c++) begin
+      bit on = 0;
+      foreach (env.taken_cycle[out][k]) begin
+        if (c > env.taken_cycle[out][k] &&
+            c <= env.taken_cycle[out][k] + longint'(env.taken_flits[out][k])) begin
+          on = 1;
+        end
+      end
+      if (on) busy++;
+    end
+    for (int k = 1; k < env.taken_cycle[out].size(); k++) begin
+      longint gap = env.taken_cycle[out][k] -
+          (env.taken_cycle[out][k-1] + longint'(env.taken_flits[out][k-1]));
+      if (env.taken_cycle[out][k] < first || env.taken_cycle[out][k] > last) continue;
+      packets++;
+      foreach (source[s]) if (env.taken_input[out][k] == source[s]) per_input[s]++;
+      if (env.taken_input[out][k] != env.taken_input[out][k-1]) begin
+        handovers++;
+        if (gap > worst_handover) worst_handover = gap;
+      end else if (gap > worst_own) begin
+        worst_own = gap;
+      end
+    end
+    $write("alloc: two-cell packets of two inputs on one output: busy %0d of %0d cycles (%0.3f),",
+           busy, WINDOW, real'(busy) / real'(WINDOW));
+    $display(" %0d and %0d packets, %0d handovers, idle at most %0d at a handover and %0d inside",
+             per_input[0], per_input[1], handovers, worst_handover, worst_own);
+    env.check(busy == WINDOW, $sformatf(
+              "two-cell handover: output %0d busy in %0d of %0d cycles", out, busy, WINDOW));
+    env.check(worst_handover == 0 && worst_own == 0, $sformatf(
+              "two-cell handover: %0d idle cycles at a handover, %0d between one input's packets",
+              worst_handover, worst_own));
+    env.check(per_input[0] != 0 && per_input[1] != 0, "two-cell handover: an input never served");
+    drain("two-cell handover", 200);
+  endtask
+
+  // Input 0 queues a one-cell packet A and the largest packet B for output 5, and the channel
+  // has credit for exactly both. Input 1 offers one-cell heads for output 5 from the given number
+  // of cycles after A shows. A commits alone, and B is the next entry judged to fit behind it,
+  // so B commits in the next cycle while input 0's pending A holds the output. Once B is
+  // debited, one cell comes back per cycle, and input 1 may take the output only as B ends.
+  task automatic long_after_short_case(int unsigned offset);
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned source = 0;
+    int unsigned other = 1;
+    int unsigned q = out * NUM_VLS;
+    int unsigned charge = pkt_units(len_t'(58)) + pkt_units(len_t'(MAX_PKT_BYTES));
+    int unsigned cell_a;
+    int unsigned cell_b;
+    int unsigned pops;
+    int unsigned taken_a = 0;
+    int unsigned taken_b = 0;
+    int unsigned between = 0;
+    int unsigned early = 0;
+    int unsigned waited = 0;
+    longint      shown;
+    longint      commit_a;
+    longint      commit_b;
+    longint      b_end = -1;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.credit[out] = new(charge, 0, charge);
+    env.clear_starve_log();
+    pops = env.queue_pops[source][q];
+    void'(env.add_unicast(source, out, 0, '0, len_t'(58), 1'b0));
+    void'(env.add_unicast(source, out, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    cell_a = int'(env.queue[source][q][0].hcell);
+    cell_b = int'(env.queue[source][q][1].hcell);
+    shown  = env.cycle + 1;
+    while (waited < 200) begin
+      if (waited >= offset) feed_queue(other, out, 0, 0);
+      step(1);
+      waited++;
+      if (env.queue_pops[source][q] == pops + 2) env.trickle[out] = CELL_UNITS;
+      foreach (env.taken_cycle[out][k]) begin
+        if (env.taken_input[out][k] == source && env.taken_cell[out][k] == cell_b) begin
+          b_end = env.taken_cycle[out][k] + longint'(env.taken_flits[out][k]);
+        end
+      end
+      if (b_end >= 0 && env.cycle > b_end + 8) break;
+    end
+    commit_a = commit_of(out, source, shown, 0);
+    commit_b = commit_of(out, source, shown, 1);
+    foreach (env.commit_cycle[out][k]) begin
+      if (env.commit_input[out][k] != source && commit_a >= 0 && commit_b >= 0 &&
+          env.commit_cycle[out][k] > commit_a && env.commit_cycle[out][k] < commit_b) begin
+        between++;
+      end
+    end
+    foreach (env.taken_cycle[out][k]) begin
+      if (env.taken_input[out][k] == source && env.taken_cell[out][k] == cell_a) taken_a++;
+      if (env.taken_input[out][k] == source && env.taken_cell[out][k] == cell_b) taken_b++;
+      if (env.taken_input[out][k] == other && (b_end < 0 || env.taken_cycle[out][k] < b_end)) begin
+        early++;
+      end
+    end
+    $write("alloc: one cell then the largest packet on exact credit, other input %0d cycles",
+           offset);
+    $display(" later: commits %0d and %0d cycles after A shows, %0d between, %0d grants during B",
+             commit_a - shown, commit_b - shown, between, early);
+    env.check(commit_a >= 0 && commit_b == commit_a + 1, $sformatf(
+              "long after short: A committed at %0d and B at %0d", commit_a, commit_b));
+    env.check(between == 0, $sformatf(
+              "long after short: %0d commits of other inputs between A and B", between));
+    env.check(early == 0, $sformatf(
+              "long after short: input %0d granted %0d times while B was pending or in service",
+              other, early));
+    env.check(taken_a == 1 && taken_b == 1 && env.queue_pops[source][q] == pops + 2, $sformatf(
+              "long after short: A granted %0d times, B %0d times, %0d dequeues", taken_a,
+              taken_b, env.queue_pops[source][q] - pops));
+    drain("long after short", 400);
+    env.trickle[out] = 0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
+  // Output 2 has VL 0 heads of inputs 0 and 1 whose VL has no credit for the whole case, and
+  // one-cell VL 1 packets from the given number of inputs with ample credit. From one input
+  // VL 1 must commit in every cycle (an input keeps its own pace). From two, a handover costs
+  // one idle cycle, so the output commits in runs with one idle cycle between the runs of
+  // different inputs. The stream and waiting input example of the allocator design has runs
+  // of two commits, so at least two thirds of the cycles commit.
+  task automatic vl_beside_blocked_case(int unsigned sources);
+    localparam int unsigned WINDOW = 200;
+    int unsigned out = 2 % NUM_PORTS;
+    int unsigned feeder[2] = '{2 % NUM_PORTS, 3 % NUM_PORTS};
+    longint      first;
+    longint      last;
+    int unsigned commits = 0;
+    int unsigned wrong_vl = 0;
+    int unsigned long_idle = 0;
+    int unsigned idle_in_run = 0;
+    int unsigned idle = 0;
+    longint      prev_cycle = -1;
+    int          prev_input = -1;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    vl0_starved(out);
+    step(4);
+    env.clear_starve_log();
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    void'(env.add_unicast(0, out, 0, '0, len_t'(58), 1'b0));
+    void'(env.add_unicast(1, out, 0, '0, len_t'(2 * FLIT_BYTES), 1'b0));
+    for (int unsigned n = 0; n < 20 + WINDOW + 4; n++) begin
+      for (int unsigned k = 0; k < sources; k++) stream_vl(feeder[k], out, 1, 1, 1);
+      step(1);
+      env.credit[out].give_back(1, VL_CAP_UNITS);
+      if (n == 19) first = env.cycle;
+    end
+    last = first + WINDOW - 1;
+    foreach (env.commit_cycle[out][k]) begin
+      longint c = env.commit_cycle[out][k];
+      if (c < first || c > last) continue;
+      commits++;
+      if (env.commit_vl[out][k] != 1) wrong_vl++;
+      if (prev_cycle >= 0 && c > prev_cycle + 1) begin
+        idle += int'(c - prev_cycle - 1);
+        if (c > prev_cycle + 2) long_idle++;
+        if (int'(env.commit_input[out][k]) == prev_input) idle_in_run++;
+      end
+      prev_cycle = c;
+      prev_input = int'(env.commit_input[out][k]);
+    end
+    $display("alloc: VL 1 from %0d input(s) beside VL 0 heads without credit: %0d commits in %0d",
+             sources, commits, WINDOW);
+    env.check(wrong_vl == 0, $sformatf("VL beside blocked: %0d commits on VL 0", wrong_vl));
+    if (sources == 1) begin
+      env.check(commits == WINDOW, $sformatf(
+                "VL beside blocked: one input made %0d VL 1 commits in %0d cycles", commits,
+                WINDOW));
+    end else begin
+      env.check(commits >= 2 * WINDOW / 3 - 1, $sformatf(
+                "VL beside blocked: two inputs made %0d VL 1 commits in %0d cycles, expected %0d",
+                commits, WINDOW, 2 * WINDOW / 3 - 1));
+      env.check(long_idle == 0 && idle_in_run == 0, $sformatf(
+                "VL beside blocked: %0d gaps over one cycle, %0d gaps inside one input's run",
+                long_idle, idle_in_run));
+    end
+
+    env.credit[out].give_back(0, VL_CAP_UNITS);
+    env.credit[out].cap = 60000;
+    drain("VL beside blocked", 400);
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
+  // Multicast head of input 4 for outputs 5 and 2, and a flagged one-cell head of input 7 for
+  // output 5 that shows, flagged, the given number of cycles after the multicast. The multicast
+  // goes first and keeps its own bound, and the flagged head is bounded with the multicast copy
+  // counted in M.
+  task automatic mc_and_hold_case(int unsigned offset);
+    claim_ports_t p = claim_ports();
+    int unsigned  q = p.out * NUM_VLS;
+    int unsigned  waited = 0;
+    int unsigned  idle;
+    longint       shown;
+    longint       mc_at;
+    longint       hold_at;
+    longint       flag;
+    longint       bound_h = hold_bound(0, 1, MC_STREAM_FLITS, 1);
+    longint       bound_m = mc_bound(MC_STREAM_FLITS);
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned n = 0; n < 20; n++) begin
+      mask_streams(p);
+      step(1);
+    end
+    void'(env.add_multicast(p.mc, (pmask_t'(1) << p.out) | (pmask_t'(1) << p.other), 0, '0,
+                            len_t'(58), 1'b0));
+    shown = env.cycle + 1;
+    while ((env.queue[p.mc][MCQ_BASE].size() != 0 || env.queue[p.flagged][q].size() != 0 ||
+            waited <= offset) && waited < 400) begin
+      if (waited == offset) begin
+        void'(env.add_unicast(p.flagged, p.out, 0, '0, len_t'(58), 1'b0));
+        env.starve_after[p.flagged][q] = 0;
+      end
+      mask_streams(p);
+      step(1);
+      waited++;
+    end
+    flag = env.flag_cycle[p.flagged][q];
+    mc_at = commit_of(p.out, p.mc, shown);
+    hold_at = commit_of(p.out, p.flagged, flag);
+    idle = longest_idle(p.out, (flag > shown) ? flag : shown,
+                        ((mc_at < hold_at) ? mc_at : hold_at) - 1);
+    void'(check_starve_waits("multicast and hold", bound_h));
+    $write("alloc: multicast and output hold, flag %0d cycles after the multicast: multicast",
+           offset);
+    $display(" after %0d (bound %0d), flagged head %0d after its flag (bound %0d), idle run %0d",
+             mc_at - shown, bound_m, hold_at - flag, bound_h, idle);
+    env.check(mc_at >= 0 && mc_at - shown <= bound_m, $sformatf(
+              "multicast and hold: multicast committed %0d cycles after it showed, bound %0d",
+              mc_at - shown, bound_m));
+    env.check(hold_at >= 0 && env.starve_wait.size() == 1, "multicast and hold: flagged head lost");
+    env.check(idle <= ((bound_h < bound_m) ? bound_h : bound_m), $sformatf(
+              "multicast and hold: output %0d idle %0d cycles with both heads waiting", p.out,
+              idle));
+    starve_off();
+    drain("multicast and hold", 400);
+  endtask
+
+  // Flagged one-cell heads of two inputs for output 5, flagged in the same cycle, while input 3
+  // streams one-cell packets there. Each holds in turn, so each is bounded with two holders and
+  // the other's head ahead of it.
+  task automatic test_two_holds();
+    claim_ports_t p = claim_ports();
+    int unsigned  q = p.out * NUM_VLS;
+    int unsigned  waited = 0;
+    longint       bound = hold_bound(1, 0, 1, 2);
+    longint       worst;
+    longint       first_at;
+    longint       idle;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned n = 0; n < 20; n++) begin
+      stream_to(p.stream_out, p.out, 1);
+      step(1);
+    end
+    void'(env.add_unicast(p.flagged, p.out, 0, '0, len_t'(58), 1'b0));
+    void'(env.add_unicast(p.flagged2, p.out, 0, '0, len_t'(58), 1'b0));
+    env.starve_after[p.flagged][q]  = 1;
+    env.starve_after[p.flagged2][q] = 1;
+    while ((env.queue[p.flagged][q].size() != 0 || env.queue[p.flagged2][q].size() != 0) &&
+           waited < 400) begin
+      stream_to(p.stream_out, p.out, 1);
+      step(1);
+      waited++;
+    end
+    first_at = commit_of(p.out, p.flagged, env.flag_cycle[p.flagged][q]);
+    if (commit_of(p.out, p.flagged2, env.flag_cycle[p.flagged][q]) < first_at) begin
+      first_at = commit_of(p.out, p.flagged2, env.flag_cycle[p.flagged][q]);
+    end
+    idle = longest_idle(p.out, env.flag_cycle[p.flagged][q], first_at - 1);
+    worst = check_starve_waits("two holds", bound);
+    $display("alloc: two flagged heads of two inputs on one output: worst %0d cycles (bound %0d)",
+             worst, bound);
+    env.check(env.starve_wait.size() == 2, "two holds: flagged heads not both committed");
+    env.check(idle <= bound, $sformatf(
+              "two holds: output %0d idle %0d cycles with both heads waiting", p.out, idle));
+    starve_off();
+    drain("two holds", 400);
+  endtask
+
+  // Two multicast heads of inputs 4 and 6 for outputs 5 and 2, shown together. One holds the
+  // reservation at a time, so the second is bounded from the first one's commit.
+  task automatic test_two_reservations();
+    claim_ports_t p = claim_ports();
+    pmask_t       mask = (pmask_t'(1) << p.out) | (pmask_t'(1) << p.other);
+    int unsigned  waited = 0;
+    longint       shown;
+    longint       at[2];
+    longint       first_at;
+    longint       second_at;
+    int unsigned  idle;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned n = 0; n < 20; n++) begin
+      mask_streams(p);
+      step(1);
+    end
+    void'(env.add_multicast(p.mc, mask, 0, '0, len_t'(58), 1'b0));
+    void'(env.add_multicast(p.mc2, mask, 0, '0, len_t'(58), 1'b0));
+    shown = env.cycle + 1;
+    while ((env.queue[p.mc][MCQ_BASE].size() != 0 || env.queue[p.mc2][MCQ_BASE].size() != 0) &&
+           waited < 400) begin
+      mask_streams(p);
+      step(1);
+      waited++;
+    end
+    at[0] = commit_of(p.out, p.mc, shown);
+    at[1] = commit_of(p.out, p.mc2, shown);
+    first_at  = (at[0] < at[1]) ? at[0] : at[1];
+    second_at = (at[0] < at[1]) ? at[1] : at[0];
+    idle = longest_idle(p.out, shown, second_at - 1);
+    $write("alloc: two multicast reservations on one output: after %0d and %0d cycles",
+           first_at - shown, second_at - shown);
+    $display(" (bounds %0d and %0d after the first), idle run %0d", mc_bound(MC_STREAM_FLITS),
+             mc_next_bound(MC_STREAM_FLITS), idle);
+    env.check(first_at >= 0 && first_at - shown <= mc_bound(MC_STREAM_FLITS), $sformatf(
+              "two reservations: first committed %0d cycles after showing, bound %0d",
+              first_at - shown, mc_bound(MC_STREAM_FLITS)));
+    env.check(second_at - first_at <= mc_next_bound(MC_STREAM_FLITS), $sformatf(
+              "two reservations: second committed %0d cycles after the first, bound %0d",
+              second_at - first_at, mc_next_bound(MC_STREAM_FLITS)));
+    env.check(idle <= mc_bound(MC_STREAM_FLITS), $sformatf(
+              "two reservations: output %0d idle %0d cycles with both heads waiting", p.out,
+              idle));
+    drain("two reservations", 400);
+  endtask
+
+  // Input 1's flagged one-cell head for output 2 commits, and input 0's head there is flagged
+  // the given number of cycles after input 1's, while input 3 streams one-cell packets to the
+  // output. A hold that ends and its next holder are decided in the same cycle, so when the
+  // second flag shows by the cycle after the first flagged commit, no unflagged packet may commit
+  // between the two flagged commits. A later flag reaches M1 at most three cycles after it shows.
+  task automatic between_holds_case(int unsigned offset);
+    int unsigned out = 2 % NUM_PORTS;
+    int unsigned head_in[2] = '{1, 0};
+    int unsigned streamer = 3 % NUM_PORTS;
+    int unsigned q = out * NUM_VLS;
+    int unsigned waited = 0;
+    int unsigned unflagged = 0;
+    longint      at[2];
+    longint      flag[2];
+    longint      first_at;
+    longint      second_at;
+    longint      second_flag;
+    longint      from;
+    longint      bound = hold_bound(1, 0, 1, 2);
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned n = 0; n < 20; n++) begin
+      stream_to(streamer, out, 1);
+      step(1);
+    end
+    foreach (head_in[k]) begin
+      void'(env.add_unicast(head_in[k], out, 0, '0, len_t'(58), 1'b0));
+      env.flag_cycle[head_in[k]][q] = -1;
+    end
+    env.starve_after[head_in[0]][q] = 1;
+    env.starve_after[head_in[1]][q] = 1 + int'(offset);
+    while ((env.queue[head_in[0]][q].size() != 0 || env.queue[head_in[1]][q].size() != 0) &&
+           waited < 400) begin
+      stream_to(streamer, out, 1);
+      step(1);
+      waited++;
+    end
+    foreach (head_in[k]) begin
+      flag[k] = env.flag_cycle[head_in[k]][q];
+      at[k] = commit_of(out, head_in[k], flag[k]);
+      env.check(flag[k] >= 0, $sformatf(
+                "between two holds: input %0d committed before its flag", head_in[k]));
+    end
+    first_at = (at[0] < at[1]) ? at[0] : at[1];
+    second_at = (at[0] < at[1]) ? at[1] : at[0];
+    second_flag = (at[0] < at[1]) ? flag[1] : flag[0];
+    from = (second_flag <= first_at + 1) ? first_at + 1 : second_flag + 3;
+    foreach (env.commit_cycle[out][k]) begin
+      if (env.commit_cycle[out][k] >= from && env.commit_cycle[out][k] < second_at &&
+          !env.commit_flagged[out][k]) begin
+        unflagged++;
+      end
+    end
+    void'(check_starve_waits("between two holds", bound));
+    $write("alloc: between two holds, second flag %0d cycles after the first flagged commit:",
+           second_flag - first_at);
+    $display(" commits %0d cycles apart, %0d unflagged commits between", second_at - first_at,
+             unflagged);
+    env.check(env.starve_wait.size() == 2, "between two holds: flagged heads not both committed");
+    env.check(unflagged == 0, $sformatf(
+              "between two holds: %0d unflagged commits on output %0d from cycle %0d to %0d",
+              unflagged, out, from, second_at));
+    starve_off();
+    drain("between two holds", 400);
+  endtask
+
+  // Output 5 gets back one unit of VL 0 credit every second cycle, as tx would show it, and
+  // inputs 0 to 2 stream one-cell packets to it on VL 0, which take every return. Input 7's
+  // 10-unit head for it is flagged. With partner 1 a multicast head of input 4 for outputs 5 and
+  // 2 on VL 1 of output 5 joins, and with partner 2 a flagged one-cell head of input 6 on VL 1,
+  // both with ample credit. With partner 3 input 6 has a second flagged 10-unit head on VL 0. The
+  // short heads must commit within their lifetime when short_judged is set, and the partners of
+  // ample credit within their own bound.
+  task automatic credit_hold_case(int unsigned partner, bit short_judged);
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned other = 2 % NUM_PORTS;
+    int unsigned short_in = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned partner_in = (NUM_PORTS >= 8) ? ((partner == 1) ? 4 : 6) : 2;
+    int unsigned streams = (NUM_PORTS >= 8 || partner == 0) ? 3 : 2;
+    int unsigned q = out * NUM_VLS;
+    int unsigned partner_q;
+    longint      lifetime;
+    longint      flag;
+    longint      shown = -1;
+    longint      short_at;
+    longint      partner_at;
+    longint      partner_bound;
+    longint      waited = 0;
+    pmask_t      mask;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    vl0_starved(out);
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = flag_lifetime();
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    if (NUM_PORTS < 8) other = 3;
+    mask = (pmask_t'(1) << out) | (pmask_t'(1) << other);
+    partner_q = (partner == 1) ? MCQ_BASE + 1 : (partner == 2) ? q + 1 : q;
+    void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[short_in][q] = 1;
+    while ((env.queue[short_in][q].size() != 0 ||
+            (partner == 3 && env.queue[partner_in][partner_q].size() != 0)) &&
+           waited < lifetime + 60) begin
+      for (int unsigned i = 0; i < streams; i++) stream_to(i, out, 1);
+      if (partner != 0 && waited == 20) begin
+        if (partner == 1) begin
+          void'(env.add_multicast(partner_in, mask, 1, sl_t'(1), len_t'(58), 1'b0));
+        end else if (partner == 2) begin
+          void'(env.add_unicast(partner_in, out, 1, sl_t'(1), len_t'(58), 1'b0));
+        end else begin
+          void'(env.add_unicast(partner_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+        end
+        if (partner != 1) env.starve_after[partner_in][partner_q] = 1;
+        shown = env.cycle + 1;
+      end
+      step(1);
+      waited++;
+      if (env.cycle % 2 == 0) env.credit[out].give_back(0, 1);
+      env.credit[out].give_back(1, VL_CAP_UNITS);
+    end
+    flag = env.flag_cycle[short_in][q];
+    short_at = commit_of(out, short_in, flag);
+    $write("alloc: flagged 10-unit head among one-cell streams on one unit per two cycles");
+    if (short_at >= 0) $write(": committed %0d cycles after its flag", short_at - flag);
+    else $write(": not committed %0d cycles after its flag", env.cycle - flag);
+    $display(", lifetime %0d%s", lifetime,
+             (partner == 1) ? ", multicast beside it" : (partner == 2) ? ", hold beside it" :
+             (partner == 3) ? ", a second short head beside it" : "");
+    if (short_judged) begin
+      env.check(short_at >= 0 && short_at - flag <= lifetime, $sformatf(
+                "credit hold: flagged head short of credit not committed within its lifetime %0d",
+                lifetime));
+    end
+    if (partner == 3) begin
+      flag = env.flag_cycle[partner_in][partner_q];
+      partner_at = commit_of(out, partner_in, flag);
+      $display("alloc:   second short head %s %0d cycles after its flag",
+               (partner_at >= 0) ? "committed" : "not committed",
+               (partner_at >= 0) ? partner_at - flag : env.cycle - flag);
+      if (short_judged) begin
+        env.check(partner_at >= 0 && partner_at - flag <= lifetime, $sformatf(
+                  "credit hold: second flagged head short of credit not committed within %0d",
+                  lifetime));
+      end
+    end else if (partner != 0) begin
+      partner_at = commit_of(out, partner_in, shown);
+      if (partner == 1) begin
+        partner_bound = mc_bound(1);
+      end else begin
+        partner_bound = hold_bound(0, 0, 1, 1);
+        shown = env.flag_cycle[partner_in][partner_q];
+      end
+      $display("alloc:   partner committed %0d cycles after %s, bound %0d", partner_at - shown,
+               (partner == 1) ? "it showed" : "its flag", partner_bound);
+      env.check(partner_at >= 0 && partner_at - shown <= partner_bound, $sformatf(
+                "credit hold: %s beside the short head committed after %0d cycles, bound %0d",
+                (partner == 1) ? "multicast" : "flagged head", partner_at - shown,
+                partner_bound));
+    end
+
+    env.credit[out].give_back(0, VL_CAP_UNITS);
+    env.credit[out].cap = 60000;
+    starve_off();
+    drain("credit hold", 400);
+    env.cfg.hoq_limit = '0;
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=starve_cells the starvation hold
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
-  // starvation hold cases and +CASES=main every other case, so that each group can stand as a
-  // known failure apart from the rest
+  // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
+  // +CASES=between_holds and +CASES=credit_hold the two claim cases that the design is known to
+  // miss, and +CASES=main every other case, so that each group can stand as a known failure apart
+  // from the rest
   initial begin
     int unsigned seed;
     string       cases;
@@ -1362,7 +2013,8 @@ module tb_alloc;
     end
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
-        cases != "starve_cells") begin
+        cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
+        cases != "credit_hold") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -1406,6 +2058,23 @@ module tb_alloc;
       test_gated_multicast();
     end
     if (cases == "all" || cases == "vl_weights") test_vl_weights();
+    if (cases == "all" || cases == "claims") begin
+      test_two_cell_handover();
+      for (int unsigned offset = 1; offset <= 3; offset++) long_after_short_case(offset);
+      vl_beside_blocked_case(1);
+      vl_beside_blocked_case(2);
+      foreach (MC_FLAG_OFFSETS[k]) mc_and_hold_case(MC_FLAG_OFFSETS[k]);
+      test_two_holds();
+      test_two_reservations();
+      credit_hold_case(1, 1'b0);
+      credit_hold_case(2, 1'b0);
+    end
+    if (cases == "all" || cases == "between_holds") begin
+      for (int unsigned offset = 0; offset <= 6; offset++) between_holds_case(offset);
+    end
+    if (cases == "all" || cases == "credit_hold") begin
+      for (int unsigned partner = 0; partner <= 3; partner++) credit_hold_case(partner, 1'b1);
+    end
     if (cases == "all" || cases == "main") test_random(4000);
 
     if (env.errors == 0) begin
