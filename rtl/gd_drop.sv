@@ -2,9 +2,9 @@
 // outputs of old packets, outputs whose link is down) and marks for discard a packet left with no
 // output or no route. At the head of every queue it marks a packet whose outputs have since died
 // or become faulty, or that has waited past the head-of-queue lifetime, until alloc dequeues it.
-// Each drop is counted once on this port, a head discard in the cycle it is dequeued with the
-// discard bit, and a packet that every tx of its grant dropped for a dead link one cycle after
-// they drop it. A marked head that leaves as data is not counted.
+// Each drop is counted once on this port, a head discard in the cycle after it is dequeued with
+// the discard bit. A marked head that leaves as data is not counted, and a copy that tx loses
+// after its grant is counted there.
 
 `include "gd_assert.svh"
 
@@ -27,7 +27,6 @@ module gd_drop
     /* verilator lint_on UNUSEDSIGNAL */
     input  deq_t                   deq_i,
     input  logic       [NUM_Q-1:0] hol_wait_i,
-    input  logic       [ PORT_W:0] out_lost_i,
     output logic       [NUM_Q-1:0] hoq_discard_o,
     output logic       [NUM_Q-1:0] starve_o,
     output cause_vec_t             cause_o
@@ -212,35 +211,22 @@ module gd_drop
     end
   end
 
-  // A FAULTY or DEAD_OUT pulse can come from the arrival filter, from a head and, for DEAD_OUT,
-  // from tx in one cycle, so all but one are held back and sent in later free cycles.
-  logic     [     1:0] event_arrival;
-  logic     [     1:0] event_head;
-  backlog_t [     1:0] event_out;
-  logic     [PORT_W:0] out_lost_q;
-  backlog_t [     1:0] backlog_q;
-  logic     [     1:0] merged;
+  // A FAULTY or DEAD_OUT pulse can come from the arrival filter and from a head in one cycle, so
+  // the second is held back and sent in a later free cycle.
+  logic     [1:0] event_arrival;
+  logic     [1:0] event_head;
+  backlog_t [1:0] backlog_q;
+  logic     [1:0] merged;
 
   assign event_arrival[0] = is_pkt && all_faulty;
   assign event_arrival[1] = is_pkt && all_dead;
   assign event_head[0] = head_counted && head_cause == HEAD_FAULTY;
   assign event_head[1] = head_counted && head_cause == HEAD_DEAD;
-  assign event_out[0] = '0;
-  assign event_out[1] = backlog_t'(out_lost_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_lost_q <= '0;
-    end else begin
-      out_lost_q <= out_lost_i;
-    end
-  end
 
   for (genvar c = 0; c < 2; c++) begin : g_merge
     backlog_t total;
 
-    assign total = backlog_q[c] + backlog_t'(event_arrival[c]) + backlog_t'(event_head[c]) +
-        event_out[c];
+    assign total = backlog_q[c] + backlog_t'(event_arrival[c]) + backlog_t'(event_head[c]);
     assign merged[c] = (total != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -374,10 +374,11 @@ package gd_pkg;
     CAUSE_TOKEN_EPOCH    = 8,
     CAUSE_LATE_OLD       = 9,
     CAUSE_EPOCH_MISMATCH = 10,
-    CAUSE_OVERRUN        = 11
+    CAUSE_OVERRUN        = 11,
+    CAUSE_DEAD_LINK      = 12
   } cause_e;
 
-  localparam int unsigned NUM_CAUSES = 12;
+  localparam int unsigned NUM_CAUSES = 13;
   typedef logic [NUM_CAUSES-1:0] cause_vec_t;
 
   // Switch-level reconfiguration events

@@ -97,11 +97,7 @@ module gd_switch
   rd_issue_t [NUM_PORTS-1:0] rd_issue;
   xb_flit_t [NUM_PORTS-1:0] xb_flit;
   xb_issue_t [NUM_PORTS-1:0] xb_issue;
-  pmask_t [NUM_PORTS-1:0] xb_src;
-  pmask_t tx_head_lost;
-  pmask_t [NUM_PORTS-1:0] tx_flushed;
-  pmask_t [NUM_PORTS-1:0] sole_src;
-  logic [NUM_PORTS-1:0][PORT_W:0] out_lost;
+  pmask_t tx_dead_link;
   pmask_t tx_room;
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
   debit_t [NUM_PORTS-1:0] debit;
@@ -185,7 +181,6 @@ module gd_switch
         .head_i       (voq_head[p]),
         .deq_i        (deq[p]),
         .hol_wait_i   (hol_wait[p]),
-        .out_lost_i   (out_lost[p]),
         .hoq_discard_o(hoq_discard[p]),
         .starve_o     (starve[p]),
         .cause_o      (drop_cause[p])
@@ -232,7 +227,8 @@ module gd_switch
     );
 
     assign cause[p] = rx_cause[p] | drop_cause[p] | ib_cause[p] |
-        (cause_vec_t'(late_old[p]) << CAUSE_LATE_OLD);
+        (cause_vec_t'(late_old[p]) << CAUSE_LATE_OLD) |
+        (cause_vec_t'(tx_dead_link[p]) << CAUSE_DEAD_LINK);
   end
 
   gd_alloc u_alloc (
@@ -267,48 +263,8 @@ module gd_switch
       .rd_i   (rd_flit),
       .issue_i(rd_issue),
       .flit_o (xb_flit),
-      .src_o  (xb_src),
       .issue_o(xb_issue)
   );
-
-  // DEAD_OUT after the grant
-  //
-  // A packet granted to outputs whose links have since gone down is dropped by their tx units. It
-  // counts on its input only when no output took its first flit, because a multicast copy that
-  // went out elsewhere is not a dropped packet. A head that tx had queued but not sent when the
-  // link fell is counted too, but only for a packet with no other output, because the copies of a
-  // multicast packet are not tracked together once they are queued.
-  always_comb begin
-    pmask_t multi;
-    pmask_t seen;
-    multi = '0;
-    seen  = '0;
-    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      if (xb_flit[o].valid) begin
-        multi = multi | (seen & xb_src[o]);
-        seen  = seen | xb_src[o];
-      end
-    end
-    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      sole_src[o] = (xb_flit[o].valid && xb_flit[o].sop) ? (xb_src[o] & ~multi) : '0;
-    end
-
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      logic lost;
-      logic taken;
-      lost        = 1'b0;
-      taken       = 1'b0;
-      out_lost[i] = '0;
-      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        if (xb_src[o][i] && xb_flit[o].valid && xb_flit[o].sop) begin
-          lost  = lost | tx_head_lost[o];
-          taken = taken | !tx_head_lost[o];
-        end
-        out_lost[i] = out_lost[i] + (PORT_W + 1)'(tx_flushed[o][i]);
-      end
-      out_lost[i] = out_lost[i] + (PORT_W + 1)'(lost & !taken);
-    end
-  end
 
   // Output side, one slice per port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_out
@@ -321,7 +277,6 @@ module gd_switch
         .sl2vl_i     ({sl2vl[1][p], sl2vl[0][p]}),
         .epoch_i     (rc_state.target_epoch),
         .flit_i      (xb_flit[p]),
-        .sole_src_i  (sole_src[p]),
         .issue_i     (xb_issue[p]),
         .room_o      (tx_room[p]),
         .debit_i     (debit[p]),
@@ -335,8 +290,7 @@ module gd_switch
         .tx_credit_i (tx_credit_i[p]),
         .tx_flit_o   (tx_flit_o[p]),
         .port_en_o   (port_en_o[p]),
-        .head_lost_o (tx_head_lost[p]),
-        .flushed_o   (tx_flushed[p]),
+        .dead_link_o (tx_dead_link[p]),
         .cnt_o       (cnt_out[p])
     );
   end

@@ -3,8 +3,9 @@
 // that room_o keeps it under the configured caps. We also count, per output VL, the packets
 // debited to this port and not yet issued and the flits issued and not yet on the link. A token of
 // VL v leaves from its own register at the next flit boundary once nothing of v is counted, ahead
-// of anything queued for other VLs and, if need be, inside a packet of another VL. The downstream
-// credit accounting sits in gd_tx_credit.
+// of anything queued for other VLs and, if need be, inside a packet of another VL. Every packet
+// that reaches us and does not leave whole, because the link fell or fell while it was granted,
+// is counted once as DEAD_LINK. The downstream credit accounting sits in gd_tx_credit.
 
 `include "gd_assert.svh"
 
@@ -22,7 +23,6 @@ module gd_tx
     input  vl_t       [        1:0][NUM_SLS-1:0] sl2vl_i,
     input  epoch_t                               epoch_i,
     input  xb_flit_t                             flit_i,
-    input  pmask_t                               sole_src_i,
     input  xb_issue_t                            issue_i,
     output logic                                 room_o,
     input  debit_t                               debit_i,
@@ -36,8 +36,7 @@ module gd_tx
     input  credit_t                              tx_credit_i,
     output flit_t                                tx_flit_o,
     output logic                                 port_en_o,
-    output logic                                 head_lost_o,
-    output pmask_t                               flushed_o,
+    output logic                                 dead_link_o,
     output cnt_evt_t                             cnt_o
 );
 
@@ -76,8 +75,6 @@ module gd_tx
   typedef struct packed {
     fbytes_t    bytes;
     vl_t        vl;
-    logic       sole;
-    port_t      src;
     logic       sop;
     logic       eop;
     flit_data_t data;
@@ -147,8 +144,6 @@ module gd_tx
   hdr_t head_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  port_t src_port;
-
   assign issue = issue_i.valid;
   assign arrive = flit_i.valid;
   assign arrive_entry = transit_q[transit_rd_q];
@@ -179,7 +174,6 @@ module gd_tx
   assign arrive_dead = flit_i.sop ? (dead_q != '0) : (arrival_open_q & arrival_drop_q);
   assign arrive_drop = !link_up_i | arrive_dead;
   assign accept = arrive & !arrive_dead;
-  assign head_lost_o = arrive_head & arrive_drop;
   assign granted_d = granted_q + PKT_CNT_W'(debit_i.valid) - PKT_CNT_W'(arrive_head);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -313,19 +307,8 @@ module gd_tx
   entry_t push_entry;
 
   always_comb begin
-    src_port = '0;
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      if (sole_src_i[i]) begin
-        src_port = port_t'(i);
-      end
-    end
-  end
-
-  always_comb begin
     push_entry.bytes = arrive_entry.bytes;
     push_entry.vl    = arrive_entry.vl;
-    push_entry.sole  = flit_i.sop && (sole_src_i != '0);
-    push_entry.src   = src_port;
     push_entry.sop   = flit_i.sop;
     push_entry.eop   = flit_i.eop;
     push_entry.data  = rewritten;
@@ -347,45 +330,43 @@ module gd_tx
       .count_o(fifo_count)
   );
 
-  // Heads of packets with no other output, queued here but not sent, are dropped with the FIFO
-  // when the link falls. We keep their count per input and report them one per cycle, so that drop
-  // counts each as DEAD_OUT on its input.
-  logic [NUM_PORTS-1:0][FIFO_CNT_W-1:0] queued_q;
-  logic [NUM_PORTS-1:0][FIFO_CNT_W-1:0] flushed_q;
+  // Dead-link drops
+  //
+  // A copy is live from the acceptance of its first flit until its last flit is sent, and a fall
+  // loses every live copy. A first flit that arrives to be dropped, with the link down or for a
+  // grant of an earlier link session, loses its copy too. One fall can lose several copies in a
+  // cycle, so the count waits in pending_q and leaves one a cycle.
+  localparam int unsigned LIVE_W = FIFO_CNT_W;
+  localparam int unsigned PENDING_W = FIFO_CNT_W + 1;
+
+  logic [LIVE_W-1:0] live_q;
+  logic [PENDING_W-1:0] pending_q;
+  logic dead_link_q;
+  logic [LIVE_W-1:0] live_up;
+  logic [PENDING_W-1:0] lost_up;
+  logic [PENDING_W-1:0] lost_down;
+
+  assign live_up   = live_q + LIVE_W'(accept & flit_i.sop) - LIVE_W'(send & head.eop);
+  assign lost_up   = pending_q + PENDING_W'(arrive_head & arrive_dead);
+  assign lost_down = pending_q + PENDING_W'(live_q) + PENDING_W'(arrive_head);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_q  <= '0;
-      flushed_q <= '0;
+      live_q      <= '0;
+      pending_q   <= '0;
+      dead_link_q <= 1'b0;
+    end else if (link_up_i) begin
+      live_q      <= live_up;
+      pending_q   <= lost_up - PENDING_W'(lost_up != '0);
+      dead_link_q <= lost_up != '0;
     end else begin
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        logic [FIFO_CNT_W-1:0] queued;
-        queued = queued_q[i];
-        if (accept && push_entry.sole && (32'(src_port) == i)) begin
-          queued = queued + 1'b1;
-        end
-        if (send && head.sole && (32'(head.src) == i)) begin
-          queued = queued - 1'b1;
-        end
-        if (flushed_q[i] != '0) begin
-          flushed_q[i] <= flushed_q[i] - 1'b1;
-        end
-        if (!link_up_i) begin
-          queued = '0;
-          if (queued_q[i] != '0) begin
-            flushed_q[i] <= flushed_q[i] + queued_q[i] - FIFO_CNT_W'(flushed_q[i] != '0);
-          end
-        end
-        queued_q[i] <= queued;
-      end
+      live_q      <= '0;
+      pending_q   <= lost_down - PENDING_W'(lost_down != '0);
+      dead_link_q <= lost_down != '0;
     end
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      flushed_o[i] = flushed_q[i] != '0;
-    end
-  end
+  assign dead_link_o = dead_link_q;
 
   // Link output. A token in its register goes before the FIFO head. The flit shown is held until
   // the link takes it, so a token is loaded only into a slot that is free in the next cycle.
@@ -635,6 +616,25 @@ module gd_tx
 
   assign held = out_valid && !link_take && link_up_i;
 
+  // Every copy whose first flit reached us, against those that left whole on a live link and
+  // those counted
+  int unsigned heads_seen;
+  int unsigned whole_sent;
+  int unsigned dead_counted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heads_seen   <= 0;
+      whole_sent   <= 0;
+      dead_counted <= 0;
+    end else begin
+      heads_seen <= heads_seen + 32'(arrive_head);
+      whole_sent   <= whole_sent + 32'(link_up_i && tx_ready_i && tx_flit_o.valid &&
+                                       !tok_out_valid_q && tx_flit_o.eop);
+      dead_counted <= dead_counted + 32'(dead_link_o);
+    end
+  end
+
   // Start token of the current epoch on this link, for the ordering check
   logic   start_seen_q;
   epoch_t start_epoch_q;
@@ -661,8 +661,13 @@ module gd_tx
   `GD_ASSERT(a_header_was_granted, arrive_head |-> (granted_q != '0))
   `GD_ASSERT(a_granted_no_overflow, debit_i.valid |-> (granted_q != '1 || arrive_head))
   `GD_ASSERT(a_fifo_no_overflow, accept |-> (32'(fifo_count) < FIFO_DEPTH))
-  `GD_ASSERT(a_sole_head_queued, send && head.sole |-> queued_q[head.src] != '0)
-  `GD_ASSERT(a_sole_one_input, $onehot0(sole_src_i))
+  `GD_ASSERT(a_live_no_overflow, live_q <= LIVE_W'(FIFO_DEPTH + 1))
+  `GD_ASSERT(a_pending_no_overflow, pending_q <= PENDING_W'(FIFO_DEPTH + 1))
+  `GD_ASSERT(
+      a_copies_balance,
+      heads_seen == whole_sent + dead_counted + 32'(live_q) + 32'(pending_q) + 32'(dead_link_q))
+  `GD_ASSERT(a_drained_none_live,
+             (fifo_count == '0 && !arrival_open_q && !wire_open_q) |-> live_q == '0)
   `GD_ASSERT(a_token_not_in_own_vl,
              tok_load && link_up_i |-> !(wire_open_d && wire_vl_d == token_vl))
   `GD_ASSERT(a_token_has_credit, tok_load && link_up_i |-> ((tok_pick & ~tok_credit) == '0))

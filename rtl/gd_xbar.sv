@@ -13,7 +13,6 @@ module gd_xbar
     input  rd_flit_t  [NUM_PORTS-1:0] rd_i,
     input  rd_issue_t [NUM_PORTS-1:0] issue_i,
     output xb_flit_t  [NUM_PORTS-1:0] flit_o,
-    output pmask_t    [NUM_PORTS-1:0] src_o,
     output xb_issue_t [NUM_PORTS-1:0] issue_o
 );
 
@@ -27,14 +26,12 @@ module gd_xbar
 
   xb_flit_t   [NUM_PORTS-1:0]                mux_d;
   logic       [NUM_PORTS-1:0]                mux_valid_q;
-  pmask_t     [NUM_PORTS-1:0]                mux_src_q;
   logic       [NUM_PORTS-1:0]                mux_sop_q;
   logic       [NUM_PORTS-1:0]                mux_eop_q;
   logic       [NUM_PORTS-1:0]                mux_bank_q;
   flit_data_t [NUM_PORTS-1:0]                mux_data_q;
 
   logic       [NUM_PORTS-1:0]                out_valid_q;
-  pmask_t     [NUM_PORTS-1:0]                out_src_q;
   logic       [NUM_PORTS-1:0]                out_sop_q;
   logic       [NUM_PORTS-1:0]                out_eop_q;
   logic       [NUM_PORTS-1:0]                out_bank_q;
@@ -111,9 +108,7 @@ module gd_xbar
       mux_eop_q[o]  <= mux_d[o].eop;
       mux_bank_q[o] <= mux_d[o].bank;
       mux_data_q[o] <= mux_d[o].data;
-      mux_src_q[o]  <= sel_in[o];
     end
-    out_src_q  <= mux_src_q;
     out_sop_q  <= mux_sop_q;
     out_eop_q  <= mux_eop_q;
     out_bank_q <= mux_bank_q;
@@ -129,9 +124,6 @@ module gd_xbar
       flit_o[o].data  = out_data_q[o];
     end
   end
-
-  // Input of each output's flit, for the drop count of a dead output
-  assign src_o = out_src_q;
 
   // Issue path, same cycle
   always_comb begin
