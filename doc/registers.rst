@@ -346,4 +346,5 @@ including events of every port in the same cycle and several causes on one port 
    9   LATE_OLD
    10  EPOCH_MISMATCH
    11  OVERRUN
+   12  DEAD_LINK
    === ==============

@@ -170,5 +170,6 @@
 #define GD_CAUSE_LATE_OLD 9u
 #define GD_CAUSE_EPOCH_MISMATCH 10u
 #define GD_CAUSE_OVERRUN 11u
+#define GD_CAUSE_DEAD_LINK 12u
 
 #endif /* GD_SWITCH_REGS_H */
