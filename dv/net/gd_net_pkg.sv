@@ -526,6 +526,22 @@ package gd_net_pkg;
       return -1;
     endfunction
 
+    // Multicast copies of r that the failed link stopped at a near switch where the packet had
+    // other outputs. Each is counted as DEAD_LINK if it was granted before the fall, and is
+    // removed from the copy set uncounted if its grant came after.
+    function int unsigned mc_link_copies(gd_net_record r);
+      int unsigned n;
+      n = 0;
+      if (failed_switch < 0 || r.fn != 0 || r.cut_flits >= 0 || !r.multicast) return 0;
+      for (int d = 0; d < 2; d++) begin
+        int link;
+        link = failed_wire(d);
+        if (r.want_wire.exists(link) && !r.seen_wire.exists(link)) n++;
+      end
+      if (dead_drop(r) >= 0) n--;
+      return n;
+    endfunction
+
     // Switches that took in r truncated by the failed link, each of which counts EARLY_EOP
     function int unsigned truncated_hops(gd_net_record r);
       bit hosts[int];

@@ -319,7 +319,9 @@ module tb_net;
     int unsigned early_expected;
     int unsigned counted[NUM_SW][NUM_CAUSES];
     int unsigned dead_port[NUM_SW][NUM_PORTS];
+    int unsigned link_port[NUM_SW][NUM_PORTS];
     int unsigned dead_at[int];
+    int unsigned mc_copies;
     cause_e lost_cause;
     lost_cause = net.faulty_mode ? CAUSE_FAULTY : CAUSE_DEAD_OUT;
     old_count = 0;
@@ -330,6 +332,7 @@ module tb_net;
     excused = 0;
     dead_expected = 0;
     early_expected = 0;
+    mc_copies = 0;
 
     foreach (net.records[k]) begin
       gd_net_record r;
@@ -372,6 +375,7 @@ module tb_net;
         ok &= r.at == r.dst && r.hops == net.path_len[r.fn][r.src*NUM_SW+r.dst];
       end
       early_expected += net.truncated_hops(r);
+      mc_copies += net.mc_link_copies(r);
       if (net.dead_drop(r) >= 0) begin
         dead_expected++;
         dead_at[net.dead_drop(r)]++;
@@ -458,6 +462,7 @@ module tb_net;
               firmware[k].read_cause(p, cause_e'(c), count);
               counted[k][c] += count;
               if (c == int'(lost_cause)) dead_port[k][p] = count;
+              if (c == int'(CAUSE_DEAD_LINK)) link_port[k][p] = count;
             end
           end
         end
@@ -465,15 +470,19 @@ module tb_net;
     end
     wait fork;
 
-    // Only the failed link may cost packets: old ones that needed it, each counted as DEAD_OUT
-    // where it stopped, and those it cut, counted as LINK_TRUNC if part of them got across and
-    // then as EARLY_EOP by every later switch. A packet cut on the wire may or may not be
-    // counted by the near switch as well. A link marked faulty cuts nothing, so there the old
-    // packets that never crossed it are counted as FAULTY, exactly where they stopped.
+    // Only the failed link may cost packets: old ones that needed it, each counted where it
+    // stopped, as DEAD_OUT on its input before its grant or as DEAD_LINK on the failed port after
+    // it, and those it cut, counted as LINK_TRUNC if part of them got across and then as
+    // EARLY_EOP by every later switch. A packet cut on the wire is counted as DEAD_LINK by the
+    // near switch only if its last flit had not left, and a multicast copy that had other
+    // outputs there only if it was granted before the fall. A link marked faulty cuts nothing,
+    // so there the old packets that never crossed it are counted as FAULTY, exactly where they
+    // stopped, and DEAD_LINK stays at zero.
     begin
       int unsigned dead;
       int unsigned trunc;
       int unsigned early;
+      int unsigned dead_limit;
       dead = 0;
       trunc = 0;
       early = 0;
@@ -482,16 +491,28 @@ module tb_net;
           if (counted[s][c] != 0)
             $display("  switch %0d counted %0d of %s", s, counted[s][c], cause_e'(c).name());
           if (c == int'(lost_cause)) dead += counted[s][c];
+          else if (c == int'(CAUSE_DEAD_LINK) && !net.faulty_mode) dead += counted[s][c];
           else if (c == int'(CAUSE_LINK_TRUNC)) trunc += counted[s][c];
           else if (c == int'(CAUSE_EARLY_EOP)) early += counted[s][c];
           else
             gd_log::check(counted[s][c] == 0, $sformatf("switch %0d cause %s counted %0d", s,
                                                          cause_e'(c).name(), counted[s][c]));
         end
-      $display("TEST %s: %0d copies excused by the %s link, %0d packets cut on it (%0d in part), %s %0d (expected %0d to %0d), LINK_TRUNC %0d, EARLY_EOP %0d",
+      if (!net.faulty_mode) dead_limit = dead_expected + net.cut_partial + net.cut_whole + mc_copies;
+      else dead_limit = dead_expected + net.cut_partial + net.cut_whole;
+      $display("TEST %s: %0d copies excused by the %s link, %0d packets cut on it (%0d in part), %0d other multicast copies stopped by it, %s %0d (expected %0d to %0d), LINK_TRUNC %0d, EARLY_EOP %0d",
                scenario, excused, net.faulty_mode ? "faulty" : "failed",
-               net.cut_partial + net.cut_whole, net.cut_partial, lost_cause.name(), dead,
-               dead_expected, dead_expected + net.cut_partial + net.cut_whole, trunc, early);
+               net.cut_partial + net.cut_whole, net.cut_partial, mc_copies,
+               net.faulty_mode ? "FAULTY" : "DEAD_OUT and DEAD_LINK", dead, dead_expected,
+               dead_limit, trunc, early);
+      for (int s = 0; s < NUM_SW; s++)
+        for (int p = 0; p < NUM_PORTS; p++)
+          if (link_port[s][p] != 0) begin
+            $display("  switch %0d port %0d counted %0d of DEAD_LINK", s, p, link_port[s][p]);
+            gd_log::check(p < NEIGHBOUR_PORTS && net.on_failed_link(s * NEIGHBOUR_PORTS + p),
+                          $sformatf("switch %0d port %0d counted DEAD_LINK off the failed link",
+                                    s, p));
+          end
       for (int s = 0; s < NUM_SW; s++)
         for (int p = 0; p < NUM_PORTS; p++)
           if (dead_port[s][p] != (dead_at.exists(s * NUM_PORTS + p) ? dead_at[s*NUM_PORTS+p] : 0)) begin
@@ -502,11 +523,10 @@ module tb_net;
           end
       if (net.faulty_mode)
         gd_log::check(dead_expected > 0, "no old packet reached the faulty link after its mark");
-      gd_log::check(dead >= dead_expected && dead <= dead_expected + net.cut_partial +
-                    net.cut_whole, $sformatf("%s counted %0d, expected %0d to %0d",
-                                             lost_cause.name(), dead,
-                                             dead_expected, dead_expected + net.cut_partial +
-                                             net.cut_whole));
+      gd_log::check(dead >= dead_expected && dead <= dead_limit, $sformatf(
+                    "%s counted %0d, expected %0d to %0d",
+                    net.faulty_mode ? "FAULTY" : "DEAD_OUT and DEAD_LINK", dead, dead_expected,
+                    dead_limit));
       gd_log::check(trunc == net.cut_partial, $sformatf("LINK_TRUNC counted %0d, expected %0d",
                                                         trunc, net.cut_partial));
       gd_log::check(early == early_expected, $sformatf("EARLY_EOP counted %0d, expected %0d",
