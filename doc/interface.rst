@@ -88,13 +88,42 @@ credit state. Flits and credit messages of a port whose link is down are ignored
 holds ``tx_ready_i`` low while ``link_up_i`` is low, and the switch ignores it then. The switch can
 still show a flit on ``tx_flit_o`` in the cycle in which ``link_up_i`` is first low, and that flit
 is dropped with the rest of its packet. From the next cycle ``valid`` stays low until the link is
-up again. Every packet already granted to an output whose link goes down is dropped there,
+up again.
+
+A packet is granted to its whole copy set at once, and from then on each copy is the business of
+its own output. Every copy already granted to an output whose link goes down is dropped there,
 including its flits that arrive after the link is back up, because its credit belonged to the
-earlier link session. Such a packet is counted as DEAD_OUT on its input port when its first flit
-has not gone onto any link, because its output died after the arrival and head checks had passed
-it. A multicast packet with more than one output is counted only when the first flit of every copy
-is dropped as it reaches its output, so a copy that is already queued at an output when that link
-falls is lost without a count, and so is a packet whose other copies leave.
+earlier link session. Each such copy is counted once as DEAD_LINK on that output, whatever became
+of the other copies of its packet. A granted copy counts when the link did not take its last flit
+in the link session of its grant, which covers these cases:
+
+* its first flit is queued in the output when the link falls,
+* its first flit has gone onto the link and its last flit has not, so the downstream receiver
+  sees it truncated,
+* its first flit is still on its way from the input buffer when the link falls, or reaches the
+  output while the link is down or after it is back up.
+
+A copy whose last flit the link took before it fell has been delivered and is not counted, even
+when the link layer loses it afterwards. Before the grant, outputs whose link is down are removed
+from the packet's set (see Drops), so the copies they would have had are never made and never
+counted. A packet with no output left, at its arrival or at the head of its queue, is never
+granted and is counted once as DEAD_OUT on its input port.
+
+A testbench can therefore account for every packet that passes the arrival checks: it is either
+counted once on its input port, or granted, and every granted copy either leaves whole on its link
+or is counted once as DEAD_LINK on its output. CNT_PKTS_OUT counts a copy when its first flit goes
+onto the link, so a truncated copy appears in both CNT_PKTS_OUT and DEAD_LINK. The input buffer
+reads a dropped copy like any other, so its charge returns upstream as usual.
+
+One fall can drop up to 18 copies at an output in one cycle, and DEAD_LINK takes them one a cycle.
+Every copy has been counted 40 cycles after its first flit left the input buffer or after the
+fall, whichever is later.
+
+For example, take a multicast packet granted to ports 1 and 3, where the first flit of the copy
+for port 1 is queued in tx and that of the copy for port 3 is still in the crossbar. If both links
+fall in the same cycle, DEAD_LINK of port 1 counts one for the fall and DEAD_LINK of port 3 counts
+one when its first flit reaches tx. If only port 3 falls, the copy on port 1 leaves whole and only
+port 3 counts.
 
 Packet format
 -------------
@@ -247,8 +276,8 @@ Drops
 -----
 
 The switch drops a packet only for the causes below, counts each drop on the port where the packet
-arrived (except LATE_OLD, counted on the output), and returns its credit charge to the upstream
-sender. A dropped packet that was already buffered is discarded without being read.
+arrived (except LATE_OLD and DEAD_LINK, counted on the output), and returns its credit charge to
+the upstream sender. A dropped packet that was already buffered is discarded without being read.
 
 ============== ================================================================ ===========
 cause          condition                                                        outcome
@@ -259,8 +288,9 @@ LATE_EOP       length reached before eop; later flits of the packet ignored     
 LINK_TRUNC     input link down in the middle of a packet                        truncated
 NO_ROUTE       invalid unicast entry or empty multicast mask                    dropped
 FAULTY         old packet whose outputs are all in the FAULTY mask              dropped
-DEAD_OUT       every output of the packet has its link down, before or after    dropped
-               its grant (see Link state)
+DEAD_OUT       every output of the packet has its link down before its grant    dropped
+DEAD_LINK      granted copy whose link fell before its last flit was sent, one  dropped or
+               count per copy on its output (see Link state)                    truncated
 HOQ            head of a queue waited longer than HOQ_LIMIT for credit or       dropped
                arbitration
 TOKEN_EPOCH    reconfiguration token with an unexpected epoch                   discarded
