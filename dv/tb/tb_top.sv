@@ -646,6 +646,34 @@ module tb_top;
       env.fw.read_cause(k, CAUSE_LINK_TRUNC, count);
       gd_log::check(count == 1, $sformatf("port %0d LINK_TRUNC count %0d, expected 1", k, count));
     end
+
+    // DEAD_LINK only where the link fell, and at most once for each copy to it that never arrived
+    begin
+      int unsigned missing;
+      logic [31:0] count;
+      missing = 0;
+      foreach (env.sb.expected[key]) begin
+        gd_expect e;
+        pmask_t m;
+        e = env.sb.expected[key];
+        m = env.sb.out_set_of(e);
+        if (e.pkt.expect_drop || (e.adaptive && e.got_ports != '0)) continue;
+        if (m[k] && !e.got_ports[k]) missing++;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.fw.read_cause(p, CAUSE_DEAD_LINK, count);
+        if (p == int'(k))
+          gd_log::check(count <= missing, $sformatf(
+                        "port %0d DEAD_LINK count %0d, more than its %0d copies that never arrived",
+                        p, count, missing));
+        else
+          gd_log::check(count == 0, $sformatf("port %0d DEAD_LINK count %0d, its link stayed up",
+                                              p, count));
+        if (p == int'(k))
+          $display("link_down: port %0d DEAD_LINK %0d, %0d copies to it never arrived", p, count,
+                   missing);
+      end
+    end
   endtask
 
   // Start tokens from two NICs in one cycle, then a late duplicate from a third
