@@ -201,15 +201,17 @@ Open checks
   The worst path before the change ran from ibuf's spare of the older packet (``cnt_spare_q``)
   through ``room_o`` into rx's ``remain_q``. After it, the worst lies inside ibuf, from
   ``owed_q`` to ``room_q``.
-* Every granted copy that a link fall loses is now counted as DEAD_LINK on its output (interface
-  specification, Link state). ``tx_small`` and ``tx_full`` show it for one output, with the first
-  flit of a copy queued, on the link, on its way from the buffer or granted in an earlier link
-  session. No top-level test yet makes the multicast case in which two links fall while the first
-  flit of one copy is queued in tx and that of another is still on its way.
+* No top-level test yet makes the multicast case in which two links fall while the first flit of
+  one copy is queued in tx and that of another is still on its way. Each copy is counted as
+  DEAD_LINK on its own output (interface specification, Link state), and ``tx_small`` and
+  ``tx_full`` show the count at one output with the first flit of a copy queued, on the link, on
+  its way from the buffer or granted in an earlier link session.
 * A multicast copy whose output is already down at the grant is removed from the copy set and
   counted nowhere, as the interface specification sets out (Link state). A testbench that does not
   know the grant cycle can therefore bound such copies but not balance them exactly. The
-  failed-link runs of ``make net`` check DEAD_OUT and DEAD_LINK together against that bound.
+  failed-link runs of ``make net`` check DEAD_OUT and DEAD_LINK together against such a bound, and
+  ``top_link_down`` checks DEAD_LINK of the fallen port only against the number of its copies that
+  never arrived, which also holds the packets dropped as DEAD_OUT after the fall.
 * The input buffer's cell accounting and overrun checks are bounded, with 16 cells: 25 and 33
   cycles from reset, and 40 and 46 cycles with a harness that fills the buffer first, which leaves
   about 7 and 13 cycles of free inputs from a full buffer. Only the free list is proved for every
