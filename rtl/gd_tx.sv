@@ -3,9 +3,9 @@
 // that room_o keeps it under the configured caps. We also count, per output VL, the packets
 // debited to this port and not yet issued and the flits issued and not yet on the link. A token of
 // VL v leaves from its own register at the next flit boundary once nothing of v is counted, ahead
-// of anything queued for other VLs and, if need be, inside a packet of another VL. Every packet
-// that reaches us and does not leave whole, because the link fell or fell while it was granted,
-// is counted once as DEAD_LINK. The downstream credit accounting sits in gd_tx_credit.
+// of anything queued for other VLs and, if need be, inside a packet of another VL. Every copy
+// that reaches us and does not leave whole, because its link fell after its grant, is counted
+// once as DEAD_LINK. The downstream credit accounting sits in gd_tx_credit.
 
 `include "gd_assert.svh"
 
