@@ -112,8 +112,7 @@ granted and is counted once as DEAD_OUT on its input port.
 A testbench can therefore account for every packet that passes the arrival checks: it is either
 counted once on its input port, or granted, and every granted copy either leaves whole on its link
 or is counted once as DEAD_LINK on its output. CNT_PKTS_OUT counts a copy when its first flit goes
-onto the link, so a truncated copy appears in both CNT_PKTS_OUT and DEAD_LINK. The input buffer
-reads a dropped copy like any other, so its charge returns upstream as usual.
+onto the link, so a truncated copy appears in both CNT_PKTS_OUT and DEAD_LINK.
 
 One fall can drop up to 18 copies at an output in one cycle, and DEAD_LINK takes them one a cycle.
 Every copy has been counted 40 cycles after its first flit left the input buffer or after the
@@ -277,7 +276,8 @@ Drops
 
 The switch drops a packet only for the causes below, counts each drop on the port where the packet
 arrived (except LATE_OLD and DEAD_LINK, counted on the output), and returns its credit charge to
-the upstream sender. A dropped packet that was already buffered is discarded without being read.
+the upstream sender. A dropped packet that was already buffered is discarded without being read,
+except a DEAD_LINK copy, which was granted and is read like any other.
 
 ============== ================================================================ ===========
 cause          condition                                                        outcome
