@@ -129,15 +129,20 @@ them from what the wire models saw:
   closing flit of zero data). If none had, every copy past the link may be missing;
 * an old unicast packet that never crossed the link may be missing if some port of its function
   (its group on an adaptive VL) can take it from the last switch it was seen at across the link.
-  Such a packet must be dropped and counted as DEAD_OUT;
-* an old multicast packet that never crossed the link may miss the copies past it. It is counted
-  as DEAD_OUT only where the link was the only output left of its copy set at the near switch.
+  Such a packet must be dropped and counted once at the near switch, as DEAD_OUT on its input if
+  it had not been granted when the link fell and as DEAD_LINK on the failed port if it had;
+* an old multicast packet that never crossed the link may miss the copies past it. Where the link
+  was the only output left of its copy set at the near switch, it is counted once there, as for a
+  unicast packet. Where the packet had other outputs there, its copy for the link is counted as
+  DEAD_LINK if it was granted before the fall, and is removed from the copy set uncounted if not.
 
 Every other copy, every new packet included, must arrive intact and exactly once. Over the whole
 network, LINK_TRUNC must count the packets cut in part, and EARLY_EOP the switches that took in a
-truncated packet after the far one. The DEAD_OUT count must be at least the number of predicted
-drops and at most that number plus the number of cut packets, since the near switch may or may not
-count a packet that the link lost while it was on the wire. No other drop cause may count.
+truncated packet after the far one. DEAD_OUT and DEAD_LINK together must count at least the
+predicted drops, and at most that number plus the cut packets and the multicast copies that the
+link stopped at a near switch where the packet had other outputs. The near switch counts a packet
+that the link lost while it was on the wire only if its last flit had not yet left. DEAD_LINK may
+count only on the two ports of the failed link, and no other drop cause may count.
 
 Faulty link
 -----------
@@ -232,17 +237,20 @@ of the 4 x 4 runs took 345 s.
 
 Every run shows adaptive detours, between 141 and 2,332 on the 4 x 4 networks and between
 4,164 and 12,901 on the 8 x 8 mesh. The failed-link runs lose only packets the
-link took, and DEAD_OUT falls within the prediction in each of them.
+link took, and DEAD_OUT and DEAD_LINK together fall within the prediction in each of them.
+The failed-link table comes from a later run of the four failed-link rows of ``make net`` than the
+scenario table, on the RTL that counts DEAD_LINK.
 
 .. table:: Failed-link results
 
-   ========================= ======= ========= ========== ============= ========== =========
-   run                       fall    copies    cut on the DEAD_OUT      LINK_TRUNC EARLY_EOP
-                             (cycle) excused   link (in   (predicted)
+   ========================= ======= ========= ========== ======== ========= ============= ========== =========
+   run                       fall    copies    cut on the DEAD_OUT DEAD_LINK together      LINK_TRUNC EARLY_EOP
+                             (cycle) excused   link (in                      (predicted)
                                                part)
-   ========================= ======= ========= ========== ============= ========== =========
-   net_mesh4_ud_fail         5341    5         3 (0)      2 (2 to 5)    0          0
-   net_mesh4_ud_fail_load70  5360    24        0 (0)      24 (24)       0          0
-   net_mesh4_ud_fail_cut     5430    73        12 (1)     62 (62 to 74) 1          3
-   net_mesh4_ud_fail_s6      5394    37        8 (0)      29 (29 to 37) 0          0
-   ========================= ======= ========= ========== ============= ========== =========
+   ========================= ======= ========= ========== ======== ========= ============= ========== =========
+   net_mesh4_ud_fail         5330    4         0 (0)      3        1         4 (4)         0          0
+   net_mesh4_ud_fail_load70  5344    28        3 (1)      26       1         27 (26 to 29) 1          1
+   net_mesh4_ud_fail_cut     5410    114       12 (1)     99       4         103 (103 to   1          1
+                                                                             115)
+   net_mesh4_ud_fail_s6      5375    48        8 (0)      36       5         41 (40 to 48) 0          0
+   ========================= ======= ========= ========== ======== ========= ============= ========== =========
