@@ -160,14 +160,6 @@ Missed targets
 Open checks
 -----------
 
-* Some tests of the network and small builds configure more active VLs than the reserve rule of
-  the interface specification (Credits) allows at their MTU: ``top_token_mc_stream_net``,
-  ``top_token_overtake_net``, ``top_token_mid_packet_net`` and ``top_token_into_packet_net`` (MTU
-  4096 on 4 VLs), steps of ``top_reconf_net`` (MTU 2048 and 4096 on 4 VLs), ``top_reconf_small``
-  and ``top_reconf_small_macros`` (MTU 2048 on 2 VLs), and points of ``top_reconf_m2048_v3_4_net``,
-  ``top_reconf_m4096_v1_2_net``, ``top_reconf_m4096_v3_4_net`` and ``top_reconf_m2048_v1_2_small``.
-  They pass, but termination is not assured there, and the testbench's own range check
-  (``config_fits``) still follows the older rule. They are to be moved into the range.
 * Four allocator assertions have not been seen to fire on a planted fault, because no build
   reaches their fault: ``a_uc_ptr_in_range`` and ``a_mc_ptr_in_range`` in the request stage and
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of

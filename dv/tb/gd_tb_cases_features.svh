@@ -680,10 +680,6 @@
     if (!$value$plusargs("VL_LAST=%d", last)) last = first;
     points = 0;
     for (int vls = first; vls <= last; vls++) begin
-      gd_log::check(config_fits(mtu, vls), $sformatf(
-                    "MTU %0d with %0d VLs does not fit this build (%0d VLs, %0d cells)", mtu, vls,
-                    NUM_VLS, CELLS));
-      if (!config_fits(mtu, vls)) continue;
       if (points == 0) begin
         start_switch(mtu, vls, 1);
       end else begin

@@ -373,7 +373,9 @@
     bit a_busy;
     bit b_busy;
     bit done;
-    start_switch(MTU_MAX, NUM_VLS, 2);
+    int unsigned mtu;
+    mtu = long_mtu();
+    start_switch(mtu, max_vls(mtu), 2);
     j = 0;
     sl = 0;
     vin = env.model.nic_vl(sl);
@@ -415,7 +417,7 @@
                   "output tokens sent before the multicast input was processed");
 
     // Old copy set, the input token, then a new packet of the same group
-    old_pkt = directed(j, MAX_PKT_BYTES, g, sl, KIND_MC);
+    old_pkt = directed(j, mtu + MIN_PKT_BYTES, g, sl, KIND_MC);
     env.links[j].push(old_pkt);
     env.links[j].start_reconf(1);
     env.links[j].answer_start = 1;
@@ -536,19 +538,12 @@
   // as can, so that old packets of one VL meet the new packets of others held at closed gates.
   task automatic test_token_delay_long();
     int unsigned mtu;
-    int unsigned vls;
-    mtu = MTU_MAX;
-    vls = 0;
-    while (mtu >= MTU_MIN && vls < 2) begin
-      vls = BUF_UNITS / units_of(mtu + MIN_PKT_BYTES);
-      if (vls > NUM_VLS) vls = NUM_VLS;
-      if (vls < 2) mtu = mtu / 2;
-    end
-    if (vls < 2) begin
+    mtu = long_mtu();
+    if (max_vls(mtu) < 2) begin
       gd_log::check(0, "no MTU of this build reserves a whole packet on two VLs");
       return;
     end
-    token_delay_run(mtu, vls, MTU_MIN + MIN_PKT_BYTES, mtu + MIN_PKT_BYTES);
+    token_delay_run(mtu, max_vls(mtu), MTU_MIN + MIN_PKT_BYTES, mtu + MIN_PKT_BYTES);
   endtask
 
   // The last old one-cell packet of input channel (j, u) leaves on the token's own output
@@ -647,7 +642,9 @@
     int at_second;
     int at_token;
     bit done;
-    start_switch(MTU_MAX, NUM_VLS, 2);
+    int unsigned mtu;
+    mtu = long_mtu();
+    start_switch(mtu, max_vls(mtu), 2);
     j = 0;
     i = 1;
     o = -1;
@@ -677,11 +674,11 @@
     step(50);
 
     // Long packets on the wire, then the last old packet and the token
-    first = directed(i, MAX_PKT_BYTES, dst_to(1, o), sl_long);
+    first = directed(i, mtu + MIN_PKT_BYTES, dst_to(1, o), sl_long);
     env.links[i].push(first);
     second = null;
     if (!between) begin
-      second = directed(i, MAX_PKT_BYTES, dst_to(1, o), sl_long);
+      second = directed(i, mtu + MIN_PKT_BYTES, dst_to(1, o), sl_long);
       env.links[i].push(second);
     end
     for (int n = 0; n < 2000 && !env.links[o].pin_in_packet; n++) step(1);
@@ -741,7 +738,9 @@
     gd_packet long_pkt;
     longint t_token;
     bit done;
-    start_switch(MTU_MAX, NUM_VLS, 2);
+    int unsigned mtu;
+    mtu = long_mtu();
+    start_switch(mtu, max_vls(mtu), 2);
     j = 0;
     o = -1;
     o2 = -1;
@@ -768,7 +767,7 @@
     wait_epoch(1, j, 2000);
     step(50);
 
-    long_pkt = directed(j, MAX_PKT_BYTES, dst_to(0, o), sl_long);
+    long_pkt = directed(j, mtu + MIN_PKT_BYTES, dst_to(0, o), sl_long);
     env.links[j].push(long_pkt);
     for (int n = 0; n < 200 && env.links[j].current != long_pkt; n++) step(1);
     step(2);

@@ -99,17 +99,33 @@ module tb_top;
     repeat (n) @(env.fw.tick);
   endtask
 
-  function automatic int unsigned reserve_for(int unsigned mtu, int unsigned vls);
-    int unsigned u;
-    u = units_of(mtu + MIN_PKT_BYTES);
-    if (vls <= 1) return (u < BUF_UNITS) ? u : BUF_UNITS;
-    return (u < (BUF_UNITS - u) / (vls - 1)) ? u : (BUF_UNITS - u) / (vls - 1);
+  // Reserve rule of the interface specification (Credits): every active VL reserves one packet
+  // of the largest size, and the reserves fit the buffer
+  function automatic int unsigned reserve_for(int unsigned mtu);
+    return units_of(mtu + MIN_PKT_BYTES);
   endfunction
 
-  function automatic bit config_fits(int unsigned mtu, int unsigned vls);
+  function automatic bit config_fits(int unsigned mtu, int unsigned vls, int unsigned reserve,
+                                     int unsigned vl_cap);
     int unsigned u;
     u = units_of(mtu + MIN_PKT_BYTES);
-    return vls <= NUM_VLS && u <= BUF_UNITS && reserve_for(mtu, vls) >= 1;
+    return mtu >= MTU_MIN && mtu <= MTU_MAX && vls >= 1 && vls <= NUM_VLS && reserve >= u &&
+        vl_cap >= u && vls * reserve <= BUF_UNITS;
+  endfunction
+
+  // Most active VLs the build holds at this MTU, 0 where it cannot hold one packet
+  function automatic int unsigned max_vls(int unsigned mtu);
+    int unsigned n;
+    n = BUF_UNITS / units_of(mtu + MIN_PKT_BYTES);
+    return (n < NUM_VLS) ? n : NUM_VLS;
+  endfunction
+
+  // Longest MTU, halving from MTU_MAX, at which at least two VLs each reserve a whole packet
+  function automatic int unsigned long_mtu();
+    int unsigned mtu;
+    mtu = MTU_MAX;
+    while (mtu > MTU_MIN && max_vls(mtu) < 2) mtu = mtu / 2;
+    return mtu;
   endfunction
 
   task automatic reset_dut();
@@ -138,7 +154,10 @@ module tb_top;
   // Configuration of switch and NICs, with ports down
   task automatic configure(int unsigned mtu, int unsigned vls);
     int unsigned reserve;
-    reserve = reserve_for(mtu, vls);
+    reserve = reserve_for(mtu);
+    if (!config_fits(mtu, vls, reserve, VL_CAP_DEFAULT))
+      $fatal(1, "TEST %s: FAILED, MTU %0d on %0d active VLs (reserve %0d, VL_CAP %0d) is outside the reserve rule of this build (%0d VLs, %0d units)",
+             test_name, mtu, vls, reserve, VL_CAP_DEFAULT, NUM_VLS, BUF_UNITS);
     env.fw.set_config(mtu, vls, reserve, VL_CAP_DEFAULT);
     for (int p = 0; p < NUM_PORTS; p++) begin
       env.links[p].adv_reserve = reserve;
@@ -391,33 +410,52 @@ module tb_top;
     check_no_drops();
   endtask
 
-  // Reconfiguration under load across MTUs and active VL counts
+  // Fewer active VLs leave the current function's SL-to-VL map pointing at VLs that hold no
+  // credit, and an old packet on such a VL never starts. With the ports down and the switch IDLE,
+  // fold the map onto the active VLs and swap it in again.
+  task automatic narrow_current(int unsigned vls);
+    gd_route_fn f;
+    f = env.model.fns[env.fw.cur_epoch];
+    foreach (f.sl2vl[o, s]) f.sl2vl[o][s] = f.sl2vl[o][s] % vls;
+    env.fw.load_function(env.fw.cur_epoch);
+    env.fw.write(REG_BANK_SWAP, 1);
+    env.fw.cur_bank = ~env.fw.cur_bank;
+    env.fw.check_state();
+  endtask
+
+  // Reconfiguration under load across MTUs and active VL counts. Each step runs on the VLs it
+  // names, or on as many as the reserve rule lets the build hold at its MTU. A step whose MTU
+  // leaves no room for one reserve (MTU 4096 on the small build) cannot run at all and is left out.
   task automatic test_reconf();
+    int unsigned wanted_mtus[$];
+    int unsigned wanted_vls[$];
     int unsigned mtus[$];
     int unsigned vls[$];
     int unsigned points;
     bit done;
-    mtus = '{4096, 256, 1024, 512, 2048, 4096, 1024, 256, 4096};
-    vls = '{1, 2, 3, 4, 5, 6, 7, 8, 8};
-    for (int i = 0; i < vls.size(); i++) if (vls[i] > NUM_VLS) vls[i] = NUM_VLS;
-    while (!config_fits(mtus[0], vls[0])) begin
-      void'(mtus.pop_front());
-      void'(vls.pop_front());
+    wanted_mtus = '{4096, 256, 1024, 512, 2048, 4096, 1024, 256, 4096};
+    wanted_vls = '{1, 2, 3, 4, 5, 6, 7, 8, 8};
+    foreach (wanted_mtus[i]) begin
+      int unsigned most;
+      most = max_vls(wanted_mtus[i]);
+      if (most == 0) begin
+        $display("reconf: MTU %0d leaves no reserve of one packet in %0d units, step left out",
+                 wanted_mtus[i], BUF_UNITS);
+        continue;
+      end
+      mtus.push_back(wanted_mtus[i]);
+      vls.push_back((wanted_vls[i] < most) ? wanted_vls[i] : most);
     end
     start_switch(mtus[0], vls[0], 1);
     points = 0;
     for (int i = 0; i < mtus.size(); i++) begin
-      if (!config_fits(mtus[i], vls[i])) begin
-        $display("reconf: MTU %0d with %0d VLs does not fit %0d cells, left out", mtus[i], vls[i],
-                 CELLS);
-        continue;
-      end
       if (i > 0 && (mtus[i] != mtus[i-1] || vls[i] != vls[i-1])) begin
         drain(50000);
         env.fw.enable_ports('0);
         wait_links('0, 2000);
         env.model.active_vls = vls[i];
         configure(mtus[i], vls[i]);
+        if (vls[i] < vls[i-1]) narrow_current(vls[i]);
         env.sb.reset_channels(env.fw.cur_epoch);
         env.fw.enable_ports(ALL_PORTS);
         wait_links(ALL_PORTS, 2000);
@@ -431,6 +469,7 @@ module tb_top;
       step(1500);
       points++;
     end
+    gd_log::check(points == mtus.size(), $sformatf("%0d of %0d steps ran", points, mtus.size()));
     drain(50000);
     final_checks('0);
     check_no_drops();
