@@ -214,8 +214,10 @@ Open checks
   the discard was reviewed (design review, Token credit of a discarded token) and needs a rule for
   a link that falls around the discard and a change to the token model first. It would restore the
   credit, not the token, so a receiver that needed the token still waits for it.
-* The adaptive choice between group members of equal occupancy is not specified, and the model
-  accepts any member of the group.
+* The model holds an adaptive packet to the member that the occupancy figures give only where
+  the figures are known: in a quiet switch, and in ``top_adaptive_tie_*``, which states them.
+  Under load they depend on queue heads that the pins do not show, so the scoreboard accepts any
+  member of the group there, and the random tests check no member at all.
 * The network tests check order only on deterministic VLs.
 * The interface specification does not say from which arrival on a FAULTY write applies, nor
   whether it removes outputs from old packets already queued. The faulty-link runs therefore let an

@@ -169,6 +169,131 @@
     end
   endtask
 
+  // Adaptive packet from the source on VL0, checked against the port we expect. The scoreboard
+  // checks the same member from the figures, so both must agree.
+  task automatic adaptive_one(int unsigned src, int unsigned dst, int unsigned want, string what);
+    gd_packet k;
+    longint prior;
+    k = directed(src, 200, dst, 0);
+    prior = env.sb.adaptive_fixed;
+    env.links[src].push(k);
+    for (int n = 0; n < 2000 && got_ports(k) == '0; n++) step(1);
+    gd_log::check(got_ports(k) == pmask_t'(1 << want), $sformatf(
+                  "%s: adaptive packet to destination %0d left on %b, expected port %0d", what, dst,
+                  got_ports(k), want));
+    gd_log::check(env.sb.adaptive_fixed == prior + 1, $sformatf(
+                  "%s: the scoreboard did not take the occupancy as known", what));
+    $display("adaptive_tie: %s, destination %0d to port %0d", what, dst, want);
+    step(100);
+  endtask
+
+  // Output o stops returning credit, and input j sends it more packets than its credit covers,
+  // so that one head of j for o waits at the head of its queue (a ready head: credit is not
+  // part of the figure)
+  task automatic hold_head(int unsigned j, int unsigned o, int unsigned dst);
+    int unsigned count;
+    int unsigned out;
+    longint prior;
+    env.links[o].return_delay = 1 << 30;
+    count = BUF_UNITS / units_of(256) + 4;
+    prior = env.links[o].recv_packets;
+    for (int i = 0; i < count; i++) env.links[j].push(directed(j, 256, dst, 1));
+    step(4 * BUF_UNITS + 500);
+    out = env.links[o].recv_packets - prior;
+    gd_log::check(out < count && count - out > env.links[j].queued(), $sformatf(
+                  "port %0d: no packet of input %0d waits in the switch (%0d of %0d out, %0d in the NIC)",
+                  o, j, out, count, env.links[j].queued()));
+  endtask
+
+  task automatic release_credit(int unsigned o);
+    env.links[o].return_delay = 0;
+    foreach (env.links[o].returns[i]) env.links[o].returns[i].t = env.now;
+  endtask
+
+  // Ties among group members. Every group has its slot 0 away from both its primary port and
+  // its lowest port, so a choice by either shows. First the switch is quiet and every member
+  // scores 0. Then input 1 holds a ready head for member a, then input a one for member b too.
+  task automatic test_adaptive_tie();
+    int unsigned src;
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    int unsigned fill_a;
+    int unsigned fill_b;
+    gd_route_fn f;
+    src = 0;
+    a = NUM_PORTS - 1;
+    b = NUM_PORTS - 2;
+    c = 1;
+    env.model.active_vls = NUM_VLS;
+    env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+    f = env.model.fns[0];
+    for (int d = 0; d < 6; d++) f.uc_valid[d] = 1'b1;
+    f.uc_port[0] = c;
+    f.set_group(0, '{a, b, c});
+    f.uc_port[1] = a;
+    f.set_group(1, '{b, c, a});
+    f.uc_port[2] = c;
+    f.set_group(2, '{a, b});
+    f.uc_port[3] = a;
+    f.set_group(3, '{b, a, c});
+    fill_a = 4;
+    fill_b = 5;
+    f.uc_port[fill_a] = a;
+    f.set_group(fill_a, '{a});
+    f.uc_port[fill_b] = b;
+    f.set_group(fill_b, '{b});
+    start_prepared(1024, NUM_VLS);
+    set_adaptive(vmask_t'(1));
+    step(200);
+
+    // Quiet switch
+    adaptive_one(src, 0, a, "idle, slots a b c");
+    adaptive_one(src, 1, b, "idle, slots b c a");
+    adaptive_one(src, 2, a, "idle, slots a b");
+    adaptive_one(c, 3, b, "idle, slots b a c, from input c");
+
+    // One ready head for a
+    hold_head(c, a, fill_a);
+    env.sb.given_figure[a] = 1;
+    env.sb.figures_given = 1;
+    adaptive_one(src, 0, b, "a at 1, slots a b c");
+    adaptive_one(src, 2, b, "a at 1, slots a b");
+    adaptive_one(src, 3, b, "a at 1, slots b a c");
+
+    // A ready head for a and one for b: a and b tie at 1
+    env.sb.figures_given = 0;
+    hold_head(a, b, fill_b);
+    env.sb.given_figure[b] = 1;
+    env.sb.figures_given = 1;
+    adaptive_one(src, 0, c, "a and b at 1, slots a b c");
+    adaptive_one(src, 1, c, "a and b at 1, slots b c a");
+
+    // Tie at 1 between a and b: slot 0, which may have to wait for credit on a. Its choice is
+    // made within 100 cycles, so the credit comes back only after that.
+    begin
+      gd_packet k;
+      k = directed(src, 200, 2, 0);
+      env.links[src].push(k);
+      step(100);
+      env.sb.figures_given = 0;
+      release_credit(a);
+      release_credit(b);
+      for (int n = 0; n < 20000 && got_ports(k) == '0; n++) step(1);
+      gd_log::check(got_ports(k) == pmask_t'(1 << a), $sformatf(
+                    "a and b at 1, slots a b: adaptive packet left on %b, expected port %0d",
+                    got_ports(k), a));
+      $display("adaptive_tie: a and b at 1, slots a b, destination 2 to port %0d", a);
+    end
+    drain(50000);
+    final_checks('0);
+    check_no_drops();
+    $display("adaptive_tie: %0d adaptive packets checked for their member, %0d left open",
+             env.sb.adaptive_fixed, env.sb.adaptive_open);
+    gd_log::check(env.sb.adaptive_open == 0, $sformatf("%0d adaptive packets left unchecked",
+                                                       env.sb.adaptive_open));
+  endtask
+
   // Adaptive VLs across two reconfigurations: every destination has a group under each function,
   // and each packet must leave on one port of its own function's group
   task automatic test_adaptive_reconf();
@@ -714,6 +839,7 @@
     found = 1;
     case (name)
       "adaptive_spread": test_adaptive_spread();
+      "adaptive_tie": test_adaptive_tie();
       "adaptive_reconf": test_adaptive_reconf();
       "vl_arb": test_vl_arb();
       "drop_causes": test_drop_causes();

@@ -251,6 +251,7 @@ class gd_link;
     if (!(port_en && enable)) begin
       if (link_up) begin
         gd_log::note($sformatf("port %0d link down", port));
+        sb.link_change(port, 0, t);
         if (incoming != null) begin
           incoming = null;
         end
@@ -262,6 +263,7 @@ class gd_link;
       if (up_count >= up_delay) begin
         link_up = 1;
         up_since = t;
+        sb.link_change(port, 1, t);
         advertise_step = 1;
         gd_log::note($sformatf("port %0d link up", port));
       end

@@ -157,6 +157,25 @@ class gd_model;
     return -1;
   endfunction
 
+  // Adaptive choice of the interface specification (Adaptive groups): the slot whose output has
+  // the lowest occupancy figure, the lowest slot on a tie. The scoreboard calls it only where
+  // every figure is known. That is the quiet switch (no other data packet inside from before the
+  // arrival until the packet leaves, group links steady), where an output scores 0 with its link
+  // up and 3 with it down, and a directed test that states the figures itself. Everywhere else
+  // any member of the group is accepted.
+  function int unsigned adaptive_port(int unsigned fn, int unsigned d,
+                                      int unsigned figure[NUM_PORTS]);
+    gd_route_fn f;
+    int unsigned best;
+    int unsigned slots;
+    f = fns[fn];
+    slots = (f.group_size[d] == 0) ? 1 : f.group_size[d];
+    best = f.group_member(d, 0);
+    for (int g = 1; g < slots; g++)
+      if (figure[f.group_member(d, g)] < figure[best]) best = f.group_member(d, g);
+    return best;
+  endfunction
+
   // VL a NIC puts an SL on
   function int unsigned nic_vl(int unsigned sl);
     return sl % active_vls;

@@ -8,11 +8,14 @@ class gd_expect;
   bit          may_lose;
   bit          truncated;
   bit          adaptive;
+  bit          figures_set;
+  int unsigned figure[NUM_PORTS];
   longint      t_tail_out;
 
   function new(gd_packet p);
     pkt = p;
     adaptive = 0;
+    figures_set = 0;
     got_fn = -1;
     got_ports = '0;
     excused = '0;
@@ -43,6 +46,19 @@ class gd_scoreboard;
 
   // Order per flow: input port, input VL, output port, multicast
   longint      last_seq[int];
+
+  // Occupancy for the adaptive choice. live holds the packets handed to the switch that have not
+  // yet left on every port they need, and last_out the latest tail of one that has. A directed
+  // test may state the figures itself, and every packet handed over while figures_given is set
+  // takes them along.
+  gd_expect    live[longint];
+  longint      last_out;
+  bit          link_up_now[NUM_PORTS];
+  longint      t_link_change[NUM_PORTS];
+  bit          figures_given;
+  int unsigned given_figure[NUM_PORTS];
+  int unsigned adaptive_fixed;
+  int unsigned adaptive_open;
 
   // Output channel state: epoch of the last token seen, start tokens per port
   int          chan_epoch[NUM_PORTS][NUM_VLS];
@@ -85,6 +101,15 @@ class gd_scoreboard;
     predict_drops = 0;
     starved = '0;
     foreach (want_cause[p, c]) want_cause[p][c] = 0;
+    last_out = -1;
+    foreach (link_up_now[p]) begin
+      link_up_now[p] = 0;
+      t_link_change[p] = 0;
+      given_figure[p] = 0;
+    end
+    figures_given = 0;
+    adaptive_fixed = 0;
+    adaptive_open = 0;
     clear_figures();
   endfunction
 
@@ -118,7 +143,12 @@ class gd_scoreboard;
     e = new(p);
     e.excused = dead_now;
     e.adaptive = model.adaptive(p);
+    if (figures_given) begin
+      e.figures_set = 1;
+      e.figure = given_figure;
+    end
     expected[key(p.port, p.seq)] = e;
+    live[key(p.port, p.seq)] = e;
     if (predict_drops) predict(e);
     if (!p.expect_drop && model.packet_set(p.fn, p) == '0)
       no_route[p.port]++;
@@ -143,6 +173,39 @@ class gd_scoreboard;
       if (p.fn == model.current_fn) e.excused |= model.faulty;
       if (int'(p.epoch) != p.fn) want_cause[p.port][CAUSE_EPOCH_MISMATCH]++;
     end
+  endfunction
+
+  function void link_change(int unsigned port, bit up, longint t);
+    link_up_now[port] = up;
+    t_link_change[port] = t;
+  endfunction
+
+  // Occupancy figures at the adaptive choice of packet k, which left on its sop at t_sop, where the
+  // specification fixes them. In a quiet switch no other unicast head is ready, so every output
+  // scores 0, or 3 with its link down. The choice is made in the fourth cycle after the sop, so
+  // we ask that no other data packet was inside from before the arrival until this one leaves,
+  // and that no group link changed within 8 cycles of it.
+  function bit figures_known(gd_expect e, longint k, int unsigned fn, longint t_sop,
+                             output int unsigned figure[NUM_PORTS]);
+    gd_route_fn f;
+    int unsigned slots;
+    if (e.figures_set) begin
+      figure = e.figure;
+      return 1;
+    end
+    foreach (figure[o]) figure[o] = 0;
+    if (e.pkt.t_in < 0 || last_out >= e.pkt.t_in) return 0;
+    foreach (live[q])
+      if (q != k && live[q].pkt.t_in >= 0 && live[q].pkt.t_in <= t_sop) return 0;
+    f = model.fns[fn];
+    slots = (f.group_size[e.pkt.dst_id] == 0) ? 1 : f.group_size[e.pkt.dst_id];
+    for (int g = 0; g < slots; g++) begin
+      int unsigned m;
+      m = f.group_member(e.pkt.dst_id, g);
+      if (t_link_change[m] + 8 > e.pkt.t_in) return 0;
+      figure[m] = link_up_now[m] ? 0 : 3;
+    end
+    return 1;
   endfunction
 
   // Token seen entering the switch on an input channel
@@ -263,6 +326,21 @@ class gd_scoreboard;
                                                  e.got_ports));
     e.got_ports[o] = 1'b1;
 
+    // Adaptive member where the occupancy is known
+    if (p.kind == KIND_UC && e.adaptive) begin
+      int unsigned figure[NUM_PORTS];
+      if (figures_known(e, k, fn, r.t_sop, figure)) begin
+        int unsigned want;
+        want = model.adaptive_port(fn, p.dst_id, figure);
+        adaptive_fixed++;
+        gd_log::check(o == want, $sformatf(
+                      "%s took port %0d of its group, where the occupancy figures %p give port %0d",
+                      who, o, figure, want));
+      end else begin
+        adaptive_open++;
+      end
+    end
+
     // Header and payload, with only the VL rewritten
     begin
       hdr_t want;
@@ -332,6 +410,10 @@ class gd_scoreboard;
       if (e.adaptive) window_adaptive[o]++;
     end
     if (r.t_eop > e.t_tail_out) e.t_tail_out = r.t_eop;
+    if (delivered_ok(e, e.excused)) begin
+      live.delete(k);
+      if (r.t_eop > last_out) last_out = r.t_eop;
+    end
     begin
       int ch;
       ch = p.port * NUM_VLS + p.vl;

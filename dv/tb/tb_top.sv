@@ -882,6 +882,9 @@ module tb_top;
       between = 0;
       foreach (env.links[i]) between += env.links[i].tokens_inside;
       $display("tokens sent between two flits of another packet: %0d", between);
+      if (env.sb.adaptive_fixed + env.sb.adaptive_open > 0)
+        $display("adaptive packets held to one member: %0d, free among the group: %0d",
+                 env.sb.adaptive_fixed, env.sb.adaptive_open);
     end
     if (gd_log::failures == 0 && gd_log::checks > 0)
       $display("TEST %s: PASSED (%0d checks)", test_name, gd_log::checks);
