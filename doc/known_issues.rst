@@ -11,6 +11,14 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
   is met at full size.
+* ``net_mesh4_ud_faulty_load100``: at 100% load with cables of 20 cycles, switch 6 lets old
+  packets cross its newly faulty port long after the FAULTY write, where the interface
+  specification (Faulty outputs) allows only those whose grant commits by *t + 2* for a write
+  handshake in cycle *t*. Twelve old unicast packets that had been queued 27 to 556 cycles before
+  the write, from inputs 0, 2 and 4, crossed on grants shown from *t + 9* to *t + 95*, where *t +
+  3* is the last cycle allowed. The other 95 old packets that needed the link were counted as
+  FAULTY where they stopped, and the 30% run (``net_mesh4_ud_faulty``) passes. With drop judging
+  the entry behind a dequeued head as well, the same check passes and counts 107 FAULTY drops.
 * ``alloc_starve_cells_full``: an input that holds an output for its starving heads commits its
   flagged one-cell heads of different queues there only every second cycle, where the bound of the
   allocator design (Starvation reservation, Bound) takes one head per packet. With eight flagged
@@ -219,11 +227,10 @@ Open checks
   Under load they depend on queue heads that the pins do not show, so the scoreboard accepts any
   member of the group there, and the random tests check no member at all.
 * The network tests check order only on deterministic VLs.
-* The interface specification does not say from which arrival on a FAULTY write applies, nor
-  whether it removes outputs from old packets already queued. The faulty-link runs therefore let an
-  old packet cross the marked link when it reached the near switch up to 20 cycles after the write
-  ended, and check only that every old packet that did not cross is counted as FAULTY where it
-  stopped.
+* The faulty-link runs take the grant of each packet that crosses the faulty link from the
+  allocator's grant output, as the interface specification (Faulty outputs) defines its bound
+  there. A grant that the allocator holds back after it commits would be shown later than the
+  cycle after its commit, and the check would then count it as late.
 
 Features not yet built
 ----------------------

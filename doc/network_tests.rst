@@ -152,18 +152,26 @@ The prediction is the one of the failed link without the cut packets. An old uni
 never crossed the link may be missing where some port of its function could take it across, and an
 old multicast packet may miss the copies past it. Every such drop must be counted as FAULTY at the
 arrival port of the switch where the wire models last saw the packet, and the count must match on
-every port. The specification does not say at which stage the mask is read, so an old packet may
-still cross the link when it arrived at the near switch before the write ended or up to 20 cycles
-after, the header latency bound. An old packet that arrived later and crosses it fails the run, as
-does a run in which no old packet is dropped. Since no token can be lost, every channel of the link
-must carry exactly one token.
+every port. A run in which no old packet is dropped fails. Since no token can be lost, every
+channel of the link must carry exactly one token.
 
-Run alone from the list of ``make net``, ``net_mesh4_ud_faulty`` (30% load) dropped 2 old packets
-and ``net_mesh4_ud_faulty_load100`` (100% load, cable 20) dropped 67, each counted as FAULTY on the
-predicted port, and both passed. Some of the packets dropped at 100% load had reached the near
-switch more than 100 cycles before the write, so the mask also applies to old packets that were
-already queued. With the write left out of the test, the 30% run fails because nothing is dropped
-and the 100% run fails on old packets that cross the link after the mark.
+Which old packets may still cross is set by the interface specification (Faulty outputs). After a
+FAULTY write whose AW and W handshake is in cycle *t*, an old packet leaves on the newly faulty
+output only if its grant commits by *t + 2*, or by *t + 3* for a multicast copy, and a grant is on
+the allocator's grant output (``grant_o`` of ``gd_alloc``) one cycle after it commits. The bench
+stamps the handshake of each end's write, and a monitor bound into every allocator
+(``dv/net/gd_net_grant_tap.sv``) lists the data grants for the faulty ports. An output sends its
+packets in grant order, so the k-th grant for the faulty port belongs to the k-th data packet on
+its wire, and the two lengths must agree. An old packet whose grant was shown after *t + 3* (*t +
+4* for a multicast copy) fails the run. The run prints, for each end, the packets that crossed,
+the old ones on grants shown after *t* and the latest such grant.
+
+Run alone from the list of ``make net``, ``net_mesh4_ud_faulty`` (30% load) dropped 2 old
+packets, counted as FAULTY on the predicted port, and its last old grants for the faulty ports
+were shown in *t + 1* and *t + 3*, so it passes. ``net_mesh4_ud_faulty_load100`` (100% load,
+cable 20) dropped 95, each counted on the predicted port, but at switch 6 twelve old packets that
+had arrived 27 to 556 cycles before the write crossed on grants shown from *t + 9* to *t + 95*, so
+it fails (see the known issues).
 
 Scenarios
 ---------

@@ -9,6 +9,17 @@ package gd_net_pkg;
   localparam int unsigned HOST = 4;
   localparam int unsigned NEIGHBOUR_PORTS = 4;
 
+  // Data grants on the allocator's grant output of each switch, for the outputs in grant_watch
+  typedef struct {
+    realtime     t;
+    int unsigned input_port;
+    pmask_t      mask;
+    int unsigned length;
+  } net_grant_t;
+
+  pmask_t     grant_watch[int];
+  net_grant_t grants[int][$];
+
   // One injected packet: its function, where it has to go and how far it has come
   class gd_net_record;
     gd_packet    pkt;
@@ -221,10 +232,12 @@ package gd_net_pkg;
     // Packets a switch put on its pins toward the failed link after it fell, by first cycle
     longint       offered_dead[longint];
 
-    // The link stays up and both ends mark its ports faulty instead, each from its cycle here
+    // The link stays up and both ends mark its ports faulty instead. faulty_write holds the
+    // time of the AW and W handshake of each end's FAULTY write, and crossed the records of the
+    // data packets that crossed each direction of the link, in their order on the wire.
     bit           faulty_mode;
-    longint       faulty_at[int];
-    int unsigned  faulty_late;
+    realtime      faulty_write[int];
+    gd_net_record crossed[int][$];
 
     function new();
       now = 0;
@@ -232,7 +245,6 @@ package gd_net_pkg;
       cut_whole = 0;
       detours = 0;
       faulty_mode = 0;
-      faulty_late = 0;
     endfunction
 
     // Case file written by the route generator: hex words, comment lines start with //
@@ -609,8 +621,8 @@ package gd_net_pkg;
       end
       r = records[k];
       index = w.from_switch * num_switches + r.dst;
-      if (faulty_mode && r.fn == 0 && on_failed_link(w.from_switch * NEIGHBOUR_PORTS + w.from_port))
-        faulty_hop(w, r);
+      if (faulty_mode && on_failed_link(w.from_switch * NEIGHBOUR_PORTS + w.from_port))
+        crossed[w.from_switch*NEIGHBOUR_PORTS+w.from_port].push_back(r);
       if (r.multicast) begin
         int link;
         link = w.from_switch * NEIGHBOUR_PORTS + w.from_port;
@@ -640,18 +652,64 @@ package gd_net_pkg;
       r.t_reach[w.to_switch] = r.t_at;
     endfunction
 
-    // An old packet leaving on a faulty port must have arrived before the mark, with a margin of
-    // the 20-cycle header latency, because the specification does not say at which stage of
-    // the switch the mask is read.
-    function void faulty_hop(gd_net_wire w, gd_net_record r);
-      longint t_in;
-      if (!faulty_at.exists(w.from_switch)) return;
-      t_in = r.t_reach.exists(w.from_switch) ? r.t_reach[w.from_switch] : r.pkt.t_in;
-      if (t_in <= faulty_at[w.from_switch] + 20) return;
-      faulty_late++;
-      gd_log::check(0, $sformatf(
-                    "%s carries old %s, which arrived at %0d, after port %0d was marked faulty at %0d",
-                    w.name(), r.pkt.describe(), t_in, w.from_port, faulty_at[w.from_switch]));
+    // Interface specification, Faulty outputs: after a FAULTY write with its AW and W handshake
+    // in cycle t, an old packet leaves on the newly faulty output only if its grant commits by
+    // t + 2 (unicast) or t + 3 (a multicast copy), and a grant is on the grant output one cycle
+    // after it commits. Each output carries its packets in grant order, so the k-th data grant
+    // for the faulty port is the k-th packet on its wire, and the lengths must agree.
+    function void check_faulty_grants(realtime period);
+      for (int d = 0; d < 2; d++) begin
+        int link;
+        int unsigned s;
+        int unsigned o;
+        net_grant_t mine[$];
+        int unsigned old_after;
+        int unsigned late;
+        int latest;
+        link = failed_wire(d);
+        s = link / NEIGHBOUR_PORTS;
+        o = link % NEIGHBOUR_PORTS;
+        if (!faulty_write.exists(s)) begin
+          gd_log::check(0, $sformatf("switch %0d: no FAULTY write was seen", s));
+          continue;
+        end
+        if (grants.exists(s))
+          for (int i = 0; i < grants[s].size(); i++)
+            if (grants[s][i].mask[o]) mine.push_back(grants[s][i]);
+        gd_log::check(mine.size() == crossed[link].size(), $sformatf(
+                      "switch %0d port %0d: %0d data grants, %0d data packets on the wire", s, o,
+                      mine.size(), crossed[link].size()));
+        old_after = 0;
+        late = 0;
+        latest = -1000000;
+        for (int k = 0; k < mine.size() && k < crossed[link].size(); k++) begin
+          gd_net_record r;
+          int c;
+          int limit;
+          r = crossed[link][k];
+          if (mine[k].length != r.pkt.length) begin
+            gd_log::check(0, $sformatf(
+                          "switch %0d port %0d: grant %0d of input %0d has length %0d, the packet on the wire %s",
+                          s, o, k, mine[k].input_port, mine[k].length, r.pkt.describe()));
+            break;
+          end
+          if (r.fn != 0) continue;
+          c = int'((mine[k].t - faulty_write[s]) / period);
+          limit = r.multicast ? 4 : 3;
+          if (c > 0) old_after++;
+          if (c > latest) latest = c;
+          if (c > limit) begin
+            late++;
+            gd_log::check(0, $sformatf(
+                          "switch %0d port %0d: old %s, in at cycle %0d, crossed the faulty link on a grant of input %0d shown in cycle t + %0d, after t + %0d",
+                          s, o, r.pkt.describe(), r.t_reach.exists(s) ? r.t_reach[s] : r.t_made,
+                          mine[k].input_port, c, limit));
+          end
+        end
+        $display("faulty: switch %0d port %0d, write in cycle t = %0d, %0d data packets crossed, %0d old ones on grants shown after t, the last in cycle t + %0d, %0d beyond the rule",
+                 s, o, longint'(faulty_write[s] / period + 0.5), crossed[link].size(), old_after,
+                 latest, late);
+      end
     endfunction
 
     // A packet leaving switch s on its host port. Order holds per source, target, VL and

@@ -3,4 +3,5 @@
 dv/tb/gd_tb_pkg.sv
 dv/tb/gd_tb_harness.sv
 dv/net/gd_net_pkg.sv
+dv/net/gd_net_grant_tap.sv
 dv/net/tb_net.sv

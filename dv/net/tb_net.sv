@@ -17,6 +17,7 @@ module tb_net;
   localparam logic [15:0] REG_STUCK_IN = 16'h0800;
   localparam logic [15:0] REG_STUCK_OUT = 16'h0880;
   localparam int unsigned TAG_BASE = 8;
+  localparam realtime PERIOD = 2.778;
 
   logic clk;
   logic rst_n;
@@ -30,6 +31,8 @@ module tb_net;
   logic    [NUM_PORTS-1:0] port_en  [NUM_SW];
   logic                    irq      [NUM_SW];
   event                    ports_tick;
+  realtime                 aw_at    [NUM_SW];
+  realtime                 w_at     [NUM_SW];
 
   gd_net        net;
   gd_model      models[NUM_SW];
@@ -83,12 +86,23 @@ module tb_net;
     end
 
     always @(ports_tick) u_harness.tick(cycle);
+
+    // AW and W handshakes, stamped like the grants with the edge that ends their cycle
+    always @(posedge clk) begin
+      if (u_harness.awvalid && u_harness.awready) aw_at[g] = $realtime;
+      if (u_harness.wvalid && u_harness.wready) w_at[g] = $realtime;
+    end
   end
+
+  bind gd_alloc gd_net_grant_tap #(.W($bits(grant_o))) u_grant_tap (
+      .clk_i  (clk_i),
+      .grant_i(grant_o)
+  );
 
   // Clock of 360 MHz
   initial begin
     clk = 1'b0;
-    forever #1.389 clk = ~clk;
+    forever #(PERIOD / 2) clk = ~clk;
   end
 
   initial begin
@@ -500,8 +514,10 @@ module tb_net;
                      dead_at[s*NUM_PORTS+p] : 0);
             if (net.faulty_mode) gd_log::check(0, "FAULTY counted on the wrong port");
           end
-      if (net.faulty_mode)
+      if (net.faulty_mode) begin
         gd_log::check(dead_expected > 0, "no old packet reached the faulty link after its mark");
+        net.check_faulty_grants(PERIOD);
+      end
       gd_log::check(dead >= dead_expected && dead <= dead_expected + net.cut_partial +
                     net.cut_whole, $sformatf("%s counted %0d, expected %0d to %0d",
                                              lost_cause.name(), dead,
@@ -549,7 +565,8 @@ module tb_net;
         automatic gd_net_wire w = d ? back : there;
         begin
           firmware[w.from_switch].write(REG_FAULTY, 32'(1 << w.from_port));
-          net.faulty_at[w.from_switch] = cycle;
+          net.faulty_write[w.from_switch] = (aw_at[w.from_switch] > w_at[w.from_switch]) ?
+              aw_at[w.from_switch] : w_at[w.from_switch];
         end
       join_none
     wait fork;
@@ -585,6 +602,9 @@ module tb_net;
     net.load({cases, "/net_", scenario, ".hex"}, NUM_SW);
     net.faulty_mode = $test$plusargs("FAULTY");
     if (net.faulty_mode && net.failed_switch < 0) $fatal(1, "+FAULTY needs a scenario with a failed link");
+    if (net.faulty_mode)
+      for (int d = 0; d < 2; d++)
+        grant_watch[net.failed_wire(d) / NEIGHBOUR_PORTS] = pmask_t'(1 << (net.failed_wire(d) % NEIGHBOUR_PORTS));
     if (!$value$plusargs("START=%d", start_switch)) start_switch = $urandom_range(NUM_SW - 1, 0);
     for (int s = 0; s < NUM_SW; s++) begin
       models[s] = new();
