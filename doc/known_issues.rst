@@ -225,7 +225,9 @@ Open checks
 * The model holds an adaptive packet to the member that the occupancy figures give only where
   the figures are known: in a quiet switch, and in ``top_adaptive_tie_*``, which states them.
   Under load they depend on queue heads that the pins do not show, so the scoreboard accepts any
-  member of the group there, and the random tests check no member at all.
+  member of the group there. In ``top_adaptive_spread_*`` and ``top_adaptive_reconf_*`` no
+  adaptive packet met a quiet switch, and the network tests accept any port of the group at every
+  hop.
 * The network tests check order only on deterministic VLs.
 * The faulty-link runs take the grant of each packet that crosses the faulty link from the
   allocator's grant output, as the interface specification (Faulty outputs) defines its bound
