@@ -11,6 +11,14 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
   is met at full size.
+* ``net_mesh4_ud_faulty_load100``: at 100% load with cables of 20 cycles, switch 6 lets old
+  packets cross its newly faulty port long after the FAULTY write, where the interface
+  specification (Faulty outputs) allows only those whose grant commits by *t + 2* for a write
+  handshake in cycle *t*. Twelve old unicast packets that had been queued 27 to 556 cycles before
+  the write, from inputs 0, 2 and 4, crossed on grants shown from *t + 9* to *t + 95*, where *t +
+  3* is the last cycle allowed. The other 95 old packets that needed the link were counted as
+  FAULTY where they stopped, and the 30% run (``net_mesh4_ud_faulty``) passes. With drop judging
+  the entry behind a dequeued head as well, the same check passes and counts 107 FAULTY drops.
 * ``alloc_starve_cells_full``: an input that holds an output for its starving heads commits its
   flagged one-cell heads of different queues there only every second cycle, where the bound of the
   allocator design (Starvation reservation, Bound) takes one head per packet. With eight flagged
@@ -176,14 +184,6 @@ Missed targets
 Open checks
 -----------
 
-* Some tests of the network and small builds configure more active VLs than the reserve rule of
-  the interface specification (Credits) allows at their MTU: ``top_token_mc_stream_net``,
-  ``top_token_overtake_net``, ``top_token_mid_packet_net`` and ``top_token_into_packet_net`` (MTU
-  4096 on 4 VLs), steps of ``top_reconf_net`` (MTU 2048 and 4096 on 4 VLs), ``top_reconf_small``
-  and ``top_reconf_small_macros`` (MTU 2048 on 2 VLs), and points of ``top_reconf_m2048_v3_4_net``,
-  ``top_reconf_m4096_v1_2_net``, ``top_reconf_m4096_v3_4_net`` and ``top_reconf_m2048_v1_2_small``.
-  They pass, but termination is not assured there, and the testbench's own range check
-  (``config_fits``) still follows the older rule. They are to be moved into the range.
 * Four allocator assertions have not been seen to fire on a planted fault, because no build
   reaches their fault: ``a_uc_ptr_in_range`` and ``a_mc_ptr_in_range`` in the request stage and
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
@@ -245,14 +245,17 @@ Open checks
   the discard was reviewed (design review, Token credit of a discarded token) and needs a rule for
   a link that falls around the discard and a change to the token model first. It would restore the
   credit, not the token, so a receiver that needed the token still waits for it.
-* The adaptive choice between group members of equal occupancy is not specified, and the model
-  accepts any member of the group.
+* The model holds an adaptive packet to the member that the occupancy figures give only where
+  the figures are known: in a quiet switch, and in ``top_adaptive_tie_*``, which states them.
+  Under load they depend on queue heads that the pins do not show, so the scoreboard accepts any
+  member of the group there. In ``top_adaptive_spread_*`` and ``top_adaptive_reconf_*`` no
+  adaptive packet met a quiet switch, and the network tests accept any port of the group at every
+  hop.
 * The network tests check order only on deterministic VLs.
-* The interface specification does not say from which arrival on a FAULTY write applies, nor
-  whether it removes outputs from old packets already queued. The faulty-link runs therefore let an
-  old packet cross the marked link when it reached the near switch up to 20 cycles after the write
-  ended, and check only that every old packet that did not cross is counted as FAULTY where it
-  stopped.
+* The faulty-link runs take the grant of each packet that crosses the faulty link from the
+  allocator's grant output, as the interface specification (Faulty outputs) defines its bound
+  there. A grant that the allocator holds back after it commits would be shown later than the
+  cycle after its commit, and the check would then count it as late.
 
 Features not yet built
 ----------------------
