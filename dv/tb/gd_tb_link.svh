@@ -47,6 +47,8 @@ class gd_link;
   bit            link_up;
   int unsigned   up_count;
   longint        up_since;
+  longint        falls;
+  bit            pin_link_up;      // link_up_i in the cycle whose outputs are sampled
 
   // Cables, both directions
   timed_flit_t   flits_to_switch[$];
@@ -83,6 +85,8 @@ class gd_link;
   bit            return_token[NUM_VLS];
   int unsigned   advertise_step;
   bit            log_arrivals;
+  int unsigned   token_returns[NUM_VLS];
+  longint        t_token_return[NUM_VLS];
   gd_rx_packet   arrival_log[$];
   bit            arrival_inside[$];
   int            recv_bucket;
@@ -147,6 +151,12 @@ class gd_link;
     tokens_inside = 0;
     tokens_inserted = 0;
     drop_at_flit_valid = 0;
+    falls = 0;
+    pin_link_up = 0;
+    foreach (token_returns[v]) begin
+      token_returns[v] = 0;
+      t_token_return[v] = -1;
+    end
     link_down_clear();
     drive_flit = '0;
     drive_credit = '0;
@@ -247,9 +257,13 @@ class gd_link;
   // One clock edge. Inputs are the switch outputs just before the edge; the
   // drive_* members are applied with nonblocking assignments after it.
   function void tick(longint t, flit_t tx_flit, credit_t rx_credit, bit port_en);
+    pin_link_up = drive_link_up;
+    token_return_pins(t, rx_credit);
+
     // Link state
     if (!(port_en && enable)) begin
       if (link_up) begin
+        falls++;
         gd_log::note($sformatf("port %0d link down", port));
         if (incoming != null) begin
           incoming = null;
@@ -278,6 +292,17 @@ class gd_link;
     end
     drive_link_up = link_up;
     pace_ready();
+  endfunction
+
+  // Token returns at the pins. The link layer drops credit messages while the link is down, so
+  // a return there would go unseen by our sender and is checked here instead.
+  function void token_return_pins(longint t, credit_t rx_credit);
+    if (!(rx_credit.valid && rx_credit.op == CR_RETURN && rx_credit.token)) return;
+    gd_log::check(pin_link_up, $sformatf("port %0d vl%0d token return while the link is down",
+                                         port, rx_credit.vl));
+    if (!pin_link_up || int'(rx_credit.vl) >= NUM_VLS) return;
+    token_returns[rx_credit.vl]++;
+    t_token_return[rx_credit.vl] = t - 1;
   endfunction
 
   // Switch outputs at its pins
@@ -380,8 +405,13 @@ class gd_link;
         gd_log::check(out[c.vl] >= 0, $sformatf("port %0d vl%0d credit return below zero (%0d)",
                                                 port, c.vl, out[c.vl]));
         if (c.token) begin
-          gd_log::check(!token_credit[c.vl], $sformatf(
-                        "port %0d vl%0d token credit returned twice", port, c.vl));
+          gd_log::checks++;
+          token_return_while_held :
+          assert (!token_credit[c.vl])
+          else
+            gd_log::fail($sformatf(
+                         "port %0d vl%0d token credit returned while the sender holds it", port,
+                         c.vl));
           token_credit[c.vl] = 1;
         end
       end

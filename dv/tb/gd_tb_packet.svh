@@ -10,12 +10,15 @@ class gd_log;
   // Stop at a bound of failed checks, so that a broken run ends early and its log stays short
   static function void check(bit ok, string what);
     checks++;
-    if (!ok) begin
-      failures++;
-      $error("[%0d] check failed: %s", cycle, what);
-      if (failures >= max_failures)
-        $fatal(1, "TEST stopped after %0d failed checks of %0d", failures, checks);
-    end
+    if (!ok) fail(what);
+  endfunction
+
+  // Failure of a check already counted, such as an assertion's else branch
+  static function void fail(string what);
+    failures++;
+    $error("[%0d] check failed: %s", cycle, what);
+    if (failures >= max_failures)
+      $fatal(1, "TEST stopped after %0d failed checks of %0d", failures, checks);
   endfunction
 
   static function void note(string what);

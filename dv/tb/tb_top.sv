@@ -785,6 +785,7 @@ module tb_top;
   `include "gd_tb_cases_reconf.svh"
   `include "gd_tb_cases_features.svh"
   `include "gd_tb_cases_rx.svh"
+  `include "gd_tb_cases_credit.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -835,6 +836,7 @@ module tb_top;
         reconf_cases(test_name, found);
         if (!found) run_feature_case(test_name, found);
         if (!found) rx_cases(test_name, found);
+        if (!found) credit_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase
