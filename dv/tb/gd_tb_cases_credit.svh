@@ -1,5 +1,5 @@
-// Directed cases of token credits for discarded tokens and of losses at link falls, included in
-// tb_top
+// Directed cases of token credits for discarded tokens and of copies lost to link falls, included
+// in tb_top
 
   // Helpers
 
@@ -193,11 +193,183 @@
     check_model_causes();
   endtask
 
+  // Copies lost to link falls
+
+  task automatic read_all_causes(output logic [31:0] count[NUM_PORTS][NUM_CAUSES]);
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int c = 0; c < NUM_CAUSES; c++) env.fw.read_cause(p, cause_e'(c), count[p][c]);
+  endtask
+
+  task automatic wait_up_with_pool(int unsigned p, int unsigned limit);
+    for (int n = 0; n < limit && !(env.links[p].link_up && env.links[p].have_pool &&
+                                   env.links[p].mirror_have_pool); n++)
+      step(1);
+    gd_log::check(env.links[p].have_pool && env.links[p].mirror_have_pool, $sformatf(
+                  "port %0d: no advertisement after link-up", p));
+  endtask
+
+  // Two multicast packets of one flit, P1 from port s to a and x, P2 from x to b and s. P1's copy
+  // to a waits in tx with its first flit valid, because a's receiver holds tx_ready low. Links a
+  // and b then fall together d cycles after P2 arrived, for every d from the next cycle to one
+  // past the cycle in which P2 reaches the pins, and come back after 8 or 64 cycles. The return
+  // of P2's charge to x, or its copy at the pins of s, proves its grant, so where that comes
+  // before the fall and P2 has not shown at b, P2's copy to b was on its way through the switch. Each round, every copy lost at a or b
+  // must add one DEAD_LINK at that output, whatever the copies to x and s did, and no other
+  // counter may move.
+  task automatic test_mc_copy_fall();
+    int unsigned s;
+    int unsigned a;
+    int unsigned b;
+    int unsigned x;
+    int unsigned g1;
+    int unsigned g2;
+    int unsigned sure[NUM_PORTS];
+    int unsigned open[NUM_PORTS];
+    int unsigned sure_prior[NUM_PORTS];
+    int unsigned open_prior[NUM_PORTS];
+    logic [31:0] count[NUM_PORTS][NUM_CAUSES];
+    logic [31:0] count_prior[NUM_PORTS][NUM_CAUSES];
+    int unsigned on_way;
+    int unsigned queued;
+    int unsigned exact;
+    int latency;
+    gd_route_fn f;
+    gd_packet p1;
+    gd_packet p2;
+    s = 0;
+    a = 1;
+    b = 2;
+    x = 3;
+    g1 = 0;
+    g2 = 1;
+    env.model.active_vls = NUM_VLS;
+    env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+    f = env.model.fns[0];
+    f.mc_mask[g1] = (pmask_t'(1) << a) | (pmask_t'(1) << x);
+    f.mc_mask[g2] = (pmask_t'(1) << b) | (pmask_t'(1) << s);
+    start_prepared(1024, NUM_VLS);
+    env.links[a].up_delay = 1;
+    env.links[b].up_delay = 1;
+    if (!HAS_DEAD_LINK) begin
+      gd_log::check(0, "this build's cause list has no DEAD_LINK counter to check");
+      return;
+    end
+
+    // P2 alone: cycles from its arrival to its first flit at the pins
+    p2 = directed(x, 40, g2, 0, KIND_MC);
+    env.links[x].push(p2);
+    for (int n = 0; n < 1000 && got_ports(p2) != f.mc_mask[g2]; n++) step(1);
+    gd_log::check(got_ports(p2) == f.mc_mask[g2], "P2 alone was not delivered to both outputs");
+    latency = int'(env.links[b].t_shown[gd_scoreboard::key(p2.port, p2.seq)] - p2.t_in);
+    $display("mc_copy_fall: P2 at the pins of port %0d %0d cycles after its arrival, charge returned after %0d",
+             b, latency, env.links[x].t_data_return[p2.vl] - p2.t_in);
+    step(50);
+
+    on_way = 0;
+    queued = 0;
+    exact = 0;
+    for (int round = 0; round < 2 * (latency + 1); round++) begin
+      int unsigned d;
+      int unsigned down;
+      int unsigned returns_prior;
+      longint t_fall;
+      longint t_return;
+      longint k2;
+      bit p2_granted;
+      bit p2_shown;
+      d = round % (latency + 1) + 1;
+      down = (round <= latency) ? 8 : 64;
+      read_all_causes(count_prior);
+      env.sb.fall_losses(sure_prior, open_prior);
+
+      // P1 queued in tx at a
+      env.links[a].ready_low_percent = 100;
+      p1 = directed(s, 40, g1, 0, KIND_MC);
+      env.links[s].push(p1);
+      for (int n = 0; n < 1000 && !(got_ports(p1)[x] && env.links[a].pin_waiting); n++) step(1);
+      gd_log::check(got_ports(p1)[x] && env.links[a].pin_waiting, $sformatf(
+                    "round %0d: P1 did not leave on port %0d and wait at port %0d", round, x, a));
+
+      // P2, then a and b fall
+      returns_prior = env.links[x].data_returns[0];
+      p2 = directed(x, 40, g2, 0, KIND_MC);
+      env.links[x].push(p2);
+      for (int n = 0; n < 1000 && p2.t_in < 0; n++) step(1);
+      step(d - 1);
+      env.links[a].enable = 0;
+      env.links[b].enable = 0;
+      env.sb.output_down(a);
+      env.sb.output_down(b);
+      t_fall = env.now + 1;
+      step(1);
+      env.links[a].ready_low_percent = 0;
+      step(down - 1);
+      env.links[a].enable = 1;
+      env.links[b].enable = 1;
+      wait_up_with_pool(a, 2000);
+      wait_up_with_pool(b, 2000);
+      env.sb.output_up(a);
+      env.sb.output_up(b);
+      step(200);
+
+      t_return = (env.links[x].data_returns[0] > returns_prior) ? env.links[x].t_data_return[0] :
+          -1;
+      if (t_return >= 0) env.sb.granted_by(p2, t_return);
+      k2 = gd_scoreboard::key(p2.port, p2.seq);
+      p2_granted = env.sb.expected.exists(k2) && env.sb.expected[k2].t_granted >= 0 &&
+          env.sb.expected[k2].t_granted < t_fall;
+      p2_shown = env.links[b].t_shown.exists(k2) && env.links[b].t_shown[k2] < t_fall;
+      gd_log::check(got_ports(p2)[s], $sformatf("round %0d: P2 did not leave on port %0d", round,
+                                                s));
+
+      // Counters against the scoreboard
+      read_all_causes(count);
+      env.sb.fall_losses(sure, open);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int c = 0; c < NUM_CAUSES; c++) begin
+          int unsigned moved;
+          moved = count[p][c] - count_prior[p][c];
+          if (c == DEAD_LINK_CAUSE) begin
+            int unsigned want_least;
+            int unsigned want_most;
+            want_least = sure[p] - sure_prior[p];
+            want_most = want_least + open[p] - open_prior[p];
+            gd_log::check(moved >= want_least && moved <= want_most, $sformatf(
+                          "round %0d, fall %0d cycles after P2, down %0d: port %0d DEAD_LINK counted %0d, scoreboard %0d to %0d",
+                          round, d, down, p, moved, want_least, want_most));
+          end else begin
+            gd_log::check(moved == 0, $sformatf(
+                          "round %0d, fall %0d cycles after P2: port %0d %s counted %0d", round,
+                          d, p, cause_e'(c).name(), moved));
+          end
+        end
+      end
+      if (open[a] == open_prior[a] && open[b] == open_prior[b]) exact++;
+      if (!got_ports(p1)[a] && sure[a] > sure_prior[a]) queued++;
+      if (p2_granted && !p2_shown && open[b] == open_prior[b]) on_way++;
+      $display("mc_copy_fall: fall %0d cycles after P2, down %0d: P2 %s, DEAD_LINK %0d at port %0d and %0d at port %0d",
+               d, down, p2_shown ? "at the pins of b" : p2_granted ? "granted, on its way to b" :
+               "not known granted", count[a][DEAD_LINK_CAUSE] - count_prior[a][DEAD_LINK_CAUSE],
+               a, count[b][DEAD_LINK_CAUSE] - count_prior[b][DEAD_LINK_CAUSE], b);
+    end
+    $display("mc_copy_fall: %0d rounds counted exactly, %0d with P1 lost from tx at port %0d, %0d with P2 on its way to port %0d",
+             exact, queued, a, on_way, b);
+    gd_log::check(queued > 0, "no round lost P1's copy queued in tx");
+    gd_log::check(on_way > 0, "no round caught P2's copy on its way through the switch");
+
+    traffic(30, MIN_PKT_BYTES, 600, 10);
+    step(1500);
+    drain(100000);
+    final_checks('0);
+    check_model_causes();
+  endtask
+
   task automatic credit_cases(string name, output bit found);
     found = 1;
     case (name)
       "token_discard_reconf": test_token_discard_reconf();
       "token_discard_fall": test_token_discard_fall();
+      "mc_copy_fall": test_mc_copy_fall();
       default: found = 0;
     endcase
   endtask

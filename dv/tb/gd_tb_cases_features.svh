@@ -64,7 +64,8 @@
     if (up) step(2 * NUM_VLS + 20);
   endtask
 
-  // Every cause counter of every port against the model's prediction
+  // Every cause counter of every port against the model's prediction. DEAD_LINK is left to the
+  // fall accounting of final_checks.
   task automatic check_model_causes();
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CAUSES; c++) begin
@@ -72,6 +73,7 @@
         int unsigned want;
         cause_e which;
         which = cause_e'(c);
+        if (c == DEAD_LINK_CAUSE) continue;
         want = (which == CAUSE_NO_ROUTE) ? env.sb.no_route[p] : env.sb.want_cause[p][c];
         env.fw.read_cause(p, which, count);
         gd_log::check(count == want, $sformatf("port %0d %s count %0d, model %0d", p, which.name(),

@@ -87,6 +87,9 @@ class gd_link;
   bit            log_arrivals;
   int unsigned   token_returns[NUM_VLS];
   longint        t_token_return[NUM_VLS];
+  int unsigned   data_returns[NUM_VLS];
+  longint        t_data_return[NUM_VLS];
+  longint        t_shown[longint];   // first cycle a packet's sop was valid here, by tag
   gd_rx_packet   arrival_log[$];
   bit            arrival_inside[$];
   int            recv_bucket;
@@ -156,6 +159,8 @@ class gd_link;
     foreach (token_returns[v]) begin
       token_returns[v] = 0;
       t_token_return[v] = -1;
+      data_returns[v] = 0;
+      t_data_return[v] = -1;
     end
     link_down_clear();
     drive_flit = '0;
@@ -258,12 +263,14 @@ class gd_link;
   // drive_* members are applied with nonblocking assignments after it.
   function void tick(longint t, flit_t tx_flit, credit_t rx_credit, bit port_en);
     pin_link_up = drive_link_up;
-    token_return_pins(t, rx_credit);
+    returns_at_pins(t, rx_credit);
+    if (tx_flit.valid && tx_flit.sop) copy_at_pins(t, tx_flit);
 
     // Link state
     if (!(port_en && enable)) begin
       if (link_up) begin
         falls++;
+        sb.link_fell(port, t);
         gd_log::note($sformatf("port %0d link down", port));
         if (incoming != null) begin
           incoming = null;
@@ -276,6 +283,7 @@ class gd_link;
       if (up_count >= up_delay) begin
         link_up = 1;
         up_since = t;
+        sb.link_rose(port);
         advertise_step = 1;
         gd_log::note($sformatf("port %0d link up", port));
       end
@@ -294,15 +302,32 @@ class gd_link;
     pace_ready();
   endfunction
 
-  // Token returns at the pins. The link layer drops credit messages while the link is down, so
-  // a return there would go unseen by our sender and is checked here instead.
-  function void token_return_pins(longint t, credit_t rx_credit);
-    if (!(rx_credit.valid && rx_credit.op == CR_RETURN && rx_credit.token)) return;
-    gd_log::check(pin_link_up, $sformatf("port %0d vl%0d token return while the link is down",
-                                         port, rx_credit.vl));
-    if (!pin_link_up || int'(rx_credit.vl) >= NUM_VLS) return;
-    token_returns[rx_credit.vl]++;
-    t_token_return[rx_credit.vl] = t - 1;
+  // Returns at the pins. The link layer drops credit messages while the link is down, so a token
+  // return there would go unseen by our sender and is checked here instead.
+  function void returns_at_pins(longint t, credit_t rx_credit);
+    if (!(rx_credit.valid && rx_credit.op == CR_RETURN) || int'(rx_credit.vl) >= NUM_VLS) return;
+    if (rx_credit.token)
+      gd_log::check(pin_link_up, $sformatf("port %0d vl%0d token return while the link is down",
+                                           port, rx_credit.vl));
+    if (!pin_link_up) return;
+    if (rx_credit.token) begin
+      token_returns[rx_credit.vl]++;
+      t_token_return[rx_credit.vl] = t - 1;
+    end
+    if (rx_credit.num_units != 0) begin
+      data_returns[rx_credit.vl]++;
+      t_data_return[rx_credit.vl] = t - 1;
+    end
+  endfunction
+
+  function void copy_at_pins(longint t, flit_t tx_flit);
+    hdr_t h;
+    longint k;
+    h = hdr_t'(tx_flit.data[HDR_W-1:0]);
+    if (!(h.kind == KIND_UC || h.kind == KIND_MC)) return;
+    sb.copy_shown(h.rsvd3[23:16], h.rsvd3[55:24], t - 1);
+    k = gd_scoreboard::key(h.rsvd3[23:16], h.rsvd3[55:24]);
+    if (!t_shown.exists(k)) t_shown[k] = t - 1;
   endfunction
 
   // Switch outputs at its pins

@@ -9,10 +9,14 @@ class gd_expect;
   bit          truncated;
   bit          adaptive;
   longint      t_tail_out;
+  pmask_t      down_at_send;
+  longint      t_granted;
 
   function new(gd_packet p);
     pkt = p;
     adaptive = 0;
+    down_at_send = '0;
+    t_granted = -1;
     got_fn = -1;
     got_ports = '0;
     excused = '0;
@@ -40,6 +44,10 @@ class gd_scoreboard;
 
   // Outputs whose link is down: copies to them may be missing
   pmask_t      dead_now;
+
+  // Link state as the link models see it, and the first cycle of every fall per port
+  pmask_t      link_down;
+  longint      t_falls[NUM_PORTS][$];
 
   // Order per flow: input port, input VL, output port, multicast
   longint      last_seq[int];
@@ -70,6 +78,7 @@ class gd_scoreboard;
     model = m;
     loose_function = 0;
     dead_now = '0;
+    link_down = '1;
     foreach (no_route[p]) no_route[p] = 0;
     reset_channels(0);
     latency_sum = 0;
@@ -117,6 +126,7 @@ class gd_scoreboard;
     gd_expect e;
     e = new(p);
     e.excused = dead_now;
+    e.down_at_send = link_down;
     e.adaptive = model.adaptive(p);
     expected[key(p.port, p.seq)] = e;
     if (predict_drops) predict(e);
@@ -159,6 +169,59 @@ class gd_scoreboard;
   // Every packet still expected from a port may be lost (link down, reset)
   function void allow_loss_from(int unsigned port);
     foreach (expected[k]) if (expected[k].pkt.port == port) expected[k].may_lose = 1;
+  endfunction
+
+  function void link_fell(int unsigned o, longint t);
+    link_down[o] = 1'b1;
+    t_falls[o].push_back(t);
+  endfunction
+
+  function void link_rose(int unsigned o);
+    link_down[o] = 1'b0;
+  endfunction
+
+  // First flit of a copy valid at an output's pins, taken or not. Every copy of a packet is
+  // granted in one cycle, so from here on all of them are past their grant.
+  function void copy_shown(int unsigned port, int unsigned seq, longint t);
+    longint k;
+    k = key(port, seq);
+    if (!expected.exists(k)) return;
+    if (expected[k].t_granted < 0 || t < expected[k].t_granted) expected[k].t_granted = t;
+  endfunction
+
+  // Other proof of a grant by cycle t, such as the return of a one-flit packet's charge, which
+  // the switch sends when it reads the packet's tail
+  function void granted_by(gd_packet p, longint t);
+    copy_shown(p.port, p.seq, t);
+  endfunction
+
+  // Copies lost to link falls, per output: those whose packet was past its grant before the
+  // fall (sure), and those that a fall may have cut off or removed from the set before the
+  // grant (open). A copy delivered whole is neither. The counters must lie between sure and
+  // sure plus open, and equal sure when open is zero.
+  function void fall_losses(output int unsigned sure[NUM_PORTS], output int unsigned open[NUM_PORTS]);
+    foreach (sure[o]) begin
+      sure[o] = 0;
+      open[o] = 0;
+    end
+    foreach (expected[k]) begin
+      gd_expect e;
+      pmask_t m;
+      e = expected[k];
+      if (e.pkt.expect_drop || !e.pkt.is_data()) continue;
+      m = out_set_of(e) & ~e.down_at_send;
+      if (e.adaptive && e.got_ports != '0) continue;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        longint t_fall;
+        if (!m[o] || e.got_ports[o]) continue;
+        t_fall = -1;
+        foreach (t_falls[o][i])
+          if (t_fall < 0 && (e.pkt.t_in < 0 || t_falls[o][i] > e.pkt.t_in)) t_fall = t_falls[o][i];
+        if (t_fall < 0) continue;
+        if (!e.adaptive && !e.may_lose && e.t_granted >= 0 && e.t_granted <= t_fall) sure[o]++;
+        else open[o]++;
+      end
+    end
   endfunction
 
   function void output_down(int unsigned o);

@@ -9,6 +9,10 @@ module tb_top;
   localparam int unsigned AXI_ADDR_W = 16;
   localparam pmask_t ALL_PORTS = '1;
 
+  // Drop cause of copies that a link fall cuts off, counted at the output, in builds that have it
+  localparam int unsigned DEAD_LINK_CAUSE = 12;
+  localparam bit HAS_DEAD_LINK = NUM_CAUSES > DEAD_LINK_CAUSE;
+
   logic clk;
   logic rst_n;
 
@@ -199,13 +203,42 @@ module tb_top;
     return 1;
   endfunction
 
-  function automatic void final_checks(pmask_t dead);
+  task automatic final_checks(pmask_t dead);
     env.sb.final_check(dead);
     for (int p = 0; p < NUM_PORTS; p++) env.links[p].check_balance();
-  endfunction
+    check_fall_losses();
+  endtask
+
+  // Every copy past its grant when its output's link fell arrived whole or counts once as
+  // DEAD_LINK there. Copies whose grant the pins cannot place before the fall widen the range.
+  task automatic check_fall_losses();
+    int unsigned sure[NUM_PORTS];
+    int unsigned open[NUM_PORTS];
+    int unsigned falls;
+    falls = 0;
+    foreach (env.links[p]) falls += env.links[p].falls;
+    env.sb.fall_losses(sure, open);
+    if (!HAS_DEAD_LINK) begin
+      if (falls > 0)
+        $display("fall losses: no DEAD_LINK cause in this build, %0d link falls left unchecked",
+                 falls);
+      return;
+    end
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      logic [31:0] count;
+      env.fw.read_cause(o, cause_e'(DEAD_LINK_CAUSE), count);
+      gd_log::check(count >= sure[o] && count <= sure[o] + open[o], $sformatf(
+                    "port %0d DEAD_LINK count %0d, scoreboard %0d to %0d", o, count, sure[o],
+                    sure[o] + open[o]));
+      if (count != 0 || sure[o] != 0 || open[o] != 0)
+        $display("fall losses: port %0d DEAD_LINK counted %0d, scoreboard %0d sure and %0d open",
+                 o, count, sure[o], open[o]);
+    end
+  endtask
 
   // Drop and event counters: the named cause at the given counts, NO_ROUTE at the model's
-  // count of packets without a route, every other one at zero
+  // count of packets without a route, every other one at zero but DEAD_LINK, which
+  // final_checks accounts for
   task automatic check_causes(cause_e cause, int unsigned want[NUM_PORTS]);
     for (int c = 0; c < NUM_CAUSES; c++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -213,6 +246,7 @@ module tb_top;
         int unsigned expect_count;
         cause_e which;
         which = cause_e'(c);
+        if (c == DEAD_LINK_CAUSE && c != int'(cause)) continue;
         expect_count = (c == int'(cause)) ? want[p] :
             (which == CAUSE_NO_ROUTE) ? env.sb.no_route[p] : 0;
         env.fw.read_cause(p, which, count);
