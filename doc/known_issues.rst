@@ -20,6 +20,22 @@ Failing tests
   heads still wait past it when the case ends. Longer packets hide the gap, so the same backlog
   with packets of one to four cells stays within its bound of 712 cycles (worst 381), and the
   small build, with two VLs, passes both cases.
+* ``top_token_discard_reconf_small`` and ``top_token_discard_reconf_net``: the switch gives no
+  token return for a reconfiguration token that it discards as TOKEN_EPOCH, where the token credit
+  rule of the interface specification (Credits) returns the slot at once. On the small build NIC 1
+  sends a VL 1 token of epoch 2 to the idle switch at epoch 0, and no RETURN with ``token`` set
+  comes within 500 cycles. NIC 1 then holds no token credit on that VL, so its real token of the
+  reconfiguration that follows is never sent and RECONF_DONE does not come in 50,000 cycles.
+* ``top_token_discard_fall_small`` and ``top_token_discard_fall_net``: the same missing return
+  ends the case at its first step, which measures the cycle of the return that the link falls are
+  placed around.
+* ``top_mc_copy_fall_small`` and ``top_mc_copy_fall_net``: the build has no DEAD_LINK cause
+  (register map, Counters), so the copies that a link fall cuts off cannot be counted and the case
+  fails at its start. Run with DEAD_OUT read in its place, the case reaches both states on the
+  small build: one multicast copy waits in tx at port 1 with its first flit valid, and a copy of a
+  second packet is granted and on its way to port 2 when both links fall, 13 to 16 cycles after
+  the second packet arrived. Both copies are lost and no cause counter moves, as the interface
+  specification (Link state) still allows.
 
 Missed targets
 --------------
@@ -204,7 +220,13 @@ Open checks
 * A multicast packet with several outputs can be lost without a count when their links fall
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter
-  shows, and no test makes the case.
+  shows. ``top_mc_copy_fall`` makes the case (see Failing tests).
+* Where the build has no DEAD_LINK cause, the top-level tests print the copies lost to link falls
+  and check no counter for them, because there is none to check. Where it has one, a copy counts
+  as surely past its grant only when one of its packet's copies showed its first flit at a pin, or
+  the test saw the return of a one-flit packet's charge, before the fall. Every other lost copy to
+  a fallen output widens the range that the DEAD_LINK count must fall in, so tests with random
+  traffic across a fall check a range, and only ``top_mc_copy_fall`` checks exact counts.
 * The input buffer's cell accounting and overrun checks are bounded, with 16 cells: 25 and 33
   cycles from reset, and 40 and 46 cycles with a harness that fills the buffer first, which leaves
   about 7 and 13 cycles of free inputs from a full buffer. Only the free list is proved for every
