@@ -90,6 +90,9 @@ class gd_link;
   int unsigned   data_returns[NUM_VLS];
   longint        t_data_return[NUM_VLS];
   longint        t_shown[longint];   // first cycle a packet's sop was valid here, by tag
+  bit            taking;             // a data packet is on the link, its last flit not yet taken
+  int unsigned   taking_port;
+  int unsigned   taking_seq;
   gd_rx_packet   arrival_log[$];
   bit            arrival_inside[$];
   int            recv_bucket;
@@ -208,6 +211,7 @@ class gd_link;
     recv_bucket = 0;
     pin_in_packet = 0;
     pin_waiting = 0;
+    taking = 0;
   endfunction
 
   // Packets still queued at this NIC, tokens included
@@ -265,6 +269,7 @@ class gd_link;
     pin_link_up = drive_link_up;
     returns_at_pins(t, rx_credit);
     if (tx_flit.valid && tx_flit.sop) copy_at_pins(t, tx_flit);
+    if (tx_flit.valid && pin_link_up && ready_q) flit_taken(tx_flit);
 
     // Link state
     if (!(port_en && enable)) begin
@@ -328,6 +333,23 @@ class gd_link;
     sb.copy_shown(h.rsvd3[23:16], h.rsvd3[55:24], t - 1);
     k = gd_scoreboard::key(h.rsvd3[23:16], h.rsvd3[55:24]);
     if (!t_shown.exists(k)) t_shown[k] = t - 1;
+  endfunction
+
+  // Flit taken by the link in the sampled cycle, the last cycle of a session included, which
+  // pins_from_switch no longer sees once the link has fallen
+  function void flit_taken(flit_t tx_flit);
+    hdr_t h;
+    h = hdr_t'(tx_flit.data[HDR_W-1:0]);
+    if (tx_flit.sop && tx_flit.eop && (h.kind == KIND_TOKEN || h.kind == KIND_START)) return;
+    if (tx_flit.sop) begin
+      taking = (h.kind == KIND_UC || h.kind == KIND_MC);
+      taking_port = h.rsvd3[23:16];
+      taking_seq = h.rsvd3[55:24];
+    end
+    if (tx_flit.eop && taking) begin
+      sb.copy_left(taking_port, taking_seq, port);
+      taking = 0;
+    end
   endfunction
 
   // Switch outputs at its pins

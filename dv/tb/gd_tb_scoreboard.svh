@@ -11,12 +11,16 @@ class gd_expect;
   longint      t_tail_out;
   pmask_t      down_at_send;
   longint      t_granted;
+  pmask_t      left_ports;
+  longint      t_sent;
 
   function new(gd_packet p);
     pkt = p;
     adaptive = 0;
     down_at_send = '0;
     t_granted = -1;
+    left_ports = '0;
+    t_sent = gd_log::cycle;
     got_fn = -1;
     got_ports = '0;
     excused = '0;
@@ -189,6 +193,14 @@ class gd_scoreboard;
     if (expected[k].t_granted < 0 || t < expected[k].t_granted) expected[k].t_granted = t;
   endfunction
 
+  // Last flit of a copy taken by the link at an output's pins. The copy has left, even when the
+  // link layer loses it afterwards in a fall.
+  function void copy_left(int unsigned port, int unsigned seq, int unsigned o);
+    longint k;
+    k = key(port, seq);
+    if (expected.exists(k)) expected[k].left_ports[o] = 1'b1;
+  endfunction
+
   // Other proof of a grant by cycle t, such as the return of a one-flit packet's charge, which
   // the switch sends when it reads the packet's tail
   function void granted_by(gd_packet p, longint t);
@@ -197,8 +209,8 @@ class gd_scoreboard;
 
   // Copies lost to link falls, per output: those whose packet was past its grant before the
   // fall (sure), and those that a fall may have cut off or removed from the set before the
-  // grant (open). A copy delivered whole is neither. The counters must lie between sure and
-  // sure plus open, and equal sure when open is zero.
+  // grant (open). A copy whose last flit the link took is neither. The counters must lie
+  // between sure and sure plus open, and equal sure when open is zero.
   function void fall_losses(output int unsigned sure[NUM_PORTS], output int unsigned open[NUM_PORTS]);
     foreach (sure[o]) begin
       sure[o] = 0;
@@ -210,15 +222,23 @@ class gd_scoreboard;
       e = expected[k];
       if (e.pkt.expect_drop || !e.pkt.is_data()) continue;
       m = out_set_of(e) & ~e.down_at_send;
-      if (e.adaptive && e.got_ports != '0) continue;
+      if (e.adaptive && (e.got_ports | e.left_ports) != '0) continue;
       for (int o = 0; o < NUM_PORTS; o++) begin
         longint t_fall;
-        if (!m[o] || e.got_ports[o]) continue;
+        bit fell;
+        bit ambiguous;
+        if (!m[o] || e.got_ports[o] || e.left_ports[o]) continue;
         t_fall = -1;
-        foreach (t_falls[o][i])
-          if (t_fall < 0 && (e.pkt.t_in < 0 || t_falls[o][i] > e.pkt.t_in)) t_fall = t_falls[o][i];
-        if (t_fall < 0) continue;
-        if (!e.adaptive && !e.may_lose && e.t_granted >= 0 && e.t_granted <= t_fall) sure[o]++;
+        fell = 0;
+        ambiguous = e.adaptive || e.may_lose || e.pkt.t_in < 0 || e.t_granted < 0;
+        foreach (t_falls[o][i]) begin
+          if (t_falls[o][i] < e.t_sent) continue;
+          fell = 1;
+          if (t_falls[o][i] <= e.pkt.t_in) ambiguous = 1;
+          else if (t_fall < 0) t_fall = t_falls[o][i];
+        end
+        if (!fell) continue;
+        if (!ambiguous && e.t_granted <= t_fall) sure[o]++;
         else open[o]++;
       end
     end
