@@ -115,24 +115,38 @@
   endtask
 
   // NIC k's link falls d cycles after a discarded token arrived, for every d from the next cycle
-  // to two past the cycle of its return, and is back after 2, 8 or 64 cycles. No return may
-  // follow the fall, and after link-up both ends start again from one token credit per VL and no
-  // data credit. A reconfiguration and traffic then run over the bounced link.
+  // to two past the cycle of its return, and is back after 2, 8 or 64 cycles. Data credit is
+  // outstanding both ways at the fall: packets of k wait in the switch for output j, whose
+  // receiver holds tx_ready low until k is back, and NIC k holds back the returns of the packets
+  // it got from j. No return may follow the fall, and after link-up both ends start again from
+  // one token credit per VL and no data credit. A reconfiguration and traffic then run over the
+  // bounced link.
   task automatic test_token_discard_fall();
     int unsigned k;
+    int unsigned j;
     int unsigned v;
     int unsigned c;
+    int unsigned sl;
     int unsigned down[3];
     int unsigned prior;
     int latency;
+    int to_j;
+    int to_k;
     longint t_in;
     bit done;
     k = 1;
+    j = 0;
     v = NUM_VLS - 1;
+    sl = 0;
     down = '{2, 8, 64};
     start_switch(1024, NUM_VLS, 2);
     env.links[k].up_delay = 1;
     c = env.fw.cur_epoch;
+    to_j = dst_to(c, j);
+    to_k = dst_to(c, k);
+    gd_log::check(to_j >= 0 && to_k >= 0 && env.model.nic_vl(sl) != v, $sformatf(
+                  "function %0d reaches port %0d or %0d from no destination", c, j, k));
+    if (to_j < 0 || to_k < 0) return;
 
     // Return latency on a quiet link
     prior = env.links[k].token_returns[v];
@@ -146,11 +160,26 @@
     if (latency <= 0) return;
     step(100);
 
+    env.links[k].return_delay = 400;
     for (int i = 0; i < 3; i++) begin
       for (int d = 1; d <= latency + 2; d++) begin
         int unsigned epoch;
         int unsigned got;
         epoch = (d % 2 == 1) ? c + 2 : c;
+
+        // Data credit out both ways
+        env.links[j].ready_low_percent = 100;
+        for (int n = 0; n < 2; n++) env.links[k].push(directed(k, 3 * FLIT_BYTES, to_j, sl));
+        for (int n = 0; n < 1000 && env.links[k].queued() != 0; n++) step(1);
+        for (int n = 0; n < 2; n++) begin
+          gd_packet to_nic;
+          to_nic = directed(j, 3 * FLIT_BYTES, to_k, sl);
+          env.links[j].push(to_nic);
+          for (int w = 0; w < 1000 && !got_ports(to_nic)[k]; w++) step(1);
+          gd_log::check(got_ports(to_nic)[k], $sformatf("%s did not reach port %0d",
+                                                        to_nic.describe(), k));
+        end
+
         prior = env.links[k].token_returns[v];
         send_token(k, v, epoch, t_in);
         if (t_in < 0) return;
@@ -161,13 +190,9 @@
         env.links[k].enable = 0;
         step(down[i]);
         env.links[k].enable = 1;
-        for (int n = 0; n < 2000 && !(env.links[k].link_up && env.links[k].have_pool &&
-                                      env.links[k].mirror_have_pool); n++)
-          step(1);
-        gd_log::check(env.links[k].have_pool && env.links[k].mirror_have_pool, $sformatf(
-                      "fall %0d cycles after the token, down %0d: no advertisement after link-up",
-                      d, down[i]));
-        step(100);
+        env.links[j].ready_low_percent = 0;
+        wait_up_with_pool(k, 2000);
+        step(300);
 
         got = env.links[k].token_returns[v] - prior;
         if (d > latency)
@@ -182,6 +207,7 @@
       end
     end
     $display("token_discard_fall: %0d falls of port %0d", env.links[k].falls, k);
+    env.links[k].return_delay = 2;
 
     // Tokens both ways over the bounced link, then traffic
     traffic(30, MIN_PKT_BYTES, 600, 10);
