@@ -220,13 +220,7 @@ Open checks
 * A multicast packet with several outputs can be lost without a count when their links fall
   while the first flit of one copy is queued in tx and that of another is still on its way. The
   interface specification allows this (see Link state), but it is a lost packet that no counter
-  shows. ``top_mc_copy_fall`` makes the case (see Failing tests).
-* Where the build has no DEAD_LINK cause, the top-level tests print the copies lost to link falls
-  and check no counter for them, because there is none to check. Where it has one, a copy counts
-  as surely past its grant only when one of its packet's copies showed its first flit at a pin, or
-  the test saw the return of a one-flit packet's charge, before the fall. Every other lost copy to
-  a fallen output widens the range that the DEAD_LINK count must fall in, so tests with random
-  traffic across a fall check a range, and only ``top_mc_copy_fall`` checks exact counts.
+  shows, and no test makes the case.
 * The input buffer's cell accounting and overrun checks are bounded, with 16 cells: 25 and 33
   cycles from reset, and 40 and 46 cycles with a harness that fills the buffer first, which leaves
   about 7 and 13 cycles of free inputs from a full buffer. Only the free list is proved for every
@@ -244,6 +238,13 @@ Open checks
   the discard was reviewed (design review, Token credit of a discarded token) and needs a rule for
   a link that falls around the discard and a change to the token model first. It would restore the
   credit, not the token, so a receiver that needed the token still waits for it.
+* Where the build has no DEAD_LINK cause, the top-level tests print the number of link falls and
+  check no counter for the copies those falls lost, because there is none to check. Where it has
+  one, a lost copy counts as surely past its grant only when one of its packet's copies showed its
+  first flit at a pin, or the test saw the return of a one-flit packet's charge, before the fall.
+  Every other copy lost at a fallen output widens the range that the DEAD_LINK count must fall in,
+  so tests with random traffic across a fall check a range, and ``top_mc_copy_fall`` checks exact
+  counts in the rounds where its copies are placed.
 * The adaptive choice between group members of equal occupancy is not specified, and the model
   accepts any member of the group.
 * The network tests check order only on deterministic VLs.
