@@ -26,16 +26,17 @@ Failing tests
   sends a VL 1 token of epoch 2 to the idle switch at epoch 0, and no RETURN with ``token`` set
   comes within 500 cycles. NIC 1 then holds no token credit on that VL, so its real token of the
   reconfiguration that follows is never sent and RECONF_DONE does not come in 50,000 cycles.
-* ``top_token_discard_fall_small`` and ``top_token_discard_fall_net``: the same missing return
-  ends the case at its first step, which measures the cycle of the return that the link falls are
-  placed around.
-* ``top_mc_copy_fall_small`` and ``top_mc_copy_fall_net``: the build has no DEAD_LINK cause
-  (register map, Counters), so the copies that a link fall cuts off cannot be counted and the case
-  fails at its start. Run with DEAD_OUT read in its place, the case reaches both states on the
-  small build: one multicast copy waits in tx at port 1 with its first flit valid, and a copy of a
-  second packet is granted and on its way to port 2 when both links fall, 13 to 16 cycles after
-  the second packet arrived. Both copies are lost and no cause counter moves, as the interface
-  specification (Link state) still allows.
+* ``top_token_discard_fall_small``, ``top_token_discard_fall_net`` and
+  ``top_token_discard_fall_full``: the same missing return ends the case at its first step, which
+  measures the cycle of the return that the link falls are placed around.
+* ``top_mc_copy_fall_small``, ``top_mc_copy_fall_net`` and ``top_mc_copy_fall_full``: the build
+  has no DEAD_LINK cause (register map, Counters), so the copies that a link fall cuts off cannot
+  be counted and the case fails at its start. Run with DEAD_OUT read in its place, the case reaches
+  both states on the small build: one multicast copy waits in tx at port 1 with its first flit
+  valid, and a copy of a second packet is granted and on its way to port 2 when both links fall,
+  13 to 16 cycles after the second packet arrived. Both copies are lost and no cause counter
+  moves, as the interface specification (Link state) still allows.
+
 
 Missed targets
 --------------
