@@ -37,7 +37,6 @@ Failing tests
   13 to 16 cycles after the second packet arrived. Both copies are lost and no cause counter
   moves, as the interface specification (Link state) still allows.
 
-
 Missed targets
 --------------
 
