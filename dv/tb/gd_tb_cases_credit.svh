@@ -364,9 +364,11 @@
                           "round %0d, fall %0d cycles after P2, down %0d: port %0d DEAD_LINK counted %0d, scoreboard %0d to %0d",
                           round, d, down, p, moved, want_least, want_most));
           end else begin
+            cause_e which;
+            which = cause_e'(c);
             gd_log::check(moved == 0, $sformatf(
                           "round %0d, fall %0d cycles after P2: port %0d %s counted %0d", round,
-                          d, p, cause_e'(c).name(), moved));
+                          d, p, which.name(), moved));
           end
         end
       end
