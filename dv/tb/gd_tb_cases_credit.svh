@@ -21,15 +21,17 @@
     for (int n = 0; n < limit && env.links[p].token_returns[vl] < count; n++) step(1);
   endtask
 
-  // A token of a wrong epoch on a link that stays up: discarded and counted as TOKEN_EPOCH, and
-  // its token slot comes back once
-  task automatic discard_round(int unsigned p, int unsigned vl, int unsigned epoch, string what);
+  // A token on a link that stays up that no channel takes: one of a wrong epoch, discarded and
+  // counted as TOKEN_EPOCH, or one of the expected epoch on an inactive VL. Its token slot comes
+  // back once.
+  task automatic discard_round(int unsigned p, int unsigned vl, int unsigned epoch, string what,
+                               bit counted = 1);
     int unsigned prior;
     longint t_in;
     prior = env.links[p].token_returns[vl];
     send_token(p, vl, epoch, t_in);
     if (t_in < 0) return;
-    env.sb.want_cause[p][CAUSE_TOKEN_EPOCH]++;
+    if (counted) env.sb.want_cause[p][CAUSE_TOKEN_EPOCH]++;
     wait_token_return(p, vl, prior + 1, 500);
     gd_log::check(env.links[p].token_returns[vl] == prior + 1, $sformatf(
                   "%s: port %0d vl%0d token of epoch %0d got %0d token returns, expected 1", what,
@@ -54,19 +56,22 @@
 
   // Token credits of discarded tokens
 
-  // NIC k sends tokens of wrong epochs on VL v while IDLE, and NIC j one while ACTIVE before its
-  // real token on the same VL. Every discarded token comes back without a link bounce, so the
-  // reconfiguration that follows runs on the same token credits and completes under load.
+  // NIC k sends tokens of wrong epochs on the top active VL v while IDLE, and NIC j one while
+  // ACTIVE before its real token on the same VL, and one of the target epoch on the inactive VL u.
+  // Every one of them comes back without a link bounce, so the reconfiguration that follows runs
+  // on the same token credits and completes under load.
   task automatic test_token_discard_reconf();
     int unsigned k;
     int unsigned j;
     int unsigned v;
+    int unsigned u;
     int unsigned c;
     bit done;
     k = 1;
     j = 2 % NUM_PORTS;
-    v = NUM_VLS - 1;
-    start_switch(1024, NUM_VLS, 2);
+    u = NUM_VLS - 1;
+    v = u - 1;
+    start_switch(1024, NUM_VLS - 1, 2);
     traffic(30, MIN_PKT_BYTES, 600, 10);
     step(1000);
     c = env.fw.cur_epoch;
@@ -97,7 +102,8 @@
     env.fw.start_reconf();
     wait_epoch(c + 1, j, 2000);
     discard_round(j, v, c + 3, "a wrong epoch while ACTIVE");
-    check_active(1, "after the discarded token while ACTIVE");
+    discard_round(j, u, c + 1, "the target epoch on an inactive VL", 0);
+    check_active(1, "after the tokens that no channel took while ACTIVE");
     env.links[j].start_reconf(c + 1);
     env.links[j].answer_start = 1;
     env.fw.wait_done(50000, done);
