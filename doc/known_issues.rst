@@ -23,7 +23,7 @@ Failing tests
 * ``top_token_discard_reconf_small`` and ``top_token_discard_reconf_net``: the switch gives no
   token return for a reconfiguration token that it discards as TOKEN_EPOCH, where the token credit
   rule of the interface specification (Credits) returns the slot at once. On the small build NIC 1
-  sends a VL 1 token of epoch 2 to the idle switch at epoch 0, and no RETURN with ``token`` set
+  sends a VL 0 token of epoch 2 to the idle switch at epoch 0, and no RETURN with ``token`` set
   comes within 500 cycles. NIC 1 then holds no token credit on that VL, so its real token of the
   reconfiguration that follows is never sent and RECONF_DONE does not come in 50,000 cycles.
 * ``top_token_discard_fall_small``, ``top_token_discard_fall_net`` and

@@ -108,6 +108,7 @@
     env.links[j].answer_start = 1;
     env.fw.wait_done(50000, done);
     gd_log::check(done, "reconfiguration after the discarded tokens did not finish");
+    if (!done) return;
     step(300);
     expect_tokens(c + 1, "after the discarded tokens");
     for (int p = 0; p < NUM_PORTS; p++)
