@@ -20,12 +20,13 @@ Failing tests
   heads still wait past it when the case ends. Longer packets hide the gap, so the same backlog
   with packets of one to four cells stays within its bound of 712 cycles (worst 381), and the
   small build, with two VLs, passes both cases.
-* ``top_token_discard_reconf_small`` and ``top_token_discard_reconf_net``: the switch gives no
-  token return for a reconfiguration token that it discards as TOKEN_EPOCH, where the token credit
-  rule of the interface specification (Credits) returns the slot at once. On the small build NIC 1
-  sends a VL 0 token of epoch 2 to the idle switch at epoch 0, and no RETURN with ``token`` set
-  comes within 500 cycles. NIC 1 then holds no token credit on that VL, so its real token of the
-  reconfiguration that follows is never sent and RECONF_DONE does not come in 50,000 cycles.
+* ``top_token_discard_reconf_small``, ``top_token_discard_reconf_net`` and
+  ``top_token_discard_reconf_full``: the switch gives no token return for a reconfiguration token
+  that it discards as TOKEN_EPOCH, where the token credit rule of the interface specification
+  (Credits) returns the slot at once. On the small build NIC 1 sends a VL 0 token of epoch 2 to
+  the idle switch at epoch 0, and no RETURN with ``token`` set comes within 500 cycles. NIC 1 then
+  holds no token credit on that VL, so its real token of the reconfiguration that follows is never
+  sent and RECONF_DONE does not come in 50,000 cycles.
 * ``top_token_discard_fall_small``, ``top_token_discard_fall_net`` and
   ``top_token_discard_fall_full``: the same missing return ends the case at its first step, which
   measures the cycle of the return that the link falls are placed around.
