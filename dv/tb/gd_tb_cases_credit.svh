@@ -213,8 +213,35 @@
         env.links[k].check_balance();
       end
     end
-    $display("token_discard_fall: %0d falls of port %0d", env.links[k].falls, k);
     env.links[k].return_delay = 2;
+
+    // A token that arrives after link-up and before POOL keeps its return, which follows POOL.
+    // It goes out two cycles after link-up, since the switch ignores flits in the first.
+    env.links[k].enable = 0;
+    step(8);
+    env.links[k].enable = 1;
+    for (int n = 0; n < 100 && !env.links[k].link_up; n++) step(1);
+    step(1);
+    prior = env.links[k].token_returns[v];
+    send_token(k, v, c + 2, t_in);
+    env.sb.want_cause[k][CAUSE_TOKEN_EPOCH]++;
+    wait_up_with_pool(k, 2000);
+    wait_token_return(k, v, prior + 1, 500);
+    step(100);
+    gd_log::check(env.links[k].token_returns[v] == prior + 1, $sformatf(
+                  "token sent during the advertisement: %0d token returns, expected 1",
+                  env.links[k].token_returns[v] - prior));
+    if (t_in <= env.links[k].t_pool) begin
+      gd_log::check(env.links[k].t_token_return[v] > env.links[k].t_pool, $sformatf(
+                    "token sent during the advertisement returned at %0d, POOL at %0d",
+                    env.links[k].t_token_return[v], env.links[k].t_pool));
+      $display("token_discard_fall: token in at %0d before POOL at %0d, returned at %0d", t_in,
+               env.links[k].t_pool, env.links[k].t_token_return[v]);
+    end else begin
+      $display("token_discard_fall: POOL at %0d came before the token at %0d", env.links[k].t_pool,
+               t_in);
+    end
+    $display("token_discard_fall: %0d falls of port %0d", env.links[k].falls, k);
 
     // Tokens both ways over the bounced link, then traffic
     traffic(30, MIN_PKT_BYTES, 600, 10);

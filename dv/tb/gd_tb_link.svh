@@ -89,6 +89,7 @@ class gd_link;
   longint        t_token_return[NUM_VLS];
   int unsigned   data_returns[NUM_VLS];
   longint        t_data_return[NUM_VLS];
+  longint        t_pool;             // last cycle of a POOL message at the pins
   longint        t_shown[longint];   // first cycle a packet's sop was valid here, by tag
   bit            taking;             // a data packet is on the link, its last flit not yet taken
   int unsigned   taking_port;
@@ -159,6 +160,7 @@ class gd_link;
     drop_at_flit_valid = 0;
     falls = 0;
     pin_link_up = 0;
+    t_pool = -1;
     foreach (token_returns[v]) begin
       token_returns[v] = 0;
       t_token_return[v] = -1;
@@ -310,6 +312,7 @@ class gd_link;
   // Returns at the pins. The link layer drops credit messages while the link is down, so a token
   // return there would go unseen by our sender and is checked here instead.
   function void returns_at_pins(longint t, credit_t rx_credit);
+    if (rx_credit.valid && rx_credit.op == CR_POOL && pin_link_up) t_pool = t - 1;
     if (!(rx_credit.valid && rx_credit.op == CR_RETURN) || int'(rx_credit.vl) >= NUM_VLS) return;
     if (rx_credit.token)
       gd_log::check(pin_link_up, $sformatf("port %0d vl%0d token return while the link is down",
