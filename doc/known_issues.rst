@@ -44,6 +44,23 @@ Failing tests
   flagged one-cell head on another VL with ample credit. Beside a second flagged 10-unit head
   (input 6), neither commits, and the second still waits 550 cycles after its flag. The credit hold
   that would serve them is not built (see Features not yet built).
+* ``top_token_discard_reconf_small``, ``top_token_discard_reconf_net`` and
+  ``top_token_discard_reconf_full``: the switch gives no token return for a reconfiguration token
+  that it discards as TOKEN_EPOCH, where the token credit rule of the interface specification
+  (Credits) returns the slot at once. On the small build NIC 1 sends a VL 0 token of epoch 2 to
+  the idle switch at epoch 0, and no RETURN with ``token`` set comes within 500 cycles. NIC 1 then
+  holds no token credit on that VL, so its real token of the reconfiguration that follows is never
+  sent and RECONF_DONE does not come in 50,000 cycles.
+* ``top_token_discard_fall_small``, ``top_token_discard_fall_net`` and
+  ``top_token_discard_fall_full``: the same missing return ends the case at its first step, which
+  measures the cycle of the return that the link falls are placed around.
+* ``top_mc_copy_fall_small``, ``top_mc_copy_fall_net`` and ``top_mc_copy_fall_full``: the build
+  has no DEAD_LINK cause (register map, Counters), so the copies that a link fall cuts off cannot
+  be counted and the case fails at its start. Run with DEAD_OUT read in its place, the case reaches
+  both states on the small build: one multicast copy waits in tx at port 1 with its first flit
+  valid, and a copy of a second packet is granted and on its way to port 2 when both links fall,
+  13 to 16 cycles after the second packet arrived. Both copies are lost and no cause counter
+  moves, as the interface specification (Link state) still allows.
 
 Missed targets
 --------------
@@ -251,6 +268,13 @@ Open checks
   member of the group there. In ``top_adaptive_spread_*`` and ``top_adaptive_reconf_*`` no
   adaptive packet met a quiet switch, and the network tests accept any port of the group at every
   hop.
+* Where the build has no DEAD_LINK cause, the top-level tests print the number of link falls and
+  check no counter for the copies those falls lost, because there is none to check. Where it has
+  one, a lost copy counts as surely past its grant only when one of its packet's copies showed its
+  first flit at a pin, or the test saw the return of a one-flit packet's charge, before the fall.
+  Every other copy lost at a fallen output widens the range that the DEAD_LINK count must fall in,
+  so tests with random traffic across a fall check a range, and ``top_mc_copy_fall`` checks exact
+  counts in the rounds where its copies are placed.
 * The network tests check order only on deterministic VLs.
 * The faulty-link runs take the grant of each packet that crosses the faulty link from the
   allocator's grant output, as the interface specification (Faulty outputs) defines its bound

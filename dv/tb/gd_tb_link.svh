@@ -47,6 +47,8 @@ class gd_link;
   bit            link_up;
   int unsigned   up_count;
   longint        up_since;
+  longint        falls;
+  bit            pin_link_up;      // link_up_i in the cycle whose outputs are sampled
 
   // Cables, both directions
   timed_flit_t   flits_to_switch[$];
@@ -83,6 +85,15 @@ class gd_link;
   bit            return_token[NUM_VLS];
   int unsigned   advertise_step;
   bit            log_arrivals;
+  int unsigned   token_returns[NUM_VLS];
+  longint        t_token_return[NUM_VLS];
+  int unsigned   data_returns[NUM_VLS];
+  longint        t_data_return[NUM_VLS];
+  longint        t_pool;             // last cycle of a POOL message at the pins
+  longint        t_shown[longint];   // first cycle a packet's sop was valid here, by tag
+  bit            taking;             // a data packet is on the link, its last flit not yet taken
+  int unsigned   taking_port;
+  int unsigned   taking_seq;
   gd_rx_packet   arrival_log[$];
   bit            arrival_inside[$];
   int            recv_bucket;
@@ -147,6 +158,15 @@ class gd_link;
     tokens_inside = 0;
     tokens_inserted = 0;
     drop_at_flit_valid = 0;
+    falls = 0;
+    pin_link_up = 0;
+    t_pool = -1;
+    foreach (token_returns[v]) begin
+      token_returns[v] = 0;
+      t_token_return[v] = -1;
+      data_returns[v] = 0;
+      t_data_return[v] = -1;
+    end
     link_down_clear();
     drive_flit = '0;
     drive_credit = '0;
@@ -193,6 +213,7 @@ class gd_link;
     recv_bucket = 0;
     pin_in_packet = 0;
     pin_waiting = 0;
+    taking = 0;
   endfunction
 
   // Packets still queued at this NIC, tokens included
@@ -247,9 +268,16 @@ class gd_link;
   // One clock edge. Inputs are the switch outputs just before the edge; the
   // drive_* members are applied with nonblocking assignments after it.
   function void tick(longint t, flit_t tx_flit, credit_t rx_credit, bit port_en);
+    pin_link_up = drive_link_up;
+    returns_at_pins(t, rx_credit);
+    if (tx_flit.valid && tx_flit.sop) copy_at_pins(t, tx_flit);
+    if (tx_flit.valid && pin_link_up && ready_q) flit_taken(tx_flit);
+
     // Link state
     if (!(port_en && enable)) begin
       if (link_up) begin
+        falls++;
+        sb.link_fell(port, t);
         gd_log::note($sformatf("port %0d link down", port));
         sb.link_change(port, 0, t);
         if (incoming != null) begin
@@ -264,6 +292,7 @@ class gd_link;
         link_up = 1;
         up_since = t;
         sb.link_change(port, 1, t);
+        sb.link_rose(port);
         advertise_step = 1;
         gd_log::note($sformatf("port %0d link up", port));
       end
@@ -280,6 +309,52 @@ class gd_link;
     end
     drive_link_up = link_up;
     pace_ready();
+  endfunction
+
+  // Returns at the pins. The link layer drops credit messages while the link is down, so a token
+  // return there would go unseen by our sender and is checked here instead.
+  function void returns_at_pins(longint t, credit_t rx_credit);
+    if (rx_credit.valid && rx_credit.op == CR_POOL && pin_link_up) t_pool = t - 1;
+    if (!(rx_credit.valid && rx_credit.op == CR_RETURN) || int'(rx_credit.vl) >= NUM_VLS) return;
+    if (rx_credit.token)
+      gd_log::check(pin_link_up, $sformatf("port %0d vl%0d token return while the link is down",
+                                           port, rx_credit.vl));
+    if (!pin_link_up) return;
+    if (rx_credit.token) begin
+      token_returns[rx_credit.vl]++;
+      t_token_return[rx_credit.vl] = t - 1;
+    end
+    if (rx_credit.num_units != 0) begin
+      data_returns[rx_credit.vl]++;
+      t_data_return[rx_credit.vl] = t - 1;
+    end
+  endfunction
+
+  function void copy_at_pins(longint t, flit_t tx_flit);
+    hdr_t h;
+    longint k;
+    h = hdr_t'(tx_flit.data[HDR_W-1:0]);
+    if (!(h.kind == KIND_UC || h.kind == KIND_MC)) return;
+    sb.copy_shown(h.rsvd3[23:16], h.rsvd3[55:24], t - 1);
+    k = gd_scoreboard::key(h.rsvd3[23:16], h.rsvd3[55:24]);
+    if (!t_shown.exists(k)) t_shown[k] = t - 1;
+  endfunction
+
+  // Flit taken by the link in the sampled cycle, the last cycle of a session included, which
+  // pins_from_switch no longer sees once the link has fallen
+  function void flit_taken(flit_t tx_flit);
+    hdr_t h;
+    h = hdr_t'(tx_flit.data[HDR_W-1:0]);
+    if (tx_flit.sop && tx_flit.eop && (h.kind == KIND_TOKEN || h.kind == KIND_START)) return;
+    if (tx_flit.sop) begin
+      taking = (h.kind == KIND_UC || h.kind == KIND_MC);
+      taking_port = h.rsvd3[23:16];
+      taking_seq = h.rsvd3[55:24];
+    end
+    if (tx_flit.eop && taking) begin
+      sb.copy_left(taking_port, taking_seq, port);
+      taking = 0;
+    end
   endfunction
 
   // Switch outputs at its pins
@@ -382,8 +457,13 @@ class gd_link;
         gd_log::check(out[c.vl] >= 0, $sformatf("port %0d vl%0d credit return below zero (%0d)",
                                                 port, c.vl, out[c.vl]));
         if (c.token) begin
-          gd_log::check(!token_credit[c.vl], $sformatf(
-                        "port %0d vl%0d token credit returned twice", port, c.vl));
+          gd_log::checks++;
+          token_return_while_held :
+          assert (!token_credit[c.vl])
+          else
+            gd_log::fail($sformatf(
+                         "port %0d vl%0d token credit returned while the sender holds it", port,
+                         c.vl));
           token_credit[c.vl] = 1;
         end
       end

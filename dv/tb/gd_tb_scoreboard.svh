@@ -11,11 +11,19 @@ class gd_expect;
   bit          figures_set;
   int unsigned figure[NUM_PORTS];
   longint      t_tail_out;
+  pmask_t      down_at_send;
+  longint      t_granted;
+  pmask_t      left_ports;
+  longint      t_sent;
 
   function new(gd_packet p);
     pkt = p;
     adaptive = 0;
     figures_set = 0;
+    down_at_send = '0;
+    t_granted = -1;
+    left_ports = '0;
+    t_sent = gd_log::cycle;
     got_fn = -1;
     got_ports = '0;
     excused = '0;
@@ -43,6 +51,10 @@ class gd_scoreboard;
 
   // Outputs whose link is down: copies to them may be missing
   pmask_t      dead_now;
+
+  // Link state as the link models see it, and the first cycle of every fall per port
+  pmask_t      link_down;
+  longint      t_falls[NUM_PORTS][$];
 
   // Order per flow: input port, input VL, output port, multicast
   longint      last_seq[int];
@@ -86,6 +98,7 @@ class gd_scoreboard;
     model = m;
     loose_function = 0;
     dead_now = '0;
+    link_down = '1;
     foreach (no_route[p]) no_route[p] = 0;
     reset_channels(0);
     latency_sum = 0;
@@ -142,6 +155,7 @@ class gd_scoreboard;
     gd_expect e;
     e = new(p);
     e.excused = dead_now;
+    e.down_at_send = link_down;
     e.adaptive = model.adaptive(p);
     if (figures_given) begin
       e.figures_set = 1;
@@ -222,6 +236,75 @@ class gd_scoreboard;
   // Every packet still expected from a port may be lost (link down, reset)
   function void allow_loss_from(int unsigned port);
     foreach (expected[k]) if (expected[k].pkt.port == port) expected[k].may_lose = 1;
+  endfunction
+
+  function void link_fell(int unsigned o, longint t);
+    link_down[o] = 1'b1;
+    t_falls[o].push_back(t);
+  endfunction
+
+  function void link_rose(int unsigned o);
+    link_down[o] = 1'b0;
+  endfunction
+
+  // First flit of a copy valid at an output's pins, taken or not. Every copy of a packet is
+  // granted in one cycle, so from here on all of them are past their grant.
+  function void copy_shown(int unsigned port, int unsigned seq, longint t);
+    longint k;
+    k = key(port, seq);
+    if (!expected.exists(k)) return;
+    if (expected[k].t_granted < 0 || t < expected[k].t_granted) expected[k].t_granted = t;
+  endfunction
+
+  // Last flit of a copy taken by the link at an output's pins. The copy has left, even when the
+  // link layer loses it afterwards in a fall.
+  function void copy_left(int unsigned port, int unsigned seq, int unsigned o);
+    longint k;
+    k = key(port, seq);
+    if (expected.exists(k)) expected[k].left_ports[o] = 1'b1;
+  endfunction
+
+  // Other proof of a grant by cycle t, such as the return of a one-flit packet's charge, which
+  // the switch sends when it reads the packet's tail
+  function void granted_by(gd_packet p, longint t);
+    copy_shown(p.port, p.seq, t);
+  endfunction
+
+  // Copies lost to link falls, per output: those whose packet was past its grant before the
+  // fall (sure), and those that a fall may have cut off or removed from the set before the
+  // grant (open). A copy whose last flit the link took is neither. The counters must lie
+  // between sure and sure plus open, and equal sure when open is zero.
+  function void fall_losses(output int unsigned sure[NUM_PORTS], output int unsigned open[NUM_PORTS]);
+    foreach (sure[o]) begin
+      sure[o] = 0;
+      open[o] = 0;
+    end
+    foreach (expected[k]) begin
+      gd_expect e;
+      pmask_t m;
+      e = expected[k];
+      if (e.pkt.expect_drop || !e.pkt.is_data()) continue;
+      m = out_set_of(e) & ~e.down_at_send;
+      if (e.adaptive && (e.got_ports | e.left_ports) != '0) continue;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        longint t_fall;
+        bit fell;
+        bit ambiguous;
+        if (!m[o] || e.got_ports[o] || e.left_ports[o]) continue;
+        t_fall = -1;
+        fell = 0;
+        ambiguous = e.adaptive || e.may_lose || e.pkt.t_in < 0 || e.t_granted < 0;
+        foreach (t_falls[o][i]) begin
+          if (t_falls[o][i] < e.t_sent) continue;
+          fell = 1;
+          if (t_falls[o][i] <= e.pkt.t_in) ambiguous = 1;
+          else if (t_fall < 0) t_fall = t_falls[o][i];
+        end
+        if (!fell) continue;
+        if (!ambiguous && e.t_granted <= t_fall) sure[o]++;
+        else open[o]++;
+      end
+    end
   endfunction
 
   function void output_down(int unsigned o);
