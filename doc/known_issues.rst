@@ -54,17 +54,6 @@ Failing tests
 * ``top_token_discard_fall_small``, ``top_token_discard_fall_net`` and
   ``top_token_discard_fall_full``: the same missing return ends the case at its first step, which
   measures the cycle of the return that the link falls are placed around.
-* ``top_mc_copy_fall_small``, ``top_mc_copy_fall_net`` and ``top_mc_copy_fall_full``: the build
-  has no DEAD_LINK cause (register map, Counters), so the copies that a link fall cuts off cannot
-  be counted and the case fails at its start. Run with DEAD_OUT read in its place, the case reaches
-  both states on the small build: one multicast copy waits in tx at port 1 with its first flit
-  valid, and a copy of a second packet is granted and on its way to port 2 when both links fall,
-  13 to 16 cycles after the second packet arrived. Both copies are lost and no cause counter
-  moves, as the interface specification (Link state) still allows.
-
-Missed targets
---------------
-
 * Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
   cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
   per cycle, but over a window of 3000 cycles the outputs carry 47,682 of 48,000 packets at full
