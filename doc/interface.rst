@@ -408,8 +408,11 @@ Firmware sequence
 Firmware loads the shadow unicast, multicast and SL-to-VL tables and the dependency masks, starts
 one switch (RECONF_START) or lets a neighbour's start token arrive, and waits for RECONF_DONE on
 every switch. Table and mask writes while ACTIVE are refused with SLVERR, because the shadow bank is
-then the new function. BANK_SWAP swaps the banks at once while IDLE, for bring-up before traffic,
-and is refused with SLVERR while ACTIVE.
+then the new function. BANK_SWAP swaps the banks at once, for bring-up before traffic. It is
+accepted only while IDLE with every PORT_EN bit clear, and refused with SLVERR otherwise, because a
+packet queued under one bank would take its output VLs and its old or new class from the other.
+The check reads the register only, so firmware that turns its ports off to swap should wait until
+LINK_UP reads zero and the packets of those links have left.
 
 Reset and initialization
 ------------------------
@@ -421,8 +424,8 @@ credit message is sent. After reset the switch runs an initialization sweep that
 of every table to invalid and fills the buffer free lists. STATUS.INIT_DONE rises when it ends.
 Register accesses are accepted during the sweep, but an indirect table access waits until it has
 ended. The current epoch resets to zero and the current bank to bank 0. Firmware then loads the
-tables (into the shadow bank, swapping with BANK_SWAP for bring-up), sets the epoch and enables the
-ports, and only then are credits advertised.
+tables (into the shadow bank, swapping with BANK_SWAP for bring-up while every port is still
+disabled), sets the epoch and enables the ports, and only then are credits advertised.
 
 Errors
 ------
@@ -432,7 +435,7 @@ error                                            outcome
 ================================================ ============================================
 AXI access to an unmapped address                SLVERR, no effect, reads return 0
 table, SL-to-VL or mask write while ACTIVE       SLVERR, no effect
-BANK_SWAP while ACTIVE                           SLVERR, no effect
+BANK_SWAP while ACTIVE or with a port enabled    SLVERR, no effect
 RECONF_START while ACTIVE or with a stale epoch  counted as overlapping or stale, RECONF_REJECT
 start token with a stale or overlapping epoch    counted as stale or overlapping
 reconfiguration token with an unexpected epoch   discarded, TOKEN_EPOCH counted on its port
@@ -452,7 +455,7 @@ start tokens on several ports                                one start event
 mask write while ACTIVE                                      refused with SLVERR
 interrupt status clear and a new event of that bit           the bit stays set
 counter read and its increment                               see the register map
-BANK_SWAP while ACTIVE                                       refused with SLVERR
+BANK_SWAP while ACTIVE or with a PORT_EN bit set             refused with SLVERR
 AXI read and write to one register                           see the register map
 old packet grant and the token request on its channel        the packet is ahead of the token
 new packet and its output channel's token                    the token is ahead of the packet

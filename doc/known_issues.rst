@@ -225,6 +225,10 @@ Open checks
 * The adaptive choice between group members of equal occupancy is not specified, and the model
   accepts any member of the group.
 * The network tests check order only on deterministic VLs.
+* BANK_SWAP is refused while a PORT_EN bit is set, but the check reads only the register. A link
+  stays up for a few cycles after its bit is cleared, and packets that arrived in its last session
+  can still be queued, so a swap written at once after PORT_EN is cleared can still meet them. No
+  test swaps in that window, and the top-level and network testbenches swap only after reset.
 * The interface specification does not say from which arrival on a FAULTY write applies, nor
   whether it removes outputs from old packets already queued. The faulty-link runs therefore let an
   old packet cross the marked link when it reached the near switch up to 20 cycles after the write

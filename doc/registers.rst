@@ -60,7 +60,7 @@ port).
      - SLVERR, no effect
    * - DEP_MASK write that takes effect in the last IDLE cycle
      - accepted, and used by the reconfiguration that starts at that edge
-   * - BANK_SWAP while ACTIVE or while a table read is out
+   * - BANK_SWAP while ACTIVE, while a table read is out or while a PORT_EN bit is set
      - SLVERR, no swap
    * - RECONF_START and a start token
      - both reach reconf in the same cycle, which counts them as one start
@@ -116,7 +116,8 @@ reduced build in which ``NUM_VLS`` such reserves would take more than three quar
    0x0018                     EPOCH               RW     0x00000000  current and target epoch, sets the current
                                                                      epoch
    0x0020                     RECONF_START        WO     0x00000000  start a reconfiguration to the epoch written
-   0x0024                     BANK_SWAP           WO     0x00000000  swap the banks at once, any value
+   0x0024                     BANK_SWAP           WO     0x00000000  swap the banks at once, any value, only
+                                                                     while IDLE with PORT_EN zero
    0x0100                     PORT_EN             RW     0x00000000  port enables, one bit per port
    0x0104                     FAULTY              RW     0x00000000  faulty outputs, one bit per port
    0x0108                     MTU                 RW     0x00001000  payload MTU in bytes, 256 to 4096
@@ -304,8 +305,10 @@ Reconfiguration control
 
 A write to RECONF_START hands its epoch to reconf in the cycle the write takes effect, whatever the
 state, and reconf judges it as described under Reconfiguration. A write to BANK_SWAP swaps the
-banks in that cycle when the switch is IDLE and no table read is out, and is refused with SLVERR
-otherwise. DEP_MASK rows hold one bit per input channel, with channel *32w + i* in bit *i* of word
+banks in that cycle when the switch is IDLE, no table read is out and PORT_EN is zero, and is
+refused with SLVERR otherwise. PORT_EN bits past ``NUM_PORTS`` are not stored, so they never block
+a swap. A swap with a port enabled is refused because the packets queued at that moment were
+routed with one bank and would take their output VLs and their class from the other. DEP_MASK rows hold one bit per input channel, with channel *32w + i* in bit *i* of word
 *w*. A DEP_MASK write while ACTIVE is refused with SLVERR. Masks, STUCK_IN and STUCK_OUT can be read
 at any time.
 

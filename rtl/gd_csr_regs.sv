@@ -119,7 +119,9 @@ module gd_csr_regs
         start_o.epoch = write_data[RECONF_START_EPOCH_LSB+:RECONF_START_EPOCH_WIDTH];
       end
       REG_BANK_SWAP: begin
-        write_error = rc_i.active || tbl_busy_i;
+        // Swap only with every port off, because a queued packet takes its output VL and its
+        // old or new class from the bank it was routed with
+        write_error = rc_i.active || tbl_busy_i || (cfg_q.port_en != '0);
         swap_o = write_valid && !write_error;
       end
       REG_PORT_EN: cfg_d.port_en = write_data[NUM_PORTS-1:0];
@@ -294,7 +296,7 @@ module gd_csr_regs
   `GD_ASSERT(a_mtu_in_range, (cfg_q.mtu >= LEN_W'(MTU_MIN)) && (cfg_q.mtu <= LEN_W'(MTU_MAX)))
   `GD_ASSERT(a_active_vls_in_range,
              (cfg_q.active_vls != '0) && (cfg_q.active_vls <= VLCNT_W'(NUM_VLS)))
-  `GD_ASSERT(a_swap_only_idle, swap_o |-> !rc_i.active)
+  `GD_ASSERT(a_swap_only_idle, swap_o |-> !rc_i.active && cfg_q.port_en == '0)
   `GD_ASSERT(a_epoch_set_only_idle, epoch_set_o.valid |-> !rc_i.active && cfg_q.port_en == '0)
   `GD_ASSERT(a_masks_frozen_active, rc_i.active |=> $stable(dep_q))
 

@@ -16,6 +16,7 @@
 #define GD_LINK_UP_OFFSET 0x0014u
 #define GD_EPOCH_OFFSET 0x0018u
 #define GD_RECONF_START_OFFSET 0x0020u
+/* BANK_SWAP: SLVERR unless IDLE, no table read out and PORT_EN zero */
 #define GD_BANK_SWAP_OFFSET 0x0024u
 
 /* Configuration */

@@ -532,12 +532,31 @@ module tb_csr;
     write_expect(RECONF_START, 32'h1234_565A, OKAY, "RECONF_START");
     repeat (2) @(posedge clk);
     check(start_pulses == earlier + 1 && start_epoch == 8'h5A, "one start pulse with the epoch");
+
+    // Bank swap only while IDLE with every port off
     earlier = swap_pulses;
-    write_expect(BANK_SWAP, 1, OKAY, "BANK_SWAP while IDLE");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      write_expect(PORT_EN, 32'(1) << p, OKAY, "one port on");
+      write_expect(BANK_SWAP, 1, SLVERR, $sformatf("BANK_SWAP with port %0d enabled", p));
+    end
+    write_expect(PORT_EN, port_mask(), OKAY, "every port on");
+    write_expect(BANK_SWAP, 1, SLVERR, "BANK_SWAP with every port enabled");
+    repeat (2) @(posedge clk);
+    check(swap_pulses == earlier, "no swap pulse with a port enabled");
+    read_expect(PORT_EN, port_mask(), OKAY, "PORT_EN kept by the refused swaps");
+    write_expect(PORT_EN, 0, OKAY, "ports off");
+    write_expect(BANK_SWAP, 32'hDEAD_BEEF, OKAY, "BANK_SWAP while IDLE with every port off");
     repeat (2) @(posedge clk);
     check(swap_pulses == earlier + 1, "one swap pulse");
+    if (NUM_PORTS < 32) begin
+      write_expect(PORT_EN, ~port_mask(), OKAY, "PORT_EN bits past the ports only");
+      write_expect(BANK_SWAP, 1, OKAY, "BANK_SWAP with only unused PORT_EN bits written");
+      repeat (2) @(posedge clk);
+      check(swap_pulses == earlier + 2, "swap pulse with only unused PORT_EN bits written");
+      earlier++;
+    end
     rc.active = 1'b1;
-    write_expect(BANK_SWAP, 1, SLVERR, "BANK_SWAP while ACTIVE");
+    write_expect(BANK_SWAP, 1, SLVERR, "BANK_SWAP while ACTIVE with every port off");
     repeat (2) @(posedge clk);
     check(swap_pulses == earlier + 1, "no swap pulse while ACTIVE");
     earlier = start_pulses;
