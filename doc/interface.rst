@@ -304,6 +304,42 @@ as long, so that it leaves before HOQ_LIMIT. This holds for HOQ_LIMIT of 4 and a
 within the bound given in the allocator design (Starvation reservation), and not for a head that
 waits for credit.
 
+Faulty outputs
+~~~~~~~~~~~~~~
+
+FAULTY applies to old packets only. It is checked when a packet is queued and again at the head of
+its queue, and the head check also judges the packet behind a head in the cycle that head leaves, so
+a queue that is granted every cycle is stopped like one that waits. A FAULTY write whose AW and W
+handshake is in cycle *t* is in force from cycle *t + 2*, the cycle in which BVALID is raised (see
+Timing in the register map). From then on an old packet can still leave on an output that the write
+has made faulty only if its grant has already committed in the allocator, by the cycle below.
+
+============== ==========================================================
+packet         leaves on the newly faulty output if its grant commits in
+============== ==========================================================
+unicast        cycle *t + 2* or earlier
+multicast      cycle *t + 3* or earlier (the copy on that output)
+============== ==========================================================
+
+A grant that commits in cycle *c* is on the allocator's grant output (``grant_o`` of ``gd_alloc``)
+in cycle *c + 1*. The allocator judges a head one cycle before its first round, and its second round
+commits the same requests one cycle later. The head mark of a unicast packet is registered, so it
+stops both rounds from *t + 3*, and the last unicast grants commit in *t + 2* on judgements made
+before the write was in force. A multicast copy set is trimmed where its request is judged, so a
+request judged in *t + 1* can still commit with its old set in the second round in *t + 3*.
+
+A packet granted by then is never held back by FAULTY and leaves whole. Every other old packet for
+that output never reaches it. A unicast packet is discarded at the head of its queue, and a
+multicast packet loses that output from its copy set and is discarded only when no output is left.
+Either way the discard is counted once on the input port, as FAULTY, or as DEAD_OUT when every
+output in its set has its link down at the head. Old packets that arrive later are handled at
+arrival by the same rule and counted the same way. For example, when input 0 sends 400 one-flit old
+packets to output 1 and the unicast grants of 250 of them commit by *t + 2*, those 250 leave on
+output 1 and FAULTY of port 0 rises by 150. Clearing a bit does not give the output back to a packet
+that lost it at arrival, nor save a head that is already marked for discard. At a bank swap the
+packets of the new current bank become old, and the same two bounds apply with the first cycle after
+the swap in place of *t + 2*.
+
 Reconfiguration
 ---------------
 

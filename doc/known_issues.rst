@@ -229,11 +229,13 @@ Open checks
   stays up for a few cycles after its bit is cleared, and packets that arrived in its last session
   can still be queued, so a swap written at once after PORT_EN is cleared can still meet them. No
   test swaps in that window, and the top-level and network testbenches swap only after reset.
-* The interface specification does not say from which arrival on a FAULTY write applies, nor
-  whether it removes outputs from old packets already queued. The faulty-link runs therefore let an
-  old packet cross the marked link when it reached the near switch up to 20 cycles after the write
-  ended, and check only that every old packet that did not cross is counted as FAULTY where it
-  stopped.
+* The faulty-link runs of ``make net`` still let an old packet cross the marked link when it
+  reached the near switch up to 20 cycles after the write ended, and check only that every old
+  packet that did not cross is counted as FAULTY where it stopped. They do not yet check the grant
+  bounds of the interface specification (Drops, Faulty outputs).
+* The multicast bound of a FAULTY write, one cycle later than the unicast one, is not exercised by
+  any test, because ``top_faulty_stream`` sends unicast packets only. Its bound at a bank swap
+  follows from the same pipeline and is not tested either.
 
 Features not yet built
 ----------------------

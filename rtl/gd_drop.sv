@@ -2,9 +2,11 @@
 // outputs of old packets, outputs whose link is down) and marks for discard a packet left with no
 // output or no route. At the head of every queue it marks a packet whose outputs have since died
 // or become faulty, or that has waited past the head-of-queue lifetime, until alloc dequeues it.
-// Each drop is counted once on this port, a head discard in the cycle it is dequeued with the
-// discard bit, and a packet that every tx of its grant dropped for a dead link one cycle after
-// they drop it. A marked head that leaves as data is not counted.
+// In the cycle a head is dequeued we judge the entry behind it instead, so that a queue granted
+// in back-to-back cycles is stopped as soon as a waiting head would be. Each drop is counted once
+// on this port, a head discard in the cycle it is dequeued with the discard bit, and a packet that
+// every tx of its grant dropped for a dead link one cycle after they drop it. A marked head that
+// leaves as data is not counted.
 
 `include "gd_assert.svh"
 
@@ -24,6 +26,7 @@ module gd_drop
     // Only the bank, mask and discard bit of a head are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input  qhead_t     [NUM_Q-1:0] head_i,
+    input  qhead_t     [NUM_Q-1:0] next_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  deq_t                   deq_i,
     input  logic       [NUM_Q-1:0] hol_wait_i,
@@ -114,6 +117,7 @@ module gd_drop
   logic        [NUM_UCQ-1:0] starve_q;
 
   for (genvar q = 0; q < NUM_Q; q++) begin : g_head
+    qhead_t live;
     logic   checked;
     logic   head_old;
     pmask_t head_up;
@@ -122,22 +126,29 @@ module gd_drop
     logic   expired;
     logic   popped;
 
+    assign popped = deq_i.valid && (32'(deq_i.q) == q);
+    assign live = popped ? next_i[q] : head_i[q];
+
     // A discard-queue head is already on its way out
-    assign checked = head_i[q].valid && !head_i[q].desc.discard && (q != DISCQ);
-    assign head_old = (head_i[q].desc.bank == rc_i.cur_bank);
-    assign head_up = head_i[q].desc.mask & out_up_i;
+    assign checked = live.valid && !live.desc.discard && (q != DISCQ);
+    assign head_old = (live.desc.bank == rc_i.cur_bank);
+    assign head_up = live.desc.mask & out_up_i;
     assign head_live = head_old ? (head_up & ~cfg_i.faulty) : head_up;
     assign outs_gone = checked && (head_live == '0);
-    assign expired = checked && hoq_on && (timer_q[q] > hoq_limit);
-    assign popped = deq_i.valid && (32'(deq_i.q) == q);
+    assign expired = checked && !popped && hoq_on && (timer_q[q] > hoq_limit);
 
+    // A mark set in the cycle of a pop belongs to the entry behind the popped head. That entry
+    // can be granted in the same cycle, and the mark then only holds off the next grant of the
+    // queue for one cycle.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         mark_q[q]       <= 1'b0;
         mark_cause_q[q] <= HEAD_FAULTY;
-      end else if (popped || !head_i[q].valid) begin
+      end else if (!live.valid) begin
         mark_q[q] <= 1'b0;
-      end else if (!mark_q[q] && (outs_gone || expired)) begin
+      end else if (popped && !outs_gone) begin
+        mark_q[q] <= 1'b0;
+      end else if ((popped || !mark_q[q]) && (outs_gone || expired)) begin
         mark_q[q] <= 1'b1;
         if (!outs_gone) begin
           mark_cause_q[q] <= HEAD_HOQ;
@@ -150,9 +161,9 @@ module gd_drop
     end
 
     // A marked head discarded by alloc is counted from this flop in the next cycle, which keeps
-    // the dequeue out of the cause logic. Its cause stays in mark_cause_q until then, because a
-    // new mark cannot be set in the cycle of the pop. The mark is judged from registered heads, so
-    // a head can be marked in the cycle its data grant commits, and then it leaves uncounted.
+    // the dequeue out of the cause logic. Its cause goes to left_cause_q at the pop, because the
+    // queue can take a new mark in that cycle. A head can be marked in the cycle its data grant
+    // commits, and then it leaves uncounted.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         left_marked_q[q] <= 1'b0;
@@ -191,7 +202,6 @@ module gd_drop
     `GD_ASSERT(a_hoq_counted,
                (popped && deq_i.discard && mark_q[q] && (mark_cause_q[q] == HEAD_HOQ)) |->
                ##2 cause_o[CAUSE_HOQ])
-    `GD_ASSERT(a_left_cause_held, left_marked_q[q] |-> $stable(mark_cause_q[q]))
   end
 
   assign hoq_discard_o = mark_q;
@@ -200,17 +210,28 @@ module gd_drop
   // Head discards are counted in the cycle after they leave, at most one per cycle
   logic        head_counted;
   head_cause_e head_cause;
+  head_cause_e pop_cause;
+  head_cause_e left_cause_q;
 
   always_comb begin
-    head_counted = 1'b0;
-    head_cause   = HEAD_FAULTY;
+    pop_cause = HEAD_FAULTY;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
-      if (left_marked_q[q]) begin
-        head_counted = 1'b1;
-        head_cause   = mark_cause_q[q];
+      if (deq_i.valid && 32'(deq_i.q) == q) begin
+        pop_cause = mark_cause_q[q];
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_cause_q <= HEAD_FAULTY;
+    end else if (deq_i.valid) begin
+      left_cause_q <= pop_cause;
+    end
+  end
+
+  assign head_counted = (left_marked_q != '0);
+  assign head_cause   = left_cause_q;
 
   // A FAULTY or DEAD_OUT pulse can come from the arrival filter, from a head and, for DEAD_OUT,
   // from tx in one cycle, so all but one are held back and sent in later free cycles.

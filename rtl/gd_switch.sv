@@ -183,6 +183,7 @@ module gd_switch
         .rt_i         (rt[p]),
         .rt_o         (rt_filtered[p]),
         .head_i       (voq_head[p]),
+        .next_i       (voq_next[p]),
         .deq_i        (deq[p]),
         .hol_wait_i   (hol_wait[p]),
         .out_lost_i   (out_lost[p]),

@@ -524,6 +524,109 @@
     check_model_causes();
   endtask
 
+  // One input streams one-flit packets to output f, and f is made faulty in the middle of the
+  // stream. In the first phase f takes the packets as they come. In the second f stalls until a
+  // backlog has built up at the input, and the write comes two cycles after f is released, while
+  // the backlog leaves one grant a cycle. Data grants onto f must stop by the cycle after the
+  // write's response, and every packet for f that was not granted by then is counted as FAULTY
+  // on its input.
+  task automatic test_faulty_stream();
+    int unsigned s;
+    int unsigned f;
+    int dst;
+    int unsigned sent;
+    int unsigned out_on_f;
+    longint response;
+    longint last_grant;
+    bit watch;
+    bit stop;
+    int unsigned want[NUM_PORTS];
+    s = 0;
+    f = 1;
+    start_switch(1024, NUM_VLS, 1);
+    dst = dst_to(0, f);
+    gd_log::check(dst >= 0, "no destination on output f");
+    if (dst < 0) return;
+
+    // Grants and sop flits on f, and the write response, sampled at the falling edge
+    sent = 0;
+    out_on_f = 0;
+    response = -1;
+    last_grant = -1;
+    watch = 0;
+    stop = 0;
+    fork
+      while (!stop) begin
+        @(negedge clk);
+        if (watch && response < 0 && u_harness.bvalid) response = cycle;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          grant_t g;
+          g = u_harness.u_dut.grant[i];
+          if (g.valid && !g.discard && g.mask[f]) begin
+            last_grant = cycle;
+            gd_log::check(response < 0 || cycle <= response + 1, $sformatf(
+                          "input %0d granted onto faulty output %0d in cycle %0d, response in %0d",
+                          i, f, cycle, response));
+          end
+        end
+        if (u_harness.u_dut.tx_flit_o[f].valid && u_harness.u_dut.tx_flit_o[f].sop &&
+            u_harness.tx_ready[f])
+          out_on_f++;
+      end
+    join_none
+
+    foreach (want[p]) want[p] = 0;
+    for (int phase = 0; phase < 2; phase++) begin
+      int unsigned phase_sent;
+      int unsigned phase_out;
+      int unsigned backlog;
+      int unsigned release_at;
+      int unsigned write_at;
+      phase_sent = sent;
+      phase_out = out_on_f;
+      response = -1;
+      release_at = 400;
+      write_at = (phase == 0) ? 400 : release_at + 2;
+      if (phase == 1) env.links[f].ready_low_percent = 100;
+      for (int n = 0; n < 1200; n++) begin
+        while (env.links[s].queued() < 4) begin
+          env.links[s].push(directed(s, MIN_PKT_BYTES, dst, 0));
+          sent++;
+        end
+        if (phase == 1 && n == release_at) begin
+          backlog = (sent - phase_sent) - (out_on_f - phase_out);
+          env.links[f].ready_low_percent = 0;
+        end
+        if (n == write_at) begin
+          watch = 1;
+          env.fw.write(REG_FAULTY, 32'(pmask_t'(1) << f));
+          env.model.faulty = pmask_t'(1) << f;
+          env.model.current_fn = env.fw.cur_epoch;
+          env.sb.output_down(f);
+        end
+        step(1);
+      end
+      drain(50000);
+      watch = 0;
+      $display("faulty_stream: phase %0d, %0d packets sent to port %0d, %0d left on it",
+               phase, sent - phase_sent, f, out_on_f - phase_out);
+      $display("faulty_stream: last grant onto port %0d in cycle %0d, write response in %0d", f,
+               last_grant, response);
+      if (phase == 1)
+        $display("faulty_stream: %0d packets for port %0d sent and not out at its release", backlog, f);
+      gd_log::check(response >= 0, "no write response seen");
+      gd_log::check(out_on_f - phase_out < sent - phase_sent,
+                    "every packet crossed, so the write came too late to test");
+      want[s] += (sent - phase_sent) - (out_on_f - phase_out);
+      set_faulty('0);
+      env.sb.output_up(f);
+    end
+    stop = 1;
+    step(2);
+    check_causes(CAUSE_FAULTY, want);
+    final_checks('0);
+  endtask
+
   // A sender that breaks the credit rule on VL0 toward an output that never gets credit, so
   // nothing it sends is returned. The switch checks each packet's charge at its first flit
   // against the reserves and the pool it advertised, drops the ones that do not fit as OVERRUN
@@ -724,6 +827,7 @@
       "drop_hoq": test_drop_hoq();
       "drop_merge": test_drop_merge();
       "drop_overrun": test_drop_overrun();
+      "faulty_stream": test_faulty_stream();
       "table_busy": test_table_busy();
       "reconf_matrix": test_reconf_matrix();
       default: found = 0;
