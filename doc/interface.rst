@@ -213,10 +213,10 @@ Forwarding
 
 Routing happens once, at arrival. The unicast table of the input port, indexed by the low
 ``log2(UC_ENTRIES)`` bits of ``dst_id``, gives a valid bit, a primary output and an adaptive group
-of up to four outputs. On VLs marked in ADAPTIVE_VLS the group output with the lowest occupancy is
-taken, and on the others the primary output. The multicast table, indexed by the low
-``log2(MC_GROUPS)`` bits of ``dst_id``, gives an output mask, from which the arrival port is
-removed. The output VL of a copy is ``SL2VL[bank][output][sl]``.
+of up to four outputs. On VLs marked in ADAPTIVE_VLS the output is chosen from the group (see
+Adaptive groups), and on the others the primary output is taken. The multicast table, indexed by
+the low ``log2(MC_GROUPS)`` bits of ``dst_id``, gives an output mask, from which the arrival port
+is removed. The output VL of a copy is ``SL2VL[bank][output][sl]``.
 
 Every table has two banks. The current bank holds the routing function in force and the shadow bank
 the next one. Each input channel routes with the current bank until its reconfiguration token has
@@ -233,15 +233,51 @@ output of the copy set.
 Each output chooses among its output VLs by weighted high and low arbitration. VL_HIGH marks the
 high VLs, and VL_WEIGHT gives each VL a weight in 64-byte units. High VLs are served while the high
 units sent since the last low packet are at most HIGH_LIMIT, so a limit of 0 alternates high and low
-when both wait. Within a class a VL keeps its turn until it has sent its weight. The adaptive choice
-uses a coarse occupancy per output (0 to 3), the number of inputs holding a ready unicast packet for
-it, counted 0, 1, 2 to 3, and 4 or more. A multicast head that has waited 16 cycles while eligible on
-every output of its copy set may reserve those outputs as they free, and only one head in the
-switch holds reservations at a time.
+when both wait. Within a class a VL keeps its turn until it has sent its weight. A multicast head
+that has waited 16 cycles while eligible on every output of its copy set may reserve those outputs
+as they free, and only one head in the switch holds reservations at a time.
 
 Header-in to header-out latency, from the cycle of the sop flit on ``rx_flit_i`` to the cycle in
 which the sop flit is first valid on ``tx_flit_o``, is at most 20 cycles on an idle switch with
 credit available.
+
+Adaptive groups
+~~~~~~~~~~~~~~~
+
+A unicast packet on a VL marked in ADAPTIVE_VLS (its VL on arrival) leaves by one slot of its
+group, slots 0 to GROUP_SIZE, and the primary output is not used. The switch takes the slot whose
+output has the lowest occupancy figure, and the lowest slot among those that share the lowest
+figure. The choice is made once per packet, in the fourth cycle after its sop flit is on
+``rx_flit_i``, and it is never revisited.
+
+The occupancy figure of an output is registered once per cycle from the queue heads that the
+allocator's request stage judged in the cycle before.
+
+============================================================= ======
+output state                                                  figure
+============================================================= ======
+no input holds a ready unicast head for it                    0
+one input does                                                1
+two or three inputs do                                        2
+four or more inputs do, or its link is down                   3
+============================================================= ======
+
+A head is ready when it is a unicast packet at the head of its queue, on any VL, that is not marked
+for discard and whose token gate is open (old packets are never gated). Credit is not considered.
+An input counts once however many of its queues hold such a head. Multicast heads, packets behind
+a head and packets already granted are not counted, and neither is the packet being routed. The
+link state in the figure is ``link_up_i`` of two cycles before. A slot that names a port past
+``NUM_PORTS`` ranks above every real output, so it is taken only when every slot does so, and the
+packet is then dropped as NO_ROUTE.
+
+In a quiet switch, with no unicast packet queued, every output whose link is up has the figure 0,
+so the packet takes the lowest slot whose output link is up, and slot 0 when none is. For example,
+at full size a group of ports 4, 2 and 7 in slots 0 to 2 takes port 4 when idle and port 2 when one
+input holds a ready head for port 4. When instead ports 2 and 7 each have one such head and port 4
+none, it takes port 4. A port whose link is down has the same figure as a port that four inputs
+wait for, and the lower slot wins that tie. FAULTY is not part of the figure, so an idle faulty
+output is chosen like any other, and an old packet sent to it is then dropped as FAULTY (see
+Drops).
 
 Drops
 -----

@@ -222,8 +222,13 @@ Open checks
   the discard was reviewed (design review, Token credit of a discarded token) and needs a rule for
   a link that falls around the discard and a change to the token model first. It would restore the
   credit, not the token, so a receiver that needed the token still waits for it.
-* The adaptive choice between group members of equal occupancy is not specified, and the model
-  accepts any member of the group.
+* The model and the top-level and network tests accept any member of an adaptive group, although
+  the interface specification (Forwarding, Adaptive groups) now gives the choice exactly.
+* The adaptive choice does not leave out group members that cannot carry the packet. An idle
+  faulty member has the figure 0 and is taken first, and the old packets sent to it are dropped as
+  FAULTY while another member could carry them. A member whose link is down has the figure 3, the
+  same as a member that four inputs wait for, and the lower slot wins that tie, so the packet can be
+  dropped as DEAD_OUT beside a live member. No test makes either case.
 * The network tests check order only on deterministic VLs.
 * BANK_SWAP is refused while a PORT_EN bit is set, but the check reads only the register. A link
   stays up for a few cycles after its bit is cleared, and packets that arrived in its last session
