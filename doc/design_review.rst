@@ -465,9 +465,9 @@ interface specification (Drops, Faulty outputs).
      - high
      - drop judged only the registered head of each queue and cleared its mark in the cycle of a pop, and E judges the entry behind a popped head without FAULTY. Input 0 streams one-flit packets to output 1, one grant a cycle. In every cycle the head that drop sees is the one leaving, and the kill in M1 reads a mark made from that head, so every packet granted one cycle after the one before it goes out on output 1 after FAULTY marks it, for as long as the queue is granted every cycle. With a backlog of 61 packets for output 1 released just before the write, ``top_faulty_stream_small`` saw grants onto the faulty output on ``grant_o`` up to 8 cycles after BVALID, where a waiting head is stopped after 1 cycle.
      - Built. In the cycle a head is dequeued drop judges the entry behind it (``next_o`` of voq), so the mark reaches both rounds one cycle after the write is in force, whatever the grant pattern. A mark made for an entry that is granted in that same cycle holds off the queue's next grant for one cycle. The cause of a marked head is kept in a register at its pop, because the queue can take a new mark in that cycle.
-     - ``top_faulty_stream_small``, ``top_faulty_stream_net`` and ``top_faulty_stream_full`` (last grant one cycle after BVALID, FAULTY count equal to the packets that did not leave), and the drop and faulty tests of ``make test``
+     - ``top_faulty_stream_small``, ``top_faulty_stream_net`` and ``top_faulty_stream_full`` (last unicast grant one cycle after BVALID, FAULTY count equal to the unicast packets that did not leave), and the drop and faulty tests of ``make test``
    * - F2
      - low
      - A multicast copy set is trimmed of faulty outputs in E, and the second round commits requests that E judged two cycles before. A multicast request judged in the cycle before the write is in force can therefore commit with the faulty output in its second round, one cycle after the last unicast grant.
      - None. The interface specification gives the multicast bound one cycle later than the unicast one.
-     - not covered, ``top_faulty_stream_*`` sends unicast packets only
+     - ``top_faulty_stream_*`` checks the multicast bound on a stream of multicast packets to the faulty output and one other, but there the last grant onto the faulty output came no later than the cycle of BVALID, so no test makes the second-round grant

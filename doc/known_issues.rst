@@ -238,9 +238,10 @@ Open checks
   reached the near switch up to 20 cycles after the write ended, and check only that every old
   packet that did not cross is counted as FAULTY where it stopped. They do not yet check the grant
   bounds of the interface specification (Drops, Faulty outputs).
-* The multicast bound of a FAULTY write, one cycle later than the unicast one, is not exercised by
-  any test, because ``top_faulty_stream`` sends unicast packets only. Its bound at a bank swap
-  follows from the same pipeline and is not tested either.
+* No test makes the multicast grant that the bound of a FAULTY write allows one cycle after the
+  unicast one. The multicast phase of ``top_faulty_stream`` checks the bound, but its last grant
+  onto the faulty output came no later than the cycle of BVALID. The bounds at a bank swap follow
+  from the same pipeline and are not tested.
 
 Features not yet built
 ----------------------

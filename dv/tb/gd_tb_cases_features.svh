@@ -527,23 +527,32 @@
   // One input streams one-flit packets to output f, and f is made faulty in the middle of the
   // stream. In the first phase f takes the packets as they come. In the second f stalls until a
   // backlog has built up at the input, and the write comes two cycles after f is released, while
-  // the backlog leaves one grant a cycle. Data grants onto f must stop by the cycle after the
+  // the backlog leaves one grant a cycle. Unicast grants onto f must stop by the cycle after the
   // write's response, and every packet for f that was not granted by then is counted as FAULTY
-  // on its input.
+  // on its input. The third phase streams multicast packets to f and g, whose grants onto f must
+  // stop one cycle later, and which keep g and are never counted.
   task automatic test_faulty_stream();
     int unsigned s;
     int unsigned f;
+    int unsigned g;
+    int unsigned group;
     int dst;
     int unsigned sent;
     int unsigned out_on_f;
     longint response;
     longint last_grant;
+    int unsigned slack;
     bit watch;
     bit stop;
     int unsigned want[NUM_PORTS];
     s = 0;
     f = 1;
-    start_switch(1024, NUM_VLS, 1);
+    g = 2 % NUM_PORTS;
+    group = 0;
+    env.model.active_vls = NUM_VLS;
+    env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+    env.model.fns[0].mc_mask[group] = (pmask_t'(1) << f) | (pmask_t'(1) << g);
+    start_prepared(1024, NUM_VLS);
     dst = dst_to(0, f);
     gd_log::check(dst >= 0, "no destination on output f");
     if (dst < 0) return;
@@ -560,11 +569,11 @@
         @(negedge clk);
         if (watch && response < 0 && u_harness.bvalid) response = cycle;
         for (int i = 0; i < NUM_PORTS; i++) begin
-          grant_t g;
-          g = u_harness.u_dut.grant[i];
-          if (g.valid && !g.discard && g.mask[f]) begin
+          grant_t grant;
+          grant = u_harness.u_dut.grant[i];
+          if (grant.valid && !grant.discard && grant.mask[f]) begin
             last_grant = cycle;
-            gd_log::check(response < 0 || cycle <= response + 1, $sformatf(
+            gd_log::check(response < 0 || cycle <= response + slack, $sformatf(
                           "input %0d granted onto faulty output %0d in cycle %0d, response in %0d",
                           i, f, cycle, response));
           end
@@ -576,7 +585,7 @@
     join_none
 
     foreach (want[p]) want[p] = 0;
-    for (int phase = 0; phase < 2; phase++) begin
+    for (int phase = 0; phase < 3; phase++) begin
       int unsigned phase_sent;
       int unsigned phase_out;
       int unsigned backlog;
@@ -585,12 +594,14 @@
       phase_sent = sent;
       phase_out = out_on_f;
       response = -1;
+      slack = (phase == 2) ? 2 : 1;
       release_at = 400;
-      write_at = (phase == 0) ? 400 : release_at + 2;
+      write_at = (phase == 1) ? release_at + 2 : 400;
       if (phase == 1) env.links[f].ready_low_percent = 100;
       for (int n = 0; n < 1200; n++) begin
         while (env.links[s].queued() < 4) begin
-          env.links[s].push(directed(s, MIN_PKT_BYTES, dst, 0));
+          env.links[s].push((phase == 2) ? directed(s, MIN_PKT_BYTES, group, 0, KIND_MC) :
+                                           directed(s, MIN_PKT_BYTES, dst, 0));
           sent++;
         end
         if (phase == 1 && n == release_at) begin
@@ -613,11 +624,12 @@
       $display("faulty_stream: last grant onto port %0d in cycle %0d, write response in %0d", f,
                last_grant, response);
       if (phase == 1)
-        $display("faulty_stream: %0d packets for port %0d sent and not out at its release", backlog, f);
+        $display("faulty_stream: %0d packets for port %0d sent and not out at its release", backlog,
+                 f);
       gd_log::check(response >= 0, "no write response seen");
       gd_log::check(out_on_f - phase_out < sent - phase_sent,
                     "every packet crossed, so the write came too late to test");
-      want[s] += (sent - phase_sent) - (out_on_f - phase_out);
+      if (phase < 2) want[s] += (sent - phase_sent) - (out_on_f - phase_out);
       set_faulty('0);
       env.sb.output_up(f);
     end
