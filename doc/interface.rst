@@ -241,10 +241,10 @@ Forwarding
 
 Routing happens once, at arrival. The unicast table of the input port, indexed by the low
 ``log2(UC_ENTRIES)`` bits of ``dst_id``, gives a valid bit, a primary output and an adaptive group
-of up to four outputs. On VLs marked in ADAPTIVE_VLS the group output with the lowest occupancy is
-taken, and on the others the primary output. The multicast table, indexed by the low
-``log2(MC_GROUPS)`` bits of ``dst_id``, gives an output mask, from which the arrival port is
-removed. The output VL of a copy is ``SL2VL[bank][output][sl]``.
+of up to four outputs. On VLs marked in ADAPTIVE_VLS the output is chosen from the group (see
+Adaptive groups), and on the others the primary output is taken. The multicast table, indexed by
+the low ``log2(MC_GROUPS)`` bits of ``dst_id``, gives an output mask, from which the arrival port
+is removed. The output VL of a copy is ``SL2VL[bank][output][sl]``.
 
 Every table has two banks. The current bank holds the routing function in force and the shadow bank
 the next one. Each input channel routes with the current bank until its reconfiguration token has
@@ -261,15 +261,51 @@ output of the copy set.
 Each output chooses among its output VLs by weighted high and low arbitration. VL_HIGH marks the
 high VLs, and VL_WEIGHT gives each VL a weight in 64-byte units. High VLs are served while the high
 units sent since the last low packet are at most HIGH_LIMIT, so a limit of 0 alternates high and low
-when both wait. Within a class a VL keeps its turn until it has sent its weight. The adaptive choice
-uses a coarse occupancy per output (0 to 3), the number of inputs holding a ready unicast packet for
-it, counted 0, 1, 2 to 3, and 4 or more. A multicast head that has waited 16 cycles while eligible on
-every output of its copy set may reserve those outputs as they free, and only one head in the
-switch holds reservations at a time.
+when both wait. Within a class a VL keeps its turn until it has sent its weight. A multicast head
+that has waited 16 cycles while eligible on every output of its copy set may reserve those outputs
+as they free, and only one head in the switch holds reservations at a time.
 
 Header-in to header-out latency, from the cycle of the sop flit on ``rx_flit_i`` to the cycle in
 which the sop flit is first valid on ``tx_flit_o``, is at most 20 cycles on an idle switch with
 credit available.
+
+Adaptive groups
+~~~~~~~~~~~~~~~
+
+A unicast packet on a VL marked in ADAPTIVE_VLS (its VL on arrival) leaves by one slot of its
+group, slots 0 to GROUP_SIZE, and the primary output is not used. The switch takes the slot whose
+output has the lowest occupancy figure, and the lowest slot among those that share the lowest
+figure. The choice is made once per packet, in the fourth cycle after its sop flit is on
+``rx_flit_i``, and it is never revisited.
+
+The occupancy figure of an output is registered once per cycle from the queue heads that the
+allocator's request stage judged in the cycle before.
+
+============================================================= ======
+output state                                                  figure
+============================================================= ======
+no input holds a ready unicast head for it                    0
+one input does                                                1
+two or three inputs do                                        2
+four or more inputs do, or its link is down                   3
+============================================================= ======
+
+A head is ready when it is a unicast packet at the head of its queue, on any VL, that is not marked
+for discard and whose token gate is open (old packets are never gated). Credit is not considered.
+An input counts once however many of its queues hold such a head. Multicast heads, packets behind
+a head and packets already granted are not counted, and neither is the packet being routed. The
+link state in the figure is ``link_up_i`` of two cycles before. A slot that names a port past
+``NUM_PORTS`` ranks above every real output, so it is taken only when every slot does so, and the
+packet is then dropped as NO_ROUTE.
+
+In a quiet switch, with no unicast packet queued, every output whose link is up has the figure 0,
+so the packet takes the lowest slot whose output link is up, and slot 0 when none is. For example,
+at full size a group of ports 4, 2 and 7 in slots 0 to 2 takes port 4 when idle and port 2 when one
+input holds a ready head for port 4. When instead ports 2 and 7 each have one such head and port 4
+none, it takes port 4. A port whose link is down has the same figure as a port that four inputs
+wait for, and the lower slot wins that tie. FAULTY is not part of the figure, so an idle faulty
+output is chosen like any other, and an old packet sent to it is then dropped as FAULTY (see
+Drops).
 
 Drops
 -----
@@ -333,6 +369,42 @@ eligible (gate open, whole-packet credit) is given its output ahead of heads tha
 as long, so that it leaves before HOQ_LIMIT. This holds for HOQ_LIMIT of 4 and above
 within the bound given in the allocator design (Starvation reservation), and not for a head that
 waits for credit.
+
+Faulty outputs
+~~~~~~~~~~~~~~
+
+FAULTY applies to old packets only. It is checked when a packet is queued and again at the head of
+its queue, and the head check also judges the packet behind a head in the cycle that head leaves, so
+a queue that is granted every cycle is stopped like one that waits. A FAULTY write whose AW and W
+handshake is in cycle *t* is in force from cycle *t + 2*, the cycle in which BVALID is raised (see
+Timing in the register map). From then on an old packet can still leave on an output that the write
+has made faulty only if its grant has already committed in the allocator, by the cycle below.
+
+============== ==========================================================
+packet         leaves on the newly faulty output if its grant commits in
+============== ==========================================================
+unicast        cycle *t + 2* or earlier
+multicast      cycle *t + 3* or earlier (the copy on that output)
+============== ==========================================================
+
+A grant that commits in cycle *c* is on the allocator's grant output (``grant_o`` of ``gd_alloc``)
+in cycle *c + 1*. The allocator judges a head one cycle before its first round, and its second round
+commits the same requests one cycle later. The head mark of a unicast packet is registered, so it
+stops both rounds from *t + 3*, and the last unicast grants commit in *t + 2* on judgements made
+before the write was in force. A multicast copy set is trimmed where its request is judged, so a
+request judged in *t + 1* can still commit with its old set in the second round in *t + 3*.
+
+A packet granted by then is never held back by FAULTY and leaves whole. Every other old packet for
+that output never reaches it. A unicast packet is discarded at the head of its queue, and a
+multicast packet loses that output from its copy set and is discarded only when no output is left.
+Either way the discard is counted once on the input port, as FAULTY, or as DEAD_OUT when every
+output in its set has its link down at the head. Old packets that arrive later are handled at
+arrival by the same rule and counted the same way. For example, when input 0 sends 400 one-flit old
+packets to output 1 and the unicast grants of 250 of them commit by *t + 2*, those 250 leave on
+output 1 and FAULTY of port 0 rises by 150. Clearing a bit does not give the output back to a packet
+that lost it at arrival, nor save a head that is already marked for discard. At a bank swap the
+packets of the new current bank become old, and the same two bounds apply with the first cycle after
+the swap in place of *t + 2*.
 
 Reconfiguration
 ---------------
@@ -438,8 +510,11 @@ Firmware sequence
 Firmware loads the shadow unicast, multicast and SL-to-VL tables and the dependency masks, starts
 one switch (RECONF_START) or lets a neighbour's start token arrive, and waits for RECONF_DONE on
 every switch. Table and mask writes while ACTIVE are refused with SLVERR, because the shadow bank is
-then the new function. BANK_SWAP swaps the banks at once while IDLE, for bring-up before traffic,
-and is refused with SLVERR while ACTIVE.
+then the new function. BANK_SWAP swaps the banks at once, for bring-up before traffic. It is
+accepted only while IDLE with every PORT_EN bit clear, and refused with SLVERR otherwise, because a
+packet queued under one bank would take its output VLs and its old or new class from the other.
+The check reads the register only, so firmware that turns its ports off to swap should wait until
+LINK_UP reads zero and the packets of those links have left.
 
 Reset and initialization
 ------------------------
@@ -451,8 +526,8 @@ credit message is sent. After reset the switch runs an initialization sweep that
 of every table to invalid and fills the buffer free lists. STATUS.INIT_DONE rises when it ends.
 Register accesses are accepted during the sweep, but an indirect table access waits until it has
 ended. The current epoch resets to zero and the current bank to bank 0. Firmware then loads the
-tables (into the shadow bank, swapping with BANK_SWAP for bring-up), sets the epoch and enables the
-ports, and only then are credits advertised.
+tables (into the shadow bank, swapping with BANK_SWAP for bring-up while every port is still
+disabled), sets the epoch and enables the ports, and only then are credits advertised.
 
 Errors
 ------
@@ -462,7 +537,7 @@ error                                            outcome
 ================================================ ============================================
 AXI access to an unmapped address                SLVERR, no effect, reads return 0
 table, SL-to-VL or mask write while ACTIVE       SLVERR, no effect
-BANK_SWAP while ACTIVE                           SLVERR, no effect
+BANK_SWAP while ACTIVE or with a port enabled    SLVERR, no effect
 RECONF_START while ACTIVE or with a stale epoch  counted as overlapping or stale, RECONF_REJECT
 start token with a stale or overlapping epoch    counted as stale or overlapping
 reconfiguration token with an unexpected epoch   discarded, TOKEN_EPOCH counted on its port
@@ -482,7 +557,7 @@ start tokens on several ports                                one start event
 mask write while ACTIVE                                      refused with SLVERR
 interrupt status clear and a new event of that bit           the bit stays set
 counter read and its increment                               see the register map
-BANK_SWAP while ACTIVE                                       refused with SLVERR
+BANK_SWAP while ACTIVE or with a PORT_EN bit set             refused with SLVERR
 AXI read and write to one register                           see the register map
 old packet grant and the token request on its channel        the packet is ahead of the token
 new packet and its output channel's token                    the token is ahead of the packet

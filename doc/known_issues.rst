@@ -54,6 +54,10 @@ Failing tests
 * ``top_token_discard_fall_small``, ``top_token_discard_fall_net`` and
   ``top_token_discard_fall_full``: the same missing return ends the case at its first step, which
   measures the cycle of the return that the link falls are placed around.
+
+Missed targets
+--------------
+
 * Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
   cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
   per cycle, but over a window of 3000 cycles the outputs carry 47,682 of 48,000 packets at full
@@ -269,6 +273,19 @@ Open checks
   allocator's grant output, as the interface specification (Faulty outputs) defines its bound
   there. A grant that the allocator holds back after it commits would be shown later than the
   cycle after its commit, and the check would then count it as late.
+* The adaptive choice does not leave out group members that cannot carry the packet. An idle
+  faulty member has the figure 0 and is taken first, and the old packets sent to it are dropped as
+  FAULTY while another member could carry them. A member whose link is down has the figure 3, the
+  same as a member that four inputs wait for, and the lower slot wins that tie, so the packet can be
+  dropped as DEAD_OUT beside a live member. No test makes either case.
+* BANK_SWAP is refused while a PORT_EN bit is set, but the check reads only the register. A link
+  stays up for a few cycles after its bit is cleared, and packets that arrived in its last session
+  can still be queued, so a swap written at once after PORT_EN is cleared can still meet them. No
+  test swaps in that window, and the top-level and network testbenches swap only after reset.
+* No test makes the multicast grant that the bound of a FAULTY write allows one cycle after the
+  unicast one. The multicast phase of ``top_faulty_stream`` checks the bound, but its last grant
+  onto the faulty output came no later than the cycle of BVALID. The bounds at a bank swap follow
+  from the same pipeline and are not tested.
 
 Features not yet built
 ----------------------
