@@ -11,14 +11,6 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
   is met at full size.
-* ``net_mesh4_ud_faulty_load100``: at 100% load with cables of 20 cycles, switch 6 lets old
-  packets cross its newly faulty port long after the FAULTY write, where the interface
-  specification (Faulty outputs) allows only those whose grant commits by *t + 2* for a write
-  handshake in cycle *t*. Twelve old unicast packets that had been queued 27 to 556 cycles before
-  the write, from inputs 0, 2 and 4, crossed on grants shown from *t + 9* to *t + 95*, where *t +
-  3* is the last cycle allowed. The other 95 old packets that needed the link were counted as
-  FAULTY where they stopped, and the 30% run (``net_mesh4_ud_faulty``) passes. With drop judging
-  the entry behind a dequeued head as well, the same check passes and counts 107 FAULTY drops.
 * ``alloc_starve_cells_full``: an input that holds an output for its starving heads commits its
   flagged one-cell heads of different queues there only every second cycle, where the bound of the
   allocator design (Starvation reservation, Bound) takes one head per packet. With eight flagged
