@@ -145,6 +145,91 @@ E also registers the VL request vector of each output for V and the readiness of
 head (``mc_ready_q``, ready and fitting on every output of its mask) for R. Both leave E from
 registers and go no further in that cycle.
 
+Request stages at the inputs
+----------------------------
+
+E reads nothing of alloc but its registers and the head flops of voq, so it moves into voq with
+its timing unchanged. Each voq judges its own heads and registers its own requests, and alloc
+keeps C, V, R, M1, M2, the hold state, the debit and the grant. route reads the output VL of a
+unicast packet from the SL-to-VL map of the bank it routed with, once the output is picked, and
+voq stores it in the descriptor (``desc_t.outvl``). A unicast head is then judged with an 8-way
+select of the credit and the token gate by that VL. A multicast head still looks up the copy VLs
+of its outputs by bank and SL, because each copy has its own output, so voq receives the SL-to-VL
+maps. No stage after route looks up a unicast packet by SL.
+
+==========  =========================================================  =========================
+Stage       Work                                                       Runs in
+==========  =========================================================  =========================
+C           credit and output state registers                          alloc
+V           output VL choice                                           alloc
+R           reservation pick and holder, output holds                  alloc
+R wait      multicast wait counters and the candidate of each input    voq
+E           head judgement, requests, VL requests, starving flags      voq
+M1, M2      the two rounds, late checks, debit, dequeue, grant         alloc
+==========  =========================================================  =========================
+
+voq takes the debit in flight off alloc's broadcast credit itself, as E does today. The read
+engine gets the granted descriptor from its own voq. A commit in cycle *t* is on ``deq_o`` in
+*t+1*, and in that cycle the head of the committed queue is exactly the committed packet,
+because voq pops it only in *t+2*. voq therefore registers nothing new for the grant. It selects
+the head by ``deq_i`` and holds it while alloc's grant is pending, and gd_switch joins it with
+alloc's grant fields into ibuf's unchanged grant port.
+
+The ports between voq and alloc at full size are below. A broadcast counts once. Every output of
+alloc is a register.
+
+=====================================  ===================================================  ======
+Group                                  Bits                                                 Total
+=====================================  ===================================================  ======
+credit seen, per output and VL         16 x 8 x 9                                           1,152
+``debit_o``                            16 x 20                                              320
+``deq_o``                              16 x 10                                              160
+chosen VL per output                   16 x 3                                               48
+link up per output (``up_q``)          16                                                   16
+output holds                           16 x 5                                               80
+reservation and its pointer            24 + 7                                               31
+grant (valid, discard, mask)           16 x 18                                              288
+``busy_o``, ``late_old_o``             16 + 16                                              32
+unicast requests                       256 x 29                                             7,424
+multicast requests                     16 x 27                                              432
+discard requests                       16 x 9                                               144
+VL requests per input and output       256 x 8                                              2,048
+starving flags per input and output    256                                                  256
+multicast candidates                   16 x 70                                              1,120
+discard marks of the requested queues  16 x 34                                              544
+=====================================  ===================================================  ======
+
+A unicast request holds the 15 bits that E registers today, the cells of the head and of the
+entry behind it (6 each) and the banks of both. The one-cell flag follows from the cells. The
+multicast request holds valid, VL, mask, cells and bank. A multicast candidate holds valid, VL,
+mask, copy VLs, whether it lies at or past R's pointer, and whether the held queue is still
+ready. The other ports of alloc are the credit figures from tx (16 x 8 x 10 = 1,280), the VL
+arbiter's configuration (80), ``rc_i.active`` and ``rc_i.cur_bank`` (2), ``tok_gate_i`` (128) and
+``room_i``, ``out_up_i``, ``tok_hold_i`` and ``done_i`` (64). alloc then has 15,649 port bits, against
+334,074 with ``head_i``, ``next_i`` and ``third_i`` (counted from the port list of gd_alloc).
+
+Departures from the plan, each kept so that the cycle behaviour stays as it is:
+
+* The starving flags per input and output are not registered in voq. They are drop's flags with
+  the queue in ``deq_o`` taken off, ANDed with voq's registered readiness, as the output hold
+  reads them today. A registered flag would move every hold decision by one cycle.
+* The discard marks of the requested queues come from drop in the cycle of the round, selected by
+  voq's request registers, because the late checks read the marks of that cycle.
+* R's wait counters move into voq, and each input offers one candidate. voq picks it with R's
+  broadcast pointer, the lowest waiting queue at or past the pointer on the pointer's input and
+  the lowest one elsewhere, and alloc finishes the round robin over inputs, so the holder is the
+  same queue as today. The candidate is combinational from voq's registers and alloc's
+  ``deq_o``, ``up_q`` and pointer.
+* The token gates reach voq from reconf, as they reach alloc today, since alloc has no register
+  of them.
+* A multicast request carries no copy VLs. E asks for a multicast head only when every copy is
+  on its output's chosen VL, so alloc restores them from ``chosen_vl_q`` one and two cycles old.
+* ``avail_i`` is saturated at ``SEEN_MAX`` + ``MTU_PKT_UNITS`` (10 bits). A debit is at most one
+  packet, so the credit registered in C is the same.
+* The load figure that route reads is counted in gd_switch from voq's registered per-output
+  request flags and a delayed copy of ``up_q``. It is the same figure in the same cycle, but route
+  now gets it through the count instead of from a register.
+
 VL choice (V)
 -------------
 
