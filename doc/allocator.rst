@@ -121,15 +121,17 @@ Eligibility and requests (E)
 ----------------------------
 
 E judges each unicast queue's head and the entry behind it against the token gate, the link state
-and ``credit_e``, and forms one request per input and output, as the one-stage RTL does. Each entry
-takes its output VL from the SL-to-VL map of the bank it was routed with.
+and ``credit_e``, and forms one request per input and output, as the one-stage RTL does. A unicast
+entry carries its output VL in the descriptor (``desc_t.outvl``), which route reads from the SL-to-VL
+map of the bank it routed with once the output is chosen. An 8-way select by that VL gives the
+entry's credit and token gate. A multicast head looks up the VL of each copy by bank and SL.
 
 ``deq_o`` is registered, so voq pops a queue one cycle after its commit, and ``head_i`` in cycle
 *c* reflects the commits up to *c-2*. E knows the commits of *c-1* from the ``deq_o`` register.
 For the queue committed in *c-1* (at most one per input), E uses the entry behind the head as
 the head and the third entry as the one behind it. voq must therefore show the third entry of
-every unicast queue (``third_i``, valid and the fields the judgement reads: length, SL, bank and
-discard). Like ``head_i`` and ``next_i``, it must reflect every dequeue presented up to the cycle
+every unicast queue (``third_i``, valid and the fields the judgement reads: length, output VL,
+bank and discard). Like ``head_i`` and ``next_i``, it must reflect every dequeue presented up to the cycle
 before. The select is a 2-to-1 mux ahead of the judgement, driven from a register.
 
 For each output, the request carries the picked queue, whether its head and its next entry are

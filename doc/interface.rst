@@ -216,7 +216,9 @@ Routing happens once, at arrival. The unicast table of the input port, indexed b
 of up to four outputs. On VLs marked in ADAPTIVE_VLS the group output with the lowest occupancy is
 taken, and on the others the primary output. The multicast table, indexed by the low
 ``log2(MC_GROUPS)`` bits of ``dst_id``, gives an output mask, from which the arrival port is
-removed. The output VL of a copy is ``SL2VL[bank][output][sl]``.
+removed. The output VL of a copy is ``SL2VL[bank][output][sl]`` of the bank the packet was routed
+with. A unicast packet reads it once, when its output is chosen, and a multicast packet when it
+reaches the head of its queue.
 
 Every table has two banks. The current bank holds the routing function in force and the shadow bank
 the next one. Each input channel routes with the current bank until its reconfiguration token has

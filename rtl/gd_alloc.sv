@@ -102,8 +102,8 @@ module gd_alloc
     end
   end
 
-  // Credit and gate by bank and SL, shared by every input. A head's SL then selects its credit
-  // directly, and its output VL is looked up beside the compare rather than ahead of it.
+  // Credit and gate by bank and SL for the multicast heads, shared by every input. A copy's SL then
+  // selects its credit directly, and its output VL is looked up beside the compare.
   sl_seen_map_t sl_credit;
   sl_open_map_t sl_open;
 
@@ -136,6 +136,8 @@ module gd_alloc
         .sl_open_i    (sl_open),
         .out_up_i     (up_q),
         .sl_credit_i  (sl_credit),
+        .credit_i     (credit_e),
+        .gate_i       (tok_gate_wide),
         .head_i       (head_i[i]),
         .next_i       (next_i[i]),
         .third_i      (third_i[i]),

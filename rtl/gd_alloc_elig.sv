@@ -1,7 +1,8 @@
 // Judges every queue head of one input, and the entry behind it, against credit, token gate and
 // link state. The queue committed in the cycle before is judged one entry further on, since voq
-// pops it only now. Each entry takes its output VL from the SL-to-VL map of the bank it was routed
-// with, and a head on the discard queue or marked by drop goes to the discard slot instead.
+// pops it only now. A unicast entry carries its output VL in the descriptor, which selects its
+// credit and gate. A multicast head looks up the VL of each copy in the SL-to-VL map of the bank it
+// was routed with. A head on the discard queue or marked by drop goes to the discard slot instead.
 
 `include "gd_assert.svh"
 
@@ -11,29 +12,31 @@ module gd_alloc_elig
 (
     // Clock and reset serve the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       cur_bank_i,
-    input  pmask_t                     faulty_i,
-    input  sl2vl_t                     sl2vl_i,
-    input  sl_open_map_t               sl_open_i,
-    input  pmask_t                     out_up_i,
-    input  sl_seen_map_t               sl_credit_i,
-    input  qhead_t       [  NUM_Q-1:0] head_i,
+    input  logic                                      cur_bank_i,
+    input  pmask_t                                    faulty_i,
+    input  sl2vl_t                                    sl2vl_i,
+    input  sl_open_map_t                              sl_open_i,
+    input  pmask_t                                    out_up_i,
+    input  sl_seen_map_t                              sl_credit_i,
+    input  seen_map_t                                 credit_i,
+    input  logic         [NUM_PORTS-1:0][VL_SPAN-1:0] gate_i,
+    input  qhead_t       [    NUM_Q-1:0]              head_i,
     // Second and third entries matter for unicast queues only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qhead_t       [  NUM_Q-1:0] next_i,
-    input  qhead_t       [  NUM_Q-1:0] third_i,
-    input  logic         [  NUM_Q-1:0] hoq_discard_i,
+    input  qhead_t       [    NUM_Q-1:0]              next_i,
+    input  qhead_t       [    NUM_Q-1:0]              third_i,
+    input  logic         [    NUM_Q-1:0]              hoq_discard_i,
     // A discard pops its queue like any other commit
-    input  deq_t                       deq_i,
+    input  deq_t                                      deq_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output uc_eval_t     [NUM_UCQ-1:0] uc_head_o,
-    output uc_eval_t     [NUM_UCQ-1:0] uc_next_o,
-    output mc_eval_t     [NUM_VLS-1:0] mc_head_o,
-    output disc_req_t                  disc_o,
-    output logic         [  NUM_Q-1:0] wait_o
+    output uc_eval_t     [  NUM_UCQ-1:0]              uc_head_o,
+    output uc_eval_t     [  NUM_UCQ-1:0]              uc_next_o,
+    output mc_eval_t     [  NUM_VLS-1:0]              mc_head_o,
+    output disc_req_t                                 disc_o,
+    output logic         [    NUM_Q-1:0]              wait_o
 );
 
   typedef logic [NUM_Q-1:0] qmask_t;
@@ -71,11 +74,14 @@ module gd_alloc_elig
     logic [PAIR_W-1:0] cells;
   } pair_look_t;
 
+  typedef logic [VL_SPAN-1:0] vl_sel_t;
+
   head_look_t [NUM_PORTS-1:0][ENTRIES-1:0] head_table;
-  pair_look_t [NUM_PORTS-1:0][ENTRIES-1:0] pair_table;
+  head_look_t [NUM_PORTS-1:0][VL_SPAN-1:0] head_vl_table;
+  pair_look_t [NUM_PORTS-1:0][VL_SPAN-1:0] pair_vl_table;
   qmask_t                                  popped;
 
-  // Tables per output, entry {bank, SL}
+  // Multicast tables per output, entry {bank, SL}
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       for (int unsigned b = 0; b < 2; b++) begin
@@ -86,11 +92,26 @@ module gd_alloc_elig
           head_table[o][b*NUM_SLS+s].outvl = sl2vl_i[b][o][s];
           head_table[o][b*NUM_SLS+s].big = (cells >> HEAD_W) != '0;
           head_table[o][b*NUM_SLS+s].cells = cells[HEAD_W-1:0];
-          pair_table[o][b*NUM_SLS+s].open = sl_open_i[o][b][s];
-          pair_table[o][b*NUM_SLS+s].outvl = sl2vl_i[b][o][s];
-          pair_table[o][b*NUM_SLS+s].big = (cells >> PAIR_W) != '0;
-          pair_table[o][b*NUM_SLS+s].cells = cells[PAIR_W-1:0];
         end
+      end
+    end
+  end
+
+  // Unicast tables per output, entry by output VL. open is the gate of a packet on the bank not in
+  // force, a packet on the current bank always passes.
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      for (int unsigned u = 0; u < VL_SPAN; u++) begin
+        cells_t cells;
+        cells = cells_t'(credit_i[o][u] >> CELL_SHIFT);
+        head_vl_table[o][u].open = gate_i[o][u];
+        head_vl_table[o][u].outvl = vl_t'(u);
+        head_vl_table[o][u].big = (cells >> HEAD_W) != '0;
+        head_vl_table[o][u].cells = cells[HEAD_W-1:0];
+        pair_vl_table[o][u].open = gate_i[o][u];
+        pair_vl_table[o][u].outvl = vl_t'(u);
+        pair_vl_table[o][u].big = (cells >> PAIR_W) != '0;
+        pair_vl_table[o][u].cells = cells[PAIR_W-1:0];
       end
     end
   end
@@ -116,13 +137,29 @@ module gd_alloc_elig
     return result;
   endfunction
 
-  function automatic pair_look_t pair_lookup(pair_look_t [ENTRIES-1:0] table_in,
-                                             entry_sel_t select);
-    pair_look_t result;
+  function automatic head_look_t head_vl_lookup(head_look_t [VL_SPAN-1:0] table_in, vl_t outvl,
+                                                logic current);
+    head_look_t result;
+    vl_sel_t    select;
     result = '0;
-    for (int unsigned k = 0; k < ENTRIES; k++) begin
-      if (select[k]) result |= table_in[k];
+    select = vl_sel_t'(1) << outvl;
+    for (int unsigned u = 0; u < VL_SPAN; u++) begin
+      if (select[u]) result |= table_in[u];
     end
+    result.open |= current;
+    return result;
+  endfunction
+
+  function automatic pair_look_t pair_vl_lookup(pair_look_t [VL_SPAN-1:0] table_in, vl_t outvl,
+                                                logic current);
+    pair_look_t result;
+    vl_sel_t    select;
+    result = '0;
+    select = vl_sel_t'(1) << outvl;
+    for (int unsigned u = 0; u < VL_SPAN; u++) begin
+      if (select[u]) result |= table_in[u];
+    end
+    result.open |= current;
     return result;
   endfunction
 
@@ -169,14 +206,14 @@ module gd_alloc_elig
       assign uc_head_o[Q] = judge_head(
           head_flits,
           head.valid && !marked && !head.desc.discard,
-          head_lookup(
-              head_table[o], entry_select(head.desc.bank, head.desc.sl))
+          head_vl_lookup(
+              head_vl_table[o], head.desc.outvl, head.desc.bank == cur_bank_i)
       );
       assign uc_next_o[Q] = judge_pair(
           pair_flits,
           next.valid && !next.desc.discard,
-          pair_lookup(
-              pair_table[o], entry_select(next.desc.bank, next.desc.sl))
+          pair_vl_lookup(
+              pair_vl_table[o], next.desc.outvl, next.desc.bank == cur_bank_i)
       );
       assign wait_o[Q] = uc_head_o[Q].ready;
 

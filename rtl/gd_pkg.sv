@@ -270,6 +270,7 @@ package gd_pkg;
     logic   hit;
     logic   discard;
     pmask_t mask;
+    vl_t    outvl;
   } rt_t;
 
   typedef struct packed {
@@ -277,7 +278,8 @@ package gd_pkg;
     cell_t idx;
   } hcell_t;
 
-  // Packet descriptor and queue head
+  // Packet descriptor and queue head. outvl is the output VL of a unicast packet, from the
+  // SL-to-VL map of the bank it was routed with. A multicast packet leaves it zero.
   typedef struct packed {
     cell_t  hcell;
     len_t   length;
@@ -287,6 +289,7 @@ package gd_pkg;
     logic   mc;
     logic   discard;
     pmask_t mask;
+    vl_t    outvl;
   } desc_t;
 
   typedef struct packed {

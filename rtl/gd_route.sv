@@ -20,6 +20,7 @@ module gd_route
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           swap_i,
     input  logic      [NUM_PORTS-1:0][1:0] occupancy_i,
+    input  sl2vl_t                         sl2vl_i,
     input  tbl_req_t                       tbl_i,
     output tbl_rsp_t                       tbl_o,
     // The destination ID's bits above the table index are not used
@@ -324,6 +325,7 @@ module gd_route
   pmask_t       uc_mask;
   pmask_t       mc_mask;
   logic         adaptive;
+  vl_t          outvl;
   rt_t          rt_d;
 
   always_comb begin
@@ -348,6 +350,9 @@ module gd_route
   assign uc_mask = s2_entry_q.valid ? (pmask_t'(1) << out_port) : '0;
   assign mc_mask = s2_mc_mask_q & ~(pmask_t'(1) << PORT_INDEX);
 
+  // Output VL of a unicast packet, from the map of the bank it was routed with
+  assign outvl = sl2vl_i[s2_bank_q][out_port][s2_hp_q.sl];
+
   always_comb begin
     rt_d       = '0;
     rt_d.valid = s2_hp_q.valid;
@@ -360,6 +365,7 @@ module gd_route
       rt_d.epoch  = s2_hp_q.epoch;
       rt_d.bank   = s2_bank_q;
       rt_d.mask   = s2_hp_q.mc ? mc_mask : uc_mask;
+      rt_d.outvl  = s2_hp_q.mc ? '0 : outvl;
       rt_d.hit    = (rt_d.mask != '0);
     end
   end

@@ -167,6 +167,7 @@ module gd_switch
         .rc_i       (rc_port[p]),
         .swap_i     (rc_swap),
         .occupancy_i(occupancy),
+        .sl2vl_i    (sl2vl),
         .tbl_i      (tbl_req),
         .tbl_o      (tbl_rsp[p]),
         .hp_i       (hp[p]),

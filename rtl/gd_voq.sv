@@ -148,6 +148,7 @@ module gd_voq
     enq_desc.mc      = rt_head.mc;
     enq_desc.discard = rt_head.discard;
     enq_desc.mask    = rt_head.mask;
+    enq_desc.outvl   = rt_head.outvl;
     enq_body         = enq_desc[BODY_W-1:0];
 
     if (rt_head.discard) begin

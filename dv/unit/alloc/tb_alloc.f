@@ -11,5 +11,6 @@ rtl/gd_alloc_hold.sv
 rtl/gd_alloc_mcres.sv
 rtl/gd_alloc_ucres.sv
 rtl/gd_alloc.sv
+dv/unit/alloc/gd_alloc_harness.sv
 dv/unit/alloc/tb_alloc_pkg.sv
 dv/unit/alloc/tb_alloc.sv

@@ -42,7 +42,7 @@ module tb_alloc;
   alloc_env                               env;
   answer_t                                answer;
 
-  gd_alloc u_dut (
+  gd_alloc_harness u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .cfg_i        (cfg),

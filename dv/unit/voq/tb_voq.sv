@@ -78,7 +78,8 @@ module tb_voq;
       d.mc   = 1'b1;
       d.mask = pmask_t'($urandom_range(2 ** NUM_PORTS - 1, 1));
     end else begin
-      d.mask = pmask_t'(1) << $urandom_range(NUM_PORTS - 1, 0);
+      d.mask  = pmask_t'(1) << $urandom_range(NUM_PORTS - 1, 0);
+      d.outvl = vl_t'($urandom_range(NUM_VLS - 1, 0));
     end
     return d;
   endfunction
@@ -121,6 +122,7 @@ module tb_voq;
           rt.hit     <= !batch[i].discard;
           rt.discard <= batch[i].discard;
           rt.mask    <= batch[i].mask;
+          rt.outvl   <= batch[i].outvl;
         end
         if (hc_at[i] == t) begin
           hcell.valid <= 1'b1;
