@@ -164,18 +164,23 @@ module gd_alloc_elig
   endfunction
 
   // Head alone, or the next entry behind the head's charge
-  function automatic uc_eval_t judge_head(flits_t flits, logic valid, head_look_t look);
+  function automatic uc_eval_t judge_head(flits_t flits, logic valid, logic bank, head_look_t look);
     uc_eval_t result;
     result.outvl = look.outvl;
+    result.cells = flits;
+    result.bank = bank;
     result.ready = valid && look.open;
     result.fit = look.big || (flits <= flits_t'(look.cells));
     result.fit_after = look.big || (flits < flits_t'(look.cells));
     return result;
   endfunction
 
-  function automatic uc_eval_t judge_pair(pair_flits_t flits, logic valid, pair_look_t look);
+  function automatic uc_eval_t judge_pair(pair_flits_t flits, flits_t cells, logic valid,
+                                          logic bank, pair_look_t look);
     uc_eval_t result;
     result.outvl = look.outvl;
+    result.cells = cells;
+    result.bank = bank;
     result.ready = valid && look.open;
     result.fit = look.big || (flits <= pair_flits_t'(look.cells));
     result.fit_after = look.big || (flits < pair_flits_t'(look.cells));
@@ -193,6 +198,7 @@ module gd_alloc_elig
       logic        marked;
       /* verilator lint_on UNUSEDSIGNAL */
       flits_t      head_flits;
+      flits_t      next_flits;
       pair_flits_t pair_flits;
 
       // A mark belongs to the live head, which leaves when the queue was committed
@@ -201,17 +207,21 @@ module gd_alloc_elig
       assign marked = !popped[Q] && hoq_discard_i[Q];
 
       assign head_flits = pkt_flits(head.desc.length);
-      assign pair_flits = pair_flits_t'(head_flits) + pair_flits_t'(pkt_flits(next.desc.length));
+      assign next_flits = pkt_flits(next.desc.length);
+      assign pair_flits = pair_flits_t'(head_flits) + pair_flits_t'(next_flits);
 
       assign uc_head_o[Q] = judge_head(
           head_flits,
           head.valid && !marked && !head.desc.discard,
+          head.desc.bank,
           head_vl_lookup(
               head_vl_table[o], head.desc.outvl, head.desc.bank == cur_bank_i)
       );
       assign uc_next_o[Q] = judge_pair(
           pair_flits,
+          next_flits,
           next.valid && !next.desc.discard,
+          next.desc.bank,
           pair_vl_lookup(
               pair_vl_table[o], next.desc.outvl, next.desc.bank == cur_bank_i)
       );
@@ -247,7 +257,7 @@ module gd_alloc_elig
     assign flits  = pkt_flits(desc.length);
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-      assign per_out[o] = judge_head(flits, 1'b1, head_lookup(head_table[o], select));
+      assign per_out[o] = judge_head(flits, 1'b1, desc.bank, head_lookup(head_table[o], select));
       assign ready_out[o] = per_out[o].ready;
       assign fit_out[o] = per_out[o].fit;
       assign gated_out[o] = per_out[o].ready;
@@ -255,6 +265,8 @@ module gd_alloc_elig
     end
 
     assign mc_head_o[v].mask = copies;
+    assign mc_head_o[v].cells = flits;
+    assign mc_head_o[v].bank = desc.bank;
     assign mc_head_o[v].ready = live && !popped[Q] && ((copies & ~(ready_out & fit_out)) == '0);
     assign wait_o[Q] = live && ((copies & ~gated_out) == '0);
 

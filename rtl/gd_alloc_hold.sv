@@ -8,40 +8,44 @@
 
 module gd_alloc_hold
   import gd_pkg::*;
+  import gd_alloc_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  grant_t [NUM_PORTS-1:0] commit_i,
-    input  pmask_t                 commit_one_i,
-    input  pmask_t [NUM_PORTS-1:0] want_i,
-    input  logic   [NUM_PORTS-1:0] done_i,
-    input  pmask_t                 room_i,
-    output grant_t [NUM_PORTS-1:0] grant_o,
-    output pmask_t                 in_offer_o,
-    output pmask_t [NUM_PORTS-1:0] out_offer_o,
-    output pmask_t                 in_late_o,
-    output pmask_t                 busy_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  alloc_grant_t [NUM_PORTS-1:0] commit_i,
+    input  flits_t       [NUM_PORTS-1:0] commit_flits_i,
+    input  pmask_t                       commit_one_i,
+    input  pmask_t       [NUM_PORTS-1:0] want_i,
+    input  logic         [NUM_PORTS-1:0] done_i,
+    input  pmask_t                       room_i,
+    output alloc_grant_t [NUM_PORTS-1:0] grant_o,
+    output pmask_t                       in_offer_o,
+    output pmask_t       [NUM_PORTS-1:0] out_offer_o,
+    output pmask_t                       in_late_o,
+    output pmask_t                       busy_o
 );
 
-  grant_t [NUM_PORTS-1:0] pend_q;
-  grant_t [NUM_PORTS-1:0] pend_d;
-  pmask_t                 busy_q;
-  pmask_t                 busy_d;
-  pmask_t [NUM_PORTS-1:0] serv_mask_q;
-  pmask_t [NUM_PORTS-1:0] serv_mask_d;
-  flits_t [NUM_PORTS-1:0] left_q;
-  flits_t [NUM_PORTS-1:0] left_d;
-  pmask_t                 pend_one_q;
-  pmask_t                 pend_one_d;
-  pmask_t                 refused_q;
-  pmask_t                 refused_d;
+  alloc_grant_t [NUM_PORTS-1:0] pend_q;
+  alloc_grant_t [NUM_PORTS-1:0] pend_d;
+  flits_t       [NUM_PORTS-1:0] pend_flits_q;
+  flits_t       [NUM_PORTS-1:0] pend_flits_d;
+  pmask_t                       busy_q;
+  pmask_t                       busy_d;
+  pmask_t       [NUM_PORTS-1:0] serv_mask_q;
+  pmask_t       [NUM_PORTS-1:0] serv_mask_d;
+  flits_t       [NUM_PORTS-1:0] left_q;
+  flits_t       [NUM_PORTS-1:0] left_d;
+  pmask_t                       pend_one_q;
+  pmask_t                       pend_one_d;
+  pmask_t                       refused_q;
+  pmask_t                       refused_d;
 
-  pmask_t                 take;
-  pmask_t                 wait_out;
-  pmask_t                 near_end;
-  pmask_t                 out_free;
-  pmask_t                 serv_end;
-  pmask_t                 stalled;
+  pmask_t                       take;
+  pmask_t                       wait_out;
+  pmask_t                       near_end;
+  pmask_t                       out_free;
+  pmask_t                       serv_end;
+  pmask_t                       stalled;
 
   // Pending grant and packet in service
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
@@ -60,6 +64,7 @@ module gd_alloc_hold
       busy_d[i] = busy_q[i];
       serv_mask_d[i] = serv_mask_q[i];
       pend_one_d[i] = pend_one_q[i];
+      pend_flits_d[i] = pend_flits_q[i];
       left_d[i] = (left_q[i] != '0 && !stalled[i]) ? left_q[i] - flits_t'(1) : left_q[i];
       if (done_i[i]) begin
         busy_d[i] = 1'b0;
@@ -68,12 +73,13 @@ module gd_alloc_hold
       if (take[i]) begin
         busy_d[i] = 1'b1;
         serv_mask_d[i] = pend_q[i].discard ? '0 : pend_q[i].mask;
-        left_d[i] = pend_q[i].discard ? '0 : pkt_flits(pend_q[i].length) - flits_t'(1);
+        left_d[i] = pend_q[i].discard ? '0 : pend_flits_q[i] - flits_t'(1);
         pend_d[i] = '0;
       end
       if (commit_i[i].valid) begin
         pend_d[i] = commit_i[i];
         pend_one_d[i] = commit_one_i[i];
+        pend_flits_d[i] = commit_flits_i[i];
       end
     end
 
@@ -148,6 +154,7 @@ module gd_alloc_hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q <= '0;
+      pend_flits_q <= '0;
       busy_q <= '0;
       serv_mask_q <= '0;
       left_q <= '0;
@@ -155,6 +162,7 @@ module gd_alloc_hold
       refused_q <= '0;
     end else begin
       pend_q <= pend_d;
+      pend_flits_q <= pend_flits_d;
       pend_one_q <= pend_one_d;
       busy_q <= busy_d;
       serv_mask_q <= serv_mask_d;

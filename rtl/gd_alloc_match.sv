@@ -34,7 +34,10 @@ module gd_alloc_match
     input  pmask_t                                   in_late_i,
     input  pmask_t                                   out_open_i,
     input  pmask_t                                   out_up_i,
-    input  logic      [NUM_PORTS-1:0][    NUM_Q-1:0] hoq_discard_i,
+    input  pmask_t    [NUM_PORTS-1:0]                uc_mark_i,
+    input  pmask_t    [NUM_PORTS-1:0]                uc_old_mark_i,
+    input  pmask_t                                   mc_mark_i,
+    input  pmask_t                                   mc_old_mark_i,
     output pmask_t    [NUM_PORTS-1:0]                want_o,
     output accept_t   [NUM_PORTS-1:0]                commit_o,
     output pmask_t                                   use_next_o,
@@ -247,20 +250,22 @@ module gd_alloc_match
     return in_late || ((mask & ~up) != '0) || (kind != ACC_DISC && marked);
   endfunction
 
-  // Marks padded to every queue index, so that no read leaves the vector
-  logic [NUM_PORTS-1:0][(1<<Q_W)-1:0] marks;
+  // Discard marks of the accepted queues, from the marks of every request
+  pmask_t mark1;
+  pmask_t mark2;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      marks[i] = '0;
-      marks[i][NUM_Q-1:0] = hoq_discard_i[i];
+      mark1[i] = (acc1[i].kind == ACC_MC) ? mc_mark_i[i] : ((uc_take1[i] & uc_mark_i[i]) != '0);
+      mark2[i] = (acc2[i].kind == ACC_MC) ? mc_old_mark_i[i] :
+          ((uc_take2[i] & uc_old_mark_i[i]) != '0);
     end
   end
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      kill1[i] = late(acc1[i].kind, acc1[i].mask, in_late_i[i], out_up_i, marks[i][acc1[i].q]);
-      kill2[i] = late(acc2[i].kind, acc2[i].mask, in_late_i[i], out_up_i, marks[i][acc2[i].q]) ||
+      kill1[i] = late(acc1[i].kind, acc1[i].mask, in_late_i[i], out_up_i, mark1[i]);
+      kill2[i] = late(acc2[i].kind, acc2[i].mask, in_late_i[i], out_up_i, mark2[i]) ||
           (acc1[i].kind != ACC_NONE) || ((acc2[i].mask & out_used1) != '0);
       commit_o[i] = '0;
       use_next_o[i] = 1'b0;

@@ -19,7 +19,17 @@ package gd_alloc_pkg;
   localparam int unsigned MC_WAIT_W = $clog2(MC_WAIT_CYCLES + 1);
   localparam int unsigned NUM_MCQ_ALL = NUM_PORTS * NUM_VLS;
 
+  // Credit from tx, saturated where the debit in flight can no longer bring it under SEEN_MAX. A
+  // debit is one packet, so stage C registers the same figure from it as from the full count.
+  localparam int unsigned AVAIL_MAX = SEEN_MAX + ((1 << FLITS_W) - 1) * CELL_UNITS;
+  localparam int unsigned AVAIL_W = $clog2(AVAIL_MAX + 1);
+
+  // Multicast queues of the whole switch, as the reservation numbers them
+  localparam int unsigned SLOT_W = (NUM_MCQ_ALL > 1) ? $clog2(NUM_MCQ_ALL) : 1;
+
   typedef logic [SEEN_W-1:0] seen_t;
+  typedef logic [AVAIL_W-1:0] avail_t;
+  typedef logic [SLOT_W-1:0] slot_t;
   typedef seen_t [NUM_PORTS-1:0][VL_SPAN-1:0] seen_map_t;
 
   // Credit and token gate of each output by bank and SL, as the request stage looks them up
@@ -29,16 +39,20 @@ package gd_alloc_pkg;
 
   // One queue entry judged against its output
   typedef struct packed {
-    logic ready;      // valid, not for discard, past the token gate
-    logic fit;        // whole packet fits the credit seen now, behind the head for a next entry
-    logic fit_after;  // still fits once one more cell is debited
-    vl_t  outvl;
+    logic   ready;      // valid, not for discard, past the token gate
+    logic   fit;        // whole packet fits the credit seen now, behind the head for a next entry
+    logic   fit_after;  // still fits once one more cell is debited
+    vl_t    outvl;
+    flits_t cells;      // the entry's own charge
+    logic   bank;
   } uc_eval_t;
 
   typedef struct packed {
     logic                ready;  // as above, on every output of the mask, links up
     pmask_t              mask;
     vl_t [NUM_PORTS-1:0] outvl;
+    flits_t              cells;
+    logic                bank;
   } mc_eval_t;
 
   // Registered request of one input toward one output. An entry on the output's chosen VL has
@@ -53,6 +67,10 @@ package gd_alloc_pkg;
     vl_t next_outvl;
     vl_t vl;
     logic starving;  // a starving head picked for an output that this input holds
+    flits_t head_cells;
+    flits_t next_cells;
+    logic head_bank;
+    logic next_bank;
   } uc_req_t;
 
   typedef struct packed {
@@ -60,7 +78,38 @@ package gd_alloc_pkg;
     vl_t                 vl;
     pmask_t              mask;
     vl_t [NUM_PORTS-1:0] outvl;
+    flits_t              cells;
+    logic                bank;
   } mc_req_t;
+
+  // Multicast request as it leaves voq. Every copy is on its output's chosen VL, so alloc restores
+  // the copy VLs from its own chosen_vl_q.
+  typedef struct packed {
+    logic   valid;
+    vl_t    vl;
+    pmask_t mask;
+    flits_t cells;
+    logic   bank;
+  } mc_ask_t;
+
+  // Reservation candidate of one input: its lowest waiting queue at or past the reservation
+  // pointer (past set), or else its lowest waiting queue. keep tells whether the queue that this
+  // input holds the reservation with is still ready and not dequeued.
+  typedef struct packed {
+    logic                valid;
+    logic                past;
+    logic                keep;
+    vl_t                 vl;
+    pmask_t              mask;
+    vl_t [NUM_PORTS-1:0] outvl;
+  } mc_cand_t;
+
+  // Grant of alloc to one input. The read engine takes the descriptor from the input's own voq.
+  typedef struct packed {
+    logic   valid;
+    logic   discard;
+    pmask_t mask;
+  } alloc_grant_t;
 
   typedef struct packed {
     logic  valid;
@@ -97,6 +146,10 @@ package gd_alloc_pkg;
 
   function automatic qidx_t uc_queue(int unsigned port, vl_t vl);
     return qidx_t'(port * NUM_VLS) + qidx_t'(vl);
+  endfunction
+
+  function automatic avail_t avail_clamp(units_t amount);
+    return (amount > units_t'(AVAIL_MAX)) ? avail_t'(AVAIL_MAX) : avail_t'(amount);
   endfunction
 
   function automatic vl_t next_vl(vl_t vl);

@@ -89,6 +89,10 @@ module gd_alloc_req
       uc_req_d[o].next = uc_req_d[o].head && next.ready && next.fit && !hold_i[o];
       uc_req_d[o].next_chosen = next.outvl == chosen_vl_i[o];
       uc_req_d[o].next_outvl = next.outvl;
+      uc_req_d[o].head_cells = head.cells;
+      uc_req_d[o].next_cells = next.cells;
+      uc_req_d[o].head_bank = head.bank;
+      uc_req_d[o].next_bank = next.bank;
     end
   end
 
@@ -125,6 +129,8 @@ module gd_alloc_req
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       mc_req_d.vl |= mc_pick[v] ? vl_t'(v) : '0;
       mc_req_d.mask |= mc_pick[v] ? mc_head_i[v].mask : '0;
+      mc_req_d.cells |= mc_pick[v] ? mc_head_i[v].cells : '0;
+      mc_req_d.bank |= mc_pick[v] && mc_head_i[v].bank;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         mc_req_d.outvl[o] |= mc_pick[v] ? mc_head_i[v].outvl[o] : '0;
       end

@@ -1,6 +1,6 @@
 // Output holds for starving unicast heads. Free outputs and inputs that hold no output are
 // matched in one separable round, each output picking round robin among the inputs with a flagged
-// head for it that is ready and fits. The holder lets go when no such head is left or after
+// head for it that is ready and fits, as each input's request stage reports per output. The holder lets go when no such head is left or after
 // NUM_VLS data commits on the output, and the rounds decide from its requests whether it closes.
 
 `include "gd_assert.svh"
@@ -9,13 +9,11 @@ module gd_alloc_ucres
   import gd_pkg::*;
   import gd_alloc_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] starve_i,
-    input  logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] ready_i,
-    input  logic     [NUM_PORTS-1:0][NUM_UCQ-1:0] fit_i,
-    input  deq_t     [NUM_PORTS-1:0]              deq_i,
-    output uc_hold_t [NUM_PORTS-1:0]              hold_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  pmask_t   [NUM_PORTS-1:0] starve_i,
+    input  deq_t     [NUM_PORTS-1:0] deq_i,
+    output uc_hold_t [NUM_PORTS-1:0] hold_o
 );
 
   localparam int unsigned COUNT_W = $clog2(NUM_VLS + 1);
@@ -42,12 +40,7 @@ module gd_alloc_ucres
     logic   counted;
 
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
-      logic [NUM_VLS-1:0] starving;
-      for (genvar v = 0; v < NUM_VLS; v++) begin : g_vl
-        localparam int unsigned Q = o * NUM_VLS + v;
-        assign starving[v] = starve_i[i][Q] && ready_i[i][Q] && fit_i[i][Q];
-      end
-      assign cand[o][i] = starving != '0;
+      assign cand[o][i] = starve_i[i][o];
     end
 
     // Data commits of the holder on this output

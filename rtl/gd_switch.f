@@ -9,6 +9,7 @@ rtl/gd_rx.sv
 rtl/gd_route.sv
 rtl/gd_drop.sv
 rtl/gd_voq.sv
+rtl/gd_voq_req.sv
 rtl/gd_ibuf_store.sv
 rtl/gd_ibuf_freelist.sv
 rtl/gd_ibuf_read.sv

@@ -7,6 +7,7 @@
 
 module gd_switch
   import gd_pkg::*;
+  import gd_alloc_pkg::*;
 #(
     parameter int unsigned AXI_ADDR_W = 16
 ) (
@@ -83,14 +84,14 @@ module gd_switch
   hcell_t [NUM_PORTS-1:0] ib_hcell;
   depart_t [NUM_PORTS-1:0] ib_depart;
   qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_head;
-  qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_next;
-  qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_third;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] hoq_discard;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] hol_wait;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] starve;
   vmask_t [NUM_PORTS-1:0] processed;
   vmask_t [NUM_PORTS-1:0] tok_ret;
   grant_t [NUM_PORTS-1:0] grant;
+  alloc_grant_t [NUM_PORTS-1:0] alloc_grant;
+  desc_t [NUM_PORTS-1:0] grant_desc;
   deq_t [NUM_PORTS-1:0] deq;
   logic [NUM_PORTS-1:0] rd_done;
   rd_flit_t [NUM_PORTS-1:0] rd_flit;
@@ -108,6 +109,26 @@ module gd_switch
   pmask_t late_old;
   pmask_t out_busy;
   logic [NUM_PORTS-1:0][1:0] occupancy;
+  avail_t [NUM_PORTS-1:0][NUM_VLS-1:0] alloc_avail;
+
+  // Between the request stages and alloc
+  uc_req_t [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_req;
+  mc_ask_t [NUM_PORTS-1:0] mc_req;
+  disc_req_t [NUM_PORTS-1:0] disc_req;
+  vmask_t [NUM_PORTS-1:0][NUM_PORTS-1:0] vl_req;
+  pmask_t [NUM_PORTS-1:0] req_starve;
+  mc_cand_t [NUM_PORTS-1:0] mc_cand;
+  pmask_t [NUM_PORTS-1:0] uc_mark;
+  pmask_t [NUM_PORTS-1:0] uc_old_mark;
+  pmask_t mc_mark;
+  pmask_t mc_old_mark;
+  pmask_t [NUM_PORTS-1:0] wanted;
+  seen_t [NUM_PORTS-1:0][NUM_VLS-1:0] alloc_credit;
+  pmask_t alloc_up;
+  vl_t [NUM_PORTS-1:0] chosen_vl;
+  uc_hold_t [NUM_PORTS-1:0] uc_hold;
+  mc_res_t mc_res;
+  slot_t res_ptr;
   vmask_t [NUM_PORTS-1:0] tok_req;
   vmask_t [NUM_PORTS-1:0] tok_sent;
   pmask_t start_req;
@@ -192,22 +213,62 @@ module gd_switch
         .cause_o      (drop_cause[p])
     );
 
-    gd_voq u_voq (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_n),
-        .cfg_i      (cfg),
-        .rc_i       (rc_port[p]),
-        .swap_i     (rc_swap),
-        .rt_i       (rt_filtered[p]),
-        .hcell_i    (ib_hcell[p]),
-        .deq_i      (deq[p]),
-        .depart_i   (ib_depart[p]),
-        .head_o     (voq_head[p]),
-        .next_o     (voq_next[p]),
-        .third_o    (voq_third[p]),
-        .processed_o(processed[p]),
-        .tok_ret_o  (tok_ret[p])
+    gd_voq #(
+        .PORT_INDEX(p)
+    ) u_voq (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .cfg_i        (cfg),
+        .rc_i         (rc_port[p]),
+        .swap_i       (rc_swap),
+        .rt_i         (rt_filtered[p]),
+        .hcell_i      (ib_hcell[p]),
+        .deq_i        (deq[p]),
+        .depart_i     (ib_depart[p]),
+        .head_o       (voq_head[p]),
+        .processed_o  (processed[p]),
+        .tok_ret_o    (tok_ret[p]),
+        .sl2vl_i      (sl2vl),
+        .tok_gate_i   (tok_gate),
+        .hoq_discard_i(hoq_discard[p]),
+        .starve_i     (starve[p]),
+        .credit_i     (alloc_credit),
+        .debit_i      (debit),
+        .up_i         (alloc_up),
+        .chosen_vl_i  (chosen_vl),
+        .hold_i       (uc_hold),
+        .res_i        (mc_res),
+        .res_ptr_i    (res_ptr),
+        .uc_req_o     (uc_req[p]),
+        .mc_req_o     (mc_req[p]),
+        .disc_req_o   (disc_req[p]),
+        .vl_req_o     (vl_req[p]),
+        .starve_o     (req_starve[p]),
+        .mc_cand_o    (mc_cand[p]),
+        .uc_mark_o    (uc_mark[p]),
+        .uc_old_mark_o(uc_old_mark[p]),
+        .mc_mark_o    (mc_mark[p]),
+        .mc_old_mark_o(mc_old_mark[p]),
+        .wanted_o     (wanted[p]),
+        .hol_wait_o   (hol_wait[p]),
+        .grant_desc_o (grant_desc[p])
     );
+
+    // Read engine grant, the descriptor from this input's voq
+    always_comb begin
+      grant[p]         = '0;
+      grant[p].valid   = alloc_grant[p].valid;
+      grant[p].discard = alloc_grant[p].discard;
+      grant[p].mask    = alloc_grant[p].mask;
+      grant[p].hcell   = grant_desc[p].hcell;
+      grant[p].length  = grant_desc[p].length;
+      grant[p].vl      = grant_desc[p].vl;
+      grant[p].bank    = grant_desc[p].bank;
+    end
+
+    for (genvar v = 0; v < NUM_VLS; v++) begin : g_avail
+      assign alloc_avail[p][v] = avail_clamp(tx_avail[p][v]);
+    end
 
     gd_ibuf u_ibuf (
         .clk_i      (clk_i),
@@ -239,25 +300,38 @@ module gd_switch
   gd_alloc u_alloc (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .rc_i         (rc_state),
-      .sl2vl_i      (sl2vl),
-      .head_i       (voq_head),
-      .next_i       (voq_next),
-      .third_i      (voq_third),
-      .hoq_discard_i(hoq_discard),
-      .starve_i     (starve),
-      .avail_i      (tx_avail),
+      .vl_high_i    (cfg.vl_high),
+      .vl_weight_i  (cfg.vl_weight),
+      .high_limit_i (cfg.high_limit),
+      .rc_active_i  (rc_state.active),
+      .cur_bank_i   (rc_state.cur_bank),
+      .avail_i      (alloc_avail),
       .room_i       (tx_room),
       .out_up_i     (link_up_i),
       .tok_gate_i   (tok_gate),
       .tok_hold_i   ('0),
       .done_i       (rd_done),
-      .grant_o      (grant),
+      .uc_req_i     (uc_req),
+      .mc_req_i     (mc_req),
+      .disc_req_i   (disc_req),
+      .vl_req_i     (vl_req),
+      .starve_i     (req_starve),
+      .mc_cand_i    (mc_cand),
+      .uc_mark_i    (uc_mark),
+      .uc_old_mark_i(uc_old_mark),
+      .mc_mark_i    (mc_mark),
+      .mc_old_mark_i(mc_old_mark),
+      .wanted_i     (wanted),
+      .credit_o     (alloc_credit),
+      .up_o         (alloc_up),
+      .chosen_vl_o  (chosen_vl),
+      .hold_o       (uc_hold),
+      .res_o        (mc_res),
+      .res_ptr_o    (res_ptr),
+      .grant_o      (alloc_grant),
       .deq_o        (deq),
       .debit_o      (debit),
       .busy_o       (out_busy),
-      .hol_wait_o   (hol_wait),
       .occupancy_o  (occupancy),
       .late_old_o   (late_old)
   );

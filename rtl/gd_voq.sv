@@ -1,34 +1,59 @@
 // Virtual output queues of one input. Every packet is put on one queue (unicast by output and
 // input VL, multicast by input VL, or the discard queue) as a linked list threaded through two
 // arrays indexed by the packet's head cell, while the first three entries of every queue sit in
-// flops. The input also keeps, per input channel, the count of packets still in the switch for
-// each table bank and the token state from which reconf learns that the channel is processed.
+// flops. The allocator's request stage for this input runs beside those flops, and the granted
+// descriptor goes from them to the read engine. The input also keeps, per input channel, the
+// count of packets still in the switch for each table bank and the token state from which reconf
+// learns that the channel is processed.
 
 `include "gd_assert.svh"
 
 module gd_voq
   import gd_pkg::*;
-(
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+  import gd_alloc_pkg::*;
+#(
+    parameter int unsigned PORT_INDEX = 0
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // Broadcast structs, of which only the VL count and current bank are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                  cfg_i,
-    input  rc_state_t             rc_i,
+    input  cfg_t                                   cfg_i,
+    input  rc_state_t                              rc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                  swap_i,
-    input  rt_t                   rt_i,
-    input  hcell_t                hcell_i,
-    // The discard bit is for drop, a queue pops the same either way
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  deq_t                  deq_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  depart_t               depart_i,
-    output qhead_t    [NUM_Q-1:0] head_o,
-    output qhead_t    [NUM_Q-1:0] next_o,
-    output qhead_t    [NUM_Q-1:0] third_o,
-    output vmask_t                processed_o,
-    output vmask_t                tok_ret_o
+    input  logic                                   swap_i,
+    input  rt_t                                    rt_i,
+    input  hcell_t                                 hcell_i,
+    input  deq_t                                   deq_i,
+    input  depart_t                                depart_i,
+    output qhead_t    [    NUM_Q-1:0]              head_o,
+    output vmask_t                                 processed_o,
+    output vmask_t                                 tok_ret_o,
+    // Request stage
+    input  sl2vl_t                                 sl2vl_i,
+    input  chmask_t                                tok_gate_i,
+    input  logic      [    NUM_Q-1:0]              hoq_discard_i,
+    input  logic      [    NUM_Q-1:0]              starve_i,
+    input  seen_t     [NUM_PORTS-1:0][NUM_VLS-1:0] credit_i,
+    input  debit_t    [NUM_PORTS-1:0]              debit_i,
+    input  pmask_t                                 up_i,
+    input  vl_t       [NUM_PORTS-1:0]              chosen_vl_i,
+    input  uc_hold_t  [NUM_PORTS-1:0]              hold_i,
+    input  mc_res_t                                res_i,
+    input  slot_t                                  res_ptr_i,
+    output uc_req_t   [NUM_PORTS-1:0]              uc_req_o,
+    output mc_ask_t                                mc_req_o,
+    output disc_req_t                              disc_req_o,
+    output vmask_t    [NUM_PORTS-1:0]              vl_req_o,
+    output pmask_t                                 starve_o,
+    output mc_cand_t                               mc_cand_o,
+    output pmask_t                                 uc_mark_o,
+    output pmask_t                                 uc_old_mark_o,
+    output logic                                   mc_mark_o,
+    output logic                                   mc_old_mark_o,
+    output pmask_t                                 wanted_o,
+    output logic      [    NUM_Q-1:0]              hol_wait_o,
+    output desc_t                                  grant_desc_o
 );
 
   localparam int unsigned RT_DEPTH = 8;
@@ -181,8 +206,8 @@ module gd_voq
   // Refill of the queue popped in the previous cycle. The arrays were read at its fourth entry,
   // so this cycle the read data are its third descriptor and, when a fifth entry existed, the
   // head cell of its new fourth entry. The valid bits in the flops are already right. Note that
-  // head_o and next_o always come from flops and never lag a pop, while third_o of that one queue
-  // comes from the descriptor array's read port for the cycle after the pop.
+  // head_o and the second entries always come from flops and never lag a pop, while the third entry
+  // of that one queue comes from the descriptor array's read port for the cycle after the pop.
   logic                refill_valid_q;
   qidx_t               refill_q_q;
   cell_t               refill_cell_q;
@@ -317,9 +342,69 @@ module gd_voq
     tail_q   <= tail_d;
   end
 
-  assign head_o  = head_q;
-  assign next_o  = next_q;
-  assign third_o = third_eff;
+  assign head_o = head_q;
+
+  // Request stage
+  gd_voq_req #(
+      .PORT_INDEX(PORT_INDEX)
+  ) u_req (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cur_bank_i   (rc_i.cur_bank),
+      .faulty_i     (cfg_i.faulty),
+      .sl2vl_i      (sl2vl_i),
+      .tok_gate_i   (tok_gate_i),
+      .head_i       (head_q),
+      .next_i       (next_q),
+      .third_i      (third_eff),
+      .hoq_discard_i(hoq_discard_i),
+      .starve_i     (starve_i),
+      .credit_i     (credit_i),
+      .debit_i      (debit_i),
+      .deq_i        (deq_i),
+      .up_i         (up_i),
+      .chosen_vl_i  (chosen_vl_i),
+      .hold_i       (hold_i),
+      .res_i        (res_i),
+      .res_ptr_i    (res_ptr_i),
+      .uc_req_o     (uc_req_o),
+      .mc_req_o     (mc_req_o),
+      .disc_req_o   (disc_req_o),
+      .vl_req_o     (vl_req_o),
+      .starve_o     (starve_o),
+      .mc_cand_o    (mc_cand_o),
+      .uc_mark_o    (uc_mark_o),
+      .uc_old_mark_o(uc_old_mark_o),
+      .mc_mark_o    (mc_mark_o),
+      .mc_old_mark_o(mc_old_mark_o),
+      .wanted_o     (wanted_o),
+      .hol_wait_o   (hol_wait_o)
+  );
+
+  // Granted descriptor. A commit is on deq_i one cycle later, and voq pops the queue one cycle after
+  // that, so in the cycle of deq_i the head of the dequeued queue is the granted packet. We keep it
+  // while the grant waits in alloc.
+  desc_t grant_desc;
+  desc_t grant_desc_q;
+
+  always_comb begin
+    grant_desc = '0;
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      if (pop[q]) begin
+        grant_desc = grant_desc | head_q[q].desc;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_desc_q <= '0;
+    end else if (deq_i.valid) begin
+      grant_desc_q <= grant_desc;
+    end
+  end
+
+  assign grant_desc_o = deq_i.valid ? grant_desc : grant_desc_q;
 
   // Descriptor and link arrays, written at every push. A push behind a fourth entry also links
   // the old tail to the new packet. We do that even when a pop in the same cycle leaves the new

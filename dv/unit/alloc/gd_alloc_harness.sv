@@ -1,10 +1,13 @@
-// Allocator with the old port list for the unit testbench. The testbench drives queue heads
-// without an output VL, so we fill it in for every unicast entry from the SL-to-VL map of the
-// entry's bank, as route does when it routes the packet. The testbench writes no map entry of a
-// queued packet, so the live map gives the same VL that route would have stored.
+// Allocator with the old port list for the unit testbench: one request stage per input, as voq
+// holds it, and gd_alloc. The testbench drives queue heads without an output VL, so we fill it in
+// for every unicast entry from the SL-to-VL map of the entry's bank, as route does when it routes
+// the packet. The testbench writes no map entry of a queued packet, so the live map gives the
+// same VL that route would have stored. The grant's descriptor is taken from the heads in the
+// cycle of the dequeue, as voq does.
 
 module gd_alloc_harness
   import gd_pkg::*;
+  import gd_alloc_pkg::*;
 (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -55,28 +58,137 @@ module gd_alloc_harness
     end
   end
 
+  // Broadcasts of alloc, and what the request stages give it
+  seen_t        [NUM_PORTS-1:0][  NUM_VLS-1:0] credit;
+  pmask_t                                      up;
+  vl_t          [NUM_PORTS-1:0]                chosen_vl;
+  uc_hold_t     [NUM_PORTS-1:0]                hold;
+  mc_res_t                                     res;
+  slot_t                                       res_ptr;
+  uc_req_t      [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_req;
+  mc_ask_t      [NUM_PORTS-1:0]                mc_req;
+  disc_req_t    [NUM_PORTS-1:0]                disc_req;
+  vmask_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] vl_req;
+  pmask_t       [NUM_PORTS-1:0]                starve;
+  mc_cand_t     [NUM_PORTS-1:0]                mc_cand;
+  pmask_t       [NUM_PORTS-1:0]                uc_mark;
+  pmask_t       [NUM_PORTS-1:0]                uc_old_mark;
+  pmask_t                                      mc_mark;
+  pmask_t                                      mc_old_mark;
+  pmask_t       [NUM_PORTS-1:0]                wanted;
+  avail_t       [NUM_PORTS-1:0][  NUM_VLS-1:0] avail;
+  alloc_grant_t [NUM_PORTS-1:0]                alloc_grant;
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    desc_t granted;
+    desc_t granted_q;
+
+    gd_voq_req #(
+        .PORT_INDEX(i)
+    ) u_req (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .cur_bank_i   (rc_i.cur_bank),
+        .faulty_i     (cfg_i.faulty),
+        .sl2vl_i      (sl2vl_i),
+        .tok_gate_i   (tok_gate_i),
+        .head_i       (head[i]),
+        .next_i       (next[i]),
+        .third_i      (third[i]),
+        .hoq_discard_i(hoq_discard_i[i]),
+        .starve_i     (starve_i[i]),
+        .credit_i     (credit),
+        .debit_i      (debit_o),
+        .deq_i        (deq_o[i]),
+        .up_i         (up),
+        .chosen_vl_i  (chosen_vl),
+        .hold_i       (hold),
+        .res_i        (res),
+        .res_ptr_i    (res_ptr),
+        .uc_req_o     (uc_req[i]),
+        .mc_req_o     (mc_req[i]),
+        .disc_req_o   (disc_req[i]),
+        .vl_req_o     (vl_req[i]),
+        .starve_o     (starve[i]),
+        .mc_cand_o    (mc_cand[i]),
+        .uc_mark_o    (uc_mark[i]),
+        .uc_old_mark_o(uc_old_mark[i]),
+        .mc_mark_o    (mc_mark[i]),
+        .mc_old_mark_o(mc_old_mark[i]),
+        .wanted_o     (wanted[i]),
+        .hol_wait_o   (hol_wait_o[i])
+    );
+
+    always_comb begin
+      granted = '0;
+      for (int unsigned q = 0; q < NUM_Q; q++) begin
+        if (deq_o[i].valid && deq_o[i].q == qidx_t'(q)) begin
+          granted |= head[i][q].desc;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        granted_q <= '0;
+      end else if (deq_o[i].valid) begin
+        granted_q <= granted;
+      end
+    end
+
+    always_comb begin
+      desc_t desc;
+      desc = deq_o[i].valid ? granted : granted_q;
+      grant_o[i] = '0;
+      grant_o[i].valid = alloc_grant[i].valid;
+      grant_o[i].discard = alloc_grant[i].discard;
+      grant_o[i].mask = alloc_grant[i].mask;
+      grant_o[i].hcell = desc.hcell;
+      grant_o[i].length = desc.length;
+      grant_o[i].vl = desc.vl;
+      grant_o[i].bank = desc.bank;
+    end
+
+    for (genvar v = 0; v < NUM_VLS; v++) begin : g_avail
+      assign avail[i][v] = avail_clamp(avail_i[i][v]);
+    end
+  end
+
   gd_alloc u_alloc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .rc_i         (rc_i),
-      .sl2vl_i      (sl2vl_i),
-      .head_i       (head),
-      .next_i       (next),
-      .third_i      (third),
-      .hoq_discard_i(hoq_discard_i),
-      .starve_i     (starve_i),
-      .avail_i      (avail_i),
+      .vl_high_i    (cfg_i.vl_high),
+      .vl_weight_i  (cfg_i.vl_weight),
+      .high_limit_i (cfg_i.high_limit),
+      .rc_active_i  (rc_i.active),
+      .cur_bank_i   (rc_i.cur_bank),
+      .avail_i      (avail),
       .room_i       (room_i),
       .out_up_i     (out_up_i),
       .tok_gate_i   (tok_gate_i),
       .tok_hold_i   (tok_hold_i),
       .done_i       (done_i),
-      .grant_o      (grant_o),
+      .uc_req_i     (uc_req),
+      .mc_req_i     (mc_req),
+      .disc_req_i   (disc_req),
+      .vl_req_i     (vl_req),
+      .starve_i     (starve),
+      .mc_cand_i    (mc_cand),
+      .uc_mark_i    (uc_mark),
+      .uc_old_mark_i(uc_old_mark),
+      .mc_mark_i    (mc_mark),
+      .mc_old_mark_i(mc_old_mark),
+      .wanted_i     (wanted),
+      .credit_o     (credit),
+      .up_o         (up),
+      .chosen_vl_o  (chosen_vl),
+      .hold_o       (hold),
+      .res_o        (res),
+      .res_ptr_o    (res_ptr),
+      .grant_o      (alloc_grant),
       .deq_o        (deq_o),
       .debit_o      (debit_o),
       .busy_o       (busy_o),
-      .hol_wait_o   (hol_wait_o),
       .occupancy_o  (occupancy_o),
       .late_old_o   (late_old_o)
   );

@@ -11,6 +11,7 @@ rtl/gd_alloc_hold.sv
 rtl/gd_alloc_mcres.sv
 rtl/gd_alloc_ucres.sv
 rtl/gd_alloc.sv
+rtl/gd_voq_req.sv
 dv/unit/alloc/gd_alloc_harness.sv
 dv/unit/alloc/tb_alloc_pkg.sv
 dv/unit/alloc/tb_alloc.sv

@@ -21,23 +21,61 @@ module tb_voq;
   qhead_t [NUM_Q-1:0] third;
   vmask_t processed;
   vmask_t tok_ret;
+  desc_t grant_desc;
+  desc_t granted;
+  logic granted_valid;
 
   gd_voq dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .cfg_i      (cfg),
-      .rc_i       (rc),
-      .swap_i     (1'b0),
-      .rt_i       (rt),
-      .hcell_i    (hcell),
-      .deq_i      (deq),
-      .depart_i   (depart),
-      .head_o     (head),
-      .next_o     (next),
-      .third_o    (third),
-      .processed_o(processed),
-      .tok_ret_o  (tok_ret)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .rc_i         (rc),
+      .swap_i       (1'b0),
+      .rt_i         (rt),
+      .hcell_i      (hcell),
+      .deq_i        (deq),
+      .depart_i     (depart),
+      .head_o       (head),
+      .processed_o  (processed),
+      .tok_ret_o    (tok_ret),
+      .sl2vl_i      ('0),
+      .tok_gate_i   ('0),
+      .hoq_discard_i('0),
+      .starve_i     ('0),
+      .credit_i     ('0),
+      .debit_i      ('0),
+      .up_i         ('0),
+      .chosen_vl_i  ('0),
+      .hold_i       ('0),
+      .res_i        ('0),
+      .res_ptr_i    ('0),
+      .uc_req_o     (),
+      .mc_req_o     (),
+      .disc_req_o   (),
+      .vl_req_o     (),
+      .starve_o     (),
+      .mc_cand_o    (),
+      .uc_mark_o    (),
+      .uc_old_mark_o(),
+      .mc_mark_o    (),
+      .mc_old_mark_o(),
+      .wanted_o     (),
+      .hol_wait_o   (),
+      .grant_desc_o (grant_desc)
   );
+
+  // The second and third entries, which the voq keeps for its request stage
+  assign next  = dut.next_q;
+  assign third = dut.third_eff;
+
+  // The granted descriptor is the head of the dequeued queue in the cycle of the dequeue, and
+  // stays until the next dequeue
+  always @(posedge clk) begin
+    if (rst_n && granted_valid) begin
+      check(grant_desc === granted, $sformatf(
+            "granted descriptor %p, expected %p", grant_desc, granted));
+    end
+  end
 
   // Reference queues of descriptors, by queue index
   desc_t model[NUM_Q][$];
@@ -180,6 +218,8 @@ module tb_voq;
         q = candidates[$urandom_range(candidates.size()-1, 0)];
         d = model[q].pop_front();
         deq <= '{valid: 1'b1, discard: d.discard, q: qidx_t'(q)};
+        granted <= d;
+        granted_valid <= 1'b1;
         departs.push_back('{valid: 1'b1, vl: d.vl, bank: d.bank});
       end else if (candidates.size() == 0 && departs.size() == 0) begin
         @(negedge clk);
@@ -202,6 +242,8 @@ module tb_voq;
     hcell = '0;
     deq = '0;
     depart = '0;
+    granted = '0;
+    granted_valid = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);

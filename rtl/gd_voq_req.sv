@@ -1,0 +1,312 @@
+// Request stage (E) of one input, beside its queue heads. We judge every head against the credit
+// that alloc broadcasts, less the debit in flight, and register one request per output, the VL
+// requests for alloc's VL choice, the starving and load flags and the multicast wait counters
+// from which this input offers one reservation candidate. Everything that alloc reads comes from
+// registers here, but for the starving flags, the discard marks and the candidate, which follow
+// drop and alloc's own registers in the same cycle as they did inside alloc.
+
+`include "gd_assert.svh"
+
+module gd_voq_req
+  import gd_pkg::*;
+  import gd_alloc_pkg::*;
+#(
+    parameter int unsigned PORT_INDEX = 0
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   cur_bank_i,
+    input  pmask_t                                 faulty_i,
+    input  sl2vl_t                                 sl2vl_i,
+    input  chmask_t                                tok_gate_i,
+    input  qhead_t    [    NUM_Q-1:0]              head_i,
+    input  qhead_t    [    NUM_Q-1:0]              next_i,
+    input  qhead_t    [    NUM_Q-1:0]              third_i,
+    input  logic      [    NUM_Q-1:0]              hoq_discard_i,
+    // Only the unicast flags of drop are ever set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [    NUM_Q-1:0]              starve_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  seen_t     [NUM_PORTS-1:0][NUM_VLS-1:0] credit_i,
+    input  debit_t    [NUM_PORTS-1:0]              debit_i,
+    input  deq_t                                   deq_i,
+    input  pmask_t                                 up_i,
+    input  vl_t       [NUM_PORTS-1:0]              chosen_vl_i,
+    input  uc_hold_t  [NUM_PORTS-1:0]              hold_i,
+    // The reservation's mask is for alloc
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mc_res_t                                res_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  slot_t                                  res_ptr_i,
+    output uc_req_t   [NUM_PORTS-1:0]              uc_req_o,
+    output mc_ask_t                                mc_req_o,
+    output disc_req_t                              disc_req_o,
+    output vmask_t    [NUM_PORTS-1:0]              vl_req_o,
+    output pmask_t                                 starve_o,
+    output mc_cand_t                               mc_cand_o,
+    output pmask_t                                 uc_mark_o,
+    output pmask_t                                 uc_old_mark_o,
+    output logic                                   mc_mark_o,
+    output logic                                   mc_old_mark_o,
+    output pmask_t                                 wanted_o,
+    output logic      [    NUM_Q-1:0]              hol_wait_o
+);
+
+  function automatic units_t less_debit(units_t amount, logic valid, units_t charge);
+    if (!valid) return amount;
+    return (amount > charge) ? amount - charge : '0;
+  endfunction
+
+  // Credit less the debit leaving now, and the gates, padded to every VL value
+  seen_map_t                              credit_e;
+  logic      [NUM_PORTS-1:0][VL_SPAN-1:0] tok_gate_wide;
+
+  always_comb begin
+    credit_e = '0;
+    tok_gate_wide = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      tok_gate_wide[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        credit_e[o][v] =
+            seen_t'(less_debit(units_t'(credit_i[o][v]), debit_i[o].valid, debit_i[o].num_units));
+      end
+    end
+  end
+
+  // Credit and gate by bank and SL for the copies of a multicast head
+  sl_seen_map_t sl_credit;
+  sl_open_map_t sl_open;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned s = 0; s < NUM_SLS; s++) begin
+          vl_t outvl;
+          outvl = sl2vl_i[b][o][s];
+          sl_credit[o][b][s] = credit_e[o][outvl];
+          sl_open[o][b][s] = (b == 32'(cur_bank_i)) || tok_gate_wide[o][outvl];
+        end
+      end
+    end
+  end
+
+  // Judgement
+  uc_eval_t  [NUM_UCQ-1:0] uc_head;
+  uc_eval_t  [NUM_UCQ-1:0] uc_next;
+  mc_eval_t  [NUM_VLS-1:0] mc_head;
+  disc_req_t               disc;
+  logic      [  NUM_Q-1:0] waiting;
+
+  gd_alloc_elig u_elig (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cur_bank_i   (cur_bank_i),
+      .faulty_i     (faulty_i),
+      .sl2vl_i      (sl2vl_i),
+      .sl_open_i    (sl_open),
+      .out_up_i     (up_i),
+      .sl_credit_i  (sl_credit),
+      .credit_i     (credit_e),
+      .gate_i       (tok_gate_wide),
+      .head_i       (head_i),
+      .next_i       (next_i),
+      .third_i      (third_i),
+      .hoq_discard_i(hoq_discard_i),
+      .deq_i        (deq_i),
+      .uc_head_o    (uc_head),
+      .uc_next_o    (uc_next),
+      .mc_head_o    (mc_head),
+      .disc_o       (disc),
+      .wait_o       (waiting)
+  );
+
+  // VL requests of each output for V. VLs past NUM_VLS fall off with the upper bits.
+  logic   [NUM_PORTS-1:0][VL_SPAN-1:0] vl_req_wide;
+  pmask_t                              wanted;
+
+  always_comb begin
+    vl_req_wide = '0;
+    wanted = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        if (uc_head[o*NUM_VLS+v].ready && uc_head[o*NUM_VLS+v].fit) begin
+          vl_req_wide[o][uc_head[o*NUM_VLS+v].outvl] = 1'b1;
+        end
+        if (mc_head[v].ready && mc_head[v].mask[o]) begin
+          vl_req_wide[o][mc_head[v].outvl[o]] = 1'b1;
+        end
+        wanted[o] |= uc_head[o*NUM_VLS+v].ready;
+      end
+    end
+  end
+
+  // Starving flags. The flag of the queue in deq_i belongs to the head that has just left.
+  logic   [NUM_UCQ-1:0] uc_flag;
+  logic   [NUM_UCQ-1:0] uc_ready_q;
+  logic   [NUM_UCQ-1:0] uc_fit_q;
+  pmask_t               hold_mine;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+      uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) == q);
+    end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      hold_mine[o] = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
+      starve_o[o]  = 1'b0;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        starve_o[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];
+      end
+    end
+  end
+
+  // Requests
+  uc_req_t [NUM_PORTS-1:0] uc_req;
+  // The copy VLs of the multicast request stay here, alloc restores them
+  /* verilator lint_off UNUSEDSIGNAL */
+  mc_req_t                 mc_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gd_alloc_req u_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .uc_head_i  (uc_head),
+      .uc_next_i  (uc_next),
+      .mc_head_i  (mc_head),
+      .disc_i     (disc),
+      .chosen_vl_i(chosen_vl_i),
+      .starve_i   (uc_flag),
+      .hold_i     (hold_mine),
+      .holder_i   (res_i.valid && res_i.port == port_t'(PORT_INDEX)),
+      .holder_vl_i(res_i.vl),
+      .deq_i      (deq_i),
+      .uc_req_o   (uc_req),
+      .mc_req_o   (mc_req),
+      .disc_req_o (disc_req_o)
+  );
+
+  assign uc_req_o       = uc_req;
+  assign mc_req_o.valid = mc_req.valid;
+  assign mc_req_o.vl    = mc_req.vl;
+  assign mc_req_o.mask  = mc_req.mask;
+  assign mc_req_o.cells = mc_req.cells;
+  assign mc_req_o.bank  = mc_req.bank;
+
+  // Discard marks of the requested queues in the cycle of the round, for the late checks. The
+  // second round reads the requests of the cycle before, so we keep their VLs.
+  logic [ (1<<Q_W)-1:0] marks;
+  vl_t  [NUM_PORTS-1:0] uc_old_vl_q;
+  vl_t                  mc_old_vl_q;
+
+  always_comb begin
+    marks = '0;
+    marks[NUM_Q-1:0] = hoq_discard_i;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      uc_mark_o[o] = marks[uc_queue(o, uc_req[o].vl)];
+      uc_old_mark_o[o] = marks[uc_queue(o, uc_old_vl_q[o])];
+    end
+    mc_mark_o = marks[qidx_t'(MCQ_BASE)+qidx_t'(mc_req.vl)];
+    mc_old_mark_o = marks[qidx_t'(MCQ_BASE)+qidx_t'(mc_old_vl_q)];
+  end
+
+  // Multicast wait counters. A head whose copy set has emptied since its readiness was
+  // registered is not a candidate.
+  typedef logic [MC_WAIT_W-1:0] wait_t;
+
+  logic  [NUM_VLS-1:0] mc_ready_q;
+  logic  [NUM_VLS-1:0] mc_ready;
+  logic  [NUM_VLS-1:0] mc_popped;
+  logic  [NUM_VLS-1:0] mc_cand;
+  logic  [NUM_VLS-1:0] mc_past;
+  wait_t [NUM_VLS-1:0] wait_q;
+  wait_t [NUM_VLS-1:0] wait_d;
+
+  for (genvar v = 0; v < NUM_VLS; v++) begin : g_wait
+    localparam int unsigned SLOT = PORT_INDEX * NUM_VLS + v;
+    assign mc_ready[v] = mc_ready_q[v] && (mc_head[v].mask != '0);
+    assign mc_popped[v] = deq_i.valid && (deq_i.q == qidx_t'(MCQ_BASE + v));
+    assign wait_d[v] = (mc_popped[v] || !mc_ready[v]) ? '0 :
+        (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) ? wait_q[v] : wait_q[v] + wait_t'(1);
+    assign mc_cand[v] = mc_ready[v] && !mc_popped[v] && (wait_q[v] == wait_t'(MC_WAIT_CYCLES));
+    assign mc_past[v] = SLOT >= 32'(res_ptr_i);
+  end
+
+  // Candidate for the switch-wide round robin, which takes the lowest slot at or past its pointer
+  // and else the lowest slot. Slots are numbered input by input, so the lowest one of this input
+  // in either group is all that alloc needs.
+  vmask_t mc_upper;
+  vmask_t mc_pick;
+
+  always_comb begin
+    mc_upper = mc_cand & mc_past;
+    mc_pick = (mc_upper != '0) ? (mc_upper & (~mc_upper + 1'b1)) : (mc_cand & (~mc_cand + 1'b1));
+    mc_cand_o = '0;
+    mc_cand_o.valid = mc_cand != '0;
+    mc_cand_o.past = mc_upper != '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (mc_pick[v]) begin
+        mc_cand_o.vl |= vl_t'(v);
+        mc_cand_o.mask |= mc_head[v].mask;
+        mc_cand_o.outvl |= mc_head[v].outvl;
+      end
+      if (res_i.valid && res_i.port == port_t'(PORT_INDEX) && res_i.vl == vl_t'(v)) begin
+        mc_cand_o.keep = mc_ready[v] && !mc_popped[v];
+      end
+    end
+  end
+
+  // Registers
+  vmask_t [NUM_PORTS-1:0] vl_req_q;
+  pmask_t                 wanted_q;
+  logic   [    NUM_Q-1:0] hol_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vl_req_q    <= '0;
+      uc_ready_q  <= '0;
+      uc_fit_q    <= '0;
+      mc_ready_q  <= '0;
+      wait_q      <= '0;
+      uc_old_vl_q <= '0;
+      mc_old_vl_q <= '0;
+      wanted_q    <= '0;
+      hol_wait_q  <= '0;
+    end else begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        vl_req_q[o] <= vl_req_wide[o][NUM_VLS-1:0];
+        uc_old_vl_q[o] <= uc_req[o].vl;
+      end
+      for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+        uc_ready_q[q] <= uc_head[q].ready;
+        uc_fit_q[q]   <= uc_head[q].fit;
+      end
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        mc_ready_q[v] <= mc_head[v].ready;
+      end
+      wait_q      <= wait_d;
+      mc_old_vl_q <= mc_req.vl;
+      wanted_q    <= wanted;
+      hol_wait_q  <= waiting;
+    end
+  end
+
+  assign vl_req_o   = vl_req_q;
+  assign wanted_o   = wanted_q;
+  assign hol_wait_o = hol_wait_q;
+
+  // A discard commit takes a head of the discard queue or one marked when it was committed, and a
+  // data commit never takes a marked head. The head of the dequeued queue is the committed one.
+  `GD_ASSERT(a_committed_entry_valid, deq_i.valid |-> head_i[deq_i.q].valid)
+  for (genvar q = 0; q < NUM_Q; q++) begin : g_check_deq
+    logic popped;
+    assign popped = deq_i.valid && deq_i.q == qidx_t'(q);
+    `GD_ASSERT(a_discard_from_slot,
+               (popped && deq_i.discard) |-> (head_i[q].desc.discard || $past(hoq_discard_i[q])))
+    `GD_ASSERT(a_data_not_marked, (popped && !deq_i.discard) |-> !$past(hoq_discard_i[q]))
+  end
+
+  `GD_ASSERT(a_mc_pick_onehot, $onehot0(mc_pick))
+  `GD_ASSERT(a_mc_cand_waited, mc_cand_o.valid |-> (mc_pick & mc_cand) != '0)
+  `GD_ASSERT(a_mc_keep_only_holder,
+             mc_cand_o.keep |-> (res_i.valid && res_i.port == port_t'(PORT_INDEX)))
+
+endmodule
