@@ -17,7 +17,7 @@ RTL_SV := $(wildcard rtl/*.sv)
 
 CI_TARGETS := lint elab test net coverage formal mutants
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test coverage formal mutants model net net8 synth pnr netlist-sim clean tool-versions
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab alloc-ports test coverage formal mutants model net net8 synth pnr netlist-sim clean tool-versions
 
 all: lint elab test
 
@@ -40,6 +40,20 @@ lint-format:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB) --top gd_switch -f $(FLIST_full)
+
+# Port bits of gd_alloc at full size, against the 16,000-bit limit of its layout
+ALLOC_SV := rtl/gd_pkg.sv rtl/gd_alloc_pkg.sv rtl/gd_alloc_rr.sv rtl/gd_alloc_vlarb.sv \
+	rtl/gd_alloc_round.sv rtl/gd_alloc_match.sv rtl/gd_alloc_hold.sv rtl/gd_alloc_mcres.sv \
+	rtl/gd_alloc_ucres.sv rtl/gd_alloc.sv
+
+alloc-ports:
+	@mkdir -p $(BUILD)
+	yosys -q -p "read_slang -D SYNTHESIS -I rtl $(ALLOC_SV) --top gd_alloc; \
+	  tee -q -o $(BUILD)/alloc_ports.txt portlist gd_alloc"
+	@awk '/^(input|output) \[[0-9]+:0\] / { split($$2, r, ":"); total += substr(r[1], 2) + 1; next } \
+	  /^module gd_alloc$$/ { next } { print "unparsed: " $$0; bad = 1 } \
+	  END { print "gd_alloc port bits:", total; exit (bad || total == 0 || total > 16000) }' \
+	  $(BUILD)/alloc_ports.txt
 
 test:
 	@mkdir -p $(BUILD)/test

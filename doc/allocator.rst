@@ -150,35 +150,42 @@ registers and go no further in that cycle.
 Request stages at the inputs
 ----------------------------
 
-E reads nothing of alloc but its registers and the head flops of voq, so it moves into voq with
-its timing unchanged. Each voq judges its own heads and registers its own requests, and alloc
-keeps C, V, R, M1, M2, the hold state, the debit and the grant. route reads the output VL of a
-unicast packet from the SL-to-VL map of the bank it routed with, once the output is picked, and
-voq stores it in the descriptor (``desc_t.outvl``). A unicast head is then judged with an 8-way
-select of the credit and the token gate by that VL. A multicast head still looks up the copy VLs
-of its outputs by bank and SL, because each copy has its own output, so voq receives the SL-to-VL
-maps. No stage after route looks up a unicast packet by SL.
+E reads nothing of alloc but its registers and the head flops of voq, so it runs in voq
+(``gd_voq_req``, which holds ``gd_alloc_elig`` and ``gd_alloc_req``) with its timing unchanged.
+Each voq judges its own heads and registers its own requests, and alloc keeps C, V, R, M1, M2,
+the hold state, the debit and the grant. route reads the output VL of a unicast packet from the
+SL-to-VL map of the bank it routed with, once the output is picked, and voq stores it in the
+descriptor (``desc_t.outvl``). A unicast head is then judged with an 8-way select of the credit
+and the token gate by that VL. A multicast head still looks up the copy VLs of its outputs by bank
+and SL, because each copy has its own output, so voq receives the SL-to-VL maps. No stage after
+route looks up a unicast packet by SL.
 
-==========  =========================================================  =========================
-Stage       Work                                                       Runs in
-==========  =========================================================  =========================
-C           credit and output state registers                          alloc
-V           output VL choice                                           alloc
-R           reservation pick and holder, output holds                  alloc
-R wait      multicast wait counters and the candidate of each input    voq
-E           head judgement, requests, VL requests, starving flags      voq
-M1, M2      the two rounds, late checks, debit, dequeue, grant         alloc
-==========  =========================================================  =========================
+================  ==========================================================  =================
+Stage             Work                                                        Runs in
+================  ==========================================================  =================
+C                 credit and output state registers                           alloc
+V                 output VL choice                                            alloc
+R                 reservation pick and holder, output holds                   alloc
+E                 head judgement, requests, VL requests, load flags,          voq, registered
+                  multicast readiness and wait counters
+starving flags    drop's flags less the dequeued queue, with E's registered   voq, combinational
+                  readiness (``uc_ready_q``, ``uc_fit_q``)
+candidate         lowest waiting multicast queue of the input                 voq, combinational
+marks             drop's discard marks of the requested queues                voq, combinational
+M1, M2            the two rounds, late checks, debit, dequeue, grant          alloc
+================  ==========================================================  =================
 
-voq takes the debit in flight off alloc's broadcast credit itself, as E does today. The read
+voq takes the debit in flight off alloc's broadcast credit itself, as E did in alloc. The read
 engine gets the granted descriptor from its own voq. A commit in cycle *t* is on ``deq_o`` in
-*t+1*, and in that cycle the head of the committed queue is exactly the committed packet,
-because voq pops it only in *t+2*. voq therefore registers nothing new for the grant. It selects
-the head by ``deq_i`` and holds it while alloc's grant is pending, and gd_switch joins it with
+*t+1*, and in that cycle the head of the committed queue is exactly the committed packet, because
+voq pops it only at the end of *t+1*. voq selects that head by ``deq_i`` and loads it into one
+descriptor register per input (``grant_desc_q``). ibuf gets the live select in the cycle of
+``deq_i`` and the register in every later cycle until the next ``deq_i``, so a grant that waits
+for the read engine keeps its descriptor after the queue has moved on. gd_switch joins it with
 alloc's grant fields into ibuf's unchanged grant port.
 
-The ports between voq and alloc at full size are below. A broadcast counts once. Every output of
-alloc is a register.
+The ports of gd_alloc at full size are below. A broadcast counts once. Every output of alloc is
+a register, except the load figure (see the departures).
 
 =====================================  ===================================================  ======
 Group                                  Bits                                                 Total
@@ -192,45 +199,56 @@ output holds                           16 x 5                                   
 reservation and its pointer            24 + 7                                               31
 grant (valid, discard, mask)           16 x 18                                              288
 ``busy_o``, ``late_old_o``             16 + 16                                              32
+``occupancy_o``                        16 x 2                                               32
 unicast requests                       256 x 29                                             7,424
 multicast requests                     16 x 27                                              432
 discard requests                       16 x 9                                               144
 VL requests per input and output       256 x 8                                              2,048
 starving flags per input and output    256                                                  256
+load flags per input and output        256                                                  256
 multicast candidates                   16 x 70                                              1,120
 discard marks of the requested queues  16 x 34                                              544
 =====================================  ===================================================  ======
 
-A unicast request holds the 15 bits that E registers today, the cells of the head and of the
-entry behind it (6 each) and the banks of both. The one-cell flag follows from the cells. The
-multicast request holds valid, VL, mask, cells and bank. A multicast candidate holds valid, VL,
-mask, copy VLs, whether it lies at or past R's pointer, and whether the held queue is still
-ready. The other ports of alloc are the credit figures from tx (16 x 8 x 10 = 1,280), the VL
-arbiter's configuration (80), ``rc_i.active`` and ``rc_i.cur_bank`` (2), ``tok_gate_i`` (128) and
-``room_i``, ``out_up_i``, ``tok_hold_i`` and ``done_i`` (64). alloc then has 15,649 port bits, against
-334,074 with ``head_i``, ``next_i`` and ``third_i`` (counted from the port list of gd_alloc).
+A unicast request holds the 15 bits that E registered before, the starving bit among them, the
+cells of the head and of the entry behind it (6 each) and the banks of both. The one-cell flag
+follows from the cells. The multicast request holds valid, VL, mask, cells and bank. A multicast
+candidate holds valid, VL, mask, copy VLs, whether it lies at or past R's pointer, and whether
+the held queue is still ready. The other ports of alloc are the credit figures from tx
+(16 x 8 x 10 = 1,280), the VL arbiter's configuration (80), ``rc_i.active`` and ``rc_i.cur_bank``
+(2), ``tok_gate_i`` (128), ``room_i``, ``out_up_i``, ``tok_hold_i`` and ``done_i`` (64), and the
+clock and reset. ``make alloc-ports`` counts 15,939 port bits at full size, against 334,076 with
+``head_i``, ``next_i`` and ``third_i``. ``hol_wait`` now goes from voq to drop directly.
 
 Departures from the plan, each kept so that the cycle behaviour stays as it is:
 
 * The starving flags per input and output are not registered in voq. They are drop's flags with
   the queue in ``deq_o`` taken off, ANDed with voq's registered readiness, as the output hold
-  reads them today. A registered flag would move every hold decision by one cycle.
+  read them before. A registered flag would move every hold decision by one cycle.
 * The discard marks of the requested queues come from drop in the cycle of the round, selected by
-  voq's request registers, because the late checks read the marks of that cycle.
-* R's wait counters move into voq, and each input offers one candidate. voq picks it with R's
-  broadcast pointer, the lowest waiting queue at or past the pointer on the pointer's input and
-  the lowest one elsewhere, and alloc finishes the round robin over inputs, so the holder is the
-  same queue as today. The candidate is combinational from voq's registers and alloc's
-  ``deq_o``, ``up_q`` and pointer.
-* The token gates reach voq from reconf, as they reach alloc today, since alloc has no register
-  of them.
+  voq's request registers (and a copy of the request VLs one cycle older for M2), because the late
+  checks read the marks of that cycle.
+* R's wait counters move into voq, and each input offers one candidate, the lowest waiting queue
+  at or past R's broadcast pointer, or else its lowest waiting queue. alloc takes the lowest input
+  with a candidate at or past the pointer, or else the lowest input with one, which is the queue
+  that the round robin over every multicast queue picked. A queue is waiting when its registered
+  readiness (``mc_ready_q``) is set and its copy set is not empty, and the copy set takes
+  ``up_q``, ``cfg.faulty`` and the current bank in the cycle of the pick. R read the same copy set
+  before, so ``up_q`` changes the holder only where it did so before. The candidate is
+  combinational from voq's registers and alloc's ``deq_o``, ``up_q`` and pointer.
+* The token gates reach voq from reconf, as they reach alloc, since alloc has no register of them.
 * A multicast request carries no copy VLs. E asks for a multicast head only when every copy is
-  on its output's chosen VL, so alloc restores them from ``chosen_vl_q`` one and two cycles old.
-* ``avail_i`` is saturated at ``SEEN_MAX`` + ``MTU_PKT_UNITS`` (10 bits). A debit is at most one
-  packet, so the credit registered in C is the same.
-* The load figure that route reads is counted in gd_switch from voq's registered per-output
-  request flags and a delayed copy of ``up_q``. It is the same figure in the same cycle, but route
-  now gets it through the count instead of from a register.
+  on its output's chosen VL, so alloc restores them from ``chosen_vl_q`` one cycle old, and M2
+  from the copy of the request it keeps.
+* ``avail_i`` is saturated in gd_switch at ``SEEN_MAX`` + 63 cells in units (10 bits). A debit
+  is at most one packet, so the credit registered in C is the same.
+* The load figure that route reads is counted in alloc from voq's registered per-output flags and
+  a copy of ``up_q`` one cycle older. It is the same figure in the same cycle, but ``occupancy_o``
+  is now a count of registers instead of a register.
+* A unicast packet keeps the output VL read at routing, while a multicast copy reads the map when
+  its packet reaches the head of its queue. The map entry of a queued packet is never written
+  while reconfiguration is idle, except after BANK_SWAP with packets still queued behind disabled
+  ports, so only that case differs from the lookup at the head (see Known weaknesses).
 
 VL choice (V)
 -------------
@@ -391,8 +409,9 @@ Multicast reservation (R)
 R keeps one wait counter per multicast queue. A multicast head that is ready and fits on every
 output of its mask counts up, and past ``MC_WAIT_CYCLES`` (16) it becomes a candidate. One
 candidate in the whole switch, chosen round robin, becomes the holder, and its outputs are closed
-to every other request as they free. R reads ``mc_ready_q`` and the ``deq_o`` register only, so
-its decisions are one cycle behind E. The holder lets go in the cycle after ``mc_ready_q`` shows it
+to every other request as they free. The wait counters and ``mc_ready_q`` sit beside E in each
+voq, which offers R one candidate (see Request stages at the inputs), so R's decisions are one
+cycle behind E. The holder lets go in the cycle after ``mc_ready_q`` shows it
 not ready everywhere, or after its queue commits. A new holder is chosen only when there is none.
 
 The reservation ``res_q`` written by R in cycle *t-2* is used by E in *t-1* (the holder's input
@@ -440,11 +459,12 @@ Register                 Contents
 ``ptr_q[o]``             per output, round-robin pointer over the inputs
 ``in_ptr_q[i]``          per input, round-robin pointer over the outputs
 ``uc_ready_q``,          per input and unicast queue, the head's ``ready`` and ``fit`` as judged
-``uc_fit_q``             in E, registered (shared by all outputs)
+``uc_fit_q``             in E, registered in the input's voq (shared by all outputs)
 =======================  ========================================================================
 
 **Holder.** An input is a candidate for *o* when one of its heads for *o* is flagged, ready and
-fits (``uc_ready_q`` and ``uc_fit_q``). An input holds one output at most. The holder of *o* lets go
+fits (``uc_ready_q`` and ``uc_fit_q``), which voq reports to R as one flag per output. An input
+holds one output at most. The holder of *o* lets go
 when it has no such head left or has made ``NUM_VLS`` data commits on *o* in this hold. Outputs
 without a holder then pick in one round of a separable match. Each such output picks its next
 candidate round robin (a holder that has just let go is not a candidate of that output), and each
@@ -1172,6 +1192,12 @@ These follow from the design by reasoning. The cases measured so far are under C
   every packet on an output comes from a new source, each takes 4 cycles, so the output is busy
   about 91% of the time, against 68% in the one-stage RTL. The uniform throughput test decides.
 * E from ``head_i`` is estimated at the clock period (see Timing).
+* After BANK_SWAP with packets still queued behind disabled ports, a firmware write to the new
+  shadow bank's SL-to-VL map reaches a queued multicast copy but not a queued unicast packet of
+  the same channel and SL, so the two can leave on different output VLs.
+* The discard marks into the late checks, the multicast candidates into ``res_q`` and the load
+  count into route's adaptive pick now cross from voq to alloc without a register. Their timing
+  has not been measured.
 * The VL choice counts the two commits made beside it as one cell each after a one-cell commit,
   and none after a longer packet. A turn can therefore run one packet past its weight when an
   input commits two longer packets back to back, and end one packet short when an expected

@@ -112,8 +112,8 @@ Results
      - killed
    * - m05
      - alloc
-     - ``(wait_q[S] == wait_t'(MC_WAIT_CYCLES)) ? wait_q[S] : wait_q[S] + wait_t'(1);``
-     - ``(wait_q[S] != wait_t'(MC_WAIT_CYCLES)) ? wait_q[S] : wait_q[S] + wait_t'(1);``
+     - ``(wait_q[v] == wait_t'(MC_WAIT_CYCLES)) ? wait_q[v] : wait_q[v] + wait_t'(1);``
+     - ``(wait_q[v] != wait_t'(MC_WAIT_CYCLES)) ? wait_q[v] : wait_q[v] + wait_t'(1);``
      - alloc_small
      - killed
    * - m06
