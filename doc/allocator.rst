@@ -770,11 +770,16 @@ the third.
 Port changes
 ------------
 
+These are the changes of the pipelined allocator against the one-stage RTL. Since E moved into voq,
+``third_i`` and ``starve_i`` go to the request stage of each input instead of alloc, together with
+``head_i``, ``next_i``, ``hoq_discard_i`` and the SL-to-VL maps, and ``grant_o`` carries only
+valid, discard and mask (see Request stages at the inputs).
+
 ================  ==========================================================================
 Port              Change
 ================  ==========================================================================
 ``third_i``       new input from voq: the third entry of every unicast queue (valid, length,
-                  SL, bank, discard)
+                  output VL, bank, discard)
 ``deq_o``         from a register, one cycle after the commit, with a new ``discard`` bit
 ``grant_o``       fields from the pending grant register, ``valid`` as given under Holds
 ``debit_o``       unchanged (from a register, the commits of the cycle before)
