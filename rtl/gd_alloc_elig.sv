@@ -1,7 +1,8 @@
 // Judges every queue head of one input, and the entry behind it, against credit, token gate and
 // link state. The queue committed in the cycle before is judged one entry further on, since voq
-// pops it only now. Each entry takes its output VL from the SL-to-VL map of the bank it was routed
-// with, and a head on the discard queue or marked by drop goes to the discard slot instead.
+// pops it only now. A unicast entry carries its output VL in the descriptor, which selects its
+// credit and gate. A multicast head looks up the VL of each copy in the SL-to-VL map of the bank it
+// was routed with. A head on the discard queue or marked by drop goes to the discard slot instead.
 
 `include "gd_assert.svh"
 
@@ -11,29 +12,31 @@ module gd_alloc_elig
 (
     // Clock and reset serve the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       cur_bank_i,
-    input  pmask_t                     faulty_i,
-    input  sl2vl_t                     sl2vl_i,
-    input  sl_open_map_t               sl_open_i,
-    input  pmask_t                     out_up_i,
-    input  sl_seen_map_t               sl_credit_i,
-    input  qhead_t       [  NUM_Q-1:0] head_i,
+    input  logic                                      cur_bank_i,
+    input  pmask_t                                    faulty_i,
+    input  sl2vl_t                                    sl2vl_i,
+    input  sl_open_map_t                              sl_open_i,
+    input  pmask_t                                    out_up_i,
+    input  sl_seen_map_t                              sl_credit_i,
+    input  seen_map_t                                 credit_i,
+    input  logic         [NUM_PORTS-1:0][VL_SPAN-1:0] gate_i,
+    input  qhead_t       [    NUM_Q-1:0]              head_i,
     // Second and third entries matter for unicast queues only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qhead_t       [  NUM_Q-1:0] next_i,
-    input  qhead_t       [  NUM_Q-1:0] third_i,
-    input  logic         [  NUM_Q-1:0] hoq_discard_i,
+    input  qhead_t       [    NUM_Q-1:0]              next_i,
+    input  qhead_t       [    NUM_Q-1:0]              third_i,
+    input  logic         [    NUM_Q-1:0]              hoq_discard_i,
     // A discard pops its queue like any other commit
-    input  deq_t                       deq_i,
+    input  deq_t                                      deq_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output uc_eval_t     [NUM_UCQ-1:0] uc_head_o,
-    output uc_eval_t     [NUM_UCQ-1:0] uc_next_o,
-    output mc_eval_t     [NUM_VLS-1:0] mc_head_o,
-    output disc_req_t                  disc_o,
-    output logic         [  NUM_Q-1:0] wait_o
+    output uc_eval_t     [  NUM_UCQ-1:0]              uc_head_o,
+    output uc_eval_t     [  NUM_UCQ-1:0]              uc_next_o,
+    output mc_eval_t     [  NUM_VLS-1:0]              mc_head_o,
+    output disc_req_t                                 disc_o,
+    output logic         [    NUM_Q-1:0]              wait_o
 );
 
   typedef logic [NUM_Q-1:0] qmask_t;
@@ -71,11 +74,14 @@ module gd_alloc_elig
     logic [PAIR_W-1:0] cells;
   } pair_look_t;
 
+  typedef logic [VL_SPAN-1:0] vl_sel_t;
+
   head_look_t [NUM_PORTS-1:0][ENTRIES-1:0] head_table;
-  pair_look_t [NUM_PORTS-1:0][ENTRIES-1:0] pair_table;
+  head_look_t [NUM_PORTS-1:0][VL_SPAN-1:0] head_vl_table;
+  pair_look_t [NUM_PORTS-1:0][VL_SPAN-1:0] pair_vl_table;
   qmask_t                                  popped;
 
-  // Tables per output, entry {bank, SL}
+  // Multicast tables per output, entry {bank, SL}
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       for (int unsigned b = 0; b < 2; b++) begin
@@ -86,11 +92,26 @@ module gd_alloc_elig
           head_table[o][b*NUM_SLS+s].outvl = sl2vl_i[b][o][s];
           head_table[o][b*NUM_SLS+s].big = (cells >> HEAD_W) != '0;
           head_table[o][b*NUM_SLS+s].cells = cells[HEAD_W-1:0];
-          pair_table[o][b*NUM_SLS+s].open = sl_open_i[o][b][s];
-          pair_table[o][b*NUM_SLS+s].outvl = sl2vl_i[b][o][s];
-          pair_table[o][b*NUM_SLS+s].big = (cells >> PAIR_W) != '0;
-          pair_table[o][b*NUM_SLS+s].cells = cells[PAIR_W-1:0];
         end
+      end
+    end
+  end
+
+  // Unicast tables per output, entry by output VL. open is the gate of a packet on the bank not in
+  // force, a packet on the current bank always passes.
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      for (int unsigned u = 0; u < VL_SPAN; u++) begin
+        cells_t cells;
+        cells = cells_t'(credit_i[o][u] >> CELL_SHIFT);
+        head_vl_table[o][u].open = gate_i[o][u];
+        head_vl_table[o][u].outvl = vl_t'(u);
+        head_vl_table[o][u].big = (cells >> HEAD_W) != '0;
+        head_vl_table[o][u].cells = cells[HEAD_W-1:0];
+        pair_vl_table[o][u].open = gate_i[o][u];
+        pair_vl_table[o][u].outvl = vl_t'(u);
+        pair_vl_table[o][u].big = (cells >> PAIR_W) != '0;
+        pair_vl_table[o][u].cells = cells[PAIR_W-1:0];
       end
     end
   end
@@ -116,29 +137,50 @@ module gd_alloc_elig
     return result;
   endfunction
 
-  function automatic pair_look_t pair_lookup(pair_look_t [ENTRIES-1:0] table_in,
-                                             entry_sel_t select);
-    pair_look_t result;
+  function automatic head_look_t head_vl_lookup(head_look_t [VL_SPAN-1:0] table_in, vl_t outvl,
+                                                logic current);
+    head_look_t result;
+    vl_sel_t    select;
     result = '0;
-    for (int unsigned k = 0; k < ENTRIES; k++) begin
-      if (select[k]) result |= table_in[k];
+    select = vl_sel_t'(1) << outvl;
+    for (int unsigned u = 0; u < VL_SPAN; u++) begin
+      if (select[u]) result |= table_in[u];
     end
+    result.open |= current;
+    return result;
+  endfunction
+
+  function automatic pair_look_t pair_vl_lookup(pair_look_t [VL_SPAN-1:0] table_in, vl_t outvl,
+                                                logic current);
+    pair_look_t result;
+    vl_sel_t    select;
+    result = '0;
+    select = vl_sel_t'(1) << outvl;
+    for (int unsigned u = 0; u < VL_SPAN; u++) begin
+      if (select[u]) result |= table_in[u];
+    end
+    result.open |= current;
     return result;
   endfunction
 
   // Head alone, or the next entry behind the head's charge
-  function automatic uc_eval_t judge_head(flits_t flits, logic valid, head_look_t look);
+  function automatic uc_eval_t judge_head(flits_t flits, logic valid, logic bank, head_look_t look);
     uc_eval_t result;
     result.outvl = look.outvl;
+    result.cells = flits;
+    result.bank = bank;
     result.ready = valid && look.open;
     result.fit = look.big || (flits <= flits_t'(look.cells));
     result.fit_after = look.big || (flits < flits_t'(look.cells));
     return result;
   endfunction
 
-  function automatic uc_eval_t judge_pair(pair_flits_t flits, logic valid, pair_look_t look);
+  function automatic uc_eval_t judge_pair(pair_flits_t flits, flits_t cells, logic valid,
+                                          logic bank, pair_look_t look);
     uc_eval_t result;
     result.outvl = look.outvl;
+    result.cells = cells;
+    result.bank = bank;
     result.ready = valid && look.open;
     result.fit = look.big || (flits <= pair_flits_t'(look.cells));
     result.fit_after = look.big || (flits < pair_flits_t'(look.cells));
@@ -156,6 +198,7 @@ module gd_alloc_elig
       logic        marked;
       /* verilator lint_on UNUSEDSIGNAL */
       flits_t      head_flits;
+      flits_t      next_flits;
       pair_flits_t pair_flits;
 
       // A mark belongs to the live head, which leaves when the queue was committed
@@ -164,19 +207,23 @@ module gd_alloc_elig
       assign marked = !popped[Q] && hoq_discard_i[Q];
 
       assign head_flits = pkt_flits(head.desc.length);
-      assign pair_flits = pair_flits_t'(head_flits) + pair_flits_t'(pkt_flits(next.desc.length));
+      assign next_flits = pkt_flits(next.desc.length);
+      assign pair_flits = pair_flits_t'(head_flits) + pair_flits_t'(next_flits);
 
       assign uc_head_o[Q] = judge_head(
           head_flits,
           head.valid && !marked && !head.desc.discard,
-          head_lookup(
-              head_table[o], entry_select(head.desc.bank, head.desc.sl))
+          head.desc.bank,
+          head_vl_lookup(
+              head_vl_table[o], head.desc.outvl, head.desc.bank == cur_bank_i)
       );
       assign uc_next_o[Q] = judge_pair(
           pair_flits,
+          next_flits,
           next.valid && !next.desc.discard,
-          pair_lookup(
-              pair_table[o], entry_select(next.desc.bank, next.desc.sl))
+          next.desc.bank,
+          pair_vl_lookup(
+              pair_vl_table[o], next.desc.outvl, next.desc.bank == cur_bank_i)
       );
       assign wait_o[Q] = uc_head_o[Q].ready;
 
@@ -210,7 +257,7 @@ module gd_alloc_elig
     assign flits  = pkt_flits(desc.length);
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-      assign per_out[o] = judge_head(flits, 1'b1, head_lookup(head_table[o], select));
+      assign per_out[o] = judge_head(flits, 1'b1, desc.bank, head_lookup(head_table[o], select));
       assign ready_out[o] = per_out[o].ready;
       assign fit_out[o] = per_out[o].fit;
       assign gated_out[o] = per_out[o].ready;
@@ -218,6 +265,8 @@ module gd_alloc_elig
     end
 
     assign mc_head_o[v].mask = copies;
+    assign mc_head_o[v].cells = flits;
+    assign mc_head_o[v].bank = desc.bank;
     assign mc_head_o[v].ready = live && !popped[Q] && ((copies & ~(ready_out & fit_out)) == '0);
     assign wait_o[Q] = live && ((copies & ~gated_out) == '0);
 
