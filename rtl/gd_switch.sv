@@ -84,6 +84,7 @@ module gd_switch
   hcell_t [NUM_PORTS-1:0] ib_hcell;
   depart_t [NUM_PORTS-1:0] ib_depart;
   qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_head;
+  qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] voq_next;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] hoq_discard;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] hol_wait;
   logic [NUM_PORTS-1:0][NUM_Q-1:0] starve;
@@ -222,6 +223,7 @@ module gd_switch
         .deq_i        (deq[p]),
         .depart_i     (ib_depart[p]),
         .head_o       (voq_head[p]),
+        .next_o       (voq_next[p]),
         .processed_o  (processed[p]),
         .tok_ret_o    (tok_ret[p]),
         .sl2vl_i      (sl2vl),

@@ -27,6 +27,7 @@ module gd_voq
     input  deq_t                                   deq_i,
     input  depart_t                                depart_i,
     output qhead_t    [    NUM_Q-1:0]              head_o,
+    output qhead_t    [    NUM_Q-1:0]              next_o,
     output vmask_t                                 processed_o,
     output vmask_t                                 tok_ret_o,
     // Request stage
@@ -343,6 +344,7 @@ module gd_voq
   end
 
   assign head_o = head_q;
+  assign next_o = next_q;
 
   // Request stage
   gd_voq_req #(
