@@ -203,6 +203,7 @@ module gd_ibuf_fv
       .wr_i       (wr),
       .ret_i      (ret),
       .cnt_i      ('0),
+      .tok_take_i ('0),
       .tok_ret_i  ('0),
       .hcell_o    (hcell),
       .grant_i    (grant),

@@ -1,7 +1,9 @@
 // Input buffer credit manager: advertises reserves and the pool after link-up, then returns data
 // and token credit to the upstream sender, at most one message per cycle. We advertise only once
 // the buffer has drained, because packets left from before a link-down would otherwise overrun a
-// sender that starts from scratch; their returns are dropped.
+// sender that starts from scratch; their returns are dropped. A token return goes out only for a
+// token taken in this link session, so a token that arrived before a fall gets none, while a
+// token taken during the drain keeps its return until the advertisement is done.
 
 `include "gd_assert.svh"
 
@@ -17,6 +19,7 @@ module gd_ibuf_credit
     input  logic                  idle_i,
     input  ret_t                  done_ret_i,
     input  ret_t                  ret_i,
+    input  vmask_t                tok_take_i,
     input  vmask_t                tok_ret_i,
     output credit_t               credit_o,
     output logic                  up_o,
@@ -41,10 +44,14 @@ module gd_ibuf_credit
   logic    [   VL_W-1:0] rr_q;
   units_t  [NUM_VLS-1:0] pend_units_q;
   vmask_t                pend_token_q;
+  vmask_t                owed_q;
   units_t  [NUM_VLS-1:0] reserve_q;
   credit_t               credit_q;
 
   vmask_t                pending;
+  vmask_t                owed;
+  vmask_t                tok_due;
+  logic                  session;
   logic                  send;
   logic    [   VL_W-1:0] pick;
   units_t                adv_units;
@@ -78,6 +85,11 @@ module gd_ibuf_credit
     pick = upper_found ? upper_pick : lower_pick;
   end
 
+  // Token credits the sender spent in this session and has not been given back
+  assign session = link_up_i && (state_q != ST_DOWN);
+  assign owed    = owed_q | tok_take_i;
+  assign tok_due = tok_ret_i & owed;
+
   // Reserve of one VL as advertised
   assign adv_units = (32'(adv_index_q) < 32'(active_vls_i)) ? reserve_i : '0;
 
@@ -88,6 +100,7 @@ module gd_ibuf_credit
       rr_q         <= '0;
       pend_units_q <= '0;
       pend_token_q <= '0;
+      owed_q       <= '0;
       reserve_q    <= '0;
       credit_q     <= '0;
     end else begin
@@ -109,13 +122,13 @@ module gd_ibuf_credit
         if (ret_i.valid && (32'(ret_i.vl) == v)) begin
           amount = amount + ret_i.num_units;
         end
-        token = token || tok_ret_i[v];
+        token = token || tok_due[v];
         if (state_q != ST_UP || !link_up_i) begin
           amount = '0;
-          token  = 1'b0;
         end
         pend_units_q[v] <= amount;
-        pend_token_q[v] <= token;
+        pend_token_q[v] <= token && session;
+        owed_q[v]       <= owed[v] && !tok_due[v] && session;
       end
 
       if (send) begin
@@ -182,6 +195,10 @@ module gd_ibuf_credit
   end
 
   `GD_ASSERT(a_reserve_next, 1'b1 |=> reserve_q == $past(reserve_next_o))
+  `GD_ASSERT(a_token_one_owed, session |-> (tok_take_i & (owed_q | pend_token_q)) == '0)
+  `GD_ASSERT(a_token_return_owed, session |-> (tok_ret_i & ~owed) == '0)
+  `GD_ASSERT(a_token_sent_in_session, credit_q.valid && credit_q.token |-> $past(session))
+  `GD_COVER(c_token_return_in_drain, session && state_q != ST_UP && tok_due != '0)
   `GD_ASSERT(a_silent_when_down, !link_up_i |-> !credit_o.valid)
   `GD_ASSERT(a_one_message, credit_q.valid |-> credit_q.op != CR_RSVD)
   `GD_ASSERT(

@@ -2,8 +2,9 @@
 // legal data packet is written to the input buffer and sends one header-path entry, tokens turn
 // into start events or in-order token markers, even between two flits of a packet, and a malformed
 // packet, or one whose charge exceeds the credit left on its VL, is swallowed with its charge
-// returned at once. The packet ends where its eop or its length comes first, and a link
-// that falls closes the open packet and sends a link-down marker behind every earlier entry.
+// returned at once. A reconfiguration token that no input channel takes gets its token credit
+// back at once. The packet ends where its eop or its length comes first, and a link that falls
+// closes the open packet and sends a link-down marker behind every earlier entry.
 
 `include "gd_assert.svh"
 
@@ -25,6 +26,8 @@ module gd_rx
     output ret_t                     ret_o,
     output hp_t                      hp_o,
     output start_t                   start_o,
+    output vmask_t                   tok_take_o,
+    output vmask_t                   tok_ret_o,
     output cnt_evt_t                 cnt_o,
     output cause_vec_t               cause_o
 );
@@ -72,6 +75,7 @@ module gd_rx
   logic   [LEN_W:0] length_limit;
   logic             length_ok;
   logic             vl_ok;
+  logic             vl_active;
   logic             epoch_ok;
   logic             fits;
   flits_t           hdr_flits;
@@ -83,6 +87,7 @@ module gd_rx
   assign length_ok = (hdr.length >= len_t'(MIN_PKT_BYTES)) &&
       ({1'b0, hdr.length} <= length_limit) && (hdr.length <= len_t'(MAX_PKT_BYTES));
   assign vl_ok = ({29'd0, hdr.vl} < NUM_VLS);
+  assign vl_active = (VLCNT_W'(hdr.vl) < cfg_i.active_vls);
   assign next_epoch = rc_i.cur_epoch + epoch_t'(1);
   assign epoch_ok = rc_i.active ? (hdr.epoch == rc_i.target_epoch) : (hdr.epoch == next_epoch);
   assign hdr_flits = pkt_flits(hdr.length);
@@ -147,6 +152,8 @@ module gd_rx
   ret_t       ret_d;
   hp_t        hp_d;
   start_t     start_d;
+  vmask_t     tok_take_d;
+  vmask_t     tok_ret_d;
   cnt_evt_t   cnt_d;
   cause_vec_t cause_d;
 
@@ -195,16 +202,16 @@ module gd_rx
       if (hdr.kind == KIND_START) begin
         start_d.valid = 1'b1;
         start_d.epoch = hdr.epoch;
-      end else if (epoch_ok && vl_ok) begin
-        hp_d.valid = 1'b1;
-        hp_d.what  = HP_TOKEN;
-        hp_d.vl    = hdr.vl;
-        hp_d.epoch = hdr.epoch;
+      end else if (!vl_ok || !epoch_ok) begin
+        cause_d[CAUSE_TOKEN_EPOCH] = 1'b1;
+      end else begin
         // A token of the next epoch while idle also starts the reconfiguration
         start_d.valid = !rc_i.active;
         start_d.epoch = hdr.epoch;
-      end else begin
-        cause_d[CAUSE_TOKEN_EPOCH] = 1'b1;
+        hp_d.valid    = vl_active;
+        hp_d.what     = HP_TOKEN;
+        hp_d.vl       = hdr.vl;
+        hp_d.epoch    = hdr.epoch;
       end
     end else if (take && flit_sop_q) begin
       // A packet still open has lost its eop. It is closed here, and a data packet starting in
@@ -304,6 +311,22 @@ module gd_rx
     end
   end
 
+  // A reconfiguration token on a VL of the build takes that VL's token credit, which goes back at
+  // once when no input channel takes the token. The VL is checked first, since no other VL holds
+  // a credit.
+  always_comb begin
+    tok_take_d = '0;
+    tok_ret_d  = '0;
+    if (take && token_flit && hdr.kind == KIND_TOKEN && vl_ok) begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        tok_take_d[v] = (32'(hdr.vl) == v);
+      end
+      if (!epoch_ok || !vl_active) begin
+        tok_ret_d = tok_take_d;
+      end
+    end
+  end
+
   logic       wr_valid_q;
   logic       wr_sop_q;
   logic       wr_eop_q;
@@ -325,6 +348,8 @@ module gd_rx
       ret_o      <= '0;
       hp_o       <= '0;
       start_o    <= '0;
+      tok_take_o <= '0;
+      tok_ret_o  <= '0;
       cnt_o      <= '0;
       cause_o    <= '0;
     end else begin
@@ -340,6 +365,8 @@ module gd_rx
       ret_o      <= ret_d;
       hp_o       <= hp_d;
       start_o    <= start_d;
+      tok_take_o <= tok_take_d;
+      tok_ret_o  <= tok_ret_d;
       cnt_o      <= cnt_d;
       cause_o    <= cause_d;
     end
@@ -403,7 +430,13 @@ module gd_rx
   `GD_ASSERT_KNOWN(a_hp_valid_known, hp_o.valid)
   `GD_ASSERT(a_token_keeps_packet, take && token_flit && flit_eop_q |=> (state_q == $past(state_q)
                                    && remain_q == $past(remain_q)))
+  `GD_ASSERT(a_token_takes_one, $onehot0(tok_take_o))
+  `GD_ASSERT(a_token_return_taken, (tok_ret_o & ~tok_take_o) == '0)
+  `GD_ASSERT(a_token_slot_or_return,
+             (hp_o.valid && hp_o.what == HP_TOKEN) == (tok_take_o != '0 && tok_ret_o == '0))
   `GD_COVER(c_token_in_packet, take && token_flit && state_q != RX_IDLE)
+  `GD_COVER(c_token_discard_return, tok_ret_o != '0 && cause_o[CAUSE_TOKEN_EPOCH])
+  `GD_COVER(c_token_inactive_return, tok_ret_o != '0 && !cause_o[CAUSE_TOKEN_EPOCH])
   `GD_COVER(c_late_eop, cause_o[CAUSE_LATE_EOP])
   `GD_COVER(c_early_eop, cause_o[CAUSE_EARLY_EOP])
   `GD_COVER(c_link_trunc, cause_o[CAUSE_LINK_TRUNC])

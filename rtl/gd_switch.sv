@@ -90,6 +90,8 @@ module gd_switch
   logic [NUM_PORTS-1:0][NUM_Q-1:0] starve;
   vmask_t [NUM_PORTS-1:0] processed;
   vmask_t [NUM_PORTS-1:0] tok_ret;
+  vmask_t [NUM_PORTS-1:0] rx_tok_take;
+  vmask_t [NUM_PORTS-1:0] rx_tok_ret;
   grant_t [NUM_PORTS-1:0] grant;
   deq_t [NUM_PORTS-1:0] deq;
   logic [NUM_PORTS-1:0] rd_done;
@@ -142,20 +144,22 @@ module gd_switch
         };
 
     gd_rx u_rx (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_n),
-        .cfg_i    (cfg),
-        .rc_i     (rc_port[p]),
-        .flit_i   (rx_flit_i[p]),
-        .link_up_i(link_up_i[p]),
-        .room_i   (rx_room[p]),
-        .spare_i  (rx_spare[p]),
-        .wr_o     (ib_wr[p]),
-        .ret_o    (rx_ret[p]),
-        .hp_o     (hp[p]),
-        .start_o  (rx_start[p]),
-        .cnt_o    (cnt_in[p]),
-        .cause_o  (rx_cause[p])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .cfg_i     (cfg),
+        .rc_i      (rc_port[p]),
+        .flit_i    (rx_flit_i[p]),
+        .link_up_i (link_up_i[p]),
+        .room_i    (rx_room[p]),
+        .spare_i   (rx_spare[p]),
+        .wr_o      (ib_wr[p]),
+        .ret_o     (rx_ret[p]),
+        .hp_o      (hp[p]),
+        .start_o   (rx_start[p]),
+        .tok_take_o(rx_tok_take[p]),
+        .tok_ret_o (rx_tok_ret[p]),
+        .cnt_o     (cnt_in[p]),
+        .cause_o   (rx_cause[p])
     );
 
     gd_route #(
@@ -216,7 +220,8 @@ module gd_switch
         .wr_i       (ib_wr[p]),
         .ret_i      (rx_ret[p]),
         .cnt_i      (cnt_in[p]),
-        .tok_ret_i  (tok_ret[p]),
+        .tok_take_i (rx_tok_take[p]),
+        .tok_ret_i  (tok_ret[p] | rx_tok_ret[p]),
         .hcell_o    (ib_hcell[p]),
         .grant_i    (grant[p]),
         .room_i     (tx_room),

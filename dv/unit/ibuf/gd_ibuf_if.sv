@@ -10,6 +10,7 @@ interface gd_ibuf_if (
   logic       link_up;
   wr_t        wr;
   ret_t       ret;
+  vmask_t     tok_take;
   vmask_t     tok_ret;
   hcell_t     hcell;
   grant_t     grant;

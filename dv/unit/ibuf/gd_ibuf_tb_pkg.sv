@@ -114,6 +114,10 @@ package gd_ibuf_tb_pkg;
     longint            returned          [NUM_VLS];
     int unsigned       tok_due           [NUM_VLS];
     int unsigned       tok_returned      [NUM_VLS];
+    bit                tok_owed          [NUM_VLS];
+    bit                tok_stale         [NUM_VLS];
+    bit                tok_hold;
+    int unsigned       up_cycles;
     longint            session_up_cycle;
 
     // Coverage
@@ -131,6 +135,10 @@ package gd_ibuf_tb_pkg;
     int unsigned       cov_max_cells;
     int unsigned       cov_adv;
     int unsigned       overruns;
+    int unsigned       cov_tok_now;
+    int unsigned       cov_tok_late;
+    int unsigned       cov_tok_stale;
+    int unsigned       cov_tok_drain;
 
     function new(virtual gd_ibuf_if vif);
       this.vif   = vif;
@@ -264,6 +272,7 @@ package gd_ibuf_tb_pkg;
       wr_t    wr = '0;
       ret_t   ret = '0;
       vmask_t tok = '0;
+      vmask_t take = '0;
       pmask_t room = '0;
 
       // flits; a link going down closes the open packet at once
@@ -341,10 +350,41 @@ package gd_ibuf_tb_pkg;
           due[rv] += longint'(amount);
           outstanding[rv] += int'(amount);
         end
+      end
+
+      // tokens, one per VL at a time, from the third cycle of the link on as in rx
+      up_cycles = link_up ? up_cycles + 1 : 0;
+      if (link_up && up_cycles > 3 && !overrun_phase && side_returns) begin
         for (int v = 0; v < active_vls; v++) begin
-          if (tok_due[v] == tok_returned[v] && $urandom_range(99) == 0) begin
+          if (tok_owed[v]) begin
+            if (!tok_hold && $urandom_range(49) == 0) begin
+              tok[v] = 1'b1;
+              tok_owed[v] = 0;
+              tok_due[v]++;
+              cov_tok_late++;
+            end
+          end else if (tok_due[v] == tok_returned[v] && (tok_hold || $urandom_range(99) == 0)) begin
+            take[v] = 1'b1;
+            if (!got_pool) begin
+              cov_tok_drain++;
+            end
+            if (!tok_hold && $urandom_range(2) == 0) begin
+              tok[v] = 1'b1;
+              tok_due[v]++;
+              cov_tok_now++;
+            end else begin
+              tok_owed[v] = 1;
+            end
+          end
+        end
+      end else if (!link_up) begin
+        // Returns of tokens taken before the fall, as voq makes them once their channel drains.
+        // None of them may come out in the next session.
+        for (int v = 0; v < NUM_VLS; v++) begin
+          if (tok_stale[v] && $urandom_range(1) == 0) begin
             tok[v] = 1'b1;
-            tok_due[v]++;
+            tok_stale[v] = 0;
+            cov_tok_stale++;
           end
         end
       end
@@ -357,6 +397,7 @@ package gd_ibuf_tb_pkg;
       vif.wr <= wr;
       vif.ret <= ret;
       vif.tok_ret <= tok;
+      vif.tok_take <= take;
       vif.grant <= '0;
       vif.room <= room;
     endtask
@@ -672,6 +713,10 @@ package gd_ibuf_tb_pkg;
       link_up  = 0;
       got_pool = 0;
       sending  = 0;
+      for (int v = 0; v < NUM_VLS; v++) begin
+        tok_stale[v] = tok_owed[v];
+        tok_owed[v]  = 0;
+      end
       drive();
       #1;
       grant_phase();
@@ -704,6 +749,11 @@ package gd_ibuf_tb_pkg;
       vif.grant <= '0;
       vif.ret <= '0;
       vif.tok_ret <= '0;
+      vif.tok_take <= '0;
+      for (int v = 0; v < NUM_VLS; v++) begin
+        tok_owed[v]  = 0;
+        tok_stale[v] = 0;
+      end
       foreach (all_pkts[i]) begin
         if (!all_pkts[i].done) begin
           all_pkts[i].dropped = 1;
@@ -822,6 +872,8 @@ package gd_ibuf_tb_pkg;
       $display("  blocked reads %0d, most cells held %0d of %0d, advertisements %0d, overruns %0d",
                cov_block, cov_max_cells, CELLS, cov_adv, overruns);
       $display("  closes meeting the skid %0d", cov_close_skid);
+      $display("  token returns at once %0d, later %0d, after a fall %0d, tokens in the drain %0d",
+               cov_tok_now, cov_tok_late, cov_tok_stale, cov_tok_drain);
     endfunction
   endclass
 

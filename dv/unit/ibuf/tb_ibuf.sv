@@ -18,6 +18,7 @@ module tb_ibuf;
       .wr_i       (bus.wr),
       .ret_i      (bus.ret),
       .cnt_i      ('0),
+      .tok_take_i (bus.tok_take),
       .tok_ret_i  (bus.tok_ret),
       .hcell_o    (bus.hcell),
       .grant_i    (bus.grant),
@@ -51,6 +52,7 @@ module tb_ibuf;
     bus.link_up        <= 1'b0;
     bus.wr             <= '0;
     bus.ret            <= '0;
+    bus.tok_take       <= '0;
     bus.tok_ret        <= '0;
     bus.grant          <= '0;
     bus.room           <= '1;
@@ -167,11 +169,34 @@ module tb_ibuf;
     env.run(3000);
     env.quiesce();
 
+    // Token credit across link falls. Every VL has a token owed at the fall, and every other fall
+    // comes with a full buffer, so the drain after it is long and tokens arrive in it.
+    env.side_returns = 1;
+    env.sending = 1;
+    for (int i = 0; i < 16; i++) begin
+      env.run(400);
+      env.granting = (i % 2 == 0);
+      env.run(150);
+      env.tok_hold = 1;
+      env.run(10);
+      env.link_down();
+      env.tok_hold = 0;
+      env.run(1 + 3 * i);
+      env.granting = 1;
+      env.bring_up();
+    end
+    env.run(2000);
+    env.quiesce();
+
     env.report();
     goal(env.cov_cut_through, 100, "cut-through reads");
     goal(env.cov_one_cell_b2b, 100, "back-to-back one-cell grants");
     goal(env.cov_one_cell_slip, 10, "one-cell reads that slipped");
     goal(env.cov_term_flit, 3, "closing flits");
+    goal(env.cov_tok_now, 20, "token returns at once");
+    goal(env.cov_tok_late, 20, "token returns after the token");
+    goal(env.cov_tok_stale, 5, "token returns after a fall");
+    goal(env.cov_tok_drain, 5, "tokens taken in the drain");
     goal(env.cov_close_eop, 3, "eop on the last flit after a close");
     goal(env.cov_early_eop, 10, "early eop packets");
     goal(env.cov_discard_open, 3, "discards of packets still arriving");
