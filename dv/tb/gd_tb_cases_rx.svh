@@ -141,8 +141,10 @@
 
   // Reconfiguration tokens that must be discarded and counted as TOKEN_EPOCH: a wrong epoch
   // inside a packet of its own VL, the current epoch, a VL field past the build's VLs, and a
-  // wrong epoch while ACTIVE. The packet around one arrives whole, and the reconfiguration that
-  // runs meanwhile finishes.
+  // wrong epoch while ACTIVE. The packet around one arrives whole. Each discarded token on a VL
+  // of the build takes the NIC's token credit and gets it back at once, so the NIC's own token of
+  // the reconfiguration that runs meanwhile waits for that return, and the reconfiguration
+  // finishes only if it comes.
   task automatic test_rx_token_discard();
     bit done;
     int unsigned p;
@@ -156,10 +158,15 @@
     raw_sent(p, k, k.num_flits());
     raw_flits_of(p, k, 0, 1, 0);
     raw_token(p, KIND_TOKEN, 0, c + 3);
+    env.links[p].token_credit[0] = 0;
     raw_flits_of(p, k, 1, k.num_flits(), 1);
     env.sb.want_cause[p][CAUSE_TOKEN_EPOCH]++;
+    wait_raw(p);
+    step(200);
+    gd_log::check(env.links[p].token_credit[0], "token credit of a discarded token not returned");
 
     raw_token(p, KIND_TOKEN, NUM_VLS - 1, c);
+    env.links[p].token_credit[NUM_VLS-1] = 0;
     env.sb.want_cause[p][CAUSE_TOKEN_EPOCH]++;
     if (vl_field_spare()) begin
       raw_token(p, KIND_TOKEN, NUM_VLS, c + 1);
@@ -168,8 +175,11 @@
     wait_raw(p);
     step(200);
     check_active(0, "after discarded tokens");
+    gd_log::check(env.links[p].token_credit[NUM_VLS-1],
+                  "token credit of a token of the current epoch not returned");
 
     env.fw.prepare_reconf();
+    env.links[p].token_credit[0] = 0;
     env.fw.start_reconf();
     raw_token(p, KIND_TOKEN, 0, c + 2);
     env.sb.want_cause[p][CAUSE_TOKEN_EPOCH]++;
