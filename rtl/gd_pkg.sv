@@ -197,8 +197,10 @@ package gd_pkg;
   localparam int unsigned BANK_CSR = NUM_PORTS + 1;
   localparam int unsigned BANK_COPIES = NUM_PORTS + 2;
 
+  // Start request; token marks a reconfiguration token of the next epoch
   typedef struct packed {
     logic   valid;
+    logic   token;
     epoch_t epoch;
   } start_t;
 

@@ -1,7 +1,8 @@
 // Reconfiguration state: IDLE or ACTIVE, current and target epoch, current bank. All start
 // requests of one cycle are judged as one, by the first valid port and then the register, and
-// the outcome is start, duplicate, stale or overlap. The banks swap at completion, or at once on
-// a BANK_SWAP write while IDLE.
+// the outcome is start, duplicate, stale or overlap. A reconfiguration token of the target epoch
+// starts an IDLE switch whatever the other requests of its cycle are, because its channel has
+// already taken it. The banks swap at completion, or at once on a BANK_SWAP write while IDLE.
 
 `include "gd_assert.svh"
 
@@ -13,7 +14,10 @@ module gd_reconf_start
     input  start_t    [  NUM_PORTS-1:0] start_i,
     input  start_t                      csr_start_i,
     input  logic                        csr_swap_i,
+    // The token bit has no meaning for an epoch write
+    /* verilator lint_off UNUSEDSIGNAL */
     input  start_t                      epoch_set_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        complete_i,
     output rc_state_t                   state_o,
     output logic      [BANK_COPIES-1:0] bank_o,
@@ -41,7 +45,11 @@ module gd_reconf_start
   logic [BANK_COPIES-1:0] bank_q;
   logic [BANK_COPIES-1:0] bank_d;
 
+  // Token starts are judged apart, so the token bit of the first is not read
+  /* verilator lint_off UNUSEDSIGNAL */
   start_t first;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic token_start;
   logic is_dup;
   logic is_stale;
   logic is_overlap;
@@ -56,13 +64,24 @@ module gd_reconf_start
     end
   end
 
+  always_comb begin
+    token_start = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (start_i[p].valid && start_i[p].token && start_i[p].epoch == target_q) begin
+        token_start = 1'b1;
+      end
+    end
+  end
+
   // Start table
   always_comb begin
     starting_o = 1'b0;
     is_dup = 1'b0;
     is_stale = 1'b0;
     is_overlap = 1'b0;
-    if (first.valid) begin
+    if (token_start && !active_q) begin
+      starting_o = 1'b1;
+    end else if (first.valid) begin
       if (active_q) begin
         is_dup = first.epoch == target_q;
         is_overlap = first.epoch != target_q;
@@ -135,5 +154,8 @@ module gd_reconf_start
   `GD_ASSERT(a_bank_copies_agree, bank_q == {BANK_COPIES{bank_q[0]}})
   `GD_ASSERT(a_one_outcome, $onehot0({starting_o, is_dup, is_stale, is_overlap}))
   `GD_ASSERT(a_outcome_when_valid, first.valid == (starting_o || is_dup || is_stale || is_overlap))
+  `GD_ASSERT(a_token_starts_idle, token_start && !active_q |-> starting_o)
+  `GD_COVER(c_token_start_beside_stale,
+            token_start && !active_q && first.valid && first.epoch != target_q)
 
 endmodule

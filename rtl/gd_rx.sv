@@ -207,6 +207,7 @@ module gd_rx
       end else begin
         // A token of the next epoch while idle also starts the reconfiguration
         start_d.valid = !rc_i.active;
+        start_d.token = 1'b1;
         start_d.epoch = hdr.epoch;
         hp_d.valid    = vl_active;
         hp_d.what     = HP_TOKEN;

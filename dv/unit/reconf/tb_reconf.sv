@@ -209,7 +209,7 @@ module tb_reconf;
 
   task automatic start_by_register(string name);
     int count = model.starts;
-    pend_csr_start = '{valid: 1'b1, epoch: next_epoch()};
+    pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
     cycles(1);
     check(model.starts == count + 1, $sformatf("%s: RECONF_START did not start", name));
   endtask
@@ -254,7 +254,7 @@ module tb_reconf;
     for (int c = 0; c < NUM_CH; c++) begin
       env.stalled[c] = 1'b1;
     end
-    pend_csr_start = '{valid: 1'b1, epoch: next_epoch()};
+    pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
     cycles(1);
     check(model.active, "mask in the last IDLE cycle: no start");
     pend_mask_clear = 1'b1;
@@ -274,12 +274,12 @@ module tb_reconf;
     int dups = model.dups;
     default_plan();
     random_masks(10);
-    pend_start[1] = '{valid: 1'b1, epoch: next_epoch()};
-    pend_start[NUM_PORTS-1] = '{valid: 1'b1, epoch: next_epoch()};
+    pend_start[1] = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
+    pend_start[NUM_PORTS-1] = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
     cycles(1);
     check(model.starts == starts + 1 && model.dups == dups, "two ports: not one start");
     cycles(4);
-    pend_start[0] = '{valid: 1'b1, epoch: model.target()};
+    pend_start[0] = '{valid: 1'b1, token: 1'b0, epoch: model.target()};
     cycles(1);
     check(model.dups == dups + 1, "two ports: later start token not a duplicate");
     wait_idle("two ports");
@@ -292,9 +292,9 @@ module tb_reconf;
     random_masks(30);
     start_by_register("overlap");
     cycles(2);
-    pend_start[2%NUM_PORTS] = '{valid: 1'b1, epoch: model.target() + epoch_t'(1)};
+    pend_start[2%NUM_PORTS] = '{valid: 1'b1, token: 1'b0, epoch: model.target() + epoch_t'(1)};
     cycles(2);
-    pend_csr_start = '{valid: 1'b1, epoch: model.cur};
+    pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: model.cur};
     cycles(1);
     check(model.overlaps == overlaps + 2, "overlap: starts not counted as overlapping");
     wait_idle("overlap");
@@ -304,11 +304,11 @@ module tb_reconf;
   task automatic test_stale();
     int stales = model.stales;
     int dups = model.dups;
-    pend_csr_start = '{valid: 1'b1, epoch: model.cur + epoch_t'(5)};
+    pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: model.cur + epoch_t'(5)};
     cycles(2);
-    pend_start[1] = '{valid: 1'b1, epoch: model.cur};
+    pend_start[1] = '{valid: 1'b1, token: 1'b0, epoch: model.cur};
     cycles(2);
-    pend_start[0] = '{valid: 1'b1, epoch: model.cur - epoch_t'(1)};
+    pend_start[0] = '{valid: 1'b1, token: 1'b0, epoch: model.cur - epoch_t'(1)};
     cycles(2);
     check(model.stales == stales + 2 && model.dups == dups + 1, "stale: outcomes not counted");
     check(!model.active, "stale: switch started");
@@ -320,12 +320,12 @@ module tb_reconf;
     int starts = model.starts;
     default_plan();
     random_masks(15);
-    pend_start[1] = '{valid: 1'b1, epoch: model.cur + epoch_t'(7)};
-    pend_csr_start = '{valid: 1'b1, epoch: next_epoch()};
+    pend_start[1] = '{valid: 1'b1, token: 1'b0, epoch: model.cur + epoch_t'(7)};
+    pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
     cycles(2);
     check(model.stales == stales + 1 && model.starts == starts, "meet: not judged by the port");
-    pend_start[NUM_PORTS-1] = '{valid: 1'b1, epoch: next_epoch()};
-    pend_csr_start = '{valid: 1'b1, epoch: model.cur + epoch_t'(9)};
+    pend_start[NUM_PORTS-1] = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
+    pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: model.cur + epoch_t'(9)};
     cycles(2);
     check(model.starts == starts + 1 && model.stales == stales + 1,
           "meet: port start with a stale register write not one start");
@@ -339,10 +339,31 @@ module tb_reconf;
     default_plan();
     random_masks(25);
     env.proc_delay[1*NUM_VLS] = 1;
-    pend_start[1] = '{valid: 1'b1, epoch: next_epoch()};
+    pend_start[1] = '{valid: 1'b1, token: 1'b1, epoch: next_epoch()};
     cycles(1);
     check(model.starts == starts + 1, "token while IDLE: no start");
     wait_idle("token while IDLE");
+  endtask
+
+  // A reconfiguration token of the next epoch starts an IDLE switch on its own when a start token
+  // of a wrong epoch on a lower port comes in the same cycle, and that start token is not counted.
+  // While ACTIVE the first port judges the cycle as before.
+  task automatic test_token_beside_stale();
+    int starts = model.starts;
+    int stales = model.stales;
+    int overlaps = model.overlaps;
+    default_plan();
+    random_masks(20);
+    pend_start[0] = '{valid: 1'b1, token: 1'b0, epoch: model.cur + epoch_t'(3)};
+    pend_start[NUM_PORTS-1] = '{valid: 1'b1, token: 1'b1, epoch: next_epoch()};
+    cycles(2);
+    check(model.active && model.starts == starts + 1, "token beside a stale start: no start");
+    check(model.stales == stales, "token beside a stale start: stale start counted");
+    pend_start[0] = '{valid: 1'b1, token: 1'b0, epoch: model.cur};
+    pend_start[1] = '{valid: 1'b1, token: 1'b1, epoch: model.target()};
+    cycles(2);
+    check(model.overlaps == overlaps + 1, "token beside an overlap while ACTIVE: not one overlap");
+    wait_idle("token beside a stale start");
   endtask
 
   // Dependent inputs down before the start, and one going down while ACTIVE with its header
@@ -432,19 +453,19 @@ module tb_reconf;
   // EPOCH writes while IDLE, alone and meeting a start
   task automatic test_epoch_set();
     epoch_t value = 8'h40;
-    pend_epoch_set = '{valid: 1'b1, epoch: value};
+    pend_epoch_set = '{valid: 1'b1, token: 1'b0, epoch: value};
     cycles(2);
     check(state.cur_epoch == value, "epoch set: not loaded");
     default_plan();
     random_masks(10);
-    pend_epoch_set = '{valid: 1'b1, epoch: 8'h80};
-    pend_start[0] = '{valid: 1'b1, epoch: value + epoch_t'(1)};
+    pend_epoch_set = '{valid: 1'b1, token: 1'b0, epoch: 8'h80};
+    pend_start[0] = '{valid: 1'b1, token: 1'b0, epoch: value + epoch_t'(1)};
     cycles(2);
     check(model.active && state.target_epoch == value + epoch_t'(1),
           "epoch set: a start meeting the write did not win");
     wait_idle("epoch set");
-    pend_epoch_set = '{valid: 1'b1, epoch: 8'hff};
-    pend_start[1] = '{valid: 1'b1, epoch: 8'h10};
+    pend_epoch_set = '{valid: 1'b1, token: 1'b0, epoch: 8'hff};
+    pend_start[1] = '{valid: 1'b1, token: 1'b0, epoch: 8'h10};
     cycles(2);
     check(!model.active && state.cur_epoch == 8'hff, "epoch set: not loaded beside a stale start");
     // Epoch 255 wraps to 0 as the target
@@ -484,7 +505,7 @@ module tb_reconf;
     while (model.completions == done) begin
       cycles(1);
     end
-    pend_csr_start = '{valid: 1'b1, epoch: next_epoch()};
+    pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
     cycles(1);
     check(model.active, "back to back: second start missing");
     wait_idle("back to back");
@@ -510,7 +531,7 @@ module tb_reconf;
     model = new();
     env = new();
     default_plan();
-    pend_start[0] = '{valid: 1'b1, epoch: 8'h01};
+    pend_start[0] = '{valid: 1'b1, token: 1'b0, epoch: 8'h01};
     rst_n = 1'b1;
     cycles(1);
     check(model.starts == 1, "reset: start in the first cycle after reset missing");
@@ -529,30 +550,33 @@ module tb_reconf;
       env.wdog_limit = ($urandom_range(3) == 0) ? int'($urandom_range(120, 20)) : 0;
       cycles(int'($urandom_range(4, 1)));
       if ($urandom_range(4) == 0) begin
-        pend_start[$urandom_range(NUM_PORTS - 1)] = '{valid: 1'b1, epoch: model.cur + epoch_t'(3)};
+        pend_start[$urandom_range(NUM_PORTS - 1)] = '{valid: 1'b1, token: 1'b0, epoch: model.cur + epoch_t'(3)};
         cycles(1);
       end
       source = int'(settings.start_source);
       case (source)
-        0: pend_csr_start = '{valid: 1'b1, epoch: next_epoch()};
-        1: pend_start[$urandom_range(NUM_PORTS - 1)] = '{valid: 1'b1, epoch: next_epoch()};
+        0: pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
+        1: begin
+          pend_start[$urandom_range(NUM_PORTS - 1)] = '{valid: 1'b1, token: 1'($urandom_range(1)),
+                                                        epoch: next_epoch()};
+        end
         default: begin
           for (int p = 0; p < NUM_PORTS; p++) begin
             if ($urandom_range(1) == 1) begin
-              pend_start[p] = '{valid: 1'b1, epoch: next_epoch()};
+              pend_start[p] = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
             end
           end
-          pend_start[$urandom_range(NUM_PORTS - 1)] = '{valid: 1'b1, epoch: next_epoch()};
+          pend_start[$urandom_range(NUM_PORTS - 1)] = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
           if (source == 3) begin
-            pend_csr_start = '{valid: 1'b1, epoch: next_epoch()};
+            pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: next_epoch()};
           end
         end
       endcase
       cycles(1);
       while (model.active && waited < IDLE_LIMIT) begin
         case ($urandom_range(40))
-          0: pend_start[$urandom_range(NUM_PORTS - 1)] = '{valid: 1'b1, epoch: model.target()};
-          1: pend_csr_start = '{valid: 1'b1, epoch: epoch_t'($urandom)};
+          0: pend_start[$urandom_range(NUM_PORTS - 1)] = '{valid: 1'b1, token: 1'b0, epoch: model.target()};
+          1: pend_csr_start = '{valid: 1'b1, token: 1'b0, epoch: epoch_t'($urandom)};
           2: pend_csr_swap = 1'b1;
           default: ;
         endcase
@@ -624,6 +648,7 @@ module tb_reconf;
     test_stale();
     test_meet();
     test_token_idle();
+    test_token_beside_stale();
     test_link_down();
     test_down_with_request();
     test_link_up_active();

@@ -278,6 +278,7 @@ package tb_reconf_pkg;
       longint n = cycle;
       chmask_t inactive;
       start_t first;
+      bit token_start;
       outcome_e outcome;
 
       inactive = inactive_now(s);
@@ -336,15 +337,24 @@ package tb_reconf_pkg;
         open_hist[0][c] = !(sent_at[c] >= 0) && !inactive[c];
       end
 
-      // Start table, first port in order and the register last
+      // Start table, first port in order and the register last, except that a reconfiguration
+      // token of the next epoch starts an IDLE switch whatever else comes
       first = s.csr_start;
       for (int p = NUM_PORTS - 1; p >= 0; p--) begin
         if (s.start[p].valid) begin
           first = s.start[p];
         end
       end
+      token_start = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (s.start[p].valid && s.start[p].token && s.start[p].epoch == target()) begin
+          token_start = 1;
+        end
+      end
       outcome = OUT_NONE;
-      if (first.valid) begin
+      if (token_start && !active) begin
+        outcome = OUT_START;
+      end else if (first.valid) begin
         if (active) begin
           outcome = (first.epoch == target()) ? OUT_DUP : OUT_OVERLAP;
         end else if (first.epoch == target()) begin
