@@ -204,9 +204,30 @@ another VL whose charge is larger than its reserve then gets no credit upstream.
 that packet, which those gates wait for, never arrives. For example, the network build with MTU
 4096 on 4 VLs can reserve only 21 units per VL beside one packet of 65 units.
 
-A reconfiguration token costs no data credit but needs the token credit of its VL, which the
-receiver returns (RETURN with ``token`` set) once it has processed the token. Start tokens need no
-credit.
+Token credit
+~~~~~~~~~~~~
+
+A reconfiguration token costs no data credit but needs the token credit of its VL. Start tokens
+need no credit. Every reconfiguration token whose VL is below ``NUM_VLS`` and that arrives while
+its link is up gets exactly one return of that credit (RETURN with ``token`` set), at one of these
+points:
+
+=================================================== ===================================
+token                                               token credit returned
+=================================================== ===================================
+taken by its input channel (see Input channels)     when that channel is processed
+discarded as TOKEN_EPOCH                            at once
+expected epoch, VL not below ACTIVE_VLS             at once, and no channel takes it
+VL field not below ``NUM_VLS``                      never, since no such credit exists
+=================================================== ===================================
+
+A return made at once can leave on ``rx_credit_o`` from the fourth cycle after the token's cycle
+on ``rx_flit_i``, and then takes its turn with the other returns, one credit message per cycle. A
+token that arrives after link-up but before the advertisement has ended keeps its return, which
+leaves after POOL. When ``link_up_i`` falls, every token return not yet sent is cleared with the
+rest of the port's credit state, and a token that arrived before the fall gets no return after
+it, even when its channel is processed later. A sender that receives a token return while it
+already holds that VL's token credit has met a protocol error.
 
 Forwarding
 ----------
@@ -263,7 +284,8 @@ DEAD_OUT       every output of the packet has its link down, before or after    
                its grant (see Link state)
 HOQ            head of a queue waited longer than HOQ_LIMIT for credit or       dropped
                arbitration
-TOKEN_EPOCH    reconfiguration token with an unexpected epoch                   discarded
+TOKEN_EPOCH    reconfiguration token with an unexpected epoch or a VL field     discarded
+               not below the build's VL count
 LATE_OLD       old packet sent on an output channel after its token             forwarded
 EPOCH_MISMATCH data packet whose epoch field disagrees with its classification  forwarded
 OVERRUN        data packet whose charge does not fit the credit left on its VL  dropped
@@ -279,9 +301,10 @@ one-flit token inside a packet does not close it (see Flits). A token header wit
 handled as a token when no packet is open, and the flits up to its eop are ignored. Inside an open
 packet such a header closes the packet as EARLY_EOP and is ignored with the flits up to its eop.
 A data packet whose VL field is not below the build's VL count is dropped as MTU with no return,
-since no such VL holds credit, and a reconfiguration token with such a VL field is discarded as
-TOKEN_EPOCH. Flits outside a packet, and any flit in the first cycle after link-up, are ignored
-and not counted.
+since no such VL holds credit. A reconfiguration token with such a VL field is discarded as
+TOKEN_EPOCH whatever its epoch, because the VL is checked before the epoch, and it starts nothing
+and takes no input channel. Flits outside a packet, and any flit in the first cycle after
+link-up, are ignored and not counted.
 
 The credit left on a VL is checked at the first flit of each data packet, by the same rule the
 sender must keep. The switch takes the reserves and the pool it advertised, less the charges of
@@ -317,8 +340,12 @@ Start
 ~~~~~
 
 A reconfiguration starts from a RECONF_START register write with epoch *C + 1*, from a start token
-of epoch *C + 1* on any port, or from a reconfiguration token of epoch *C + 1* that arrives while
-IDLE (it then also counts as that channel's token).
+of epoch *C + 1* on any port, or from a reconfiguration token of epoch *C + 1* whose VL is below
+``NUM_VLS`` that arrives while IDLE (it then also counts as that channel's token). The table
+below judges start tokens and register writes. A reconfiguration token is never a duplicate or
+stale start. While IDLE one of epoch *C + 1* starts the reconfiguration and every other epoch,
+*C* included, is discarded as TOKEN_EPOCH. While ACTIVE one of the target epoch is its channel's
+token and every other epoch is discarded as TOKEN_EPOCH.
 
 ====================================== =============== =====================================
 start of epoch E                       state           outcome
@@ -331,7 +358,10 @@ any other E                            ACTIVE          overlapping, rejected and
 ====================================== =============== =====================================
 
 Several starts in one cycle, from any mix of ports and the register, count as one event, judged by
-the first in port order with the register last. A start makes the switch ACTIVE in the next cycle
+the first in port order with the register last. The one exception is a reconfiguration token of
+epoch *C + 1* while IDLE, which starts the reconfiguration whatever the other starts of its cycle
+are. The cycle then counts as that start alone, so a stale start token on a lower port in the same
+cycle is not counted. A start makes the switch ACTIVE in the next cycle
 and requests one start token on every port whose link is up. A port's start token is sent before
 any reconfiguration token of the same epoch on that port. Ports whose link is down at the start,
 and ports whose link goes down while ACTIVE, are held out of service (``port_en_o`` low) until the
@@ -346,7 +376,8 @@ queued. When an input channel's reconfiguration token is processed in arrival or
 channel's headers, later packets of that channel are new. The channel is processed when its token
 has arrived, or it is inactive, and no old packet of that channel is still in the switch (queued,
 or being read). When a channel whose token arrived becomes processed, its token credit is returned
-upstream.
+upstream. A token whose VL is not below ACTIVE_VLS is taken by no channel, and its credit goes
+back at once (see Token credit).
 
 Output channels
 ~~~~~~~~~~~~~~~
@@ -435,7 +466,8 @@ table, SL-to-VL or mask write while ACTIVE       SLVERR, no effect
 BANK_SWAP while ACTIVE                           SLVERR, no effect
 RECONF_START while ACTIVE or with a stale epoch  counted as overlapping or stale, RECONF_REJECT
 start token with a stale or overlapping epoch    counted as stale or overlapping
-reconfiguration token with an unexpected epoch   discarded, TOKEN_EPOCH counted on its port
+reconfiguration token with an unexpected epoch   discarded, TOKEN_EPOCH counted on its port,
+                                                 token credit returned (see Token credit)
 packet errors                                    see Drops
 credit overrun by a sender                       packet dropped, OVERRUN counted
 ================================================ ============================================
@@ -449,6 +481,7 @@ requests in the same cycle                                   outcome
 table write and bank swap at completion                      the write is refused (ACTIVE)
 RECONF_START write and a start token                         one start event (see Start)
 start tokens on several ports                                one start event
+stale start token and a reconfiguration token of *C + 1*     the token starts (see Start)
 mask write while ACTIVE                                      refused with SLVERR
 interrupt status clear and a new event of that bit           the bit stays set
 counter read and its increment                               see the register map
