@@ -181,11 +181,14 @@ found two more faults in the token insertion. The rows below keep the same form.
 Token credit of a discarded token
 ---------------------------------
 
-A reconfiguration token of a wrong epoch is discarded and its token credit never comes back, so
-the sender cannot send its next token on that VL until the link goes down and up. We considered
-returning the credit at once on a TOKEN_EPOCH discard, as the charge of a refused packet is. A
-reviewer who had no part in the proposal worked cases through it on paper and showed the faults
-below. The change is not built, the known issue stands, and none of these cases has been run.
+A reconfiguration token of a wrong epoch was discarded and its token credit never came back, so
+the sender could not send its next token on that VL until the link went down and up. We
+considered returning the credit at once on a TOKEN_EPOCH discard, as the charge of a refused
+packet is. A reviewer who had no part in the proposal worked cases through it on paper and showed
+the faults below. The change is now built with the fixes T1 to T5, and the interface
+specification gives the rule under Credits (Token credit). rx marks every reconfiguration token it
+takes on a VL of the build and asks for its return at once when no input channel takes it, and the
+credit manager of ibuf sends a token return only for a token marked in the current link session.
 
 .. list-table::
    :header-rows: 1
@@ -199,32 +202,32 @@ below. The change is not built, the known issue stands, and none of these cases 
    * - T1
      - high
      - A token discarded just before its link falls has its return made after the fall, or in the cycle that clears the pending returns. The receiver is IDLE, so the link can come back within a few cycles, and the stale return reaches the sender in the new session, which then holds two token credits and can overwrite an unprocessed token slot.
-     - A token that arrived before its link fell gets no return, and pending token returns are cleared with the rest of the credit state at the fall. A token return while the sender already holds that VL's credit is a protocol error, asserted in tx and in the link model.
-     - not built, a directed test with the fall 0 to a few cycles after the token and the link back after 2, 8 and 64 cycles
+     - A token that arrived before its link fell gets no return, and pending token returns are cleared with the rest of the credit state at the fall. In the RTL the marks of owed tokens and the pending returns are cleared from the fall until the credit manager has left its down state, and a return asked for a token without a mark is not sent. A token taken while the buffer still drains after link-up keeps its return, which leaves after POOL. A token return while the sender already holds that VL's credit fails a_token_return_expected in gd_tx_credit, and the testbench link model and the network testbench check the same.
+     - ibuf_full, ibuf_small and ibuf_bank_run: at each of 16 link falls every VL owes a token whose return is asked for while the link is down, and tokens are taken during the drain. With the clear at the fall taken out of a copy of the RTL, and with the old clear during the drain put back, ibuf_small fails. The gate on the mark is not exercised, because a return asked for a marked token of an earlier session after the link is back would fail a_token_return_owed, and no test has made one. The directed top-level test with the fall 0 to a few cycles after the token is not written
    * - T2
      - medium
      - A token of epoch C while IDLE (a token arriving after the receiver completed) may be read as a duplicate start and ignored rather than counted as TOKEN_EPOCH, and its credit is lost as today.
-     - The start rules apply to a reconfiguration token only at epoch C+1 while IDLE. Every other wrong epoch is TOKEN_EPOCH.
-     - not built, top_drop_causes extended
+     - The start rules apply to a reconfiguration token only at epoch C+1 while IDLE. Every other wrong epoch is TOKEN_EPOCH, with its credit returned at once. The RTL already counted epoch C as TOKEN_EPOCH, and the return is new.
+     - top_rx_token_discard_small and _net: tokens of epoch C and C+3 while IDLE and of C+2 while ACTIVE, each with its return checked at the link model. During the reconfiguration the link model's own token on that VL waits for the return, so the case finishes only if the return comes. top_drop_causes_* not extended
    * - T3
      - medium
      - With different ACTIVE_VLS at the two ends, a token of the right epoch for an inactive, already processed channel enters a slot that is never processed and gets no return, or is TOKEN_EPOCH if it arrives after completion, depending on a race.
-     - Every token on a VL below NUM_VLS gets exactly one return, at processing or at once, or the firmware sequence requires equal ACTIVE_VLS on both ends of a link.
-     - not built, a network test with different ACTIVE_VLS at the two ends
+     - Every token on a VL below NUM_VLS gets exactly one return. The RTL returns it when the channel is processed for a token that an input channel takes, and at once for a TOKEN_EPOCH discard and for a token of the expected epoch on a VL not below ACTIVE_VLS, which now enters no token slot.
+     - a_token_takes_one, a_token_return_taken and a_token_slot_or_return in gd_rx, and a_token_one_owed in gd_ibuf_credit, in every test that sends tokens. The network test with different ACTIVE_VLS at the two ends is not written
    * - T4
      - medium
      - A token whose VL is past the build's count and whose epoch is C+1 would start a reconfiguration for a channel that does not exist, and could alias to a real channel if the index is truncated.
      - The VL is checked before the epoch. Such a token starts nothing, takes no slot, gets no return and is counted.
-     - not built, tokens with a VL past the count at each epoch on the small and network builds
+     - top_rx_token_discard_small and _net send one of epoch C+1 while IDLE and check that the switch stays IDLE. Tokens with a VL past the count at each epoch are not written, and the full build has no such VL field
    * - T5
      - low
      - A C+1 reconfiguration token in the same cycle as a start token of a wrong epoch on a lower port is judged with that start, rejected, and left with no outcome.
-     - A C+1 reconfiguration token while IDLE is judged on its own and starts the reconfiguration.
-     - not built, a same-cycle case in top_start_tokens_*
+     - A C+1 reconfiguration token while IDLE is judged on its own and starts the reconfiguration. A start request from rx carries a token bit, and gd_reconf_start starts an IDLE switch on such a request whatever the first request of the cycle is, with no other outcome counted.
+     - reconf_full and reconf_small (the directed case beside a stale start token on port 0, and token starts among the random ones), a_token_starts_idle in gd_reconf_start. The same-cycle case in top_start_tokens_* is not written
    * - T6
      - medium
      - When the receiver needed the discarded token (a start that overlapped its running reconfiguration), returning the credit does not bring the token back, and the next reconfiguration still waits for it.
-     - None within this change. Overlapping reconfigurations are later work, and the firmware sequence waits for completion on every switch before the next start.
+     - None within this change. Overlapping reconfigurations are later work, and the firmware sequence waits for completion on every switch before the next start. Listed in the known issues.
      - not built, the overlap case in the network tests
 
 Early handover of an output

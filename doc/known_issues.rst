@@ -214,14 +214,13 @@ Open checks
 * The token protocol model runs two VLs with a packet only on the triangle without the link
   failure. The failure and the four-switch ring are model-checked for ownership, order and data
   credit with one VL. Only the triangle with one VL runs with link latency.
-* A reconfiguration token of a wrong epoch is discarded and counted, and its token credit is never
-  returned (seen in ``top_drop_causes``). The specification returns a token credit only for a
-  processed token and says nothing of a discarded one. The sender then cannot send its next real
-  token on that VL until its link goes down and up, so the next reconfiguration would not finish.
-  The test bounces the link and checks nothing about that credit. Returning the credit at once on
-  the discard was reviewed (design review, Token credit of a discarded token) and needs a rule for
-  a link that falls around the discard and a change to the token model first. It would restore the
-  credit, not the token, so a receiver that needed the token still waits for it.
+* A discarded reconfiguration token gets its token credit back, but a receiver that needed that
+  token (one that came during an overlapping start) still waits for it, so its next
+  reconfiguration does not finish (design review, T6). Overlapping reconfigurations are not built,
+  and the firmware sequence waits for completion on every switch before the next start.
+* ``top_drop_causes`` still bounces the link after its discarded token, as it did when the credit
+  was lost, and checks nothing about that credit. The return is checked in
+  ``top_rx_token_discard_small`` and ``top_rx_token_discard_net``.
 * The adaptive choice between group members of equal occupancy is not specified, and the model
   accepts any member of the group.
 * The network tests check order only on deterministic VLs.
