@@ -81,7 +81,9 @@ a_state_matches      ACTIVE, current epoch and bank follow the start table: a st
 a_swap_when          the bank swap pulse comes at completion or on BANK_SWAP while IDLE
 a_start_events       duplicate, stale and overlapping starts are reported as the table
                      says, with several starts in one cycle judged by the first port and
-                     then the register
+                     then the register, unless a port brings a reconfiguration token of
+                     epoch current plus one while IDLE, which starts with nothing else
+                     counted
 a_done_once          one completion per start, only while ACTIVE
 a_done_when_closed   completion only when every input channel is processed and every output
                      channel has sent its token or is inactive

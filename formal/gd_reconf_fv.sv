@@ -47,6 +47,7 @@ module gd_reconf_fv
 
   // Shadow state
   start_t                     first;
+  logic                       token_start;
   logic                       exp_start;
   logic                       exp_dup;
   logic                       exp_stale;
@@ -77,17 +78,23 @@ module gd_reconf_fv
     cfg.wdog_limit  = wdog_limit_i;
   end
 
-  // Start judged from the ports first, the register last
+  // Start judged from the ports first, the register last, except that a reconfiguration token of
+  // the next epoch starts an IDLE switch whatever else comes
   always_comb begin
     first = csr_start_i;
+    token_start = 1'b0;
     for (int p = NUM_PORTS - 1; p >= 0; p--) begin
       if (start[p].valid) begin
         first = start[p];
       end
+      if (start[p].valid && start[p].token && (start[p].epoch == model_cur_q + epoch_t'(1))) begin
+        token_start = 1'b1;
+      end
     end
-    exp_start   = first.valid && !model_active_q && (first.epoch == model_cur_q + epoch_t'(1));
-    exp_dup     = first.valid && (model_active_q ? (first.epoch == model_cur_q + epoch_t'(1)) :
-        (first.epoch == model_cur_q));
+    exp_start   = !model_active_q && (token_start ||
+        (first.valid && (first.epoch == model_cur_q + epoch_t'(1))));
+    exp_dup     = first.valid && !exp_start && (model_active_q ?
+        (first.epoch == model_cur_q + epoch_t'(1)) : (first.epoch == model_cur_q));
     exp_stale   = first.valid && !model_active_q && !exp_start && !exp_dup;
     exp_overlap = first.valid && model_active_q && !exp_dup;
   end
@@ -98,6 +105,7 @@ module gd_reconf_fv
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       start[p].valid = start_i[p].valid && link_q[p];
+      start[p].token = start_i[p].token;
       start[p].epoch = start_i[p].epoch;
       start_sent[p]  = start_sent_i[p] && start_req[p] && link_q[p];
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
