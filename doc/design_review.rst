@@ -213,7 +213,7 @@ credit manager of ibuf sends a token return only for a token marked in the curre
      - medium
      - With different ACTIVE_VLS at the two ends, a token of the right epoch for an inactive, already processed channel enters a slot that is never processed and gets no return, or is TOKEN_EPOCH if it arrives after completion, depending on a race.
      - Every token on a VL below NUM_VLS gets exactly one return. The RTL returns it when the channel is processed for a token that an input channel takes, and at once for a TOKEN_EPOCH discard and for a token of the expected epoch on a VL not below ACTIVE_VLS, which now enters no token slot.
-     - a_token_takes_one, a_token_return_taken and a_token_slot_or_return in gd_rx, and a_token_one_owed in gd_ibuf_credit, in every test that sends tokens. The network test with different ACTIVE_VLS at the two ends is not written
+     - top_rx_token_discard_small and _net start a reconfiguration with a token of epoch C+1 on a VL not below ACTIVE_VLS and check its return and the completion. a_token_takes_one, a_token_return_taken and a_token_slot_or_return in gd_rx, and a_token_one_owed in gd_ibuf_credit, run in every test that sends tokens. The race at completion that the failing case describes is not run, and the network test with different ACTIVE_VLS at the two ends is not written
    * - T4
      - medium
      - A token whose VL is past the build's count and whose epoch is C+1 would start a reconfiguration for a channel that does not exist, and could alias to a real channel if the index is truncated.

@@ -151,7 +151,7 @@
     int unsigned c;
     gd_packet k;
     p = 1;
-    start_switch(1024, NUM_VLS, 2);
+    start_switch(1024, NUM_VLS, 3);
     c = env.fw.cur_epoch;
 
     k = rx_packet(p, 0, 3 * FLIT_BYTES);
@@ -186,10 +186,24 @@
     env.fw.wait_done(200000, done);
     gd_log::check(done, "reconfiguration with a discarded token did not finish");
 
+    // A token of the next epoch on a VL that is not active starts the reconfiguration, which
+    // then finishes without a token on that VL, and its credit comes back at once since no input
+    // channel takes it
+    env.fw.set_config(1024, NUM_VLS - 1, reserve_for(1024, NUM_VLS), VL_CAP_DEFAULT);
+    env.fw.prepare_reconf();
+    raw_token(p, KIND_TOKEN, NUM_VLS - 1, env.fw.cur_epoch + 1);
+    env.links[p].token_credit[NUM_VLS-1] = 0;
+    env.fw.wait_done(200000, done);
+    gd_log::check(done, "reconfiguration started by a token on an inactive VL did not finish");
+    step(200);
+    gd_log::check(env.links[p].token_credit[NUM_VLS-1],
+                  "token credit of a token on an inactive VL not returned");
+    env.fw.set_config(1024, NUM_VLS, reserve_for(1024, NUM_VLS), VL_CAP_DEFAULT);
+
     drain(100000);
     final_checks('0);
     check_model_causes();
-    check_counter(REG_CNT_RECONF_DONE, 1, "CNT_RECONF_DONE");
+    check_counter(REG_CNT_RECONF_DONE, 2, "CNT_RECONF_DONE");
   endtask
 
   // Token headers without eop. Outside a packet the token counts and the flits up to its eop are
