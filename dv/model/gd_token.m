@@ -12,14 +12,18 @@
 -- message goes straight into the next switch.
 -- A packet's destination is abstracted to its path: at each switch it may
 -- take any output that its function's channel dependencies allow from the
--- input it came in on. MUTANT selects a deliberate protocol fault for
--- checking the checks; it is 0 in the shipped model.
+-- input it came in on. With STALE 1 one reconfiguration token of a wrong
+-- epoch may be sent once per run on one link between switches. The receiver
+-- discards it and returns its token credit at once. MUTANT selects a
+-- deliberate protocol fault for checking the checks; it is 0 in the shipped
+-- model.
 const
   TOPO: 3;
   NVL: 2;
   NPKT: 0;
   FAIL: 1;
   LATENCY: 0;
+  STALE: 1;
   MUTANT: 0;
 
   NSW: TOPO;
@@ -53,6 +57,8 @@ type
     post: count_t;
     credit: count_t;
     tok_credit: boolean;
+    -- a token of a wrong epoch, not ordered with the packets
+    stale: boolean;
   end;
 
 var
@@ -75,6 +81,7 @@ var
 
   inflight: inflight_t;
   link_dead: boolean;
+  stale_left: boolean;
   dep: array [epoch_t] of array [sw_t] of array [port_t] of
          array [port_t] of boolean;
 
@@ -230,9 +237,13 @@ end;
 procedure ReturnTokenCredit(s: sw_t; p: port_t; v: vl_t);
 begin
   if p = 0 then
+    if nic_tok_credit[s][v] then error "token credit returned to a NIC that holds it"; endif;
     nic_tok_credit[s][v] := true;
   elsif !PortDead(s, p) then
-    lane[PeerSw(s, p)][PeerPort(p)][v].tok_credit := true;
+    alias l: lane[PeerSw(s, p)][PeerPort(p)][v] do
+      if l.tok_credit then error "token credit returned to a sender that holds it"; endif;
+      l.tok_credit := true;
+    end;
   endif;
 end;
 
@@ -429,6 +440,7 @@ begin
           lane[s][p][v].post := 0;
           lane[s][p][v].credit := CAP;
           lane[s][p][v].tok_credit := true;
+          lane[s][p][v].stale := false;
         endif;
       endfor;
     endfor;
@@ -446,6 +458,7 @@ end;
 
 startstate "idle"
   Init();
+  stale_left := STALE != 0;
 end;
 
 -- firmware and faults
@@ -542,11 +555,13 @@ ruleset s: sw_t; p: port_t; v: vl_t do
   end;
 
   -- The output channel's token leaves after the start tokens of the switch,
-  -- and without latency it must not pass the start token on the link.
+  -- and without latency it must not pass the start token on the link. It
+  -- waits for its token credit, which a stale token may hold.
   rule "output token sent"
     active[s] & !Sent(s, p, v) & MaskDone(s, p, v)
     & (!start_pending[s] | MUTANT = 1)
     & (LATENCY != 0 | p = 0 | starts[s][p] = 0)
+    & (p = 0 | lane[s][p][v].tok_credit)
   ==>
   begin
     sent[s][p][v] := true;
@@ -573,6 +588,32 @@ ruleset s: sw_t; p: port_t; v: vl_t do
           l.tok_epoch := Next(current[s]);
         endif;
       end;
+    endif;
+  end;
+end;
+
+-- A token of a wrong epoch takes the sender's token credit like any other.
+-- The receiver counts it and drops it without touching its input channel,
+-- and returns the credit at once. It is sent only out of port 1 of switch
+-- DEADB, which is on the link that may fail in the triangle, to keep the
+-- runs within their time.
+ruleset s: sw_t; p: port_t; v: vl_t do
+  rule "stale token sent"
+    s = DEADB & p = 1 & !PortDead(s, p) & stale_left & lane[s][p][v].tok_credit
+  ==>
+  begin
+    lane[s][p][v].tok_credit := false;
+    lane[s][p][v].stale := true;
+    stale_left := false;
+  end;
+
+  rule "link delivers a stale token"
+    p != 0 & !PortDead(s, p) & lane[s][p][v].stale
+  ==>
+  begin
+    lane[s][p][v].stale := false;
+    if MUTANT != 6 then
+      ReturnTokenCredit(PeerSw(s, p), PeerPort(p), v);
     endif;
   end;
 end;
@@ -664,6 +705,7 @@ invariant "token credits conserved"
   forall s: sw_t do forall p: port_t do forall v: vl_t do
     (p != 0 & !PortDead(s, p)) ->
       ((lane[s][p][v].tok_credit ? 1 : 0) + (lane[s][p][v].tok ? 1 : 0)
+       + (lane[s][p][v].stale ? 1 : 0)
        + ((active[PeerSw(s, p)]
            & tok[PeerSw(s, p)][PeerPort(p)][v] = DRAINING) ? 1 : 0)) = 1
   end end end;
