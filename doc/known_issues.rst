@@ -212,7 +212,8 @@ Open checks
   time limit. A k-induction of the whole ibuf harness fails in its
   induction step and would need invariants of the read engine and the credit manager.
 * The token protocol model runs two VLs with a packet only on the triangle without the link
-  failure. The failure and the four-switch ring are model-checked for ownership, order and data
+  failure, and that run leaves out the stale token, with which it does not finish within the five
+  minutes of ``make model`` (protocol models, Token protocol model). The failure and the four-switch ring are model-checked for ownership, order and data
   credit with one VL. Only the triangle with one VL runs with link latency.
 * A discarded reconfiguration token gets its token credit back, but a receiver that needed that
   token (one that came during an overlapping start) still waits for it, so its next

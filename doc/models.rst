@@ -47,6 +47,15 @@ token, the token and the packets behind it, and start tokens travel in order ahe
 With ``LATENCY`` 0 every message reaches the next switch in the step that sends it. A NIC
 answers the start token with its tokens on every VL at once.
 
+With ``STALE`` 1 (the shipped value), one reconfiguration token of a wrong epoch may be sent once
+in a run, at any time, out of port 1 of S2. That is toward S0 on the link that can fail in the
+triangle, and toward S3 in the ring. It takes the sender's token credit like a real token and
+travels apart from the packets, and the switch that receives it discards it without touching the
+input channel and returns the credit at once. The model carries no epoch for it. The receiver
+simply knows it is stale, which stands for the epoch check of the switch. A sender's output token
+waits until it holds its token credit, so a real token may wait behind the stale one, and the
+reconfiguration can then finish only through the return.
+
 The switch follows the plan's rules: IDLE or ACTIVE toward current plus one, start tokens flooded
 on every live port, duplicates ignored, a reconfiguration token of epoch current plus one starting
 an IDLE switch, the start token on a port ahead of any reconfiguration token, dead input channels
@@ -68,8 +77,9 @@ The checks are:
   a dead link;
 - credits: on every live link, the sender's data credit plus the packets on the link and in the
   receiving input buffer is the buffer size, the token credit is in exactly one place (at the
-  sender, on the link or held by the receiving input channel), and no packet or token is sent
-  without credit;
+  sender, on the link as a token or a stale token, or held by the receiving input channel), a
+  token credit is never returned to a sender or NIC that already holds it, no packet is sent
+  without credit, and a token waits for its credit;
 - the packet count matches the packets in queues and on links, so none is lost or duplicated;
 - any message a state does not expect (a second token on a channel, a token or start of the wrong
   epoch) is an error;
@@ -84,6 +94,7 @@ The checks are:
      - NPKT
      - LATENCY
      - FAIL
+     - STALE
      - states
      - CPU time
      - result
@@ -93,60 +104,77 @@ The checks are:
      - 0
      - 0
      - 1
-     - 43,010
-     - 37 s
+     - 1
+     - 93,289
+     - 72 s
      - no error
      - yes
    * - 3
      - 2
      - 1
+     - 0
      - 0
      - 0
      - 240,467
-     - 221 s
-     - no error
-     - yes
-   * - 4
-     - 2
-     - 0
-     - 0
-     - 0
-     - 34,892
-     - 41 s
-     - no error
-     - yes
-   * - 3
-     - 1
-     - 1
-     - 0
-     - 1
-     - 8,795
-     - 3 s
-     - no error
-     - yes
-   * - 4
-     - 1
-     - 1
-     - 0
-     - 0
-     - 17,194
-     - 8 s
-     - no error
-     - yes
-   * - 3
-     - 1
-     - 1
-     - 1
-     - 1
-     - 292,265
-     - 118 s
+     - 190 s
      - no error
      - yes
    * - 3
      - 2
      - 1
      - 0
+     - 0
      - 1
+     - 645,141
+     - 506 s
+     - no error
+     - no
+   * - 4
+     - 2
+     - 0
+     - 0
+     - 0
+     - 1
+     - 94,874
+     - 115 s
+     - no error
+     - yes
+   * - 3
+     - 1
+     - 1
+     - 0
+     - 1
+     - 1
+     - 19,178
+     - 6 s
+     - no error
+     - yes
+   * - 4
+     - 1
+     - 1
+     - 0
+     - 0
+     - 1
+     - 42,552
+     - 18 s
+     - no error
+     - yes
+   * - 3
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 640,899
+     - 253 s
+     - no error
+     - yes
+   * - 3
+     - 2
+     - 1
+     - 0
+     - 1
+     - 0
      - over 460,000
      - stopped at 266 s
      - no error seen
@@ -156,17 +184,22 @@ The checks are:
      - 1
      - 0
      - 0
+     - 0
      - over 370,000
      - stopped at 332 s
      - no error seen
      - no
 
 The shipped constants are those of the first run. Each run is rumur on the model with its constants
-set, compiled as above. The CPU time is the user time of the checker. The machine was shared with
-other jobs when these were measured, so the wall-clock times were two to five times longer, and
-``make model`` applies its five-minute limit to the wall clock. In a ``make model`` run on the same
-shared machine, the six token runs of the target took 43 s, 246 s, 38 s, 4 s, 12 s and 135 s of
-wall clock in the order of the table, and the reconf pipeline 96 s, so every run passed.
+set, compiled as above. The CPU time is the user time of the checker, both threads together. The
+machine was shared with other jobs when these were measured, and ``make model`` applies its
+five-minute limit to the wall clock. With ``STALE`` 0 the model explores what it did before the
+stale token was added (the second run finds the same 240,467 states as then), and the last two
+rows were measured before it. With the stale token, the triangle with two VLs and a packet took
+over 300 s of wall clock and was stopped by ``make model``, so the target runs it with ``STALE``
+0. In a ``make model`` run on the same shared machine, the six token runs of the target took
+72 s, 155 s, 69 s, 4 s, 11 s and 145 s of wall clock in the order of the table (leaving out the
+third row), and the reconf pipeline 54 s, so every run passed.
 
 How the model was cut
 ~~~~~~~~~~~~~~~~~~~~~
@@ -194,6 +227,15 @@ credit, deadlock and termination. Only the triangle with one VL runs with link l
 latency, no message is ever in flight, so in the other runs a token or packet lost on a failing
 link, start tokens overtaken by a token, and a sender that has sent a token while the receiver has
 not yet seen it are not explored.
+
+The stale token is sent on one link only, once per run, and not in the triangle with two VLs and a
+packet, which runs with ``STALE`` 0 to stay within its time. It is ordered neither with packets
+nor with start tokens, and its return reaches the sender in the step that discards it, so a
+return in flight when the link fails is not explored. A stale token lost on the failing link is
+explored in the runs with ``FAIL`` 1. The model has no NIC that sends a stale token, no token on
+an inactive VL (whose credit the switch also returns at once), and no link that comes back up in
+the same run, so the rule that a token from before a fall gets no return after it is checked only
+in the RTL (design review, T1).
 
 All runs also leave out a buffer pool shared by the VLs (every input channel has its own two
 packets of buffer, so new packets held at a closed gate never take credit from another VL), packet
@@ -277,6 +319,11 @@ Findings
      - no token gate
      - a packet is routed by two functions (75 states)
      - new packets wait for the token on their output
+   * - token, 6
+     - a stale token is discarded and its token credit kept
+     - the credit of S2's port 1 is in no place once the stale token is discarded, so the token
+       credit invariant fails (30 states)
+     - the receiver returns the token credit of a discarded token at once (case MC7)
    * - pipe, 1
      - inactive taken from the link state
      - an old header in rt when input 0 fails lets output 0's token leave
