@@ -237,16 +237,9 @@ Open checks
   time limit. A k-induction of the whole ibuf harness fails in its
   induction step and would need invariants of the read engine and the credit manager.
 * The token protocol model runs two VLs with a packet only on the triangle without the link
-  failure. The failure and the four-switch ring are model-checked for ownership, order and data
-  credit with one VL. Only the triangle with one VL runs with link latency.
-* A reconfiguration token of a wrong epoch is discarded and counted, and its token credit is never
-  returned (seen in ``top_drop_causes``). The specification returns a token credit only for a
-  processed token and says nothing of a discarded one. The sender then cannot send its next real
-  token on that VL until its link goes down and up, so the next reconfiguration would not finish.
-  The test bounces the link and checks nothing about that credit. Returning the credit at once on
-  the discard was reviewed (design review, Token credit of a discarded token) and needs a rule for
-  a link that falls around the discard and a change to the token model first. It would restore the
-  credit, not the token, so a receiver that needed the token still waits for it.
+  failure, and that run leaves out the stale token, with which it does not finish within the five
+  minutes of ``make model`` (protocol models, Token protocol model). The failure and the
+  four-switch ring are model-checked for ownership, order and data credit with one VL. Only the triangle with one VL runs with link latency.
 * The model holds an adaptive packet to the member that the occupancy figures give only where
   the figures are known: in a quiet switch, and in ``top_adaptive_tie_*``, which states them.
   Under load they depend on queue heads that the pins do not show, so the scoreboard accepts any
@@ -260,6 +253,13 @@ Open checks
   Every other copy lost at a fallen output widens the range that the DEAD_LINK count must fall in,
   so tests with random traffic across a fall check a range, and ``top_mc_copy_fall`` checks exact
   counts in the rounds where its copies are placed.
+* A discarded reconfiguration token gets its token credit back, but a receiver that needed that
+  token (one that came during an overlapping start) still waits for it, so its next
+  reconfiguration does not finish (design review, T6). Overlapping reconfigurations are not built,
+  and the firmware sequence waits for completion on every switch before the next start.
+* ``top_drop_causes`` still bounces the link after its discarded token, as it did when the credit
+  was lost, and checks nothing about that credit. The return is checked in
+  ``top_rx_token_discard_small`` and ``top_rx_token_discard_net``.
 * The network tests check order only on deterministic VLs.
 * The faulty-link runs take the grant of each packet that crosses the faulty link from the
   allocator's grant output, as the interface specification (Faulty outputs) defines its bound
