@@ -412,8 +412,8 @@ unicast        cycle *t + 2* or earlier
 multicast      cycle *t + 3* or earlier (the copy on that output)
 ============== ==========================================================
 
-A grant that commits in cycle *c* is on the allocator's grant output (``grant_o`` of ``gd_alloc``)
-in cycle *c + 1*. The allocator judges a head one cycle before its first round, and its second round
+A grant that commits in cycle *c* is on the read engine's grant port (``grant_i`` of the input's
+``gd_ibuf``) in cycle *c + 1*. The allocator judges a head one cycle before its first round, and its second round
 commits the same requests one cycle later. The head mark of a unicast packet is registered, so it
 stops both rounds from *t + 3*, and the last unicast grants commit in *t + 2* on judgements made
 before the write was in force. A multicast copy set is trimmed where its request is judged, so a

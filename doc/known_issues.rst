@@ -36,16 +36,6 @@ Failing tests
   flagged one-cell head on another VL with ample credit. Beside a second flagged 10-unit head
   (input 6), neither commits, and the second still waits 550 cycles after its flag. The credit hold
   that would serve them is not built (see Features not yet built).
-* ``top_token_discard_reconf_small``, ``top_token_discard_reconf_net`` and
-  ``top_token_discard_reconf_full``: the switch gives no token return for a reconfiguration token
-  that it discards as TOKEN_EPOCH, where the token credit rule of the interface specification
-  (Credits) returns the slot at once. On the small build NIC 1 sends a VL 0 token of epoch 2 to
-  the idle switch at epoch 0, and no RETURN with ``token`` set comes within 500 cycles. NIC 1 then
-  holds no token credit on that VL, so its real token of the reconfiguration that follows is never
-  sent and RECONF_DONE does not come in 50,000 cycles.
-* ``top_token_discard_fall_small``, ``top_token_discard_fall_net`` and
-  ``top_token_discard_fall_full``: the same missing return ends the case at its first step, which
-  measures the cycle of the return that the link falls are placed around.
 
 Missed targets
 --------------
@@ -191,12 +181,6 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* ``make elab`` passes but warns (SV-276) that the unicast descriptor select of ``gd_alloc``
-  reads ``head_i`` and ``next_i`` with a queue index that can pass the end of their ``NUM_Q``
-  entries. The index comes from ``uc_queue`` and is always below ``NUM_UCQ``, so no real read
-  passes the end, but synthesis is free to give any value there and a proof against another
-  synthesis of the allocator may fail on it. A select over the unicast queues alone would remove
-  the warning.
 * The credit check at the first flit of a data packet has not been timed across the whole switch
   since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
   registers, with every packet up to the one on ``cnt_i`` taken off, and rx takes off the packet
@@ -219,11 +203,6 @@ Open checks
   The worst path before the change ran from ibuf's spare of the older packet (``cnt_spare_q``)
   through ``room_o`` into rx's ``remain_q``. After it, the worst lies inside ibuf, from
   ``owed_q`` to ``room_q``.
-* No top-level test yet makes the multicast case in which two links fall while the first flit of
-  one copy is queued in tx and that of another is still on its way. Each copy is counted as
-  DEAD_LINK on its own output (interface specification, Link state), and ``tx_small`` and
-  ``tx_full`` show the count at one output with the first flit of a copy queued, on the link, on
-  its way from the buffer or granted in an earlier link session.
 * A multicast copy whose output is already down at the grant is removed from the copy set and
   counted nowhere, as the interface specification sets out (Link state). A testbench that does not
   know the grant cycle can therefore bound such copies but not balance them exactly. The
@@ -261,10 +240,10 @@ Open checks
   was lost, and checks nothing about that credit. The return is checked in
   ``top_rx_token_discard_small`` and ``top_rx_token_discard_net``.
 * The network tests check order only on deterministic VLs.
-* The faulty-link runs take the grant of each packet that crosses the faulty link from the
-  allocator's grant output, as the interface specification (Faulty outputs) defines its bound
-  there. A grant that the allocator holds back after it commits would be shown later than the
-  cycle after its commit, and the check would then count it as late.
+* The faulty-link runs take the grant of each packet that crosses the faulty link from the read
+  engine's grant port, as the interface specification (Faulty outputs) defines its bound there. A
+  grant that the allocator holds back after it commits would be shown later than the cycle after
+  its commit, and the check would then count it as late.
 * The adaptive choice does not leave out group members that cannot carry the packet. An idle
   faulty member has the figure 0 and is taken first, and the old packets sent to it are dropped as
   FAULTY while another member could carry them. A member whose link is down has the figure 3, the

@@ -163,9 +163,9 @@ channel of the link must carry exactly one token.
 Which old packets may still cross is set by the interface specification (Faulty outputs). After a
 FAULTY write whose AW and W handshake is in cycle *t*, an old packet leaves on the newly faulty
 output only if its grant commits by *t + 2*, or by *t + 3* for a multicast copy, and a grant is on
-the allocator's grant output (``grant_o`` of ``gd_alloc``) one cycle after it commits. The bench
-stamps the handshake of each end's write, and a monitor bound into every allocator
-(``dv/net/gd_net_grant_tap.sv``) lists the data grants for the faulty ports. An output sends its
+the read engine's grant port (``grant_i`` of the input's ``gd_ibuf``) one cycle after it commits.
+The bench stamps the handshake of each end's write, and a monitor bound into every switch
+(``dv/net/gd_net_grant_tap.sv``) reads the grants of all its inputs and lists the data grants for the faulty ports. An output sends its
 packets in grant order, so the k-th grant for the faulty port belongs to the k-th data packet on
 its wire, and the two lengths must agree. An old packet whose grant was shown after *t + 3* (*t +
 4* for a multicast copy) fails the run. The run prints, for each end, the packets that crossed,

@@ -1,4 +1,4 @@
-// Grant monitor bound into every allocator of the network bench
+// Grant monitor bound into every switch of the network bench, on the read engines' grants
 
 module gd_net_grant_tap
   import gd_pkg::*;

@@ -94,9 +94,9 @@ module tb_net;
     end
   end
 
-  bind gd_alloc gd_net_grant_tap #(.W($bits(grant_o))) u_grant_tap (
+  bind gd_switch gd_net_grant_tap #(.W($bits(grant))) u_grant_tap (
       .clk_i  (clk_i),
-      .grant_i(grant_o)
+      .grant_i(grant)
   );
 
   // Clock of 360 MHz
