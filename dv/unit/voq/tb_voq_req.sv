@@ -1,0 +1,947 @@
+// Request stage of one input, driven as the switch drives voq, against a reference judgement
+
+module tb_voq_req;
+  import gd_pkg::*;
+  import gd_alloc_pkg::*;
+
+  localparam int unsigned INPUT_PORT = 1;
+  localparam int unsigned SETTLE = 6;
+  localparam int unsigned RANDOM_CYCLES = 6000;
+  localparam int unsigned DISCARD_CYCLES = 2000;
+  localparam int unsigned HOT_PORTS = (NUM_PORTS < 8) ? NUM_PORTS / 2 : 4;
+  localparam int unsigned HOT_VLS = (NUM_VLS < 3) ? NUM_VLS : 3;
+  localparam int unsigned MAX_LIVE = (CELLS < 40) ? CELLS - 8 : 32;
+
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  logic rst_n;
+  cfg_t cfg;
+  rc_state_t rc;
+  rt_t rt;
+  hcell_t hcell;
+  deq_t deq;
+  depart_t depart;
+  sl2vl_t sl2vl;
+  chmask_t tok_gate;
+  logic [NUM_Q-1:0] marks;
+  logic [NUM_Q-1:0] starve;
+  seen_t [NUM_PORTS-1:0][NUM_VLS-1:0] credit;
+  debit_t [NUM_PORTS-1:0] debit;
+  pmask_t up;
+  vl_t [NUM_PORTS-1:0] chosen;
+  uc_hold_t [NUM_PORTS-1:0] hold;
+  mc_res_t res;
+  slot_t res_ptr;
+
+  qhead_t [NUM_Q-1:0] head;
+  uc_req_t [NUM_PORTS-1:0] uc_req;
+  mc_ask_t mc_req;
+  disc_req_t disc_req;
+  vmask_t [NUM_PORTS-1:0] vl_req;
+  pmask_t starve_out;
+  desc_t grant_desc;
+
+  gd_voq #(
+      .PORT_INDEX(INPUT_PORT)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .rc_i         (rc),
+      .swap_i       (1'b0),
+      .rt_i         (rt),
+      .hcell_i      (hcell),
+      .deq_i        (deq),
+      .depart_i     (depart),
+      .head_o       (head),
+      .processed_o  (),
+      .tok_ret_o    (),
+      .sl2vl_i      (sl2vl),
+      .tok_gate_i   (tok_gate),
+      .hoq_discard_i(marks),
+      .starve_i     (starve),
+      .credit_i     (credit),
+      .debit_i      (debit),
+      .up_i         (up),
+      .chosen_vl_i  (chosen),
+      .hold_i       (hold),
+      .res_i        (res),
+      .res_ptr_i    (res_ptr),
+      .uc_req_o     (uc_req),
+      .mc_req_o     (mc_req),
+      .disc_req_o   (disc_req),
+      .vl_req_o     (vl_req),
+      .starve_o     (starve_out),
+      .mc_cand_o    (),
+      .uc_mark_o    (),
+      .uc_old_mark_o(),
+      .mc_mark_o    (),
+      .mc_old_mark_o(),
+      .wanted_o     (),
+      .hol_wait_o   (),
+      .grant_desc_o (grant_desc)
+  );
+
+  // Reference queues and their last enqueue
+  desc_t model[NUM_Q][$];
+  int last_enq[NUM_Q];
+  cell_t free_cells[$];
+  depart_t departs[$];
+  int cycle = 0;
+
+  // Judgement of one cycle, compared at the next edge
+  typedef struct {
+    bit checked;
+    bit any;
+    bit cand[NUM_VLS];
+    bit starving;
+    bit held;
+    desc_t head_of[NUM_VLS];
+    bit next_ok[NUM_VLS];
+    bit fit_after[NUM_VLS];
+    desc_t next_of[NUM_VLS];
+    bit bypass[NUM_VLS];
+    vmask_t vl_low;
+    vmask_t vl_high;
+  } uc_expect_t;
+
+  uc_expect_t uc_expected[NUM_PORTS];
+  bit mc_checked;
+  bit mc_cand[NUM_VLS];
+  bit mc_any;
+  pmask_t mc_mask[NUM_VLS];
+  bit mc_must;
+  bit disc_checked;
+  disc_req_t disc_expected;
+  bit ready_prev[NUM_UCQ];
+  bit fit_prev[NUM_UCQ];
+  bit judged_prev[NUM_UCQ];
+  desc_t held_desc;
+  bit held_valid = 1'b0;
+  bit discard_phase = 1'b0;
+  string group = "main";
+
+  int unsigned checks = 0;
+  int unsigned failures = 0;
+  int unsigned num_uc_head = 0;
+  int unsigned num_uc_none = 0;
+  int unsigned num_next = 0;
+  int unsigned num_bypass = 0;
+  int unsigned num_bypass_next = 0;
+  int unsigned num_starving = 0;
+  int unsigned num_held_plain = 0;
+  int unsigned num_mc = 0;
+  int unsigned num_disc_queue = 0;
+  int unsigned num_disc_mark = 0;
+  int unsigned num_starve_flag = 0;
+  int unsigned num_grant_wait = 0;
+  int unsigned num_link_down = 0;
+
+  string failure_context = "";
+  string output_context[NUM_PORTS];
+  string mc_context;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      if (failures <= 30) $error("voq_req cycle %0d: %s %s", cycle, what, failure_context);
+    end
+  endfunction
+
+  function automatic int unsigned queue_of(desc_t d);
+    if (d.discard) return DISCQ;
+    if (d.mc) return MCQ_BASE + int'(d.vl);
+    for (int o = 0; o < NUM_PORTS; o++) if (d.mask[o]) return o * NUM_VLS + int'(d.vl);
+    return DISCQ;
+  endfunction
+
+  function automatic bit settled(int unsigned q);
+    return cycle - last_enq[q] > int'(SETTLE);
+  endfunction
+
+  // Credit and gates
+  function automatic int unsigned charge(desc_t d);
+    return int'(pkt_units(d.length));
+  endfunction
+
+  function automatic int unsigned credit_e(int unsigned o, vl_t v);
+    int c;
+    c = int'(credit[o][v]);
+    if (debit[o].valid) c -= int'(debit[o].num_units);
+    return (c < 0) ? 0 : c;
+  endfunction
+
+  // Only a new packet, routed with the shadow bank, waits at a closed gate
+  function automatic bit gate_open(int unsigned o, vl_t v, logic bank);
+    return bank == rc.cur_bank || tok_gate[o*NUM_VLS+int'(v)];
+  endfunction
+
+  function automatic bit uc_ready(desc_t d, int unsigned o);
+    return !d.discard && gate_open(o, d.outvl, d.bank);
+  endfunction
+
+  // A mark of drop belongs to the head it was set on, so it is ignored once that head has left
+  function automatic bit head_marked(int unsigned q);
+    return marks[q] && !(deq.valid && int'(deq.q) == q);
+  endfunction
+
+  // Head and entry behind it as the request stage sees them
+  function automatic int unsigned depth_seen(int unsigned q);
+    int unsigned s;
+    s = model[q].size();
+    if (deq.valid && int'(deq.q) == q) s--;
+    return s;
+  endfunction
+
+  function automatic desc_t entry_seen(int unsigned q, int unsigned i);
+    if (deq.valid && int'(deq.q) == q) return model[q][i+1];
+    return model[q][i];
+  endfunction
+
+  // The copy set leaves out every output whose link is down
+  function automatic pmask_t copy_set(desc_t h);
+    return h.mask & up;
+  endfunction
+
+  function automatic bit mc_eligible(int unsigned v);
+    int unsigned q;
+    desc_t h;
+    q = MCQ_BASE + v;
+    if (deq.valid && int'(deq.q) == q) return 1'b0;
+    if (model[q].size() == 0) return 1'b0;
+    h = model[q][0];
+    if (h.discard || head_marked(q) || copy_set(h) == '0) return 1'b0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (copy_set(h) [o]) begin
+        vl_t cv;
+        cv = sl2vl[h.bank][o][h.sl];
+        if (!gate_open(o, cv, h.bank)) return 1'b0;
+        if (charge(h) > credit_e(o, cv)) return 1'b0;
+        if (cv != chosen[o]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Expected registers after the coming edge, from the inputs of this cycle
+  function automatic void judge();
+    bit mc_settled;
+    mc_settled = 1'b1;
+    for (int v = 0; v < NUM_VLS; v++) if (!settled(MCQ_BASE + v)) mc_settled = 1'b0;
+
+    for (int q = 0; q < NUM_UCQ; q++) begin
+      int unsigned o;
+      o = q / NUM_VLS;
+      judged_prev[q] = settled(q);
+      ready_prev[q] = 1'b0;
+      fit_prev[q] = 1'b0;
+      if (depth_seen(q) != 0) begin
+        desc_t h;
+        h = entry_seen(q, 0);
+        ready_prev[q] = uc_ready(h, o) && !head_marked(q);
+        fit_prev[q] = charge(h) <= credit_e(o, h.outvl);
+      end
+    end
+
+    disc_checked = settled(DISCQ);
+    for (int q = 0; q < NUM_Q; q++) if (marks[q] && !settled(q)) disc_checked = 1'b0;
+    disc_expected = '0;
+    if (!(deq.valid && int'(deq.q) == DISCQ) && model[DISCQ].size() != 0) begin
+      disc_expected = '{valid: 1'b1, q: qidx_t'(DISCQ)};
+    end else begin
+      for (int q = 0; q < NUM_Q; q++) begin
+        if (marks[q] && model[q].size() != 0 && !(deq.valid && int'(deq.q) == q)) begin
+          disc_expected = '{valid: 1'b1, q: qidx_t'(q)};
+          break;
+        end
+      end
+    end
+
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      uc_expect_t e;
+      bit eligible[NUM_VLS];
+      bit flagged_any;
+      e = '{default: '0};
+      e.checked = mc_settled;
+      for (int v = 0; v < NUM_VLS; v++) if (!settled(o * NUM_VLS + v)) e.checked = 1'b0;
+      e.held = hold[o].valid && int'(hold[o].port) == INPUT_PORT;
+      flagged_any = 1'b0;
+
+      for (int v = 0; v < NUM_VLS; v++) begin
+        int unsigned q;
+        q = o * NUM_VLS + v;
+        eligible[v] = 1'b0;
+        e.bypass[v] = deq.valid && int'(deq.q) == q;
+        if (depth_seen(q) != 0) begin
+          desc_t h;
+          h = entry_seen(q, 0);
+          e.head_of[v] = h;
+          eligible[v] = up[o] && uc_ready(h, o) && !head_marked(q) &&
+              charge(h) <= credit_e(o, h.outvl);
+          if (!up[o] && e.checked) num_link_down++;
+          e.fit_after[v] = charge(h) + CELL_UNITS <= credit_e(o, h.outvl);
+          if (depth_seen(q) > 1) begin
+            desc_t n;
+            n = entry_seen(q, 1);
+            e.next_of[v] = n;
+            e.next_ok[v] = !e.held && up[o] && uc_ready(n, o) &&
+                charge(h) + charge(n) <= credit_e(o, n.outvl);
+          end
+        end
+        if (eligible[v]) begin
+          e.vl_low[e.head_of[v].outvl]  = 1'b1;
+          e.vl_high[e.head_of[v].outvl] = 1'b1;
+          if (e.next_ok[v]) e.vl_high[e.next_of[v].outvl] = 1'b1;
+          if (e.held && starve[q] && !e.bypass[v]) flagged_any = 1'b1;
+        end
+      end
+
+      // A discard request holds back every other request of the input
+      if (disc_expected.valid) begin
+        for (int v = 0; v < NUM_VLS; v++) eligible[v] = 1'b0;
+        flagged_any = 1'b0;
+        e.vl_low = '0;
+      end
+      if (!disc_checked) e.checked = 1'b0;
+
+      e.starving = e.held && flagged_any;
+      for (int v = 0; v < NUM_VLS; v++) begin
+        e.cand[v] = eligible[v] && (!e.starving || (starve[o*NUM_VLS+v] && !e.bypass[v]));
+        if (e.cand[v]) e.any = 1'b1;
+      end
+
+      // A multicast head may add its copy VL; the specification does not say whether it does
+      for (int v = 0; v < NUM_VLS; v++) begin
+        int unsigned q;
+        q = MCQ_BASE + v;
+        if (model[q].size() != 0 && model[q][0].mask[o])
+          e.vl_high[sl2vl[model[q][0].bank][o][model[q][0].sl]] = 1'b1;
+      end
+      uc_expected[o] = e;
+      output_context[o] = (failures < 30) ? describe(o) : "";
+    end
+
+    mc_checked = mc_settled;
+    mc_any = 1'b0;
+    for (int v = 0; v < NUM_VLS; v++) begin
+      mc_cand[v] = mc_eligible(v);
+      mc_mask[v] = (model[MCQ_BASE+v].size() != 0) ? copy_set(model[MCQ_BASE+v][0]) : '0;
+      if (mc_cand[v]) mc_any = 1'b1;
+    end
+    if (disc_expected.valid) mc_any = 1'b0;
+    if (!disc_checked) mc_checked = 1'b0;
+    mc_must = mc_any && !res.valid;
+    mc_context = (failures < 30) ? describe_mc() : "";
+
+  endfunction
+
+  // Reference view of one output, for failure messages
+  function automatic string describe(int o);
+    string text;
+    text = $sformatf(
+        "up %0b hold %p chosen %0d credit %p debit %p;",
+        up[o],
+        hold[o],
+        chosen[o],
+        credit[o],
+        debit[o]
+    );
+    for (int v = 0; v < NUM_VLS; v++) begin
+      int unsigned q;
+      q = o * NUM_VLS + v;
+      text = {
+        text,
+        $sformatf(" VL%0d depth %0d%s", v, depth_seen(q), uc_expected[o].bypass[v] ? " bypass" : "")
+      };
+      if (depth_seen(q) != 0) begin
+        desc_t h;
+        h = entry_seen(q, 0);
+        text = {
+          text,
+          $sformatf(
+              " (outvl %0d bank %0d gate %0b charge %0d credit %0d flag %0b)",
+              h.outvl,
+              h.bank,
+              tok_gate[o*NUM_VLS+int'(h.outvl)],
+              charge(
+                  h
+              ),
+              credit_e(
+                  o, h.outvl
+              ),
+              starve[q]
+          )
+        };
+      end
+    end
+    return text;
+  endfunction
+
+  function automatic string describe_mc();
+    string text;
+    text = "";
+    for (int v = 0; v < NUM_VLS; v++) begin
+      int unsigned q;
+      q = MCQ_BASE + v;
+      text = {text, $sformatf(" VL%0d depth %0d", v, model[q].size())};
+      if (deq.valid && int'(deq.q) == q) text = {text, " dequeued"};
+      if (model[q].size() != 0) begin
+        desc_t h;
+        h = model[q][0];
+        text = {
+          text, $sformatf(" (mask %b bank %0d sl %0d charge %0d:", h.mask, h.bank, h.sl, charge(h))
+        };
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          if (h.mask[o]) begin
+            vl_t cv;
+            cv = sl2vl[h.bank][o][h.sl];
+            text = {
+              text,
+              $sformatf(
+                  " out%0d vl %0d chosen %0d up %0b gate %0b credit %0d",
+                  o,
+                  cv,
+                  chosen[o],
+                  up[o],
+                  gate_open(
+                      o, cv, h.bank
+                  ),
+                  credit_e(
+                      o, cv
+                  )
+              )
+            };
+          end
+        end
+        text = {text, ")"};
+      end
+    end
+    return text;
+  endfunction
+
+  function automatic void compare_uc(int o);
+    uc_expect_t e;
+    uc_req_t r;
+    e = uc_expected[o];
+    r = uc_req[o];
+    if (!e.checked) return;
+    failure_context = output_context[o];
+
+    if (!e.any) begin
+      num_uc_none++;
+      check(r.head === 1'b0, $sformatf("output %0d: request %p with no eligible head", o, r));
+    end else begin
+      int v;
+      desc_t h;
+      v = int'(r.vl);
+      check(r.head === 1'b1, $sformatf("output %0d: no request, eligible heads waiting", o));
+      if (r.head !== 1'b1) return;
+      if (v >= NUM_VLS || !e.cand[v]) begin
+        check(1'b0, $sformatf("output %0d: request names VL %0d, not an eligible head", o, v));
+        return;
+      end
+      num_uc_head++;
+      if (e.bypass[v]) num_bypass++;
+      if (e.starving) num_starving++;
+      if (e.held && !e.starving) num_held_plain++;
+      h = e.head_of[v];
+      check(r.starving === e.starving, $sformatf(
+            "output %0d: starving %b, expected %b", o, r.starving, e.starving));
+      check(r.head_outvl === h.outvl && r.head_cells === pkt_flits(h.length
+            ) && r.head_bank === h.bank && r.head_chosen === (h.outvl == chosen[o]) &&
+                r.head_fit_after === e.fit_after[v],
+            $sformatf(
+            "output %0d VL %0d%s: head fields %p, expected outvl %0d cells %0d bank %0d chosen %0b fit_after %0b",
+            o,
+            v,
+            e.bypass[v] ? " (bypass)" : "",
+            r,
+            h.outvl,
+            pkt_flits(
+                h.length
+            ),
+            h.bank,
+            h.outvl == chosen[o],
+            e.fit_after[v]
+            ));
+      check(r.next === e.next_ok[v], $sformatf(
+            "output %0d VL %0d%s: next %b, expected %b",
+            o,
+            v,
+            e.bypass[v] ? " (bypass)" : "",
+            r.next,
+            e.next_ok[v]
+            ));
+      if (e.next_ok[v] && r.next === 1'b1) begin
+        desc_t n;
+        n = e.next_of[v];
+        num_next++;
+        if (e.bypass[v]) num_bypass_next++;
+        check(r.next_outvl === n.outvl && r.next_cells === pkt_flits(n.length
+              ) && r.next_bank === n.bank && r.next_chosen === (n.outvl == chosen[o]), $sformatf(
+              "output %0d VL %0d%s: next fields %p, expected outvl %0d cells %0d bank %0d",
+              o,
+              v,
+              e.bypass[v] ? " (bypass)" : "",
+              r,
+              n.outvl,
+              pkt_flits(
+                  n.length
+              ),
+              n.bank
+              ));
+      end
+    end
+
+    check((vl_req[o] & e.vl_low) === e.vl_low && (vl_req[o] & ~e.vl_high) === '0, $sformatf(
+          "output %0d: VL requests %b, expected at least %b and at most %b",
+          o,
+          vl_req[o],
+          e.vl_low,
+          e.vl_high
+          ));
+  endfunction
+
+  function automatic void compare_mc();
+    if (!mc_checked) return;
+    failure_context = mc_context;
+    if (!mc_any) begin
+      check(mc_req.valid === 1'b0, $sformatf("multicast request %p with no eligible head", mc_req));
+      return;
+    end
+    if (mc_must) check(mc_req.valid === 1'b1, "no multicast request, an eligible head waits");
+    if (mc_req.valid === 1'b1) begin
+      int v;
+      v = int'(mc_req.vl);
+      if (v >= NUM_VLS || !mc_cand[v]) begin
+        check(1'b0, $sformatf("multicast request names VL %0d, not an eligible head", v));
+      end else begin
+        desc_t h;
+        h = model[MCQ_BASE+v][0];
+        num_mc++;
+        check(mc_req.mask === mc_mask[v] && mc_req.cells === pkt_flits(h.length
+              ) && mc_req.bank === h.bank, $sformatf(
+              "multicast request %p, expected mask %b cells %0d bank %0d",
+              mc_req,
+              mc_mask[v],
+              pkt_flits(
+                  h.length
+              ),
+              h.bank
+              ));
+      end
+    end
+  endfunction
+
+  function automatic void compare_disc();
+    if (!disc_checked) return;
+    check(
+        disc_req.valid === disc_expected.valid &&
+              (!disc_expected.valid || disc_req.q === disc_expected.q),
+        $sformatf("discard request %p, expected %p", disc_req, disc_expected));
+    if (disc_expected.valid && int'(disc_expected.q) == DISCQ) num_disc_queue++;
+    else if (disc_expected.valid) num_disc_mark++;
+  endfunction
+
+  // starve_o follows this cycle's flags and dequeue and the readiness registered at the last edge
+  function automatic void compare_starve();
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      bit ok;
+      bit expect_flag;
+      ok = 1'b1;
+      expect_flag = 1'b0;
+      for (int v = 0; v < NUM_VLS; v++) begin
+        int unsigned q;
+        q = o * NUM_VLS + v;
+        if (!judged_prev[q]) ok = 1'b0;
+        if (starve[q] && !(deq.valid && int'(deq.q) == q) && ready_prev[q] && fit_prev[q])
+          expect_flag = 1'b1;
+      end
+      if (ok) begin
+        if (expect_flag) num_starve_flag++;
+        check(starve_out[o] === expect_flag, $sformatf(
+              "output %0d: starving flag %b, expected %b", o, starve_out[o], expect_flag));
+      end
+    end
+  endfunction
+
+  function automatic void compare_heads();
+    for (int q = 0; q < NUM_Q; q++) begin
+      if (!settled(q)) continue;
+      if (model[q].size() == 0) check(head[q].valid === 1'b0, $sformatf("queue %0d not empty", q));
+      else
+        check(head[q].valid === 1'b1 && head[q].desc === model[q][0], $sformatf(
+              "queue %0d head %p, expected %p", q, head[q], model[q][0]));
+    end
+  endfunction
+
+  // Stimulus of one cycle
+  bit want_enq;
+  desc_t enq_desc;
+  bit want_deq;
+  deq_t deq_last = '0;
+  logic [NUM_Q-1:0] marks_prev = '0;
+  int deq_q;
+  bit deq_discard;
+
+  function automatic desc_t random_desc();
+    desc_t d;
+    int unsigned kind;
+    d = '0;
+    d.length = len_t'($urandom_range(1400, MIN_PKT_BYTES));
+    if ($urandom_range(7, 0) == 0) d.length = len_t'($urandom_range(MTU_MAX, MIN_PKT_BYTES));
+    d.vl = vl_t'($urandom_range(HOT_VLS - 1, 0));
+    if ($urandom_range(7, 0) == 0) d.vl = vl_t'($urandom_range(NUM_VLS - 1, 0));
+    d.sl   = sl_t'($urandom_range(15, 0));
+    d.bank = 1'($urandom_range(1, 0));
+    kind   = $urandom_range(9, 0);
+    if (discard_phase && kind == 0) begin
+      d.discard = 1'b1;
+    end else if (kind <= 2) begin
+      d.mc   = 1'b1;
+      d.mask = pmask_t'(1) << $urandom_range(NUM_PORTS - 1, 0);
+      if ($urandom_range(1, 0) == 0) d.mask |= pmask_t'(1) << $urandom_range(NUM_PORTS - 1, 0);
+    end else begin
+      d.mask  = pmask_t'(1) << $urandom_range(HOT_PORTS - 1, 0);
+      d.outvl = vl_t'($urandom_range(HOT_VLS - 1, 0));
+    end
+    return d;
+  endfunction
+
+  function automatic int unsigned random_credit();
+    case ($urandom_range(
+        7, 0
+    ))
+      0: return SEEN_MAX;
+      1: return 0;
+      default: return $urandom_range(30 * CELL_UNITS, 0);
+    endcase
+  endfunction
+
+  task automatic randomize_inputs();
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VLS; v++) credit[o][v] = seen_t'(random_credit());
+      debit[o] = '0;
+      if ($urandom_range(2, 0) == 0) begin
+        debit[o].valid = 1'b1;
+        debit[o].vl = vl_t'($urandom_range(NUM_VLS - 1, 0));
+        debit[o].num_units = units_t'($urandom_range(12, 1) * CELL_UNITS);
+      end
+      if ($urandom_range(3, 0) == 0) chosen[o] = vl_t'($urandom_range(HOT_VLS - 1, 0));
+      up[o]   = $urandom_range(7, 0) != 0 || (o < HOT_PORTS && group != "link");
+      hold[o] = '0;
+      if ($urandom_range(3, 0) == 0) begin
+        hold[o].valid = 1'b1;
+        hold[o].port = ($urandom_range(1, 0) == 0) ? port_t'(INPUT_PORT) :
+            port_t'($urandom_range(NUM_PORTS - 1, 0));
+      end
+    end
+    for (int c = 0; c < NUM_CH; c++) tok_gate[c] = $urandom_range(7, 0) != 0;
+    // Only the hold group lets a held output meet a flagged head
+    starve = '0;
+    for (int q = 0; q < NUM_UCQ; q++) begin
+      int unsigned o;
+      o = q / NUM_VLS;
+      starve[q] = $urandom_range(3, 0) == 0;
+      if (group != "hold" && hold[o].valid && int'(hold[o].port) == INPUT_PORT) starve[q] = 1'b0;
+    end
+    if (deq_last.valid) marks[deq_last.q] = 1'b0;
+    if (discard_phase)
+      for (int q = 0; q < NUM_Q; q++)
+        if (q != DISCQ && model[q].size() != 0 && $urandom_range(15, 0) == 0) marks[q] = 1'b1;
+    res = '0;
+    if ($urandom_range(7, 0) == 0) begin
+      res.valid = 1'b1;
+      res.port = port_t'($urandom_range(NUM_PORTS - 1, 0));
+      res.vl = vl_t'($urandom_range(NUM_VLS - 1, 0));
+      res.mask = pmask_t'($urandom);
+    end
+    res_ptr = slot_t'($urandom_range(NUM_MCQ_ALL - 1, 0));
+  endtask
+
+  task automatic random_traffic();
+    int live;
+    live = CELLS - free_cells.size();
+    want_enq = live < int'(MAX_LIVE) && $urandom_range(1, 0) == 0;
+    if (want_enq) enq_desc = random_desc();
+    want_deq = 1'b0;
+    if (departs.size() < 3 && $urandom_range(1, 0) == 0) begin
+      int candidates[$];
+      for (int q = 0; q < NUM_Q; q++)
+      if (model[q].size() != 0 && settled(q)) candidates.push_back(q);
+      if (candidates.size() != 0) begin
+        want_deq = 1'b1;
+        deq_q = candidates[$urandom_range(candidates.size()-1, 0)];
+        deq_discard = deq_q == DISCQ || marks_prev[deq_q];
+        if (!deq_discard && marks[deq_q]) want_deq = 1'b0;
+      end
+    end
+  endtask
+
+  // One cycle in two halves: check the registers of the last edge, and once the caller has set
+  // this cycle's inputs, drive the queues, check the combinational outputs, judge and move the
+  // model on. Inputs must change only between the halves, or the reference judges them a cycle
+  // late.
+  task automatic step_begin();
+    @(negedge clk);
+    cycle++;
+    for (int o = 0; o < NUM_PORTS; o++) compare_uc(o);
+    failure_context = "";
+    compare_mc();
+    failure_context = "";
+    compare_disc();
+  endtask
+
+  task automatic step();
+    step_begin();
+    step_end();
+  endtask
+
+  task automatic step_end();
+
+    rt = '0;
+    hcell = '0;
+    deq = '0;
+    depart = '0;
+    if (departs.size() != 0 && ($urandom_range(1, 0) == 1 || departs.size() >= 3))
+      depart = departs.pop_front();
+    if (want_deq) deq = '{valid: 1'b1, discard: deq_discard, q: qidx_t'(deq_q)};
+    if (want_enq) begin
+      int unsigned q;
+      enq_desc.hcell = free_cells.pop_front();
+      q = queue_of(enq_desc);
+      rt.valid = 1'b1;
+      rt.what = HP_PKT;
+      rt.mc = enq_desc.mc;
+      rt.vl = enq_desc.vl;
+      rt.sl = enq_desc.sl;
+      rt.length = enq_desc.length;
+      rt.bank = enq_desc.bank;
+      rt.hit = !enq_desc.discard;
+      rt.discard = enq_desc.discard;
+      rt.mask = enq_desc.mask;
+      rt.outvl = enq_desc.outvl;
+      hcell = '{valid: 1'b1, idx: enq_desc.hcell};
+      model[q].push_back(enq_desc);
+      last_enq[q] = cycle;
+    end
+    #1;
+
+    compare_heads();
+    compare_starve();
+    if (deq.valid) begin
+      held_desc  = model[deq.q][0];
+      held_valid = 1'b1;
+      check(grant_desc === held_desc, $sformatf(
+            "granted descriptor %p, expected %p (queue %0d)", grant_desc, held_desc, deq.q));
+    end else if (held_valid) begin
+      if (want_enq) num_grant_wait++;
+      check(grant_desc === held_desc, $sformatf(
+            "waiting grant's descriptor %p, expected %p", grant_desc, held_desc));
+    end
+
+    judge();
+
+    if (deq.valid) begin
+      desc_t d;
+      d = model[deq.q].pop_front();
+      free_cells.push_back(d.hcell);
+      departs.push_back('{valid: 1'b1, vl: d.vl, bank: d.bank});
+    end
+    deq_last   = deq;
+    marks_prev = marks;
+    want_enq   = 1'b0;
+    want_deq   = 1'b0;
+  endtask
+
+  // Directed stimulus with ample credit, open gates and links up
+  task automatic quiet_inputs();
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VLS; v++) credit[o][v] = seen_t'(SEEN_MAX);
+      debit[o]  = '0;
+      chosen[o] = '0;
+      hold[o]   = '0;
+    end
+    up = '1;
+    tok_gate = '1;
+    starve = '0;
+    marks = '0;
+    res = '0;
+  endtask
+
+  task automatic settle_quiet();
+    step_begin();
+    quiet_inputs();
+    step_end();
+  endtask
+
+  task automatic drain_all();
+    for (int guard = 0; guard < 4000; guard++) begin
+      int candidates[$];
+      for (int q = 0; q < NUM_Q; q++)
+      if (model[q].size() != 0 && settled(q) && !marks_prev[q]) candidates.push_back(q);
+      if (candidates.size() == 0 && departs.size() == 0) begin
+        bit empty;
+        empty = 1'b1;
+        for (int q = 0; q < NUM_Q; q++) if (model[q].size() != 0) empty = 1'b0;
+        if (empty) break;
+      end
+      if (candidates.size() != 0 && departs.size() < 3) begin
+        want_deq = 1'b1;
+        deq_q = candidates[0];
+        deq_discard = deq_q == DISCQ;
+      end
+      step();
+    end
+    for (int q = 0; q < NUM_Q; q++)
+      check(model[q].size() == 0, $sformatf("queue %0d did not drain", q));
+    repeat (SETTLE + 2) step();
+  endtask
+
+  task automatic push(int unsigned o, int unsigned v, int unsigned length, int unsigned outvl);
+    enq_desc = '0;
+    enq_desc.length = len_t'(length);
+    enq_desc.vl = vl_t'(v);
+    enq_desc.mask = pmask_t'(1) << o;
+    enq_desc.outvl = vl_t'(outvl);
+    enq_desc.sl = sl_t'(v);
+    want_enq = 1'b1;
+    step();
+  endtask
+
+  task automatic pop(int unsigned q);
+    want_deq = 1'b1;
+    deq_q = q;
+    deq_discard = 1'b0;
+  endtask
+
+  // The queue committed in the cycle before shows its second entry as head and its third as next,
+  // once on its own and on two dequeues in a row, with the credit exactly covering both entries
+  task automatic directed_bypass();
+    int unsigned o;
+    int unsigned q;
+    int unsigned start_count;
+    o = HOT_PORTS - 1;
+    q = o * NUM_VLS;
+    settle_quiet();
+    drain_all();
+    push(o, 0, 100, 0);
+    push(o, 0, 3 * FLIT_BYTES, 1 % NUM_VLS);
+    push(o, 0, 5 * FLIT_BYTES, 0);
+    push(o, 0, 2 * FLIT_BYTES, 1 % NUM_VLS);
+    push(o, 0, 7 * FLIT_BYTES, 0);
+    repeat (SETTLE + 1) step();
+    start_count = num_bypass_next;
+
+    pop(q);
+    step();
+    step();
+    step_begin();
+    credit[o][0] = seen_t'(12 * CELL_UNITS);
+    credit[o][1%NUM_VLS] = seen_t'(12 * CELL_UNITS);
+    pop(q);
+    step_end();
+    pop(q);
+    step();
+    step_begin();
+    credit[o][0] = seen_t'(SEEN_MAX);
+    credit[o][1%NUM_VLS] = seen_t'(SEEN_MAX);
+    step_end();
+    repeat (2) step();
+    check(num_bypass_next >= start_count + 3, $sformatf(
+          "directed bypass: %0d bypass requests with a next entry, expected 3",
+          num_bypass_next - start_count
+          ));
+
+    // The grant of the first entry waits while the queue behind it fills and moves on
+    pop(q);
+    step();
+    for (int i = 0; i < 5; i++) push(o, 0, 64 * (i + 1), 0);
+    repeat (SETTLE + 1) step();
+    drain_all();
+  endtask
+
+  initial begin
+    void'($value$plusargs("GROUP=%s", group));
+    if (group != "main" && group != "hold" && group != "link") $fatal(1, "unknown group %s", group);
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.active_vls = 4'(NUM_VLS);
+    rc = '0;
+    rc.active = 1'b1;
+    rc.cur_bank = 1'b1;
+    rt = '0;
+    hcell = '0;
+    deq = '0;
+    depart = '0;
+    want_enq = 1'b0;
+    want_deq = 1'b0;
+    for (int b = 0; b < 2; b++)
+    for (int o = 0; o < NUM_PORTS; o++)
+    for (int s = 0; s < NUM_SLS; s++) sl2vl[b][o][s] = vl_t'($urandom_range(HOT_VLS - 1, 0));
+    for (int c = 0; c < CELLS; c++) free_cells.push_back(cell_t'(c));
+    for (int q = 0; q < NUM_Q; q++) last_enq[q] = -100;
+    for (int q = 0; q < NUM_UCQ; q++) judged_prev[q] = 1'b0;
+    quiet_inputs();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int q = 0; q < NUM_UCQ; q++) begin
+      ready_prev[q] = 1'b0;
+      fit_prev[q] = 1'b0;
+      judged_prev[q] = 1'b1;
+    end
+
+    directed_bypass();
+
+    for (int i = 0; i < RANDOM_CYCLES; i++) begin
+      step_begin();
+      randomize_inputs();
+      random_traffic();
+      step_end();
+    end
+    settle_quiet();
+    drain_all();
+
+    discard_phase = 1'b1;
+    for (int i = 0; i < DISCARD_CYCLES; i++) begin
+      step_begin();
+      randomize_inputs();
+      random_traffic();
+      step_end();
+    end
+    discard_phase = 1'b0;
+    settle_quiet();
+    drain_all();
+
+    // The checks above must have met every kind of case
+    check(num_uc_head >= 500, $sformatf("only %0d unicast requests checked", num_uc_head));
+    check(num_bypass >= 50, $sformatf("only %0d requests through the bypass", num_bypass));
+    check(num_bypass_next >= 10, $sformatf(
+          "only %0d bypass requests with a next entry", num_bypass_next));
+    check(num_next >= 100, $sformatf("only %0d next entries checked", num_next));
+    if (group == "hold")
+      check(num_starving >= 20, $sformatf("only %0d starving requests", num_starving));
+    check(num_held_plain >= 20, $sformatf(
+          "only %0d requests on held outputs without a flag", num_held_plain));
+    if (group == "link")
+      check(num_link_down >= 20, $sformatf("only %0d unicast heads met a link down", num_link_down
+            ));
+    check(num_mc >= 20, $sformatf("only %0d multicast requests", num_mc));
+    check(num_disc_queue >= 10 && num_disc_mark >= 10, $sformatf(
+          "only %0d discard-queue and %0d marked picks", num_disc_queue, num_disc_mark));
+    check(num_starve_flag >= 20, $sformatf("only %0d starving flags raised", num_starve_flag));
+    check(num_grant_wait >= 20, $sformatf("only %0d waiting grants under enqueue", num_grant_wait));
+
+    if (failures != 0)
+      $fatal(1, "TEST voq_req %s: FAILED (%0d of %0d checks)", group, failures, checks);
+    $display(
+        "TEST voq_req %s: PASSED (%0d checks: %0d unicast, %0d empty, %0d next, %0d bypass, %0d bypass with next, %0d starving, %0d held plain, %0d multicast, %0d+%0d discard, %0d starving flags, %0d waiting grants)",
+        group, checks, num_uc_head, num_uc_none, num_next, num_bypass, num_bypass_next,
+        num_starving, num_held_plain, num_mc, num_disc_queue, num_disc_mark, num_starve_flag,
+        num_grant_wait);
+    $finish;
+  end
+
+endmodule
