@@ -20,6 +20,17 @@ Failing tests
   heads still wait past it when the case ends. Longer packets hide the gap, so the same backlog
   with packets of one to four cells stays within its bound of 712 cycles (worst 381), and the
   small build, with two VLs, passes both cases.
+* ``voq_req_link_small``, ``voq_req_link_full``: the request stage in voq does not judge a
+  unicast head against the link of its output. With ``up_i`` low for output *o* and a ready head
+  for *o* that fits its credit, the registered request for *o* still has ``head`` set and the VL
+  request of *o* still carries the head's output VL, where the allocator design (Eligibility and
+  requests) judges every unicast head against the link state. Multicast heads do leave out the
+  outputs whose link is down. The allocator still kills a commit to an output that is down, so no
+  packet leaves, but such a request can take its input's accept in a round.
+* ``voq_req_hold_small``, ``voq_req_hold_full``: on an output that the input holds, a starving
+  request has ``head_chosen`` set although the head's output VL differs from the output's chosen
+  VL. The allocator design (Eligibility and requests) has the flag tell whether the head is on the
+  chosen VL. Every other field of the starving request matches.
 
 Missed targets
 --------------
