@@ -200,9 +200,10 @@ module tb_voq_req;
     return model[q][i];
   endfunction
 
-  // The copy set leaves out every output whose link is down
+  // The copy set leaves out every output whose link is down, and the faulty outputs of an old
+  // packet
   function automatic pmask_t copy_set(desc_t h);
-    return h.mask & up;
+    return h.mask & up & ((h.bank == rc.cur_bank) ? ~cfg.faulty : '1);
   endfunction
 
   function automatic bit mc_eligible(int unsigned v);
@@ -659,6 +660,7 @@ module tb_voq_req;
       res.mask = pmask_t'($urandom);
     end
     res_ptr = slot_t'($urandom_range(NUM_MCQ_ALL - 1, 0));
+    cfg.faulty = ($urandom_range(3, 0) == 0) ? pmask_t'($urandom) : '0;
   endtask
 
   task automatic random_traffic();
@@ -765,6 +767,7 @@ module tb_voq_req;
       hold[o]   = '0;
     end
     up = '1;
+    cfg.faulty = '0;
     tok_gate = '1;
     starve = '0;
     marks = '0;
