@@ -93,6 +93,7 @@ module tb_voq_req;
   // Judgement of one cycle, compared at the next edge
   typedef struct {
     bit checked;
+    bit vl_checked;
     bit any;
     bit cand[NUM_VLS];
     bit starving;
@@ -265,7 +266,7 @@ module tb_voq_req;
       bit eligible[NUM_VLS];
       bit flagged_any;
       e = '{default: '0};
-      e.checked = mc_settled;
+      e.checked = 1'b1;
       for (int v = 0; v < NUM_VLS; v++) if (!settled(o * NUM_VLS + v)) e.checked = 1'b0;
       e.held = hold[o].valid && int'(hold[o].port) == INPUT_PORT;
       flagged_any = 1'b0;
@@ -306,8 +307,9 @@ module tb_voq_req;
         e.vl_low = '0;
       end
       if (!disc_checked) e.checked = 1'b0;
+      e.vl_checked = e.checked && mc_settled;
 
-      e.starving = e.held && flagged_any;
+      e.starving   = e.held && flagged_any;
       for (int v = 0; v < NUM_VLS; v++) begin
         e.cand[v] = eligible[v] && (!e.starving || (starve[o*NUM_VLS+v] && !e.bypass[v]));
         if (e.cand[v]) e.any = 1'b1;
@@ -429,6 +431,15 @@ module tb_voq_req;
     r = uc_req[o];
     if (!e.checked) return;
     failure_context = output_context[o];
+    if (e.vl_checked) begin
+      check((vl_req[o] & e.vl_low) === e.vl_low && (vl_req[o] & ~e.vl_high) === '0, $sformatf(
+            "output %0d: VL requests %b, expected at least %b and at most %b",
+            o,
+            vl_req[o],
+            e.vl_low,
+            e.vl_high
+            ));
+    end
 
     if (!e.any) begin
       num_uc_none++;
@@ -496,13 +507,6 @@ module tb_voq_req;
       end
     end
 
-    check((vl_req[o] & e.vl_low) === e.vl_low && (vl_req[o] & ~e.vl_high) === '0, $sformatf(
-          "output %0d: VL requests %b, expected at least %b and at most %b",
-          o,
-          vl_req[o],
-          e.vl_low,
-          e.vl_high
-          ));
   endfunction
 
   function automatic void compare_mc();
