@@ -514,6 +514,50 @@ build the deadlock of U2. An output that waits for its picked input waits for ho
 their own, so no cycle of waits forms. A new holder can keep an old packet of another input off
 its output only for the time of the bound below.
 
+Handover between holds
+~~~~~~~~~~~~~~~~~~~~~~
+
+R decides in one cycle that a hold ends and who holds the output next, but the rounds see the new
+holder two cycles later. Say input 1's last flagged head for output *o* commits in M1 at *c*. R
+sees the commit in *c+1* and hands *o* to input 0, E reads that hold in *c+2* and M1 closes *o* for
+input 0 in *c+3*. M1 at *c+1* is still closed by input 1's request from E at *c*, which was formed
+before the commit. M1 at *c+2* runs with input 1's hold and a request from E at *c+1* that has no
+starving bit, so without more the output would go through an ordinary round in that cycle, and
+a stream of another input would commit an unflagged packet between the two flagged heads.
+
+We therefore also close *o* in a round whenever ``hold_q[o]``, as R wrote it in the cycle before,
+is valid and differs from the hold of the round (``hold_stage_q[o]``). M1 and M2 at *t* compare
+the two registers, so the decision needs no new state. In such a round *o* is offered to nobody,
+except to the old holder when its request in that round still has ``starving`` set (a holder that
+let go after ``NUM_VLS`` commits can commit once more) and to the multicast holder's multicast. The
+new holder's request in that round was formed without its hold and cannot be told from an
+unflagged one, so *o* idles for one cycle at a handover.
+
+A hold taken on an output that has no holder closes it in the same way. A flag that R sees in
+cycle *f* gives a hold in *f+1*, and M1 at *f+1* is already closed, so an ordinary commit can
+still be made on *o* in M1 at *f* and never later. This departs from the plan in two points:
+
+* M1 at *f* is not closed, because the flags would reach the rounds through R's pick in the same
+  cycle.
+* An output whose picked input holds another output gets no holder, so it runs the ordinary rounds
+  while the flagged head waits, as before (*J* in the bound).
+
+Consecutive heads of one holder
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+E at *t* forms the holder's request without the commit of M1 at *t*. When that commit takes the
+very head that E picks again, M1 at *t+1* finds the queue committed in the cycle before, and on a
+held output no next entry is requested, so a holder with many flagged one-cell heads commits only
+every second cycle.
+
+E at *t* therefore leaves out of the flagged pick the queue of its own registered request
+(``uc_req_q``), when that request was starving and another flagged head for the output is ready
+and fits. The request that M1 reads at *t+1* is then another queue's flagged head, and it commits
+behind the one-cell commit of *t* when it fits after one more cell (Credit loop). The choice is
+made in E from registers that E already holds, so no port of alloc changes. Once one flagged queue
+is left, the holder commits its heads every second cycle as before, and behind a longer commit the
+next flagged head waits as any request of that input does.
+
 Bound
 ~~~~~
 
