@@ -20,14 +20,6 @@ Failing tests
   heads still wait past it when the case ends. Longer packets hide the gap, so the same backlog
   with packets of one to four cells stays within its bound of 712 cycles (worst 381), and the
   small build, with two VLs, passes both cases.
-* ``alloc_between_holds_full`` and ``alloc_between_holds_small``: between two holds of one output
-  an ordinary round commits an unflagged packet while a flagged head waits. Input 1's flagged
-  one-cell head for output 2 commits, input 0's head for output 2 is flagged one cycle later, and
-  input 3 streams one-cell packets to output 2. Input 3 commits once between the two flagged
-  commits, which come 4 cycles apart, although the allocator design (Starvation reservation)
-  decides a hold that ends and its next holder in the same cycle. The same happens when the second
-  flag comes one cycle before the first commit or with it. When it comes two to four cycles after
-  the first commit, no unflagged packet commits once the new hold has had three cycles to reach M1.
 * ``alloc_credit_hold_full`` and ``alloc_credit_hold_small``: a flagged head that is short of
   credit is not committed within its lifetime. Output 5 gets back one unit every second cycle,
   inputs 0 to 2 stream one-cell packets to it on the same VL, and input 7's 10-unit head for it is
@@ -268,11 +260,11 @@ Features not yet built
   output waits for a picked input that holds another output (*J*). Both can take a flagged head
   past its lifetime. In the unit case with discards on the holder's input (``alloc_starve_full``)
   the flagged head commits within its bound.
-* Between two holds of one output, the output can go through one ordinary round. In the allocator
-  unit test, input 1's last flagged one-cell head commits, input 0 is flagged a cycle later and
-  input 3 streams to the same output, and input 3's unflagged packet commits between the two
-  holds. The bound counts no such packet (in *F*, *S* or *J*). The case fails in
-  ``alloc_between_holds_full`` and ``alloc_between_holds_small`` (see Failing tests).
+* At a handover between two holds of one output the output idles one cycle, because the new
+  holder's request in that round was formed before its hold (allocator design, Starvation
+  reservation, Handover between holds). A flag that R sees in cycle *f* can still meet an ordinary
+  commit in M1 at *f*, and an output whose picked input holds another output runs the ordinary
+  rounds while its flagged head waits.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.

@@ -246,6 +246,7 @@ module gd_alloc
       .old_killed_i  (killed_q),
       .res_i         (res_stage_q),
       .hold_i        (hold_stage_q),
+      .hold_next_i   (uc_hold),
       .in_offer_i    (in_offer),
       .out_offer_i   (out_offer),
       .in_late_i     (in_late),

@@ -28,6 +28,7 @@ module gd_alloc_match
     input  pmask_t    [NUM_PORTS-1:0]                old_killed_i,
     input  mc_res_t                                  res_i,
     input  uc_hold_t  [NUM_PORTS-1:0]                hold_i,
+    input  uc_hold_t  [NUM_PORTS-1:0]                hold_next_i,
     // Hold state and live checks
     input  pmask_t                                   in_offer_i,
     input  pmask_t    [NUM_PORTS-1:0]                out_offer_i,
@@ -70,19 +71,23 @@ module gd_alloc_match
   pmask_t [NUM_PORTS-1:0]                held;
   pmask_t                                closed1;
   pmask_t                                closed2;
+  pmask_t                                handover;
   pmask_t [NUM_PORTS-1:0]                shut1;
   pmask_t [NUM_PORTS-1:0]                shut2;
 
+  // R has already given the output to a new holder whose requests do not reach this round yet,
+  // so the output stays shut to all but the old holder's starving request.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      closed1[o] = hold_i[o].valid && uc_req_i[hold_i[o].port][o].starving;
-      closed2[o] = hold_i[o].valid && uc_old_i[hold_i[o].port][o].starving;
+      closed1[o]  = hold_i[o].valid && uc_req_i[hold_i[o].port][o].starving;
+      closed2[o]  = hold_i[o].valid && uc_old_i[hold_i[o].port][o].starving;
+      handover[o] = hold_next_i[o].valid && hold_next_i[o] != hold_i[o];
     end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         held[i][o]  = hold_i[o].valid && hold_i[o].port == port_t'(i);
-        shut1[i][o] = closed1[o] && !held[i][o];
-        shut2[i][o] = closed2[o] && !held[i][o];
+        shut1[i][o] = (closed1[o] || handover[o]) && !(held[i][o] && closed1[o]);
+        shut2[i][o] = (closed2[o] || handover[o]) && !(held[i][o] && closed2[o]);
       end
     end
   end
