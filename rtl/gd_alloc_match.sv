@@ -71,23 +71,29 @@ module gd_alloc_match
   pmask_t [NUM_PORTS-1:0]                held;
   pmask_t                                closed1;
   pmask_t                                closed2;
-  pmask_t                                handover;
+  pmask_t                                handover1;
+  pmask_t                                handover2;
+  pmask_t                                prev_held_q;
+  port_t  [NUM_PORTS-1:0]                prev_holder_q;
   pmask_t [NUM_PORTS-1:0]                shut1;
   pmask_t [NUM_PORTS-1:0]                shut2;
 
   // R has already given the output to a new holder whose requests do not reach this round yet,
-  // so the output stays shut to all but the old holder's starving request.
+  // so the output stays shut to all but the old holder's starving request. M2 runs requests one
+  // cycle older than M1's, so it also waits out the cycle after the change of its own hold.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      closed1[o]  = hold_i[o].valid && uc_req_i[hold_i[o].port][o].starving;
-      closed2[o]  = hold_i[o].valid && uc_old_i[hold_i[o].port][o].starving;
-      handover[o] = hold_next_i[o].valid && hold_next_i[o] != hold_i[o];
+      closed1[o] = hold_i[o].valid && uc_req_i[hold_i[o].port][o].starving;
+      closed2[o] = hold_i[o].valid && uc_old_i[hold_i[o].port][o].starving;
+      handover1[o] = hold_next_i[o].valid && hold_next_i[o] != hold_i[o];
+      handover2[o] = handover1[o] ||
+          (hold_i[o].valid && !(prev_held_q[o] && prev_holder_q[o] == hold_i[o].port));
     end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         held[i][o]  = hold_i[o].valid && hold_i[o].port == port_t'(i);
-        shut1[i][o] = (closed1[o] || handover[o]) && !(held[i][o] && closed1[o]);
-        shut2[i][o] = (closed2[o] || handover[o]) && !(held[i][o] && closed2[o]);
+        shut1[i][o] = (closed1[o] || handover1[o]) && !(held[i][o] && closed1[o]);
+        shut2[i][o] = (closed2[o] || handover2[o]) && !(held[i][o] && closed2[o]);
       end
     end
   end
@@ -339,11 +345,17 @@ module gd_alloc_match
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_ptr_q <= '0;
-      in_ptr_q  <= '0;
+      out_ptr_q   <= '0;
+      in_ptr_q    <= '0;
+      prev_held_q   <= '0;
+      prev_holder_q <= '0;
     end else begin
       out_ptr_q <= out_ptr_d;
       in_ptr_q  <= in_ptr_d;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        prev_held_q[o]   <= hold_i[o].valid;
+        prev_holder_q[o] <= hold_i[o].port;
+      end
     end
   end
 
@@ -385,6 +397,12 @@ module gd_alloc_match
       assign excused[i] = commit_o[i].kind == ACC_MC && res_i.valid && res_i.port == port_t'(i);
     end
     `GD_ASSERT(a_held_output_to_holder, (taken & ~excused) == '0)
+    pmask_t handed;
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_handed
+      assign handed[i] = commit_o[i].mask[o] && (from_old[i] ? handover2[o] : handover1[o]) &&
+          !(held[i][o] && (from_old[i] ? closed2[o] : closed1[o]));
+    end
+    `GD_ASSERT(a_no_commit_at_handover, (handed & ~excused) == '0)
   end
 
 endmodule
