@@ -526,37 +526,31 @@ starving bit, so without more the output would go through an ordinary round in t
 a stream of another input would commit an unflagged packet between the two flagged heads.
 
 We therefore also close *o* in a round whenever ``hold_q[o]``, as R wrote it in the cycle before,
-is valid and differs from the hold of the round (``hold_stage_q[o]``). M1 and M2 at *t* compare
-the two registers, so the decision needs no new state. In such a round *o* is offered to nobody,
-except to the old holder when its request in that round still has ``starving`` set (a holder that
-let go after ``NUM_VLS`` commits can commit once more) and to the multicast holder's multicast. The
-new holder's request in that round was formed without its hold and cannot be told from an
-unflagged one, so *o* idles for one cycle at a handover.
+is valid and differs from the hold of the round (``hold_stage_q[o]``). M2 at *t* runs requests
+that E formed at *t-2*, one R hold older than its own, so M2 is also closed when
+``hold_stage_q[o]`` is valid and differs from its value in *t-1*, which ``gd_alloc_match`` keeps
+(``prev_held_q``, ``prev_holder_q``). In such a round *o* is offered to nobody, except to the
+holder of the round when its request still has ``starving`` set (a holder that let go after
+``NUM_VLS`` commits can commit once more) and to the multicast holder's multicast. The new
+holder's request in that round was formed without its hold and cannot be told from an unflagged
+one, so *o* idles for one cycle at a handover in M1 and for two in M2.
+
+For example, input 1 holds output 5 and its last flagged one-cell head commits in M1 at 100, R
+hands 5 to input 0 at 101, and input 0 is busy on another output until about 130. M1 and M2 at 102
+are closed by the first compare. M2 at 103 runs requests from E at 101, formed with input 1's hold,
+so input 0's request has no ``starving`` bit, and the second compare keeps out an unflagged packet
+of a third input there. From 103 on M1 and from 104 on M2 are closed by input 0's hold alone, when
+its starving request reaches them, and otherwise run the ordinary rounds (*S* in the bound).
 
 A hold taken on an output that has no holder closes it in the same way. A flag that R sees in
-cycle *f* gives a hold in *f+1*, and M1 at *f+1* is already closed, so an ordinary commit can
-still be made on *o* in M1 at *f* and never later. This departs from the plan in two points:
+cycle *f* gives a hold in *f+1*, and M1 and M2 at *f+1* are already closed, so an ordinary
+commit can still be made on *o* in M1 or M2 at *f* and never later while the holder's starving
+request reaches the rounds. This departs from the plan in two points:
 
 * M1 at *f* is not closed, because the flags would reach the rounds through R's pick in the same
   cycle.
 * An output whose picked input holds another output gets no holder, so it runs the ordinary rounds
   while the flagged head waits, as before (*J* in the bound).
-
-Consecutive heads of one holder
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-E at *t* forms the holder's request without the commit of M1 at *t*. When that commit takes the
-very head that E picks again, M1 at *t+1* finds the queue committed in the cycle before, and on a
-held output no next entry is requested, so a holder with many flagged one-cell heads commits only
-every second cycle.
-
-E at *t* therefore leaves out of the flagged pick the queue of its own registered request
-(``uc_req_q``), when that request was starving and another flagged head for the output is ready
-and fits. The request that M1 reads at *t+1* is then another queue's flagged head, and it commits
-behind the one-cell commit of *t* when it fits after one more cell (Credit loop). The choice is
-made in E from registers that E already holds, so no port of alloc changes. Once one flagged queue
-is left, the holder commits its heads every second cycle as before, and behind a longer commit the
-next flagged head waits as any request of that input does.
 
 Bound
 ~~~~~
@@ -624,6 +618,17 @@ Test                                   Result
 
 What is left out
 ~~~~~~~~~~~~~~~~
+
+A holder with flagged one-cell heads in several queues of one output commits them only every
+second cycle. E at *t* forms the holder's request without the commit of M1 at *t*, so it picks
+the head that is committing again, and M1 at *t+1* finds that queue committed in the cycle before
+and, on a held output, no next entry requested. A pick in E that leaves out the queue of its own
+last starving request (``uc_req_q``) was tried. It commits such heads every cycle
+(``alloc_starve_cells_full`` passed), but when the input is not offered in the cycle after the
+request, the pick alternates between two queues and the commit can land on the second, and the
+round-robin pointer then passes the first. In ``alloc_starve_full`` the backlog of 128 queues with
+packets of one to four cells came to 697 cycles against its bound of 712 with that pick alone,
+and to 983 with the handover close beside it, so it is not built.
 
 A flagged head that is ready but does not fit is no candidate, and nothing keeps the returns of its
 output channel for it. While one-unit heads of other inputs take each returned unit, it never fits
