@@ -614,7 +614,13 @@ Test                                   Result
                                        (missed target, listed known)
 ``alloc_full``, ``alloc_small``,       pass, with ``starve_i`` low
 ``alloc_vl_full``
+``alloc_between_holds_full``,          pass, the two flagged commits 3 to 6 cycles apart with
+``_small``                             no unflagged commit between them
 =====================================  ========================================================
+
+After the close at a handover, ``top_reconf_hoq_full`` was run again with seed 1 only and passed,
+and ``top_uniform90_full`` and ``top_perm58_full`` gave the figures above. The hold counts and
+waits of the table were not taken again.
 
 What is left out
 ~~~~~~~~~~~~~~~~

@@ -260,9 +260,12 @@ Features not yet built
   output waits for a picked input that holds another output (*J*). Both can take a flagged head
   past its lifetime. In the unit case with discards on the holder's input (``alloc_starve_full``)
   the flagged head commits within its bound.
-* At a handover between two holds of one output the output idles one cycle, because the new
-  holder's request in that round was formed before its hold (allocator design, Starvation
-  reservation, Handover between holds). A flag that R sees in cycle *f* can still meet an ordinary
+* At a handover between two holds of one output the rounds offer the output to nobody for one
+  cycle in M1 and two in M2, because the new holder's request there was formed before its hold
+  (allocator design, Starvation reservation, Handover between holds). Worked by hand, a handover
+  between two inputs that send one-cell packets leaves the output without a flit for two cycles,
+  one more than an ordinary handover. This has not been measured, and the rate tests
+  (``top_uniform90_full``, ``top_perm58_full``) flag no head, so they form no hold. A flag that R sees in cycle *f* can still meet an ordinary
   commit in M1 at *f*, and an output whose picked input holds another output runs the ordinary
   rounds while its flagged head waits.
 
