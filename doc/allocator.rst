@@ -618,7 +618,7 @@ Test                                   Result
 ``_small``                             no unflagged commit between them
 =====================================  ========================================================
 
-After the close at a handover, ``top_reconf_hoq_full`` was run again with seed 1 only and passed,
+After the close at a handover, ``top_reconf_hoq_full`` was run again with seeds 1 to 3 and passed,
 and ``top_uniform90_full`` and ``top_perm58_full`` gave the figures above. The hold counts and
 waits of the table were not taken again.
 
