@@ -474,3 +474,81 @@ interface specification (Drops, Faulty outputs).
      - A multicast copy set is trimmed of faulty outputs in E, and the second round commits requests that E judged two cycles before. A multicast request judged in the cycle before the write is in force can therefore commit with the faulty output in its second round, one cycle after the last unicast grant.
      - None. The interface specification gives the multicast bound one cycle later than the unicast one.
      - ``top_faulty_stream_*`` checks the multicast bound on a stream of multicast packets to the faulty output and one other, but there the last grant onto the faulty output came no later than the cycle of BVALID, so no test makes the second-round grant
+
+Request stages at the inputs
+----------------------------
+
+The allocator's request stage moved into each input's voq, and route now carries the output VL of
+a unicast packet in its descriptor (allocator design, Request stages at the inputs). A reviewer who
+had no part in the change read the requirements, the plan and that section, worked the cases below
+on paper and recomputed the port budget (15,649 bits in the reviewed text, 15,939 as built and
+counted by ``make alloc-ports``, against 16,000). The RTL was not read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - R1
+     - medium
+     - The text said voq registers nothing new for the grant. Input 0's queue holds P1, P2 and P3 for output 2, P1 commits at *t* and the read engine takes it only at *t+3*. voq pops P1 at the end of *t+1*, so from *t+2* the head of the queue is P2, and the read engine would get P2's head cell with P1's grant. P1 would be lost and P2 read twice.
+     - The RTL already held the granted descriptor in one register per input (``grant_desc_q``), loaded at every dequeue. The text now says so.
+     - voq_req_full and voq_req_small (the descriptor of a grant that waits while the queue behind it moves on); every top-level and network test
+   * - R2
+     - low
+     - A unicast packet reads its output VL at routing and a multicast copy at the head of its queue. With BANK_SWAP accepted while packets are still queued, a later write to the shadow map reaches a queued multicast copy but not a queued unicast packet of the same channel and SL, so the two leave on different output VLs.
+     - BANK_SWAP is refused while any port is enabled (interface specification, Registers). The read points are written in the interface specification (Forwarding). A swap written while packets of a port whose link is still going down are queued can still meet this, which is listed in the known issues.
+     - csr_full and csr_small (refusal with a port enabled); the swap window is not tested
+   * - R3
+     - low
+     - Each input's multicast candidate was said to read the link state, which R did not. A link falling in the cycle before a pick could give another holder than before.
+     - None needed. The RTL before the move also read the link state through the copy set that R saw, and the text now says so.
+     - logs of alloc_full, alloc_small and the multicast top-level tests identical before and after the move
+   * - R4
+     - low
+     - The stage table put the starving flags in a registered stage in voq, while the departures said they are not registered. A registered flag would move every hold decision by one cycle.
+     - The stage table gives the starving flags, the multicast candidate and the discard marks their own rows, as combinational outputs of voq, and the starvation section places the ready and fit registers in voq.
+     - top_reconf_hoq_full on seeds 1 to 3 (no HOQ drop); alloc_starve_full and alloc_starve_small
+
+No fault was found in the other cases worked: a queue granted in consecutive cycles with the grant
+of the entry behind its head, a multicast head becoming the reservation holder, a discard mark
+appearing between the request and either round, a link falling, a reconfiguration starting and
+completing with its bank swap, the 10-bit saturation of the credit input, and reset. The
+reviewer's suspicions that could not be shown were the timing of the paths that now cross between
+voq and alloc without a register, and the cell budget, which the text does not give. Both are in
+the known issues.
+
+Handover between two holds
+--------------------------
+
+At a handover between two output holds the rounds saw the new holder two cycles after R chose it,
+and an ordinary round in between could commit an unflagged packet of a third input
+(``alloc_between_holds_full``). The allocator now closes the output in M1 and M2 while the hold that
+R wrote differs from the hold the round uses (allocator design, Handover between holds). A reviewer
+who had no part in the change read the requirements, the plan and that subsection and worked the
+cases below on paper. The RTL was not read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - H1
+     - medium
+     - M2 misses the handover by one cycle. Input 1, holding output 5, commits its last flagged one-cell head at 100, and R hands output 5 to input 0 at 101. Input 0 is busy with a 33-flit packet for output 7. Input 2 streams unflagged 33-flit packets to output 5. In M2 at 103 the two hold registers already agree, but M2 runs requests formed under the old hold, so input 2 commits there and holds output 5 for about 61 cycles between the two holds. One such packet takes the bound of ``top_reconf_hoq_full`` from 505.6 to 514.8 cycles, past the 512 cycles from flag to mark.
+     - Built. M2 keeps the hold of the cycle before beside its requests and closes the output in the cycle after its own hold changes.
+     - a_no_commit_at_handover in gd_alloc_match in every simulation; alloc_between_holds_full and alloc_between_holds_small; top_reconf_hoq_full on seeds 1 to 3. The directed case of this stimulus with a busy new holder is not written.
+
+No fault was found in the other cases worked: a holder that lets go after ``NUM_VLS`` commits, a
+multicast reservation on the same output, discards on the holder's input, a link falling, flagged
+heads that stop fitting, and credit within one cell of a charge. A handover closes the output for
+one cycle in M1 and two in M2, so one-cell packets see two idle cycles at a handover. The rate
+tests flag no heads and so never form a hold, which leaves that cost unmeasured (listed).
