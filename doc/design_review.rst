@@ -8,7 +8,9 @@ allocator design added A1 to A5, and a review of a proposed return of the token 
 discard found T1 to T6. A review of the early handover of an output in the built allocator found
 H1 to H3, and a review of a proposed starvation reservation in the allocator found U1 to U4. A
 review of the second form of that proposal, with output and credit holds, found V1 to V4, and a
-review of the output hold as built found W1 to W4. Each row gives the
+review of the output hold as built found W1 to W4. The FAULTY timing was worked out as F1 and
+F2, a review of the request stages at the inputs found R1 to R4, and a review of the close of an
+output at a handover between two holds found K1. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
@@ -541,7 +543,7 @@ cases below on paper. The RTL was not read.
      - failing case
      - fix
      - covered by
-   * - H1
+   * - K1
      - medium
      - M2 misses the handover by one cycle. Input 1, holding output 5, commits its last flagged one-cell head at 100, and R hands output 5 to input 0 at 101. Input 0 is busy with a 33-flit packet for output 7. Input 2 streams unflagged 33-flit packets to output 5. In M2 at 103 the two hold registers already agree, but M2 runs requests formed under the old hold, so input 2 commits there and holds output 5 for about 61 cycles between the two holds. One such packet takes the bound of ``top_reconf_hoq_full`` from 505.6 to 514.8 cycles, past the 512 cycles from flag to mark.
      - Built. M2 keeps the hold of the cycle before beside its requests and closes the output in the cycle after its own hold changes.
