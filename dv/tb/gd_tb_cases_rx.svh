@@ -189,7 +189,7 @@
     // A token of the next epoch on a VL that is not active starts the reconfiguration, which
     // then finishes without a token on that VL, and its credit comes back at once since no input
     // channel takes it
-    env.fw.set_config(1024, NUM_VLS - 1, reserve_for(1024, NUM_VLS), VL_CAP_DEFAULT);
+    env.fw.set_config(1024, NUM_VLS - 1, reserve_for(1024), VL_CAP_DEFAULT);
     env.fw.prepare_reconf();
     raw_token(p, KIND_TOKEN, NUM_VLS - 1, env.fw.cur_epoch + 1);
     env.links[p].token_credit[NUM_VLS-1] = 0;
@@ -198,7 +198,7 @@
     step(200);
     gd_log::check(env.links[p].token_credit[NUM_VLS-1],
                   "token credit of a token on an inactive VL not returned");
-    env.fw.set_config(1024, NUM_VLS, reserve_for(1024, NUM_VLS), VL_CAP_DEFAULT);
+    env.fw.set_config(1024, NUM_VLS, reserve_for(1024), VL_CAP_DEFAULT);
 
     drain(100000);
     final_checks('0);
