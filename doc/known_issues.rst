@@ -70,18 +70,20 @@ Missed targets
   equal to the RTL, and in the unit netlists the copy of each input port drives 43 pins (14 in
   drop, 4 in route and 25 in voq). The bank no longer appears among the failing paths.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
-  misses the clock in both of its designs. The one-stage allocator, with both rounds in one cycle,
-  missed by 1845.3 ps from ``done_i`` into the cell count of a VL arbiter (``used_cell_q``), at
-  136,874 square micrometres. The pipelined allocator misses by 292.1 ps on the RTL before the
-  starvation hold was added, with 2,046,901 cells on 253,056 square micrometres (three threads,
-  about 25 minutes and 12 GB). Its worst paths run from the dequeue register (``deq_q``) and the
-  pending grants of the hold state (``pend_q``) through the late checks into ``late_old_q``, then
-  by 213 ps from ``cfg_i`` (the VL weights) into the VL choice (``vl_q``) and by 186 ps from
-  ``sl2vl_i`` into the unicast requests (``uc_req_q``). An earlier RTL of the same design, before
-  the credit was compared in cells and the hold state offered an input only near the end of its
-  packet, had missed by 383.9 ps at 268,260 square micrometres. The starvation hold adds a select
-  of the holder's starving bit ahead of M1 and a pick ahead of E's VL round robin, and it has not
-  been synthesized.
+  and voq miss the clock now that the request stage runs in voq. The allocator (RTL before the
+  handover close between two holds) misses by 387.9 ps with 83,966 cells on 10,890 square
+  micrometres, on a path from ``uc_req_i`` through round 1 into ``debit_q``. voq misses by 486.7 ps
+  with 196,730 cells on 29,751 square micrometres, from ``deq_i`` through the request stage into
+  ``uc_req_q``, and the request stage built alone (``gd_voq_req``) by 234.0 ps from ``debit_i``
+  with 97,954 cells. Each of these paths starts at a port whose input budget of 30% of the period
+  assumes a late arrival, while the request, the dequeue and the debit come straight from a
+  register of the other unit, and none has been timed with the two netlists linked. Before the move
+  the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by 1845.3 ps.
+* The request stages of all 16 inputs and the allocator come to about 1,651,000 cells in
+  ``make synth`` (16 x 97,954 + 83,966), against the plan's budget of 1,000,000 cells. Each
+  request stage still builds the credit and gate of every output by bank and SL for its multicast
+  heads, and selects the credit of each unicast head and next entry by output VL, and this is the
+  first build of the split.
 
   ibuf misses by 206.8 ps in its unit run of ``make synth`` (two threads), from ``cnt_i`` into its
   registered room (``room_q``), and every failing endpoint is a bit of ``room_q`` on a path from
@@ -168,13 +170,12 @@ Missed targets
   therefore be laid out again before the placement is trusted. The times are wall times with
   four threads for the first run and three for the others. The third run was stopped once by a
   memory guard after placement, when other jobs filled the machine, and went on from there.
-* The pipelined allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no
-  figures for it. Its ports carry about 332,000 bits (107,408 each on ``head_i``, ``next_i`` and
-  ``third_i``), so its die is sized by pins at 3,450 um square with pins on M4 to M7, about 2%
-  of which its 2,046,901 cells (253,056 square micrometres in its last synthesis) fill. The
-  flow's fill is left out for it, and so are the timing repairs of global route, clock tree and last gasp,
-  because its clock is missed by far. Whether the flow finishes a die of this size within memory
-  and time is not known. The reduced 4-port switch (about 520,000 cells) was not laid out.
+* The allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no figures for
+  it. Its die in ``syn/config.mk`` is still sized by its old ports (3,450 um square for 332,000
+  bits), where its ports now carry 15,939 bits and its cells 10,890 square micrometres, so its
+  configuration must be set again before a layout. voq's ports grew from 13,770 to 19,133 bits with
+  the request stage, and its die and hand-placed macros were not revisited. The reduced 4-port
+  switch was not laid out.
 
 Open checks
 -----------
@@ -184,6 +185,14 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
+* The request stage in voq gives the allocator the discard marks of its requested queues, its
+  multicast candidate and its starving flags without a register, and route reads the load figure
+  as a count of registers. These paths cross between units and have not been timed across the
+  switch.
+* After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
+  bank's SL-to-VL map reaches a queued multicast copy but not a queued unicast packet of the same
+  channel and SL, because a unicast packet reads its output VL at routing (interface
+  specification, Forwarding). The two can then leave on different output VLs. No test covers it.
 * The credit check at the first flit of a data packet has not been timed across the whole switch
   since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
   registers, with every packet up to the one on ``cnt_i`` taken off, and rx takes off the packet
@@ -264,13 +273,6 @@ Open checks
 Features not yet built
 ----------------------
 
-* The pipelined allocator misses 360 MHz in the unit run of ``make synth`` (``gd_alloc``) by
-  292.1 ps (see Missed targets). Its 2,046,901 cells are largely the lookups by bank and SL in the
-  request stages: synthesis counts 36% of its gates in 8,192 selects of up to 11 bits and 20% in
-  4,096 selects of up to 12 bits, in the 16 copies of the eligibility stage. Each lookup reads the
-  output VL, credit and gate together. A lookup of the output VL alone, followed by an 8-way
-  select of credit and gate per output VL, would read fewer bits per lookup, and it has not been
-  built.
 * A starving head that is ready but short of credit is not helped by the output hold of the
   allocator and its wait is not bounded. Output 5 gets back one credit unit every 2 cycles, inputs
   0 to 2 stream one-unit packets to it (on the head's VL or on another VL that draws on the same
