@@ -9,7 +9,8 @@ discard found T1 to T6. A review of the early handover of an output in the built
 H1 to H3, and a review of a proposed starvation reservation in the allocator found U1 to U4. A
 review of the second form of that proposal, with output and credit holds, found V1 to V4, and a
 review of the output hold as built found W1 to W4. The FAULTY timing was worked out as F1 and
-F2, a review of the request stages at the inputs found R1 to R4, and a review of the close of an
+F2, a review of the plan for request stages at the inputs found DR16 to DR20 and one of the split
+as built R1 to R4, and a review of the close of an
 output at a handover between two holds found K1. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
@@ -479,6 +480,51 @@ interface specification (Drops, Faulty outputs).
 
 Request stages at the inputs
 ----------------------------
+
+The first build's central allocator took every queue head of every input (332,000 port bits,
+2,046,901 cells) and missed the clock. The plan moved the output VL lookup of a unicast packet to
+route and the request stage to each input's voq, and added a credit hold. A review of that plan by
+someone who had no part in it found DR16 to DR20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR16
+     - high
+     - Output busy judged in the request stage from a registered broadcast. A 2-cell packet granted at cycle 0 has its tail read at 2, the release reaches the request stage at 4 and the next grant comes at 5, so an output carries one 256-byte packet per 5 cycles (0.20) against the 0.244 that 90% load needs.
+     - Built. Busy stays in the allocator's hold state, which takes the read engine's release in the cycle it arrives, and the request stages ask for busy outputs too.
+     - alloc_claims_full and alloc_claims_small (two inputs with 2-cell packets on one output, busy 200 of 200 cycles with no idle cycle at a handover); top_uniform90_full (0.9988 accepted, no drops)
+   * - DR17
+     - high
+     - Two exclusive claims on one output (a multicast reservation and a credit hold, or a credit hold and an output hold) each bar the other's head, and the output idles until a lifetime drop.
+     - Built for the output hold and the multicast reservation, which are the claims that exist: an output carries one of them at a time and a head that meets another input's claim is not eligible there. The credit hold is not built (known issues).
+     - alloc_claims_full and alloc_claims_small (every pair of the built claims on one output, each head within its bound); alloc_credit_hold_full and alloc_credit_hold_small fail as known failures
+   * - DR18
+     - high
+     - A request that names only the head's charge. Input 0's queue holds A (1 cell) then B (33 cells) with credit for 34; after A the bypass turns the request into B, whose charge the allocator never saw, so it either frees the output after one cycle (two sources, credit -1) or holds it to the tail and loses the permutation rate.
+     - Built. The request carries the charges of the head and of the entry behind it and whether that entry fits after the head, and the read engine takes the descriptor from its own voq.
+     - alloc_claims_full and alloc_claims_small (exactly this sequence, B right after A, no other input between, credit never below zero); voq_req_full and voq_req_small (the entry behind a head committed in the cycle before); top_perm58_full (0.9934, a listed miss)
+   * - DR19
+     - high
+     - VL choice over heads that wait on credit. On a ring with a dateline a switch whose next hop's VL0 input is full keeps choosing VL0, matches nothing and stops VL1 as well, which fills back around the ring.
+     - Built. The VL requests of each output count only eligible heads (whole-packet credit, gate open, no other input's claim).
+     - alloc_claims_full and alloc_claims_small (VL0 heads with no credit beside eligible VL1 heads, VL1 served 200 of 200 cycles from one input); the ring case is not run at top level
+   * - DR20
+     - low
+     - BANK_SWAP under traffic. A multicast packet routed with bank 0 waits, firmware swaps the banks and loads the shadow map, and the packet reads its copies' VLs from the new map.
+     - Built. BANK_SWAP is accepted only while the switch is IDLE and every port is disabled, and is refused with SLVERR otherwise (interface specification, Registers).
+     - csr_full, csr_small and csr_net (refusal with each port enabled, acceptance with every port disabled, refusal while ACTIVE)
+
+The rows R1 to R4 below come from the review of the split as built.
+
+Request stages as built
+-----------------------
 
 The allocator's request stage moved into each input's voq, and route now carries the output VL of
 a unicast packet in its descriptor (allocator design, Request stages at the inputs). A reviewer who
