@@ -498,7 +498,7 @@ someone who had no part in it found DR16 to DR20.
    * - DR16
      - high
      - Output busy judged in the request stage from a registered broadcast. A 2-cell packet granted at cycle 0 has its tail read at 2, the release reaches the request stage at 4 and the next grant comes at 5, so an output carries one 256-byte packet per 5 cycles (0.20) against the 0.244 that 90% load needs.
-     - Built. Busy stays in the allocator's hold state, which takes the read engine's release in the cycle it arrives, and the request stages ask for busy outputs too.
+     - Built. Busy stays in the allocator's hold state, which takes the read engine's release in the cycle it arrives, so the request stages do not wait for it.
      - alloc_claims_full and alloc_claims_small (two inputs with 2-cell packets on one output, busy 200 of 200 cycles with no idle cycle at a handover); top_uniform90_full (0.9988 accepted, no drops)
    * - DR17
      - high
@@ -513,7 +513,7 @@ someone who had no part in it found DR16 to DR20.
    * - DR19
      - high
      - VL choice over heads that wait on credit. On a ring with a dateline a switch whose next hop's VL0 input is full keeps choosing VL0, matches nothing and stops VL1 as well, which fills back around the ring.
-     - Built. The VL requests of each output count only eligible heads (whole-packet credit, gate open, no other input's claim).
+     - Built. The VL requests of each output count only heads that are ready (gate open, not marked) and fit their whole packet's credit.
      - alloc_claims_full and alloc_claims_small (VL0 heads with no credit beside eligible VL1 heads, VL1 served 200 of 200 cycles from one input); the ring case is not run at top level
    * - DR20
      - low
