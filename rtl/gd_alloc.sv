@@ -67,11 +67,6 @@ module gd_alloc
   pmask_t                              tok_hold_q;
   pmask_t                              out_open;
 
-  function automatic units_t less_debit(units_t amount, logic valid, units_t charge);
-    if (!valid) return amount;
-    return (amount > charge) ? amount - charge : '0;
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q   <= '0;

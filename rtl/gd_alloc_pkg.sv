@@ -156,4 +156,10 @@ package gd_alloc_pkg;
     return (32'(vl) >= NUM_VLS - 1) ? vl_t'(0) : vl + vl_t'(1);
   endfunction
 
+  // Credit left once a debit in flight is taken off, never below zero
+  function automatic units_t less_debit(units_t amount, logic valid, units_t charge);
+    if (!valid) return amount;
+    return (amount > charge) ? amount - charge : '0;
+  endfunction
+
 endpackage

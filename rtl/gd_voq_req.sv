@@ -52,11 +52,6 @@ module gd_voq_req
     output logic      [    NUM_Q-1:0]              hol_wait_o
 );
 
-  function automatic units_t less_debit(units_t amount, logic valid, units_t charge);
-    if (!valid) return amount;
-    return (amount > charge) ? amount - charge : '0;
-  endfunction
-
   // Credit less the debit leaving now, and the gates, padded to every VL value
   seen_map_t                              credit_e;
   logic      [NUM_PORTS-1:0][VL_SPAN-1:0] tok_gate_wide;
