@@ -35,6 +35,12 @@ UNIT_TEST = {
 }
 TOP_TEST = "top_uc_random_small"
 
+# Files whose own unit test reaches them more directly than their unit's
+FILE_TEST = {
+    "gd_voq.sv": "voq_small",
+    "gd_voq_req.sv": "voq_req_small",
+}
+
 SKIPPED = re.compile(
     r"^\s*(`|module\b|endmodule|import\b|input\b|output\b|inout\b|logic\b|wire\b|"
     r"localparam\b|parameter\b|typedef\b|genvar\b|function\b|endfunction|"
@@ -347,9 +353,18 @@ def main():
                         help="remove the rows whose old text is no longer in their file")
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--list", action="store_true", help="print every candidate line")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these RTL files (paths from the repository root)")
     args = parser.parse_args()
 
-    pool = candidates(rtl_sources())
+    sources = rtl_sources()
+    if args.files:
+        wanted = {(ROOT / name).resolve() for name in args.files}
+        sources = [path for path in sources if path.resolve() in wanted]
+        if len(sources) != len(wanted):
+            print("--files names a file that is not a committed RTL source", file=sys.stderr)
+            return 1
+    pool = candidates(sources)
     if args.list:
         for row in pool:
             print(f"{row['file']}:{row['line']}\t{row['kind']}\t{row['operator']}\t{row['old']}")
@@ -397,7 +412,8 @@ def main():
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
     for offset, row in enumerate(picked):
         row["id"] = f"m{next_id + offset:02d}"
-        row["test"] = UNIT_TEST.get(row["unit"], TOP_TEST)
+        row["test"] = FILE_TEST.get(Path(row["file"]).name,
+                                    UNIT_TEST.get(row["unit"], TOP_TEST))
         if row["test"] not in tests:
             print(f"{row['test']} is not a passing test of the list", file=sys.stderr)
             return 1
