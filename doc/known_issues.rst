@@ -100,21 +100,21 @@ Missed targets
   ps (see Open checks).
 
   The other units meet, with the worst slack in the table below, from one run with three threads
-  per unit. voq and the crossbar were synthesized again on the current RTL with two threads.
-  Earlier runs with four threads, some of them on older RTL, gave drop and xbar 310.3 and 667.9
-  ps.
+  per unit. voq, the crossbar, rx, route, drop, tx and reconf were synthesized again on the
+  current RTL with two threads. Earlier runs with four threads, some of them on older RTL, gave
+  drop and xbar 310.3 and 667.9 ps.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
   ======  ===========  ==================================================
-  rx      91.8         ``spare_i`` to the remaining flit count
-  tx      116.9        ``debit_i`` to the credit counters
-  drop    213.4        ``rc_i`` to the backlog count
+  rx      306.4        ``spare_i`` to the late end-of-packet flag
+  tx      134.7        ``debit_i`` to the credit counters
+  drop    238.3        ``cfg_i`` to the starving flags (``starve_q``)
   csr     329.5        registered counter events to the units-in counters
   voq     273.6        not recorded in that run
-  reconf  483.6        ``cfg_i`` to the stuck channel report of the watchdog
+  reconf  588.9        ``start_i`` to the target epoch of the start stage
   xbar    684.8        ``issue_i`` to ``issue_o``
-  route   791.2        ``tbl_i`` to the enable of a table RAM
+  route   152.9        ``occupancy_i`` through the SL-to-VL map to ``rt_o``
   ======  ===========  ==================================================
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
