@@ -32,8 +32,9 @@ export PLACE_DENSITY = 0.55
 # Units sized by their pins
 # The allocator has about 332,000 pins (head_i, next_i and third_i are 107,408 bits each), the
 # crossbar about 34,000, the register file 19,500 (dep_mask_o alone is 16,384),
-# reconf 17,600 (the reconfiguration state goes out once to every unit that reads it), the
-# queue unit 13,800 and drop 7,400. Pins go one track apart (48 nm on M4 and M5), and
+# reconf 17,700 (the reconfiguration state goes out once to every unit that reads it), drop
+# 15,100 (head_i and next_i are 7,124 bits each) and the queue unit 13,800.
+# Pins go one track apart (48 nm on M4 and M5), and
 # the die edge is chosen so that half to two thirds of the edge tracks carry a pin. Sized by
 # area, these dies would have fewer pin slots than pins.
 # The crossbar also puts pins on M6 and M7, so that its die shrinks to 440 um. Its clock tree
@@ -44,7 +45,7 @@ GD_PIN_EDGE_gd_xbar := 440
 GD_PIN_EDGE_gd_csr := 420
 GD_PIN_EDGE_gd_reconf := 400
 GD_PIN_EDGE_gd_voq := 360
-GD_PIN_EDGE_gd_drop := 170
+GD_PIN_EDGE_gd_drop := 310
 GD_PIN_EDGE := $(GD_PIN_EDGE_$(GD_TOP))
 GD_CORE_EDGE = $(shell echo $$(($(GD_PIN_EDGE) - 5)))
 
