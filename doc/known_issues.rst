@@ -119,11 +119,11 @@ Missed targets
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
   voq, the crossbar and the register file route clean, meet setup and hold at both corners and
-  are proved equal to their RTL. drop was laid out on the RTL of commit a2ca5a8, ibuf on that of
-  commit 1644e9f, voq and the crossbar on that of commit 98d23fb, reconf, rx and tx on that of
-  commit 14a6aef, the register file on that of commit 5c8097d and route on that of commit
-  51dfbe9. The RTL of each of these units is unchanged since. The 18 register copies of reconf's
-  current bank (``bank_q``) are still 18 flops in its routed netlist.
+  are proved equal to their RTL. rx, route, drop, tx and reconf were laid out on the RTL of commit
+  c24033b, ibuf on that of commit 1644e9f, voq and the crossbar on that of commit 98d23fb and the
+  register file on that of commit 5c8097d. The RTL of ibuf, voq, the crossbar and the register
+  file has changed since. The 18 register copies of reconf's current bank (``bank_q``) are still
+  18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
 * ibuf's worst setup path at the slow corner, on the RTL of commit 1644e9f (held units
