@@ -100,30 +100,30 @@ Missed targets
   ps (see Open checks).
 
   The other units meet, with the worst slack in the table below, from one run with three threads
-  per unit. voq and the crossbar were synthesized again on the current RTL with two threads.
-  Earlier runs with four threads, some of them on older RTL, gave drop and xbar 310.3 and 667.9
-  ps.
+  per unit. voq, the crossbar, rx, route, drop, tx and reconf were synthesized again on the
+  current RTL with two threads. Earlier runs with four threads, some of them on older RTL, gave
+  drop and xbar 310.3 and 667.9 ps.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
   ======  ===========  ==================================================
-  rx      91.8         ``spare_i`` to the remaining flit count
-  tx      116.9        ``debit_i`` to the credit counters
-  drop    213.4        ``rc_i`` to the backlog count
+  rx      306.4        ``spare_i`` to the late end-of-packet flag
+  tx      134.7        ``debit_i`` to the credit counters
+  drop    238.3        ``cfg_i`` to the starving flags (``starve_q``)
   csr     329.5        registered counter events to the units-in counters
   voq     273.6        not recorded in that run
-  reconf  483.6        ``cfg_i`` to the stuck channel report of the watchdog
+  reconf  588.9        ``start_i`` to the target epoch of the start stage
   xbar    684.8        ``issue_i`` to ``issue_o``
-  route   791.2        ``tbl_i`` to the enable of a table RAM
+  route   152.9        ``occupancy_i`` through the SL-to-VL map to ``rt_o``
   ======  ===========  ==================================================
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
   voq, the crossbar and the register file route clean, meet setup and hold at both corners and
-  are proved equal to their RTL. drop was laid out on the RTL of commit a2ca5a8, ibuf on that of
-  commit 1644e9f, voq and the crossbar on that of commit 98d23fb, reconf, rx and tx on that of
-  commit 14a6aef, the register file on that of commit 5c8097d and route on that of commit
-  51dfbe9. The RTL of each of these units is unchanged since. The 18 register copies of reconf's
-  current bank (``bank_q``) are still 18 flops in its routed netlist.
+  are proved equal to their RTL. rx, route, drop, tx and reconf were laid out on the RTL of commit
+  c24033b, ibuf on that of commit 1644e9f, voq and the crossbar on that of commit 98d23fb and the
+  register file on that of commit 5c8097d. The RTL of ibuf, voq, the crossbar and the register
+  file has changed since. The 18 register copies of reconf's current bank (``bank_q``) are still
+  18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
 * ibuf's worst setup path at the slow corner, on the RTL of commit 1644e9f (held units
