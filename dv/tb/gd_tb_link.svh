@@ -30,6 +30,7 @@ class gd_link;
   int unsigned   recv_rate;
   int unsigned   ready_low_percent;
   int unsigned   return_delay;
+  int unsigned   return_every;     // cycles per returned unit, 0 for no limit
   int unsigned   adv_reserve;
   int unsigned   adv_pool;
   int unsigned   vl_cap;           // our own sender's cap
@@ -135,6 +136,8 @@ class gd_link;
     recv_rate = 0;
     ready_low_percent = 0;
     return_delay = 2;
+    return_every = 0;
+    t_return_unit = 0;
     adv_reserve = RESERVE_DEFAULT;
     adv_pool = BUF_UNITS;
     vl_cap = VL_CAP_DEFAULT;
@@ -600,13 +603,21 @@ class gd_link;
         int unsigned v;
         v = (next_return + i) % NUM_VLS;
         if (return_units[v] > 0 || return_token[v]) begin
+          int unsigned n;
+          n = return_units[v];
+
+          // A receiver that drains a backlog of its own frees one unit at a time, and rate
+          // left unused in a quiet cycle is not saved up for a burst
+          if (return_every != 0) n = (n > 0 && t - t_return_unit >= return_every) ? 1 : 0;
+          if (n == 0 && !return_token[v]) continue;
+          if (n > 0) t_return_unit = t;
           c.valid = 1'b1;
           c.op = CR_RETURN;
           c.vl = vl_t'(v);
-          c.num_units = units_t'(return_units[v]);
+          c.num_units = units_t'(n);
           c.token = return_token[v];
-          committed[v] -= return_units[v];
-          return_units[v] = 0;
+          committed[v] -= n;
+          return_units[v] -= n;
           return_token[v] = 0;
           next_return = v + 1;
           break;
@@ -629,6 +640,7 @@ class gd_link;
   endfunction
 
   int unsigned next_return;
+  longint      t_return_unit;
 
   function void mirror_credit(credit_t c);
     case (c.op)
