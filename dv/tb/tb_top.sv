@@ -887,6 +887,7 @@ module tb_top;
   `include "gd_tb_cases_features.svh"
   `include "gd_tb_cases_rx.svh"
   `include "gd_tb_cases_credit.svh"
+  `include "gd_tb_cases_starve.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -938,6 +939,7 @@ module tb_top;
         if (!found) run_feature_case(test_name, found);
         if (!found) rx_cases(test_name, found);
         if (!found) credit_cases(test_name, found);
+        if (!found) starve_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase
