@@ -266,12 +266,14 @@
       t_first = shown_at(o, heads[0]);
       foreach (env.links[o].arrival_log[i]) begin
         gd_rx_packet r;
+        hdr_t header;
         r = env.links[o].arrival_log[i];
+        header = r.header();
         if (r.t_sop > t_last) break;
         if (r.tag_port() != x) before_last++;
         if (r.tag_port() != x && r.t_sop > t_first) between++;
         order = {order, $sformatf(" %0d:p%0d/vl%0d", r.t_sop - t_release, r.tag_port(),
-                                  r.header().vl)};
+                                  header.vl)};
       end
       env.links[o].log_arrivals = 0;
       $display("starve_cells: %0d heads of input %0d, the last %0d cycles after the return (bound %0.1f), %0d stream packets before it, at most %0d of %0d units out at the pins",
