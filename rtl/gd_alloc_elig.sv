@@ -1,8 +1,9 @@
 // Judges every queue head of one input, and the entry behind it, against credit, token gate and
 // link state. The queue committed in the cycle before is judged one entry further on, since voq
 // pops it only now. A unicast entry carries its output VL in the descriptor, which selects its
-// credit and gate. A multicast head looks up the VL of each copy in the SL-to-VL map of the bank it
-// was routed with. A head on the discard queue or marked by drop goes to the discard slot instead.
+// credit and gate. A multicast head comes with the output VL of each copy, which voq read when the
+// packet became head, and each copy is judged by the same select. A head on the discard queue or
+// marked by drop goes to the discard slot instead.
 
 `include "gd_assert.svh"
 
@@ -12,31 +13,29 @@ module gd_alloc_elig
 (
     // Clock and reset serve the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      cur_bank_i,
-    input  pmask_t                                    faulty_i,
-    input  sl2vl_t                                    sl2vl_i,
-    input  sl_open_map_t                              sl_open_i,
-    input  pmask_t                                    out_up_i,
-    input  sl_seen_map_t                              sl_credit_i,
-    input  seen_map_t                                 credit_i,
-    input  logic         [NUM_PORTS-1:0][VL_SPAN-1:0] gate_i,
-    input  qhead_t       [    NUM_Q-1:0]              head_i,
+    input  logic                                   cur_bank_i,
+    input  pmask_t                                 faulty_i,
+    input  pmask_t                                 out_up_i,
+    input  copy_vl_t  [  NUM_VLS-1:0]              copy_vl_i,
+    input  seen_map_t                              credit_i,
+    input  logic      [NUM_PORTS-1:0][VL_SPAN-1:0] gate_i,
+    input  qhead_t    [    NUM_Q-1:0]              head_i,
     // Second and third entries matter for unicast queues only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qhead_t       [    NUM_Q-1:0]              next_i,
-    input  qhead_t       [    NUM_Q-1:0]              third_i,
-    input  logic         [    NUM_Q-1:0]              hoq_discard_i,
+    input  qhead_t    [    NUM_Q-1:0]              next_i,
+    input  qhead_t    [    NUM_Q-1:0]              third_i,
+    input  logic      [    NUM_Q-1:0]              hoq_discard_i,
     // A discard pops its queue like any other commit
-    input  deq_t                                      deq_i,
+    input  deq_t                                   deq_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output uc_eval_t     [  NUM_UCQ-1:0]              uc_head_o,
-    output uc_eval_t     [  NUM_UCQ-1:0]              uc_next_o,
-    output mc_eval_t     [  NUM_VLS-1:0]              mc_head_o,
-    output disc_req_t                                 disc_o,
-    output logic         [    NUM_Q-1:0]              wait_o
+    output uc_eval_t  [  NUM_UCQ-1:0]              uc_head_o,
+    output uc_eval_t  [  NUM_UCQ-1:0]              uc_next_o,
+    output mc_eval_t  [  NUM_VLS-1:0]              mc_head_o,
+    output disc_req_t                              disc_o,
+    output logic      [    NUM_Q-1:0]              wait_o
 );
 
   typedef logic [NUM_Q-1:0] qmask_t;
@@ -49,7 +48,6 @@ module gd_alloc_elig
   localparam int unsigned PAIR_FLITS_W = FLITS_W + 1;
   localparam int unsigned HEAD_W = (CELLS_W > FLITS_W) ? FLITS_W : CELLS_W;
   localparam int unsigned PAIR_W = (CELLS_W > PAIR_FLITS_W) ? PAIR_FLITS_W : CELLS_W;
-  localparam int unsigned ENTRIES = 2 * NUM_SLS;
 
   if ((1 << CELL_SHIFT) != CELL_UNITS) begin : g_cell_units
     $error("gd_alloc_elig compares in cells, CELL_UNITS must be a power of two");
@@ -57,9 +55,8 @@ module gd_alloc_elig
 
   typedef logic [CELLS_W-1:0] cells_t;
   typedef logic [PAIR_FLITS_W-1:0] pair_flits_t;
-  typedef logic [ENTRIES-1:0] entry_sel_t;
 
-  // What a lookup by bank and SL returns
+  // What a lookup by output VL returns
   typedef struct packed {
     logic              open;
     vl_t               outvl;
@@ -76,29 +73,12 @@ module gd_alloc_elig
 
   typedef logic [VL_SPAN-1:0] vl_sel_t;
 
-  head_look_t [NUM_PORTS-1:0][ENTRIES-1:0] head_table;
   head_look_t [NUM_PORTS-1:0][VL_SPAN-1:0] head_vl_table;
   pair_look_t [NUM_PORTS-1:0][VL_SPAN-1:0] pair_vl_table;
   qmask_t                                  popped;
 
-  // Multicast tables per output, entry {bank, SL}
-  always_comb begin
-    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      for (int unsigned b = 0; b < 2; b++) begin
-        for (int unsigned s = 0; s < NUM_SLS; s++) begin
-          cells_t cells;
-          cells = cells_t'(sl_credit_i[o][b][s] >> CELL_SHIFT);
-          head_table[o][b*NUM_SLS+s].open = sl_open_i[o][b][s];
-          head_table[o][b*NUM_SLS+s].outvl = sl2vl_i[b][o][s];
-          head_table[o][b*NUM_SLS+s].big = (cells >> HEAD_W) != '0;
-          head_table[o][b*NUM_SLS+s].cells = cells[HEAD_W-1:0];
-        end
-      end
-    end
-  end
-
-  // Unicast tables per output, entry by output VL. open is the gate of a packet on the bank not in
-  // force, a packet on the current bank always passes.
+  // Tables per output, entry by output VL. open is the gate of a packet on the bank not in force,
+  // a packet on the current bank always passes.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       for (int unsigned u = 0; u < VL_SPAN; u++) begin
@@ -122,21 +102,7 @@ module gd_alloc_elig
     popped[deq_i.q] = deq_i.valid;
   end
 
-  // Lookups are AND-OR over a decoded entry, so that each descriptor bit drives only the decoder
-  function automatic entry_sel_t entry_select(logic bank, sl_t sl);
-    return entry_sel_t'(1) << {bank, sl};
-  endfunction
-
-  function automatic head_look_t head_lookup(head_look_t [ENTRIES-1:0] table_in,
-                                             entry_sel_t select);
-    head_look_t result;
-    result = '0;
-    for (int unsigned k = 0; k < ENTRIES; k++) begin
-      if (select[k]) result |= table_in[k];
-    end
-    return result;
-  endfunction
-
+  // Lookups are AND-OR over a decoded VL, so that each VL bit drives only the decoder
   function automatic head_look_t head_vl_lookup(head_look_t [VL_SPAN-1:0] table_in, vl_t outvl,
                                                 logic current);
     head_look_t result;
@@ -238,26 +204,30 @@ module gd_alloc_elig
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_mc
     localparam int unsigned Q = MCQ_BASE + v;
     /* verilator lint_off UNUSEDSIGNAL */
-    desc_t                      desc;
+    desc_t                    desc;
     /* verilator lint_on UNUSEDSIGNAL */
-    uc_eval_t   [NUM_PORTS-1:0] per_out;
-    pmask_t                     ready_out;
-    pmask_t                     fit_out;
-    pmask_t                     gated_out;
-    pmask_t                     copies;
-    logic                       live;
-    entry_sel_t                 select;
-    flits_t                     flits;
+    uc_eval_t [NUM_PORTS-1:0] per_out;
+    pmask_t                   ready_out;
+    pmask_t                   fit_out;
+    pmask_t                   gated_out;
+    pmask_t                   copies;
+    logic                     live;
+    flits_t                   flits;
 
     assign desc   = head_i[Q].desc;
     assign copies = desc.mask & out_up_i & ((desc.bank == cur_bank_i) ? ~faulty_i : '1);
     assign live   = head_i[Q].valid && !hoq_discard_i[Q] && !desc.discard && (copies != '0);
 
-    assign select = entry_select(desc.bank, desc.sl);
     assign flits  = pkt_flits(desc.length);
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-      assign per_out[o] = judge_head(flits, 1'b1, desc.bank, head_lookup(head_table[o], select));
+      assign per_out[o] = judge_head(
+          flits,
+          1'b1,
+          desc.bank,
+          head_vl_lookup(
+              head_vl_table[o], copy_vl_i[v][o], desc.bank == cur_bank_i)
+      );
       assign ready_out[o] = per_out[o].ready;
       assign fit_out[o] = per_out[o].fit;
       assign gated_out[o] = per_out[o].ready;

@@ -32,9 +32,6 @@ package gd_alloc_pkg;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef seen_t [NUM_PORTS-1:0][VL_SPAN-1:0] seen_map_t;
 
-  // Credit and token gate of each output by bank and SL, for the copies of a multicast head
-  typedef seen_t [NUM_PORTS-1:0][1:0][NUM_SLS-1:0] sl_seen_map_t;
-  typedef logic [NUM_PORTS-1:0][1:0][NUM_SLS-1:0] sl_open_map_t;
   typedef logic [VL_IDX_W-1:0] vl_idx_t;
 
   // One queue entry judged against its output

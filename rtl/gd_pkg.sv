@@ -299,6 +299,9 @@ package gd_pkg;
     desc_t desc;
   } qhead_t;
 
+  // Output VL of every copy of a multicast head, read from the SL-to-VL map when it becomes head
+  typedef vl_t [NUM_PORTS-1:0] copy_vl_t;
+
   // A dequeue with discard set leaves the switch without a data grant
   typedef struct packed {
     logic  valid;

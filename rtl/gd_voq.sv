@@ -346,6 +346,57 @@ module gd_voq
   assign head_o = head_q;
   assign next_o = next_q;
 
+  // Copy VLs of the multicast heads
+
+  // A multicast packet reads the output VL of its copies once, as it becomes head. The new head
+  // is the popped queue's second entry or the packet being enqueued, so two lookups serve every
+  // queue. The pop side selects its entry by deq_i from flops and ends at the load mux.
+  copy_vl_t [NUM_VLS-1:0] copy_vl_q;
+  copy_vl_t               enq_copy_vl;
+  copy_vl_t               pop_copy_vl;
+  logic                   pop_bank;
+  sl_t                    pop_sl;
+  logic     [NUM_VLS-1:0] copy_load;
+  logic     [NUM_VLS-1:0] copy_from_enq;
+
+  function automatic copy_vl_t copy_lookup(sl2vl_t map, logic bank, sl_t sl);
+    copy_vl_t result;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      result[o] = map[bank][o][sl];
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    pop_bank = 1'b0;
+    pop_sl   = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (pop[MCQ_BASE+v]) begin
+        pop_bank = pop_bank | next_q[MCQ_BASE+v].desc.bank;
+        pop_sl   = pop_sl | next_q[MCQ_BASE+v].desc.sl;
+      end
+    end
+    pop_copy_vl = copy_lookup(sl2vl_i, pop_bank, pop_sl);
+    enq_copy_vl = copy_lookup(sl2vl_i, enq_desc.bank, enq_desc.sl);
+
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      copy_load[v] = head_d[MCQ_BASE+v].valid && (pop[MCQ_BASE+v] || !head_q[MCQ_BASE+v].valid);
+      copy_from_enq[v] = pop[MCQ_BASE+v] ? !next_q[MCQ_BASE+v].valid : !head_q[MCQ_BASE+v].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_vl_q <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        if (copy_load[v]) begin
+          copy_vl_q[v] <= copy_from_enq[v] ? enq_copy_vl : pop_copy_vl;
+        end
+      end
+    end
+  end
+
   // Request stage
   gd_voq_req #(
       .PORT_INDEX(PORT_INDEX)
@@ -354,7 +405,7 @@ module gd_voq
       .rst_ni       (rst_ni),
       .cur_bank_i   (rc_i.cur_bank),
       .faulty_i     (cfg_i.faulty),
-      .sl2vl_i      (sl2vl_i),
+      .copy_vl_i    (copy_vl_q),
       .tok_gate_i   (tok_gate_i),
       .head_i       (head_q),
       .next_i       (next_q),
@@ -598,6 +649,20 @@ module gd_voq
     `GD_ASSERT(a_next_needs_head, next_q[q].valid |-> head_q[q].valid)
     `GD_ASSERT(a_third_needs_next, third_q[q].valid |-> next_q[q].valid)
     `GD_ASSERT(a_fourth_needs_third, fourth_valid_q[q] |-> third_q[q].valid)
+  end
+
+  // Copy VLs change exactly when a multicast packet becomes head, and then hold the map entries
+  // of its bank and SL as they were in that cycle
+  for (genvar v = 0; v < NUM_VLS; v++) begin : g_copy_check
+    localparam int unsigned Q = MCQ_BASE + v;
+    logic     became_head;
+    copy_vl_t expected;
+    assign became_head = head_d[Q].valid
+        && (!head_q[Q].valid || head_d[Q].desc.hcell != head_q[Q].desc.hcell);
+    assign expected = copy_lookup(sl2vl_i, head_d[Q].desc.bank, head_d[Q].desc.sl);
+    `GD_ASSERT(a_copy_load_new_head, copy_load[v] == became_head)
+    `GD_ASSERT(a_copy_vl_read, $past(copy_load[v]) |-> (copy_vl_q[v] == $past(expected)))
+    `GD_ASSERT(a_copy_vl_held, !$past(copy_load[v]) |-> $stable(copy_vl_q[v]))
   end
 
   `GD_COVER(c_pop_same_queue_back_to_back, refill && pop_refill_hit)

@@ -17,7 +17,7 @@ module gd_voq_req
     input  logic                                   rst_ni,
     input  logic                                   cur_bank_i,
     input  pmask_t                                 faulty_i,
-    input  sl2vl_t                                 sl2vl_i,
+    input  copy_vl_t  [  NUM_VLS-1:0]              copy_vl_i,
     input  chmask_t                                tok_gate_i,
     input  qhead_t    [    NUM_Q-1:0]              head_i,
     input  qhead_t    [    NUM_Q-1:0]              next_i,
@@ -68,23 +68,6 @@ module gd_voq_req
     end
   end
 
-  // Credit and gate by bank and SL for the copies of a multicast head
-  sl_seen_map_t sl_credit;
-  sl_open_map_t sl_open;
-
-  always_comb begin
-    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      for (int unsigned b = 0; b < 2; b++) begin
-        for (int unsigned s = 0; s < NUM_SLS; s++) begin
-          vl_t outvl;
-          outvl = sl2vl_i[b][o][s];
-          sl_credit[o][b][s] = credit_e[o][outvl];
-          sl_open[o][b][s] = (b == 32'(cur_bank_i)) || tok_gate_wide[o][outvl];
-        end
-      end
-    end
-  end
-
   // Judgement
   uc_eval_t  [NUM_UCQ-1:0] uc_head;
   uc_eval_t  [NUM_UCQ-1:0] uc_next;
@@ -97,10 +80,8 @@ module gd_voq_req
       .rst_ni       (rst_ni),
       .cur_bank_i   (cur_bank_i),
       .faulty_i     (faulty_i),
-      .sl2vl_i      (sl2vl_i),
-      .sl_open_i    (sl_open),
       .out_up_i     (up_i),
-      .sl_credit_i  (sl_credit),
+      .copy_vl_i    (copy_vl_i),
       .credit_i     (credit_e),
       .gate_i       (tok_gate_wide),
       .head_i       (head_i),
@@ -115,6 +96,21 @@ module gd_voq_req
       .wait_o       (waiting)
   );
 
+  // Requests and VL requests leave out a unicast entry whose output link is down. The load flags,
+  // the starving flags and the head-of-queue timer still see the head as waiting, so a head
+  // behind a dead link ages out as before.
+  uc_eval_t [NUM_UCQ-1:0] uc_head_up;
+  uc_eval_t [NUM_UCQ-1:0] uc_next_up;
+
+  always_comb begin
+    uc_head_up = uc_head;
+    uc_next_up = uc_next;
+    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+      uc_head_up[q].ready = uc_head[q].ready && up_i[q/NUM_VLS];
+      uc_next_up[q].ready = uc_next[q].ready && up_i[q/NUM_VLS];
+    end
+  end
+
   // VL requests of each output for V. VLs past NUM_VLS fall off with the upper bits.
   logic   [NUM_PORTS-1:0][VL_SPAN-1:0] vl_req_wide;
   pmask_t                              wanted;
@@ -124,8 +120,8 @@ module gd_voq_req
     wanted = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        if (uc_head[o*NUM_VLS+v].ready && uc_head[o*NUM_VLS+v].fit) begin
-          vl_req_wide[o][uc_head[o*NUM_VLS+v].outvl] = 1'b1;
+        if (uc_head_up[o*NUM_VLS+v].ready && uc_head_up[o*NUM_VLS+v].fit) begin
+          vl_req_wide[o][uc_head_up[o*NUM_VLS+v].outvl] = 1'b1;
         end
         if (mc_head[v].ready && mc_head[v].mask[o]) begin
           vl_req_wide[o][mc_head[v].outvl[o]] = 1'b1;
@@ -164,8 +160,8 @@ module gd_voq_req
   gd_alloc_req u_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .uc_head_i  (uc_head),
-      .uc_next_i  (uc_next),
+      .uc_head_i  (uc_head_up),
+      .uc_next_i  (uc_next_up),
       .mc_head_i  (mc_head),
       .disc_i     (disc),
       .chosen_vl_i(chosen_vl_i),

@@ -1,8 +1,9 @@
 // Allocator with the old port list for the unit testbench: one request stage per input, as voq
 // holds it, and gd_alloc. The testbench drives queue heads without an output VL, so we fill it in
 // for every unicast entry from the SL-to-VL map of the entry's bank, as route does when it routes
-// the packet. The testbench writes no map entry of a queued packet, so the live map gives the
-// same VL that route would have stored. The grant's descriptor is taken from the heads in the
+// the packet, and the copy VLs of every multicast head, as voq does when the packet becomes head.
+// The testbench writes no map entry of a queued packet, so the live map gives the same VLs that
+// route and voq would have stored. The grant's descriptor is taken from the heads in the
 // cycle of the dequeue, as voq does.
 
 module gd_alloc_harness
@@ -34,9 +35,10 @@ module gd_alloc_harness
     output pmask_t                                 late_old_o
 );
 
-  qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] head;
-  qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] next;
-  qhead_t [NUM_PORTS-1:0][NUM_Q-1:0] third;
+  qhead_t   [NUM_PORTS-1:0][  NUM_Q-1:0] head;
+  qhead_t   [NUM_PORTS-1:0][  NUM_Q-1:0] next;
+  qhead_t   [NUM_PORTS-1:0][  NUM_Q-1:0] third;
+  copy_vl_t [NUM_PORTS-1:0][NUM_VLS-1:0] copy_vl;
 
   function automatic qhead_t with_outvl(qhead_t entry, sl2vl_t sl2vl, int unsigned q);
     qhead_t result;
@@ -54,6 +56,12 @@ module gd_alloc_harness
         head[i][q]  = with_outvl(head_i[i][q], sl2vl_i, q);
         next[i][q]  = with_outvl(next_i[i][q], sl2vl_i, q);
         third[i][q] = with_outvl(third_i[i][q], sl2vl_i, q);
+      end
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+          copy_vl[i][v][o] =
+              sl2vl_i[head_i[i][MCQ_BASE+v].desc.bank][o][head_i[i][MCQ_BASE+v].desc.sl];
+        end
       end
     end
   end
@@ -90,7 +98,7 @@ module gd_alloc_harness
         .rst_ni       (rst_ni),
         .cur_bank_i   (rc_i.cur_bank),
         .faulty_i     (cfg_i.faulty),
-        .sl2vl_i      (sl2vl_i),
+        .copy_vl_i    (copy_vl[i]),
         .tok_gate_i   (tok_gate_i),
         .head_i       (head[i]),
         .next_i       (next[i]),
