@@ -138,6 +138,10 @@ module tb_voq_req;
   int unsigned num_starve_flag = 0;
   int unsigned num_grant_wait = 0;
   int unsigned num_link_down = 0;
+  int unsigned num_copy_old = 0;
+
+  // Copy VLs of each multicast head, read from the map when the packet became head
+  vl_t head_copy_vl[NUM_VLS][NUM_PORTS];
 
   string failure_context = "";
   string output_context[NUM_PORTS];
@@ -201,6 +205,13 @@ module tb_voq_req;
     return model[q][i];
   endfunction
 
+  function automatic void read_copy_vls(int unsigned q);
+    desc_t h;
+    if (q < MCQ_BASE || q >= MCQ_BASE + NUM_VLS || model[q].size() == 0) return;
+    h = model[q][0];
+    for (int o = 0; o < NUM_PORTS; o++) head_copy_vl[q-MCQ_BASE][o] = sl2vl[h.bank][o][h.sl];
+  endfunction
+
   // The copy set leaves out every output whose link is down, and the faulty outputs of an old
   // packet
   function automatic pmask_t copy_set(desc_t h);
@@ -218,7 +229,7 @@ module tb_voq_req;
     for (int o = 0; o < NUM_PORTS; o++) begin
       if (copy_set(h) [o]) begin
         vl_t cv;
-        cv = sl2vl[h.bank][o][h.sl];
+        cv = head_copy_vl[v][o];
         if (!gate_open(o, cv, h.bank)) return 1'b0;
         if (charge(h) > credit_e(o, cv)) return 1'b0;
         if (cv != chosen[o]) return 1'b0;
@@ -319,8 +330,7 @@ module tb_voq_req;
       for (int v = 0; v < NUM_VLS; v++) begin
         int unsigned q;
         q = MCQ_BASE + v;
-        if (model[q].size() != 0 && model[q][0].mask[o])
-          e.vl_high[sl2vl[model[q][0].bank][o][model[q][0].sl]] = 1'b1;
+        if (model[q].size() != 0 && model[q][0].mask[o]) e.vl_high[head_copy_vl[v][o]] = 1'b1;
       end
       uc_expected[o] = e;
       output_context[o] = (failures < 30) ? describe(o) : "";
@@ -399,7 +409,7 @@ module tb_voq_req;
         for (int o = 0; o < NUM_PORTS; o++) begin
           if (h.mask[o]) begin
             vl_t cv;
-            cv = sl2vl[h.bank][o][h.sl];
+            cv = head_copy_vl[v][o];
             text = {
               text,
               $sformatf(
@@ -512,6 +522,16 @@ module tb_voq_req;
   function automatic void compare_mc();
     if (!mc_checked) return;
     failure_context = mc_context;
+    for (int v = 0; v < NUM_VLS; v++) begin
+      desc_t h;
+      if (model[MCQ_BASE+v].size() == 0) continue;
+      h = model[MCQ_BASE+v][0];
+      for (int o = 0; o < NUM_PORTS; o++)
+      if (h.mask[o] && head_copy_vl[v][o] != sl2vl[h.bank][o][h.sl]) begin
+        num_copy_old++;
+        break;
+      end
+    end
     if (!mc_any) begin
       check(mc_req.valid === 1'b0, $sformatf("multicast request %p with no eligible head", mc_req));
       return;
@@ -732,6 +752,7 @@ module tb_voq_req;
       hcell = '{valid: 1'b1, idx: enq_desc.hcell};
       model[q].push_back(enq_desc);
       last_enq[q] = cycle;
+      if (model[q].size() == 1) read_copy_vls(q);
     end
     #1;
 
@@ -753,6 +774,7 @@ module tb_voq_req;
     if (deq.valid) begin
       desc_t d;
       d = model[deq.q].pop_front();
+      read_copy_vls(deq.q);
       free_cells.push_back(d.hcell);
       departs.push_back('{valid: 1'b1, vl: d.vl, bank: d.bank});
     end
@@ -822,6 +844,46 @@ module tb_voq_req;
     want_deq = 1'b1;
     deq_q = q;
     deq_discard = 1'b0;
+  endtask
+
+  task automatic push_mc(int unsigned v, pmask_t mask, int unsigned sl);
+    enq_desc = '0;
+    enq_desc.length = len_t'(64);
+    enq_desc.vl = vl_t'(v);
+    enq_desc.mc = 1'b1;
+    enq_desc.mask = mask;
+    enq_desc.sl = sl_t'(sl);
+    want_enq = 1'b1;
+    step();
+  endtask
+
+  // A map write while a multicast packet is head reaches the packets behind it but not the head.
+  // With the chosen VL at 0 the head stays eligible on its old VL 0, and the next one, which
+  // reads VL 1 on output 0, must not be asked for.
+  task automatic directed_copy_vls();
+    int unsigned start_count;
+    int unsigned q;
+    q = MCQ_BASE;
+    settle_quiet();
+    sl2vl[0][0][3] = '0;
+    sl2vl[0][2][3] = '0;
+    for (int i = 0; i < 3; i++) push_mc(0, pmask_t'(5), 3);
+    repeat (SETTLE + 1) step();
+    sl2vl[0][0][3] = vl_t'(1);
+    start_count = num_mc;
+    repeat (SETTLE + 1) step();
+    check(num_mc >= start_count + SETTLE, $sformatf(
+          "directed copy VLs: %0d requests of the old head, expected %0d",
+          num_mc - start_count,
+          SETTLE + 1
+          ));
+    pop(q);
+    step();
+    start_count = num_mc;
+    repeat (SETTLE + 1) step();
+    check(num_mc == start_count, $sformatf(
+          "directed copy VLs: %0d requests of the new head on VL 1", num_mc - start_count));
+    drain_all();
   endtask
 
   // The queue committed in the cycle before shows its second entry as head and its third as next,
@@ -922,6 +984,8 @@ module tb_voq_req;
     settle_quiet();
     drain_all();
 
+    directed_copy_vls();
+
     // The checks above must have met every kind of case
     check(num_uc_head >= 500, $sformatf("only %0d unicast requests checked", num_uc_head));
     check(num_bypass >= 50, $sformatf("only %0d requests through the bypass", num_bypass));
@@ -936,6 +1000,8 @@ module tb_voq_req;
       check(num_link_down >= 20, $sformatf("only %0d unicast heads met a link down", num_link_down
             ));
     check(num_mc >= 20, $sformatf("only %0d multicast requests", num_mc));
+    check(num_copy_old >= SETTLE, $sformatf(
+          "only %0d multicast checks with copy VLs older than the map", num_copy_old));
     check(num_disc_queue >= 10 && num_disc_mark >= 10, $sformatf(
           "only %0d discard-queue and %0d marked picks", num_disc_queue, num_disc_mark));
     check(num_starve_flag >= 20, $sformatf("only %0d starving flags raised", num_starve_flag));
