@@ -124,7 +124,11 @@ E judges each unicast queue's head and the entry behind it against the token gat
 and ``credit_e``, and forms one request per input and output, as the one-stage RTL does. A unicast
 entry carries its output VL in the descriptor (``desc_t.outvl``), which route reads from the SL-to-VL
 map of the bank it routed with once the output is chosen. An 8-way select by that VL gives the
-entry's credit and token gate. A multicast head looks up the VL of each copy by bank and SL.
+entry's credit and token gate. An entry whose output link is down (``up_i`` low) forms no request
+and no VL request. It still counts as waiting for the head-of-queue timer, the starving flags and
+the load flags, so a head behind a dead link ages out as before. A multicast head is judged the
+same way on each output of its copy set, by the output VL of that copy, which voq read when the
+packet became head.
 
 ``deq_o`` is registered, so voq pops a queue one cycle after its commit, and ``head_i`` in cycle
 *c* reflects the commits up to *c-2*. E knows the commits of *c-1* from the ``deq_o`` register.
@@ -156,9 +160,19 @@ Each voq judges its own heads and registers its own requests, and alloc keeps C,
 the hold state, the debit and the grant. route reads the output VL of a unicast packet from the
 SL-to-VL map of the bank it routed with, once the output is picked, and voq stores it in the
 descriptor (``desc_t.outvl``). A unicast head is then judged with an 8-way select of the credit
-and the token gate by that VL. A multicast head still looks up the copy VLs of its outputs by bank
-and SL, because each copy has its own output, so voq receives the SL-to-VL maps. No stage after
-route looks up a unicast packet by SL.
+and the token gate by that VL.
+
+A multicast packet has one output VL per copy, so the descriptor carries its SL and bank instead.
+voq reads the sixteen copy VLs from the SL-to-VL map of that bank in the cycle the packet becomes
+the head of its queue and keeps them beside the head flops (``copy_vl_q``, 8 x 16 x 3 bits at full
+size). A packet becomes head either by a pop, when the popped queue's second entry moves up, or
+by an enqueue into a queue whose head is empty or leaving, so two lookups per input serve every
+multicast queue. The pop side is selected by ``deq_i`` from flops. The request stage judges each
+copy with the same 8-way select as a unicast head and builds no map by bank and SL. For example, a
+packet on SL 5 of bank 1 for outputs 2 and 9 loads ``SL2VL[1][2][5]`` and ``SL2VL[1][9][5]`` as it
+becomes head, and its copies are judged against the credit and gate of those two VLs until it
+leaves. No stage after route looks up a unicast packet by SL, and none after the head flops looks
+up a multicast packet by SL.
 
 ================  ==========================================================  =================
 Stage             Work                                                        Runs in
@@ -827,8 +841,8 @@ Port changes
 
 These are the changes of the pipelined allocator against the one-stage RTL. Since E moved into voq,
 ``third_i`` and ``starve_i`` go to the request stage of each input instead of alloc, together with
-``head_i``, ``next_i``, ``hoq_discard_i`` and the SL-to-VL maps, and ``grant_o`` carries only
-valid, discard and mask (see Request stages at the inputs).
+``head_i``, ``next_i``, ``hoq_discard_i`` and the copy VLs of the multicast heads, and ``grant_o``
+carries only valid, discard and mask (see Request stages at the inputs).
 
 ================  ==========================================================================
 Port              Change
@@ -1253,8 +1267,9 @@ These follow from the design by reasoning. The cases measured so far are under C
   about 91% of the time, against 68% in the one-stage RTL. The uniform throughput test decides.
 * E from ``head_i`` is estimated at the clock period (see Timing).
 * After BANK_SWAP with packets still queued behind disabled ports, a firmware write to the new
-  shadow bank's SL-to-VL map reaches a queued multicast copy but not a queued unicast packet of
-  the same channel and SL, so the two can leave on different output VLs.
+  shadow bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but
+  not a multicast head or a queued unicast packet of the same channel and SL, so they can leave
+  on different output VLs.
 * The discard marks into the late checks, the multicast candidates into ``res_q`` and the load
   count into route's adaptive pick now cross from voq to alloc without a register. Their timing
   has not been measured.

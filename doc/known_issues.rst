@@ -28,13 +28,6 @@ Failing tests
   flagged one-cell head on another VL with ample credit. Beside a second flagged 10-unit head
   (input 6), neither commits, and the second still waits 550 cycles after its flag. The credit hold
   that would serve them is not built (see Features not yet built).
-* ``voq_req_link_small``, ``voq_req_link_full``: the request stage in voq does not judge a
-  unicast head against the link of its output. With ``up_i`` low for output *o* and a ready head
-  for *o* that fits its credit, the registered request for *o* still has ``head`` set and the VL
-  request of *o* still carries the head's output VL, where the allocator design (Eligibility and
-  requests) judges every unicast head against the link state. Multicast heads do leave out the
-  outputs whose link is down. The allocator still kills a commit to an output that is down, so no
-  packet leaves, but such a request can take its input's accept in a round.
 * ``voq_req_hold_small``, ``voq_req_hold_full``: on an output that the input holds, a starving
   request has ``head_chosen`` set although the head's output VL differs from the output's chosen
   VL. The allocator design (Eligibility and requests) has the flag tell whether the head is on the
@@ -194,9 +187,10 @@ Open checks
   as a count of registers. These paths cross between units and have not been timed across the
   switch.
 * After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
-  bank's SL-to-VL map reaches a queued multicast copy but not a queued unicast packet of the same
-  channel and SL, because a unicast packet reads its output VL at routing (interface
-  specification, Forwarding). The two can then leave on different output VLs. No test covers it.
+  bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but not a
+  multicast head or a queued unicast packet of the same channel and SL, because a unicast packet
+  reads its output VL at routing and a multicast packet as it becomes head (interface
+  specification, Forwarding). They can then leave on different output VLs. No test covers it.
 * The credit check at the first flit of a data packet has not been timed across the whole switch
   since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
   registers, with every packet up to the one on ``cnt_i`` taken off, and rx takes off the packet
