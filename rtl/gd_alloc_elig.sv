@@ -166,15 +166,24 @@ module gd_alloc_elig
       flits_t      head_flits;
       flits_t      next_flits;
       pair_flits_t pair_flits;
+      flits_t      flits_one;
+      flits_t      flits_two;
+      flits_t      flits_three;
 
       // A mark belongs to the live head, which leaves when the queue was committed
       assign head = popped[Q] ? next_i[Q] : head_i[Q];
       assign next = popped[Q] ? third_i[Q] : next_i[Q];
       assign marked = !popped[Q] && hoq_discard_i[Q];
 
-      assign head_flits = pkt_flits(head.desc.length);
-      assign next_flits = pkt_flits(next.desc.length);
-      assign pair_flits = pair_flits_t'(head_flits) + pair_flits_t'(next_flits);
+      // Charges of the three entries and both pairs are formed ahead of the select, which
+      // takes deq_i off the rounding and the add.
+      assign flits_one = pkt_flits(head_i[Q].desc.length);
+      assign flits_two = pkt_flits(next_i[Q].desc.length);
+      assign flits_three = pkt_flits(third_i[Q].desc.length);
+      assign head_flits = popped[Q] ? flits_two : flits_one;
+      assign next_flits = popped[Q] ? flits_three : flits_two;
+      assign pair_flits = popped[Q] ? pair_flits_t'(flits_two) + pair_flits_t'(flits_three) :
+          pair_flits_t'(flits_one) + pair_flits_t'(flits_two);
 
       assign uc_head_o[Q] = judge_head(
           head_flits,
