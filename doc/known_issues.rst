@@ -65,18 +65,15 @@ Missed targets
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
   and voq miss the clock now that the request stage runs in voq. The allocator (RTL before the
   handover close between two holds) misses by 387.9 ps with 83,966 cells on 10,890 square
-  micrometres, on a path from ``uc_req_i`` through round 1 into ``debit_q``. voq misses by 486.7 ps
-  with 196,730 cells on 29,751 square micrometres, from ``deq_i`` through the request stage into
-  ``uc_req_q``, and the request stage built alone (``gd_voq_req``) by 234.0 ps from ``debit_i``
-  with 97,954 cells. Each of these paths starts at a port whose input budget of 30% of the period
-  assumes a late arrival, while the request, the dequeue and the debit come straight from a
-  register of the other unit, and none has been timed with the two netlists linked. Before the move
+  micrometres, on a path from ``uc_req_i`` through round 1 into ``debit_q``. voq misses by 438.3 ps
+  with 152,106 cells on 24,646 square micrometres, from ``deq_i`` through the request stage into
+  ``uc_req_q``, where the decode of ``deq_i`` that also selects voq's own queue flops drives about
+  100 loads before the request stage sees it. The request stage built alone (``gd_voq_req``)
+  misses by 196.0 ps from ``debit_i`` and by 128.6 ps from ``deq_i``, with 50,511 cells. Each of
+  these paths starts at a port whose input budget of 30% of the period assumes a late arrival,
+  while the request, the dequeue and the debit come straight from a register of the other unit,
+  and none has been timed with the two netlists linked. Before the move
   the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by 1845.3 ps.
-* The request stages of all 16 inputs and the allocator come to about 1,651,000 cells in
-  ``make synth`` (16 x 97,954 + 83,966), against the plan's budget of 1,000,000 cells. Each
-  request stage still builds the credit and gate of every output by bank and SL for its multicast
-  heads, and selects the credit of each unicast head and next entry by output VL, and this is the
-  first build of the split.
 
   ibuf misses by 206.8 ps in its unit run of ``make synth`` (two threads), from ``cnt_i`` into its
   registered room (``room_q``), and every failing endpoint is a bit of ``room_q`` on a path from
