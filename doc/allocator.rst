@@ -869,10 +869,10 @@ The pending grant, the packet in service, ``serv_end`` and ``refused_q`` are in
 ``gd_alloc_hold``. ``grant_o`` is the pending grant register with ``valid`` as given under Holds,
 and ``deq_o``, ``debit_o``, ``late_old_o`` and ``busy_o`` come from registers.
 
-Two details of E and of the commit are there for timing only. E does not look up an entry's
-output VL and then its credit. The top of ``gd_alloc`` forms, for every output, a table of credit
-and gate by bank and SL (32 entries, shared by all inputs), and each entry's bank and SL select its
-credit and gate from it directly while its output VL is looked up beside the compare. At the commit,
+Two details of E and of the commit are there for timing only. E never looks up an SL. A unicast
+entry selects its credit and gate by the output VL in its descriptor, and a multicast copy by the
+output VL that voq read into its head flops (see Request stages at the inputs), each with an 8-way
+AND-OR over the output's eight VLs. At the commit,
 the descriptor and charge of every request (per input and output for unicast, per input for
 multicast and discard) are selected from the registered request fields while the rounds run, so
 an accept only picks one of them with its one-hot output mask.
@@ -1244,8 +1244,8 @@ Read against the RTL as built, the estimates are weakest in these places:
 * E from ``head_i`` has 1.95 ns after the port budget for the entry shift, the SL-to-VL lookup,
   the credit select by output VL, the compare, the chosen-VL compare, the 8-way pick and the field
   select. Each map bit of ``sl2vl_i`` drives about 400 lookups in the sixteen request stages. The
-  RTL now selects the credit by bank and SL directly (see Current RTL), which removes the select by
-  output VL from this path at the cost of wider lookups.
+  RTL now reads every output VL ahead of E, at route for a unicast packet and into voq's head
+  flops for a multicast one (see Current RTL), which removes the SL-to-VL lookup from this path.
 * The M1 and M2 figures add 0.3 to 0.5 ns to the measured round, but the commit behind the round
   picks a descriptor, adds up the charge and ORs the debits of sixteen inputs, and the M2 filter
   waits on the OR of all M1 accepts. The RTL now selects descriptors and charges beside the rounds
