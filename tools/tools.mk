@@ -44,3 +44,7 @@ PNR_CHECK = python3 tools/pnr_check.py
 
 # Netlist simulation: the reduced switch synthesized, then top-level tests on the netlist from X
 NETLIST_SIM = tools/netlist_sim.sh $(1)
+
+# Simulator cache of compiled testbenches, given a folder, so that the tests of one testbench
+# compile it once
+SIM_CACHE := --cache
