@@ -6,7 +6,18 @@ list=$1
 : "${SIM:?simulator command not set}"
 : "${BUILD:=build/test}"
 : "${JOBS:=2}"
+: "${TIMES:=dv/tests/times.txt}"
+: "${SIM_CACHE:=}"
 mkdir -p "$BUILD"
+
+# The simulator keeps each compiled testbench here. It is emptied on every start, so that a run
+# never takes a testbench compiled from other sources.
+cache=()
+if [[ -n $SIM_CACHE ]]; then
+  rm -rf "$BUILD/cache"
+  mkdir -p "$BUILD/cache"
+  read -ra cache <<<"$SIM_CACHE $BUILD/cache"
+fi
 
 run_one() {
   local name=$1 flist=$2 top=$3 seed=$4 known=$5
@@ -17,7 +28,8 @@ run_one() {
     printf '%-6s %-28s %4ds  list column 5 is "%s", not - or known\n' FAIL "$name" 0 "$known"
     return
   fi
-  $SIM -f "$flist" --top "$top" --seed "$seed" "$@" >"$log" 2>&1
+  # shellcheck disable=SC2086
+  $SIM $CACHE_ARGS -f "$flist" --top "$top" --seed "$seed" "$@" >"$log" 2>&1
   local rc=$?
   local verdict=FAIL
   if [[ $rc -eq 0 ]] && grep -qiE '(^|[^a-z])passed' "$log" && ! grep -qE 'FAILED|Error|error:' "$log"; then
@@ -37,11 +49,29 @@ run_one() {
   printf '%-6s %-28s %4ds  %s\n' "$verdict" "$name" $((SECONDS - start)) "$note"
 }
 export -f run_one
-export SIM BUILD
+CACHE_ARGS="${cache[*]}"
+export SIM BUILD CACHE_ARGS
 
-grep -vE '^\s*(#|$)' "$list" |
-  xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _ |
-  tee "$BUILD/results.txt"
+# Longest first, from the times table; a test missing from it counts as the longest
+tests=$(awk 'NR == FNR { if ($1 !~ /^#/ && NF >= 2) seconds[$1] = $2; next }
+  !/^[[:space:]]*(#|$)/ { print (($1 in seconds) ? seconds[$1] : 999999) "\t" $0 }' \
+  "$TIMES" "$list" | sort -t$'\t' -k1,1nr -s)
+
+# With the cache, the shortest test of each testbench runs first and compiles it for the others
+if ((${#cache[@]})); then
+  first=$(awk -F'\t' '{ split($2, f, " "); line[f[2] " " f[3]] = $0 }
+    END { for (key in line) print line[key] }' <<<"$tests" | sort -t$'\t' -k1,1nr -s)
+  rest=$(grep -vxF -f <(printf '%s\n' "$first") <<<"$tests")
+else
+  first=$tests
+  rest=
+fi
+
+: >"$BUILD/results.txt"
+for part in "$first" "$rest"; do
+  [[ -n $part ]] || continue
+  cut -f2- <<<"$part" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _ | tee -a "$BUILD/results.txt"
+done
 
 pass=$(grep -cE '^(PASS|XPASS) ' "$BUILD/results.txt")
 fail=$(grep -cE '^FAIL ' "$BUILD/results.txt")
