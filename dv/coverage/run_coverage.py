@@ -2,8 +2,9 @@
 """Line, branch and cover point coverage of rtl/ over the regression list, in Verilator."""
 
 import argparse
-import concurrent.futures
 import fnmatch
+import heapq
+import itertools
 import os
 import re
 import subprocess
@@ -31,6 +32,10 @@ VERILATOR_FLAGS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-CFLAGS", "-O0",
 ]
+
+# The input buffer testbenches are small and their tests run for minutes, so these builds are
+# optimized. At -O2 ibuf_small took about a sixth of the CPU time it took at -O0, build included.
+OPTIMIZED = {"tb_ibuf", "tb_ibuf_small"}
 
 print_lock = threading.Lock()
 
@@ -109,7 +114,10 @@ class Build:
             say(f"build  {self.name:34s} reused")
             return
         self.dir.mkdir(parents=True, exist_ok=True)
-        command = ["verilator", *VERILATOR_FLAGS, "-j", str(threads), "--top-module", self.top,
+        flags = VERILATOR_FLAGS
+        if Path(self.flist).stem in OPTIMIZED:
+            flags = [("-O2" if flag == "-O0" else flag) for flag in flags]
+        command = ["verilator", *flags, "-j", str(threads), "--top-module", self.top,
                    "-Mdir", str(self.dir), "-f", self.flist, *self.covers]
         with open(self.dir / "build.log", "w") as log:
             result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
@@ -162,22 +170,85 @@ def run_test(test, run_dir, timeout):
     return judge(test, code, log_path, data, time.time() - start)
 
 
-def build_and_run(builds, chosen, jobs, args, run_dir):
-    """Builds go first, largest first, and each one queues its own tests when it is done."""
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        def build_then_queue(build):
-            build.run(args.threads, args.reuse)
-            if not build.ok:
-                return []
-            return [pool.submit(run_test, t, run_dir, args.timeout)
-                    for t in chosen if t.build is build]
+def read_times(path):
+    times = {}
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            fields = raw.split()
+            if len(fields) == 3 and not raw.startswith("#"):
+                times[(fields[0], fields[1])] = float(fields[2])
+    return times
 
-        order = sorted(builds.values(), key=lambda b: -len(b.sources))
-        build_futures = [pool.submit(build_then_queue, b) for b in order]
-        run_futures = []
-        for future in build_futures:
-            run_futures += future.result()
-        return [future.result() for future in run_futures]
+
+def build_and_run(builds, chosen, jobs, args, run_dir, times):
+    """Longest path first: a build ranks by its own time and its longest test's, a test by its
+    own, and the tests of a build join the queue when it is done."""
+    unknown = 1e6
+    tests_of = defaultdict(list)
+    for test in chosen:
+        tests_of[test.build].append(test)
+
+    def rank(kind, name):
+        return times.get((kind, name), unknown)
+
+    ready = []
+    sequence = itertools.count()
+    cond = threading.Condition()
+    results = []
+    errors = []
+    builds_left = [len(builds)]
+
+    def push(priority, kind, item):
+        heapq.heappush(ready, (-priority, next(sequence), kind, item))
+        cond.notify_all()
+
+    with cond:
+        for build in builds.values():
+            longest = max(rank("run", test.name) for test in tests_of[build])
+            push(rank("build", build.name) + longest, "build", build)
+
+    def worker():
+        while True:
+            with cond:
+                while not ready and builds_left[0] and not errors:
+                    cond.wait()
+                if not ready or errors:
+                    return
+                _, _, kind, item = heapq.heappop(ready)
+            try:
+                if kind == "build":
+                    try:
+                        item.run(args.threads, args.reuse)
+                    finally:
+                        with cond:
+                            builds_left[0] -= 1
+                            for test in tests_of[item] if item.ok else []:
+                                push(rank("run", test.name), "run", test)
+                            cond.notify_all()
+                else:
+                    result = run_test(item, run_dir, args.timeout)
+                    with cond:
+                        results.append(result)
+            except Exception as error:
+                with cond:
+                    errors.append(error)
+                    cond.notify_all()
+                return
+
+    workers = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    if errors:
+        raise errors[0]
+    return results
+
+
+def write_times(path, builds, results):
+    lines = [f"build {b.name} {b.seconds:.0f}" for b in builds.values() if b.ok and b.seconds]
+    lines += [f"run {name} {seconds:.0f}" for name, passed, seconds, _ in results if seconds]
+    path.write_text("\n".join(lines) + "\n")
 
 
 # Coverage data
@@ -332,6 +403,8 @@ def main():
     parser.add_argument("--skip-flist", action="append", default=[],
                         help="leave out the tests of this file list")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
+    parser.add_argument("--times", default="dv/coverage/times.txt",
+                        help="seconds per build and per run, for the order of the queue")
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--reuse", action="store_true", help="keep builds newer than their sources")
     parser.add_argument("--report-only", action="store_true",
@@ -366,7 +439,8 @@ def main():
             build.ok = build.binary.exists()
         results = [last_run(t, run_dir) for t in chosen if t.build.ok]
     else:
-        results = build_and_run(builds, chosen, jobs, args, run_dir)
+        results = build_and_run(builds, chosen, jobs, args, run_dir, read_times(ROOT / args.times))
+        write_times(build_dir / "times.txt", builds, results)
 
     failed_builds = [b.name for b in builds.values() if not b.ok]
     failed_tests = [name for name, passed, _, _ in results if not passed]
