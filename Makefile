@@ -16,13 +16,26 @@ FLIST_small := rtl/gd_switch_small.f
 RTL_SV := $(wildcard rtl/*.sv)
 
 CI_TARGETS := lint elab test net coverage formal mutants
+CI_TEST_JOBS ?= 5
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab alloc-ports test coverage formal mutants model net net8 synth pnr netlist-sim clean tool-versions
+.PHONY: all ci test-times coverage-times lint lint-verilator lint-slang lint-format elab alloc-ports test coverage formal mutants model net net8 synth pnr netlist-sim clean tool-versions
 
 all: lint elab test
 
-# Everything CI runs on a landing
-ci: $(CI_TARGETS)
+# Everything CI runs on a landing. The stages run in three lanes at once: the tests, the coverage,
+# and the rest in a row (lint, elab, net, formal, mutants), which needs one to four cores. The
+# three lint steps take the first three of the five slots side by side. Each stage prints its
+# output whole when it ends, and a failed stage leaves the other lanes running.
+ci:
+	$(MAKE) --no-print-directory -j5 --keep-going --output-sync=target CI_LANES=1 \
+	  JOBS=$(CI_TEST_JOBS) $(CI_TARGETS)
+
+ifdef CI_LANES
+elab: | lint
+net: | elab
+formal: | net
+mutants: | formal
+endif
 
 lint: lint-verilator lint-slang lint-format
 
@@ -58,7 +71,15 @@ alloc-ports:
 test:
 	@mkdir -p $(BUILD)/test
 	python3 dv/unit/csr/check_regs.py
-	SIM="$(SIM)" BUILD="$(BUILD)/test" JOBS="$(JOBS)" bash dv/run_tests.sh dv/tests/list.txt
+	SIM="$(SIM)" SIM_CACHE="$(SIM_CACHE)" BUILD="$(BUILD)/test" JOBS="$(JOBS)" \
+	  bash dv/run_tests.sh dv/tests/list.txt
+
+# Seconds per test from the last test and net runs, which the runner takes for its order
+test-times:
+	@{ echo "# Seconds per test from the results of make test and make net, longest first;" \
+	  "make test-times writes this file again from the last runs"; \
+	  cat $(or $(wildcard $(BUILD)/test/results.txt $(BUILD)/net/results.txt $(BUILD)/net8/results.txt),$(error no test results in $(BUILD))) | \
+	  awk '{ print $$2, $$3 + 0 }' | sort -k2,2nr -k1,1 -s; } > dv/tests/times.txt
 
 # Line, branch and cover point coverage in Verilator; the full-size top-level builds are left out
 COV_SKIP := dv/tb/tb_full.f dv/tb/tb_full_macros.f
@@ -67,6 +88,11 @@ coverage:
 	@mkdir -p $(BUILD)/coverage
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs 4 \
 	  $(addprefix --skip-flist ,$(COV_SKIP))
+
+coverage-times:
+	@{ echo "# Seconds per coverage build and run, as run_coverage.py writes them to times.txt in" \
+	  "its build folder; make coverage-times copies the last run here"; \
+	  cat $(BUILD)/coverage/times.txt; } > dv/coverage/times.txt
 
 # SymbiYosys proofs at small sizes; anything but a pass fails the target
 FORMAL_SBY := $(wildcard formal/*.sby)
@@ -92,12 +118,12 @@ mutants:
 net:
 	python3 dv/net/routes.py --check
 	@mkdir -p $(BUILD)/net
-	SIM="$(SIM)" BUILD="$(BUILD)/net" JOBS=2 bash dv/run_tests.sh dv/net/list.txt
+	SIM="$(SIM)" SIM_CACHE="$(SIM_CACHE)" BUILD="$(BUILD)/net" JOBS=2 bash dv/run_tests.sh dv/net/list.txt
 
 net8:
 	python3 dv/net/routes.py --check
 	@mkdir -p $(BUILD)/net8
-	SIM="$(SIM)" BUILD="$(BUILD)/net8" JOBS=2 bash dv/run_tests.sh dv/net/list_8x8.txt
+	SIM="$(SIM)" SIM_CACHE="$(SIM_CACHE)" BUILD="$(BUILD)/net8" JOBS=2 bash dv/run_tests.sh dv/net/list_8x8.txt
 
 # Full-size synthesis, unit by unit and then the top with the units as black boxes. The unit
 # netlists are then linked under the top netlist and timed as one switch, and the check fails

@@ -187,7 +187,10 @@ Open checks
   holder on the last queue of the network build.
 * ``.ci/run`` took 83.5 minutes on a clean clone on the 8-core machine, against an aim of 75
   minutes. The coverage build of the allocator's unit testbench, which now holds a request stage
-  per input, took 814 s of it. Six cover points added with the token returns (``c_token_*``,
+  per input, took 814 s of it. ``make ci`` now runs its stages in three lanes, compiles each
+  testbench of ``make test`` and ``make net`` once, starts the allocator's coverage build first and
+  optimizes the input buffer's coverage builds. We estimate 50 to 55 minutes from single builds and
+  tests, and the item stays open until a full run of ``.ci/run`` measures it. Six cover points added with the token returns (``c_token_*``,
   ``c_overrun``) are reached but are not yet rows of the coverage test plan.
 * The request stage in voq gives the allocator the discard marks of its requested queues, its
   multicast candidate and its starving flags without a register, and route reads the load figure
