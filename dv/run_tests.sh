@@ -53,14 +53,16 @@ CACHE_ARGS="${cache[*]}"
 export SIM BUILD CACHE_ARGS
 
 # Longest first, from the times table; a test missing from it counts as the longest
-tests=$(awk 'NR == FNR { if ($1 !~ /^#/ && NF >= 2) seconds[$1] = $2; next }
+tests=$(awk -v times="$TIMES" '
+  BEGIN { while ((getline row < times) > 0) { split(row, f, " "); if (f[1] !~ /^#/) seconds[f[1]] = f[2] } }
   !/^[[:space:]]*(#|$)/ { print (($1 in seconds) ? seconds[$1] : 999999) "\t" $0 }' \
-  "$TIMES" "$list" | sort -t$'\t' -k1,1nr -s)
+  "$list" | sort -t$'\t' -k1,1nr -s)
 
-# With the cache, the shortest test of each testbench runs first and compiles it for the others
+# With the cache, the shortest test of each testbench with more than one runs first and compiles
+# it for the others
 if ((${#cache[@]})); then
-  first=$(awk -F'\t' '{ split($2, f, " "); line[f[2] " " f[3]] = $0 }
-    END { for (key in line) print line[key] }' <<<"$tests" | sort -t$'\t' -k1,1nr -s)
+  first=$(awk -F'\t' '{ split($2, f, " "); key = f[2] " " f[3]; count[key]++; line[key] = $0 }
+    END { for (key in line) if (count[key] > 1) print line[key] }' <<<"$tests" | sort -t$'\t' -k1,1nr -s)
   rest=$(grep -vxF -f <(printf '%s\n' "$first") <<<"$tests")
 else
   first=$tests
