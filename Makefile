@@ -23,18 +23,19 @@ CI_TEST_JOBS ?= 5
 all: lint elab test
 
 # Everything CI runs on a landing. The stages run in three lanes at once: the tests, the coverage,
-# and the rest in a row (lint, elab, net, formal, mutants), which needs one to four cores. The
+# and the rest in a row (lint, elab, formal, mutants, net), which needs one to four cores. The
 # three lint steps take the first three of the five slots side by side. Each stage prints its
-# output whole when it ends, and a failed stage leaves the other lanes running.
+# output whole when it ends, and a failed stage leaves the other lanes running. The network runs
+# come last in their lane because they take 2 GB each, and so miss the large coverage builds.
 ci:
 	$(MAKE) --no-print-directory -j5 --keep-going --output-sync=target CI_LANES=1 \
 	  JOBS=$(CI_TEST_JOBS) $(CI_TARGETS)
 
 ifdef CI_LANES
 elab: | lint
-net: | elab
-formal: | net
+formal: | elab
 mutants: | formal
+net: | mutants
 endif
 
 lint: lint-verilator lint-slang lint-format
