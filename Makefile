@@ -26,7 +26,7 @@ all: lint elab test
 # and the rest in a row (lint, elab, formal, mutants, net), which needs one to four cores. The
 # three lint steps take the first three of the five slots side by side. Each stage prints its
 # output whole when it ends, and a failed stage leaves the other lanes running. The network runs
-# come last in their lane because they take 2 GB each, and so miss the large coverage builds.
+# take 1.5 to 3.4 GB each, so they come last in their lane, after the large coverage builds.
 ci:
 	$(MAKE) --no-print-directory -j5 --keep-going --output-sync=target CI_LANES=1 \
 	  JOBS=$(CI_TEST_JOBS) $(CI_TARGETS)
