@@ -34,7 +34,8 @@ VERILATOR_FLAGS = [
 ]
 
 # The input buffer testbenches are small and their tests run for minutes, so these builds are
-# optimized. At -O2 ibuf_small took about a sixth of the CPU time it took at -O0, build included.
+# optimized. At -O2 ibuf_small took about a quarter of the CPU time it took at -O0, build
+# included, and wrote the same coverage data.
 OPTIMIZED = {"tb_ibuf", "tb_ibuf_small"}
 
 print_lock = threading.Lock()
