@@ -189,7 +189,7 @@ Open checks
   minutes. The coverage build of the allocator's unit testbench, which now holds a request stage
   per input, took 814 s of it. ``make ci`` now runs its stages in three lanes, compiles each
   testbench of ``make test`` and ``make net`` once, starts the allocator's coverage build first and
-  optimizes the input buffer's coverage builds. We estimate 45 to 55 minutes from single builds and
+  optimizes the input buffer's coverage builds. We estimate 40 to 50 minutes from single builds and
   tests, and the item stays open until a full run of ``.ci/run`` measures it. Six cover points added with the token returns (``c_token_*``,
   ``c_overrun``) are reached but are not yet rows of the coverage test plan.
 * The request stage in voq gives the allocator the discard marks of its requested queues, its
