@@ -35,10 +35,6 @@ Failing tests
   requests) judges every unicast head against the link state. Multicast heads do leave out the
   outputs whose link is down. The allocator still kills a commit to an output that is down, so no
   packet leaves, but such a request can take its input's accept in a round.
-* ``voq_req_hold_small``, ``voq_req_hold_full``: on an output that the input holds, a starving
-  request has ``head_chosen`` set although the head's output VL differs from the output's chosen
-  VL. The allocator design (Eligibility and requests) has the flag tell whether the head is on the
-  chosen VL. Every other field of the starving request matches.
 
 Missed targets
 --------------

@@ -83,7 +83,7 @@ module gd_alloc_req
       end
       uc_req_d[o].head = (cand != '0) && !disc_i.valid;
       uc_req_d[o].starving = uc_req_d[o].head && hold_i[o] && (starving != '0);
-      uc_req_d[o].head_chosen = chosen != '0;
+      uc_req_d[o].head_chosen = (pick & chosen) != '0;
       uc_req_d[o].head_fit_after = head.fit_after;
       uc_req_d[o].head_outvl = head.outvl;
       uc_req_d[o].next = uc_req_d[o].head && next.ready && next.fit && !hold_i[o];
