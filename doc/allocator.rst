@@ -484,8 +484,33 @@ so M2 of allocation *n* follows the hold of M1 of allocation *n+1*.
 **Requests (E).** For a held output the holder's input picks only among its flagged heads that are
 ready and fit, round robin over its VLs with the pointer it already keeps per output, and sets the
 request's ``starving`` bit. Without a flagged head it picks as usual and the bit is clear. Either
-way it asks for no next entry behind the picked head on a held output. Its other outputs are
-picked as usual.
+way it asks for no next entry behind the picked head on a held output, because that entry is not
+flagged. Its other outputs are picked as usual.
+
+**One flagged head per cycle.** E at *t* cannot see whether the starving request in M1 at *t*
+commits, and if it picks the same queue again, M1 at *t+1* finds that queue committed and has no
+next entry to take. E therefore leaves out the queue of its own starving request now in M1
+(``uc_req_q``) whenever another flagged head of the input for *o* is ready and fits, and picks the
+next one round robin. When the request in M1 does not commit (the input or the output is not
+offered yet), the request behind it has passed a head that is still queued, and committing it
+would let the pointer, which moves on commits, skip that head. M1 therefore voids a starving
+request when the input's request of the cycle before (``uc_old_q``) was starving on another queue
+of the same output, that queue was not committed in either of the two cycles before, and that
+request was not itself voided this way (``passed_q`` and ``repeated_q`` in ``gd_alloc_match``). A
+commit two cycles before shows as a repeat of the request of the cycle before, which M2 can cause
+by committing a request that M1 did not. The voided request still closes *o*
+and still takes the input's other requests out of the round. M2 keeps it void as well, because M2
+runs the same request one cycle later and would commit it ahead of the passed head. E then picks the
+passed queue again, so the commits follow the pointer and a held output takes a flagged head in
+every cycle in which the holder's input is offered. The cost is two 256-bit registers and one gate
+ahead of each round's requests, which have not been synthesized, and one cycle at most when the
+holder's input becomes offered in the cycle of a voided request.
+
+For example, input 1 holds output 2 with flagged one-cell heads in queues A, B and C, and the
+pointer rests on A. E at *t-1* picks A. E at *t* leaves out A and picks B, and E at *t+1*, which
+sees A in the ``deq_o`` register, leaves out B and picks C. M1 commits A at *t*, B at *t+1* and C
+at *t+2*. Had output 2 still been busy at *t*, A would not commit there, M1 at *t+1* would void
+B, E at *t+1* would pick A again, and A would commit at *t+2*, one cycle later.
 
 **Rounds (M1 and M2).** Each round decides from the requests that it runs whether a hold closes
 *o*. Output *o* is *closed* in a round when it has a holder and the holder's request for *o* among
@@ -616,6 +641,14 @@ Test                                   Result
 ``alloc_vl_full``
 ``alloc_between_holds_full``,          pass, the two flagged commits 3 to 6 cycles apart with
 ``_small``                             no unflagged commit between them
+``alloc_starve_cells_full``            pass, eight flagged one-cell heads of one input among 15
+                                       streams, the last 9 cycles after its flag (bound 14),
+                                       and a backlog of one-cell packets on all 128 queues of
+                                       one output, 2,545 flagged heads committed, the longest
+                                       158 cycles after its flag (bound 226, and 269 with 1,498
+                                       committed before one flagged head per cycle)
+``alloc_starve_full``                  pass, the backlog of packets of one to four cells at
+                                       387 cycles at most (bound 712, 377 before)
 =====================================  ========================================================
 
 After the close at a handover, ``top_reconf_hoq_full`` was run again with seeds 1 to 3 and passed,
@@ -625,22 +658,55 @@ waits of the table were not taken again.
 What is left out
 ~~~~~~~~~~~~~~~~
 
-A holder with flagged one-cell heads in several queues of one output commits them only every
-second cycle. E at *t* forms the holder's request without the commit of M1 at *t*, so it picks
-the head that is committing again, and M1 at *t+1* finds that queue committed in the cycle before
-and, on a held output, no next entry requested. A pick in E that leaves out the queue of its own
-last starving request (``uc_req_q``) was tried. It commits such heads every cycle
-(``alloc_starve_cells_full`` passed), but when the input is not offered in the cycle after the
-request, the pick alternates between two queues and the commit can land on the second, and the
-round-robin pointer then passes the first. In ``alloc_starve_full`` the backlog of 128 queues with
-packets of one to four cells came to 697 cycles against its bound of 712 with that pick alone,
-and to 983 with the handover close beside it, so it is not built.
-
 A flagged head that is ready but does not fit is no candidate, and nothing keeps the returns of its
 output channel for it. While one-unit heads of other inputs take each returned unit, it never fits
 and is marked at the lifetime (U2, and V3 for heads on other VLs of the output that share the
-pool). Its wait is not bounded. A credit hold for such heads was proposed and is not built, so V3
-and V4 do not arise in this RTL. The known issues list the open case.
+pool). Its wait is not bounded. The credit hold below would answer it and is not built, so V3 and
+V4 do not arise in this RTL. The known issues list the open case.
+
+Credit hold (not built)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A credit hold keeps one output channel (*o*, *h*) for one flagged head H that is ready but short of
+credit. While it holds, nothing but H is granted on (*o*, *h*), and a packet of another VL *u* of
+*o* is granted only within *u*'s own reserve, so that every returned pool unit stays for H.
+
+We worked out what "within its own reserve" means for the figures that the allocator sees. tx
+keeps ``out[v]`` per VL and the receiver's reserves ``res[v]`` and pool, and ``avail_i`` is::
+
+   head[v] = max(0, res[v] - out[v])
+   free    = pool - sum over u of max(out[u], res[u])
+   avail[v] = min(VL_CAP - out[v], free + head[v])
+
+A packet of charge *c* on VL *u* leaves ``free`` unchanged exactly when *c* <= ``head[u]``. The
+allocator does not see ``head`` or ``free``, only ``avail`` per VL (``credit_q`` and ``credit_e``).
+While H waits on the pool, ``avail[h]`` = ``free`` + ``head[h]``, so ``free`` <= ``avail[h]``, and
+``avail[u]`` <= ``free`` + ``head[u]`` always holds. Then::
+
+   c <= credit_e[o][u] - credit_e[o][h]    implies    c <= head[u]
+
+so we would grant a packet of another VL on a credit-held output only under this compare. The
+debit in flight is taken off both figures alike, the clamp at zero only lowers the difference, and
+``credit_e[o][h]`` is below H's charge and never meets the clamp at ``CREDIT_MAX``, so the compare
+is safe with the figures as E has them. It is short of the exact rule by ``head[h]``, which only
+keeps more back for H. In the case of V3, VL 2 is over its reserve, so its one-unit heads see a
+difference of zero and wait, each return on VL 2 adds a unit to ``free``, and H fits within 20
+cycles. When H waits on ``VL_CAP`` instead of the pool, the compare does not keep ``free`` for H,
+but then only returns on VL *h* can help H, and the channel is closed to all others.
+
+The compare needs no new figure from tx. What is missing is the port budget. Every input's request
+stage must learn, per output, that a credit hold is set and on which VL (16 x 4 = 64 bits), and R
+must learn of each input's flagged heads that are ready but short (at least one candidate per
+input, 16 x 8 = 128 bits, or one flag per input and output, 256 bits). ``make alloc-ports`` leaves
+61 bits. One way to pay for it, which we have not worked through, is for C to broadcast the
+difference above in place of the credit of every VL but *h* of a credit-held output, so that the
+request stages need only the VL.
+
+V3 and V4 would then be answered as follows. In V3 the heads of VL 2 are held back by the compare.
+In V4 the credit hold and input 3's output hold are two claims on output 5, so R sets the credit
+hold only after the output hold has ended, and while it holds, a flagged head of another input on
+(5, VL1) meets another input's claim, is not eligible there, and must not show as ready and fitting
+to R either (the fault of V4).
 
 How the reviews are answered
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -649,7 +715,7 @@ How the reviews are answered
 Case  Answer
 ====  ==========================================================================================
 U1    A hold belongs to an input and serves all its flagged heads for the output, round robin
-      over its VLs, before the next input's turn.
+      over its VLs, one per cycle, before the next input's turn.
 U2    Not answered. A hold takes only heads that fit (What is left out).
 U3    A hold closes its output only in a round whose requests hold a starving request of the
       holder for it, so output 5 goes through the ordinary rounds during input 3's discards.
@@ -660,8 +726,10 @@ V1    As for U3. The closing follows the requests of the round itself, not a sus
       the output and one with it is always closed.
 V2    An input holds one output at most (W1), so two held outputs of one input cannot block
       each other.
-V3    Does not arise, because the credit hold is not built. The case of U2 stays open.
-V4    Does not arise, because the credit hold is not built.
+V3    Does not arise, because the credit hold is not built. The case of U2 stays open. The
+      reserve compare under Credit hold (not built) would hold back the heads of other VLs.
+V4    Does not arise, because the credit hold is not built. Credit hold (not built) gives the
+      answer that one claim per output would make.
 W1    One hold per input, with holders picked in one separable round. A picked input that holds
       another output keeps its place, and the wait is *J* in the bound.
 W2    Only a request with ``starving`` set closes a held output.

@@ -306,7 +306,7 @@ any order of service, and no reservation can prevent that drop.
      - high
      - After the gates open on a backlog, every input keeps a starving head for output 5, so output 5 serves holders only and input 3 gets a turn every 16 holders (144 cycles with 600-byte packets). Input 3 has starving heads on VL0 to VL3 for output 5 at cycle T. R takes the lowest VL at the input, so VL0, VL1 and VL2 go at T, T+144 and T+288. The heads that replace them are flagged 384 cycles after they reach the head and take the turns at T+432, T+576 and T+720. The VL3 head is marked at T+768, although the 64 heads of output 5 need only about 576 cycles in all.
      - At the picked input, R takes the VL by a round robin of its own per output, or the head with the highest timer, so that every starving head of an input is served within as many turns as the input has starving VLs.
-     - built as the output hold (an input's hold serves all its flagged heads, round robin over its VLs); top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). alloc_starve_cells_full, with eight flagged one-cell heads of one input, fails its bound (known issues)
+     - built as the output hold (an input's hold serves all its flagged heads, round robin over its VLs); top_reconf_hoq_full, top_reconf_hoq_full_s2 and top_reconf_hoq_full_s3 (no HOQ drop). alloc_starve_cells_full and alloc_starve_cells_small (the flagged one-cell heads of one input, one per VL, within their bound, and a backlog of one-cell packets on every queue of one output)
    * - U2
      - medium
      - Output 5 gets back one credit unit every 2 cycles because its downstream input channel drains a backlog of its own. Inputs 0 to 2 each have a backlog of one-unit packets for output 5, and head H of input 7 needs 10 units (600 bytes). Each returned unit is taken by a one-unit head within two cycles, so the credit never reaches 10, H never fits, never becomes a candidate, and is marked at the lifetime while output 5 sends all that its credit allows. A head that does fit when R picks it can still lose the hold, because commits of other inputs in the two cycles before the hold reaches M1 take the credit and the holder releases when it no longer fits.

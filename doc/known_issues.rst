@@ -11,15 +11,6 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
   is met at full size.
-* ``alloc_starve_cells_full``: an input that holds an output for its starving heads commits its
-  flagged one-cell heads of different queues there only every second cycle, where the bound of the
-  allocator design (Starvation reservation, Bound) takes one head per packet. With eight flagged
-  heads of one input among 15 streams, the last commits 17 cycles after its flag against a bound of
-  14. In a backlog of 128 queues of one-cell packets for one output, with heads flagged after 16
-  cycles, 1478 of 1591 flagged heads commit later than the bound of 226 cycles (worst 255), and 6
-  heads still wait past it when the case ends. Longer packets hide the gap, so the same backlog
-  with packets of one to four cells stays within its bound of 712 cycles (worst 381), and the
-  small build, with two VLs, passes both cases.
 * ``alloc_credit_hold_full`` and ``alloc_credit_hold_small``: a flagged head that is short of
   credit is not committed within its lifetime. Output 5 gets back one unit every second cycle,
   inputs 0 to 2 stream one-cell packets to it on the same VL, and input 7's 10-unit head for it is

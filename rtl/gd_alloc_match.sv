@@ -59,6 +59,9 @@ module gd_alloc_match
   pmask_t [NUM_PORTS-1:0]                uc_live1;
   pmask_t [NUM_PORTS-1:0]                uc_chosen1;
   pmask_t [NUM_PORTS-1:0]                repeat1;
+  pmask_t [NUM_PORTS-1:0]                pass1;
+  pmask_t [NUM_PORTS-1:0]                passed_q;
+  pmask_t [NUM_PORTS-1:0]                repeated_q;
   vl_t    [NUM_PORTS-1:0][NUM_PORTS-1:0] outvl1;
   pmask_t                                mc_live1;
   pmask_t [NUM_PORTS-1:0]                mc_mask1;
@@ -100,6 +103,7 @@ module gd_alloc_match
 
   // An input with a held output live in the round offers only its held outputs
   pmask_t [NUM_PORTS-1:0] uc_base1;
+  pmask_t [NUM_PORTS-1:0] uc_keep1;
   pmask_t                 held_live1;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_m1
@@ -113,19 +117,35 @@ module gd_alloc_match
       uc_req_t req;
       /* verilator lint_on UNUSEDSIGNAL */
       logic    own_before;
+      logic    ask;
+      logic    open;
       assign req = uc_req_i[i][o];
       assign repeat1[i][o] = last_deq_i[i].valid && (last_deq_i[i].q == uc_queue(o, req.vl));
       assign own_before = last_mask_i[i][o];
-      assign uc_want[i][o] = repeat1[i][o] ? req.next :
+
+      // A starving request that left out the queue of the one before it waits while that one
+      // is still queued, unless that one was itself void for the same reason or was for a queue
+      // committed two cycles before. It still keeps the input's other requests out, or the input
+      // could take a long packet elsewhere first.
+      assign pass1[i][o] = req.starving && uc_old_i[i][o].starving &&
+          uc_old_i[i][o].vl != req.vl && !passed_q[i][o] && !repeated_q[i][o] &&
+          !(last_deq_i[i].valid && last_deq_i[i].q == uc_queue(
+          o, uc_old_i[i][o].vl
+      ));
+
+      assign ask = repeat1[i][o] ? req.next :
           own_before ? (req.head && last_one_i[i] && req.head_fit_after) : req.head;
+      assign open = in_open1[i] && out_offer_i[i][o] && out_open_i[o] && !res_i.mask[o] &&
+          !shut1[i][o];
+      assign uc_want[i][o] = ask && !pass1[i][o];
       assign uc_chosen1[i][o] = repeat1[i][o] ? req.next_chosen : req.head_chosen;
       assign outvl1[i][o] = repeat1[i][o] ? req.next_outvl : req.head_outvl;
-      assign uc_base1[i][o] = uc_want[i][o] && in_open1[i] && out_offer_i[i][o] &&
-          out_open_i[o] && !res_i.mask[o] && !shut1[i][o];
+      assign uc_base1[i][o] = uc_want[i][o] && open;
+      assign uc_keep1[i][o] = ask && open;
       assign uc_live1[i][o] = uc_base1[i][o] && (!held_live1[i] || (held[i][o] && closed1[o]));
     end
 
-    assign held_live1[i] = (uc_base1[i] & held[i] & closed1) != '0;
+    assign held_live1[i] = (uc_keep1[i] & held[i] & closed1) != '0;
 
     // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -145,7 +165,8 @@ module gd_alloc_match
     assign want_o[i] = ((uc_want[i] & uc_chosen1[i]) | (mc.valid ? mc.mask : '0)) & ~shut1[i];
   end
 
-  // M2 requests, on ports without a commit in the last two cycles
+  // M2 requests, on ports without a commit in the last two cycles. A request that M1 voided for
+  // passing a queued head stays void here.
   pmask_t [NUM_PORTS-1:0] uc_live2;
   pmask_t [NUM_PORTS-1:0] uc_chosen2;
   pmask_t                 mc_live2;
@@ -154,17 +175,19 @@ module gd_alloc_match
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_m2
     pmask_t open2;
     pmask_t base2;
+    pmask_t keep2;
     logic   held_live2;
     assign open2 = out_offer_i[i] & out_open_i & ~old_out_busy_i & ~old_killed_i[i] & ~res_i.mask &
         ~shut2[i];
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-      assign base2[o] = uc_old_i[i][o].head && !old_in_busy_i[i] && in_offer_i[i] && open2[o];
+      assign keep2[o] = uc_old_i[i][o].head && !old_in_busy_i[i] && in_offer_i[i] && open2[o];
+      assign base2[o] = keep2[o] && !passed_q[i][o];
       assign uc_live2[i][o] = base2[o] && (!held_live2 || (held[i][o] && closed2[o]));
       assign uc_chosen2[i][o] = uc_old_i[i][o].head_chosen;
     end
 
-    assign held_live2 = (base2 & held[i] & closed2) != '0;
+    assign held_live2 = (keep2 & held[i] & closed2) != '0;
 
     // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -345,13 +368,17 @@ module gd_alloc_match
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_ptr_q   <= '0;
-      in_ptr_q    <= '0;
+      out_ptr_q     <= '0;
+      in_ptr_q      <= '0;
       prev_held_q   <= '0;
       prev_holder_q <= '0;
+      passed_q      <= '0;
+      repeated_q    <= '0;
     end else begin
-      out_ptr_q <= out_ptr_d;
-      in_ptr_q  <= in_ptr_d;
+      out_ptr_q  <= out_ptr_d;
+      in_ptr_q   <= in_ptr_d;
+      passed_q   <= pass1;
+      repeated_q <= repeat1;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         prev_held_q[o]   <= hold_i[o].valid;
         prev_holder_q[o] <= hold_i[o].port;

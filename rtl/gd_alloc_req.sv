@@ -46,16 +46,22 @@ module gd_alloc_req
     vmask_t cand;
     vmask_t pick;
     vmask_t starving;
+    vmask_t rest;
 
     for (genvar v = 0; v < NUM_VLS; v++) begin : g_cand
       localparam int unsigned Q = o * NUM_VLS + v;
       assign any[v] = uc_head_i[Q].ready && uc_head_i[Q].fit;
       assign chosen[v] = any[v] && (uc_head_i[Q].outvl == chosen_vl_i[o]);
       assign starving[v] = any[v] && starve_i[Q];
+      assign rest[v] = starving[v] && !(uc_req_q[o].starving && uc_req_q[o].vl == vl_t'(v));
     end
 
-    // On a held output only the starving heads are asked for
-    assign cand = (hold_i[o] && starving != '0) ? starving : (chosen != '0) ? chosen : any;
+    // On a held output only the starving heads are asked for. The queue of the starving request
+    // now in M1 is left out while another one waits, because if it commits now its next entry is
+    // not flagged and the request formed here would be void. M1 voids a request that passed an
+    // uncommitted one, so the commits still follow the pointer.
+    assign cand = (hold_i[o] && rest != '0) ? rest :
+        (hold_i[o] && starving != '0) ? starving : (chosen != '0) ? chosen : any;
 
     `GD_ASSERT(a_uc_held_asks_starving,
                (hold_i[o] && starving != '0) |-> ((pick & ~starving) == '0))
