@@ -269,7 +269,11 @@ Features not yet built
   0 to 2 stream one-unit packets to it (on the head's VL or on another VL that draws on the same
   pool), and head H of input 7 needs 10 units. Each returned unit goes to a one-unit head, H never
   fits, never becomes a candidate for a hold, and is dropped as HOQ at the lifetime (design review,
-  U2 and V3). The credit hold that was proposed for it is not built.
+  U2 and V3). The credit hold that was proposed for it is not built. The allocator design
+  (Starvation reservation, Credit hold) gives the compare that would keep other VLs within their
+  reserves, from the credit figures the allocator already has, but the claim needs at least 192
+  more port bits on ``gd_alloc`` (the hold's kind and VL per output, and a short candidate per
+  input), where ``make alloc-ports`` leaves 61 under its budget.
 * The bound of the output hold (allocator design, Starvation reservation) does not limit the time
   in which a holder's input runs discards (*S*), nor, in the worst case, the time in which an
   output waits for a picked input that holds another output (*J*). Both can take a flagged head
