@@ -653,7 +653,8 @@ Test                                   Result
 
 After the close at a handover, ``top_reconf_hoq_full`` was run again with seeds 1 to 3 and passed,
 and ``top_uniform90_full`` and ``top_perm58_full`` gave the figures above. The hold counts and
-waits of the table were not taken again.
+waits of the table were not taken again. The same holds after one flagged head per cycle, with
+``top_perm58_net`` at 0.9919 and ``top_uniform90_net`` at 0.9995 accepted.
 
 What is left out
 ~~~~~~~~~~~~~~~~
