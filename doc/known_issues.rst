@@ -11,15 +11,6 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
   is met at full size.
-* ``alloc_starve_cells_full``: an input that holds an output for its starving heads commits its
-  flagged one-cell heads of different queues there only every second cycle, where the bound of the
-  allocator design (Starvation reservation, Bound) takes one head per packet. With eight flagged
-  heads of one input among 15 streams, the last commits 17 cycles after its flag against a bound of
-  14. In a backlog of 128 queues of one-cell packets for one output, with heads flagged after 16
-  cycles, 1478 of 1591 flagged heads commit later than the bound of 226 cycles (worst 255), and 6
-  heads still wait past it when the case ends. Longer packets hide the gap, so the same backlog
-  with packets of one to four cells stays within its bound of 712 cycles (worst 381), and the
-  small build, with two VLs, passes both cases.
 * ``alloc_credit_hold_full`` and ``alloc_credit_hold_small``: a flagged head that is short of
   credit is not committed within its lifetime. Output 5 gets back one unit every second cycle,
   inputs 0 to 2 stream one-cell packets to it on the same VL, and input 7's 10-unit head for it is
@@ -51,10 +42,6 @@ Failing tests
   ``HOQ_LIMIT`` at 0 the same stimulus passes, and the two packets leave one cycle apart. When
   the two packets arrive on VLs 0 and 1 (``top_starve_cells_*``) they leave within the starvation
   bound.
-* ``voq_req_hold_small``, ``voq_req_hold_full``: on an output that the input holds, a starving
-  request has ``head_chosen`` set although the head's output VL differs from the output's chosen
-  VL. The allocator design (Eligibility and requests) has the flag tell whether the head is on the
-  chosen VL. Every other field of the starving request matches.
 
 Missed targets
 --------------
@@ -298,7 +285,11 @@ Features not yet built
   0 to 2 stream one-unit packets to it (on the head's VL or on another VL that draws on the same
   pool), and head H of input 7 needs 10 units. Each returned unit goes to a one-unit head, H never
   fits, never becomes a candidate for a hold, and is dropped as HOQ at the lifetime (design review,
-  U2 and V3). The credit hold that was proposed for it is not built.
+  U2 and V3). The credit hold that was proposed for it is not built. The allocator design
+  (Starvation reservation, Credit hold) gives the compare that would keep other VLs within their
+  reserves, from the credit figures the allocator already has, but the claim needs at least 192
+  more port bits on ``gd_alloc`` (the hold's kind and VL per output, and a short candidate per
+  input), where ``make alloc-ports`` leaves 61 under its budget.
 * The bound of the output hold (allocator design, Starvation reservation) does not limit the time
   in which a holder's input runs discards (*S*), nor, in the worst case, the time in which an
   output waits for a picked input that holds another output (*J*). Both can take a flagged head
