@@ -62,11 +62,13 @@ module gd_ibuf
   logic                     read_busy;
   ret_t                     done_ret;
 
-  // Credit manager
+  // Credit manager, which takes each return a cycle after done (ret_q)
   logic                     credit_up;
   logic                     credit_open;
   units_t     [NUM_VLS-1:0] reserve;
   units_t     [NUM_VLS-1:0] reserve_next;
+  ret_t                     ret_q;
+  ret_t                     ret_d;
 
   gd_ibuf_store u_store (
       .clk_i           (clk_i),
@@ -143,7 +145,7 @@ module gd_ibuf
       .link_up_i     (link_up_i),
       .init_done_i   (store_init_done),
       .idle_i        (store_idle && !read_busy),
-      .done_ret_i    (done_ret),
+      .done_ret_i    (ret_q),
       .ret_i         (ret_i),
       .tok_take_i    (tok_take_i),
       .tok_ret_i     (tok_ret_i),
@@ -168,41 +170,65 @@ module gd_ibuf
   // packet until its done return and give rx the room left for each VL under the sender's own
   // rule. A return here precedes the sender's, so a conforming sender always finds room.
   //
-  // A VL holds its charge or its reserve, whichever is larger, and below_q records which. The sum
-  // over the VLs comes from the registered charges, so it misses the packet arriving on cnt_i. We
-  // take that one off before room_q, and rx takes the packet in its own charge register off room_o
-  // with the spare that we give it. room_o and spare_o therefore come straight from registers, and
-  // no path runs from cnt_i back to rx in the same cycle. A return is registered first and reaches
-  // room_q three cycles after done, which is still before the sender can spend it.
+  // A VL holds its charge or its reserve, whichever is larger, and below_q records which. The room
+  // of the next cycle misses the packet arriving on cnt_i, so we take that one off before room_q,
+  // and rx takes the packet in its own charge register off room_o with the spare that we give it.
+  // room_o and spare_o therefore come straight from registers, and no path runs from cnt_i back to
+  // rx in the same cycle.
   //
-  // cnt_i comes late in the cycle, so the room of every VL is prepared for each VL the packet can
-  // be on, and only a select, one subtraction and a sign test follow the charge. The held units
-  // are registered from the next charges, so the sum over the VLs starts at a flop.
-  localparam int unsigned ROOM_W = UNITS_W + 6;
+  // The sum of the held units is too slow to follow the charges in the same cycle, so each VL's
+  // room is prepared a cycle ahead (prep_q) as if no packet had come, and the packet of that cycle
+  // is taken off afterwards. It costs its own VL its charge and the others what it took beyond its
+  // VL's spare reserve (excess_q). The prepared room misses only what a return freed in that
+  // cycle, so a return reaches room_q four cycles after done. The credit manager therefore takes
+  // the return from ret_q, a cycle after done, and its RETURN message leaves three cycles after
+  // done at the earliest. A packet sent on that credit meets the check in rx a cycle later still,
+  // when room_q holds the return. The room stays zero until the POOL message has gone out, because
+  // the sender holds no credit before it.
+  //
+  // cnt_i comes late in the cycle, so the room of every VL is charged for each VL the packet can
+  // be on, and only the select and the keep test follow the VL decode.
+  localparam int unsigned ROOM_W = UNITS_W + $clog2(NUM_VLS) + 2;
 
+  // The charge on cnt_i comes from a header length of LEN_W bits, so it never needs more than
+  // CHARGE_W bits, and the carry chain behind cnt_i is kept to that width.
+  localparam int unsigned CHARGE_MAX = ((2 ** LEN_W - 1 + FLIT_BYTES - 1) / FLIT_BYTES) * CELL_UNITS;
+  localparam int unsigned CHARGE_W = $clog2(CHARGE_MAX + 1);
+
+  typedef logic [CHARGE_W-1:0] charge_t;
   typedef logic signed [ROOM_W-1:0] room_t;
 
-  units_t [NUM_VLS-1:0]              owed_q;
-  units_t [NUM_VLS-1:0]              owed_d;
-  vmask_t                            below_q;
-  vmask_t                            below_d;
-  ret_t                              ret_q;
-  ret_t                              ret_d;
-  units_t [NUM_VLS-1:0]              held_q;
-  units_t [NUM_VLS-1:0]              held_d;
-  units_t [NUM_VLS-1:0]              spare;
-  logic   [UNITS_W+4:0]              held_total;
-  room_t  [NUM_VLS-1:0]              room_base;
-  room_t  [NUM_VLS-1:0][NUM_VLS-1:0] room_lift;
-  room_t  [NUM_VLS-1:0]              room_pick;
-  vmask_t                            on_vl;
-  vmask_t                            fits;
-  logic                              fit_pick;
-  units_t [NUM_VLS-1:0]              room_q;
-  units_t [NUM_VLS-1:0]              room_next;
-  units_t [NUM_VLS-1:0]              spare_q;
-  units_t [NUM_VLS-1:0]              spare_d;
-  logic                              room_open;
+  units_t  [NUM_VLS-1:0]              owed_q;
+  units_t  [NUM_VLS-1:0]              owed_d;
+  vmask_t                             below_q;
+  vmask_t                             below_d;
+  units_t  [NUM_VLS-1:0]              held_q;
+  units_t  [NUM_VLS-1:0]              held_d;
+  units_t  [NUM_VLS-1:0]              spare;
+  units_t  [NUM_VLS-1:0]              spare_q;
+  units_t  [NUM_VLS-1:0]              spare_d;
+  logic    [UNITS_W+4:0]              held_total;
+  room_t   [NUM_VLS-1:0]              prep_q;
+  room_t   [NUM_VLS-1:0]              prep_d;
+  vmask_t                             packet_vl_q;
+  vmask_t                             packet_vl_d;
+  charge_t                            packet_charge_q;
+  charge_t                            packet_charge_d;
+  charge_t                            excess_q;
+  charge_t                            excess_d;
+  charge_t [NUM_VLS-1:0]              last_step;
+  room_t   [NUM_VLS-1:0]              room_base;
+  room_t   [NUM_VLS-1:0][NUM_VLS-1:0] room_lift;
+  vmask_t                             on_vl;
+  vmask_t                             fits;
+  logic                               fit_pick;
+  units_t                             spare_pick;
+  units_t  [NUM_VLS-1:0]              room_pick;
+  units_t  [NUM_VLS-1:0]              room_q;
+  units_t  [NUM_VLS-1:0]              room_next;
+  logic                               charge_open;
+  logic                               room_open;
+  charge_t                            charge;
 
   always_comb begin
     ret_d = done_ret;
@@ -213,6 +239,9 @@ module gd_ibuf
   // the packet's VL picks one at the end. The picks are masks because synthesis turned a select
   // into one adder behind the VL decode. A charge that wraps the count to zero is caught by
   // comparing it with the negated base.
+  assign charge_open = credit_open && link_up_i;
+  assign room_open   = credit_up && link_up_i;
+
   always_comb begin
     units_t base;
     units_t gap;
@@ -235,12 +264,11 @@ module gd_ibuf
       owed_d[v] = hit ? charged : base;
       below_d[v] = hit ? cnt_i.num_units < gap : gap != '0;
       held_d[v] = ({UNITS_W{hit && charged_select}} & reserve_next[v]) |
-          ({UNITS_W{hit && !charged_select}} & charged) |
-          ({UNITS_W{!hit}} & (empty_select ? reserve_next[v] : base));
+          ({UNITS_W{hit && !charged_select}} & charged) | ({UNITS_W{!hit}} & (empty_select ? reserve_next[v] : base));
       spare_d[v] = ({UNITS_W{hit && charged_select}} & (reserve_next[v] - charged)) |
           ({UNITS_W{!hit && empty_select}} & (reserve_next[v] - base));
 
-      if (!credit_open || !link_up_i) begin
+      if (!charge_open) begin
         owed_d[v]  = '0;
         below_d[v] = 1'b1;
         held_d[v]  = reserve_next[v];
@@ -251,8 +279,6 @@ module gd_ibuf
 
   // Held units. The room is the pool less the VL's own charge and what the others hold. An empty
   // VL always holds its reserve, which covers the cycle in which the reserve is written.
-  assign room_open = credit_open && link_up_i;
-
   always_comb begin
     held_total = '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
@@ -261,72 +287,118 @@ module gd_ibuf
     end
   end
 
-  // Room of each VL before the arriving packet, which may be negative, and that room with the
-  // spare reserve of the packet's VL added
+  // Room of each VL before the packet on cnt_i, which may be negative, prepared for the next cycle
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      room_base[v] = room_t'(BUF_UNITS) + room_t'(held_q[v]) - room_t'(held_total) -
+      prep_d[v] = room_t'(BUF_UNITS) - room_t'(held_total) + room_t'(held_q[v]) -
           room_t'(owed_q[v]);
+    end
+  end
+
+  // A packet costs its own VL its whole charge and the others whatever it takes beyond its VL's
+  // spare reserve. A packet within that spare leaves the other VLs at their base.
+  assign charge = charge_t'(cnt_i.num_units);
+
+  always_comb begin
+    fit_pick   = 1'b0;
+    spare_pick = '0;
+    for (int unsigned u = 0; u < NUM_VLS; u++) begin
+      on_vl[u]   = 32'(cnt_i.vl) == u;
+      fits[u]    = (spare_q[u][UNITS_W-1:CHARGE_W] != '0) || (charge <= spare_q[u][CHARGE_W-1:0]);
+      fit_pick   = fit_pick | (on_vl[u] & fits[u]);
+      spare_pick = spare_pick | ({UNITS_W{on_vl[u]}} & spare_q[u]);
+    end
+  end
+
+  // The packet as the prepared room of the next cycle will miss it. A packet beyond its VL's
+  // spare has a spare below CHARGE_W bits.
+  always_comb begin
+    packet_vl_d     = '0;
+    packet_charge_d = '0;
+    excess_d        = '0;
+    if (charge_open && cnt_i.valid) begin
+      packet_vl_d     = on_vl;
+      packet_charge_d = charge;
+      if ((on_vl != '0) && !fit_pick) begin
+        excess_d = charge - spare_pick[CHARGE_W-1:0];
+      end
+    end
+  end
+
+  // The charge is taken off the low CHARGE_W bits of a room, the bits above lose the borrow, and
+  // the sign comes from them and the borrow.
+  function automatic units_t charged_room(room_t room, charge_t amount);
+    logic [          CHARGE_W:0] low;
+    logic [UNITS_W-CHARGE_W-1:0] high;
+    low  = {1'b0, room[CHARGE_W-1:0]} - {1'b0, amount};
+    high = room[UNITS_W-1:CHARGE_W];
+    if (room[ROOM_W-1] || ((room[ROOM_W-1:CHARGE_W] == '0) && low[CHARGE_W])) begin
+      return '0;
+    end
+    return {low[CHARGE_W] ? high - 1'b1 : high, low[CHARGE_W-1:0]};
+  endfunction
+
+  // Room of each VL after the packet of the cycle before, and that room with the spare reserve of
+  // the packet's VL added
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      last_step[v] = packet_vl_q[v] ? packet_charge_q : excess_q;
+      room_base[v] = prep_q[v] - room_t'(last_step[v]);
       for (int unsigned u = 0; u < NUM_VLS; u++) begin
         room_lift[v][u] = (u == v) ? room_base[v] : room_base[v] + room_t'(spare_q[u]);
       end
     end
   end
 
-  // A packet costs its own VL its whole charge and the others whatever it takes beyond its VL's
-  // spare reserve. A packet within that spare leaves the other VLs at their base.
+  // Room after the packet on cnt_i. Every room is charged before the select.
   always_comb begin
-    fit_pick = 1'b0;
-    for (int unsigned u = 0; u < NUM_VLS; u++) begin
-      on_vl[u] = 32'(cnt_i.vl) == u;
-      fits[u]  = cnt_i.num_units <= spare_q[u];
-      if (on_vl[u]) begin
-        fit_pick = fits[u];
-      end
-    end
-  end
-
-  // The charge is subtracted on the low UNITS_W bits alone. The sign comes from the high bits of
-  // the room and the borrow, which keeps the carry chain after cnt_i to the width of the charge.
-  always_comb begin
-    logic [UNITS_W:0] low;
-    logic             negative;
-    logic             keep;
+    logic on_none;
+    logic keep;
+    on_none = on_vl == '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      room_pick[v] = room_base[v];
+      room_pick[v] = {UNITS_W{on_vl[v] || on_none}} & charged_room(room_base[v], charge);
       for (int unsigned u = 0; u < NUM_VLS; u++) begin
-        if (on_vl[u]) begin
-          room_pick[v] = room_lift[v][u];
+        if (u != v) begin
+          room_pick[v] = room_pick[v] |
+              ({UNITS_W{on_vl[u]}} & charged_room(room_lift[v][u], charge));
         end
       end
-      low = {1'b0, units_t'(room_pick[v])} - {1'b0, cnt_i.num_units};
-      negative = room_pick[v][ROOM_W-1] || ((room_pick[v][ROOM_W-1:UNITS_W] == '0) && low[UNITS_W]);
       keep = !cnt_i.valid || (!on_vl[v] && fit_pick);
       if (!room_open) begin
         room_next[v] = '0;
       end else if (keep) begin
         room_next[v] = room_base[v][ROOM_W-1] ? '0 : units_t'(room_base[v]);
       end else begin
-        room_next[v] = negative ? '0 : low[UNITS_W-1:0];
+        room_next[v] = room_pick[v];
       end
     end
   end
 
+  `GD_ASSERT(a_charge_width, cnt_i.valid |-> cnt_i.num_units <= units_t'(CHARGE_MAX))
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q  <= '0;
-      below_q <= '1;
-      held_q  <= '0;
-      ret_q   <= '0;
-      room_q  <= '0;
-      spare_q <= '0;
+      owed_q          <= '0;
+      below_q         <= '1;
+      held_q          <= '0;
+      ret_q           <= '0;
+      room_q          <= '0;
+      spare_q         <= '0;
+      prep_q          <= '0;
+      packet_vl_q     <= '0;
+      packet_charge_q <= '0;
+      excess_q        <= '0;
     end else begin
-      owed_q  <= owed_d;
-      below_q <= below_d;
-      held_q  <= held_d;
-      ret_q   <= ret_d;
-      room_q  <= room_next;
-      spare_q <= spare_d;
+      owed_q          <= owed_d;
+      below_q         <= below_d;
+      held_q          <= held_d;
+      ret_q           <= ret_d;
+      room_q          <= room_next;
+      spare_q         <= spare_d;
+      prep_q          <= prep_d;
+      packet_vl_q     <= packet_vl_d;
+      packet_charge_q <= packet_charge_d;
+      excess_q        <= excess_d;
     end
   end
 
@@ -363,28 +435,38 @@ module gd_ibuf
     end
   end
 
-  // Room of the next cycle as the whole sum, the arriving packet's step among the units in use
-  units_t [NUM_VLS-1:0] room_sum;
+  // Room of the current state as the whole sum. room_q may lag it after a return and must equal
+  // it where none was taken in the two cycles before.
+  units_t [NUM_VLS-1:0] room_state;
 
   always_comb begin
     logic [UNITS_W+4:0] room_wide;
     logic [UNITS_W+4:0] room_used;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(held[v]);
-      room_used = held_total + (UNITS_W + 5)'(owed_q[v]) +
-          (UNITS_W + 5)'(packet_step(cnt_i, cnt_spare, v));
-      room_sum[v] = (room_open && (room_wide > room_used)) ? units_t'(room_wide - room_used) : '0;
+      room_used = held_total + (UNITS_W + 5)'(owed_q[v]);
+      room_state[v] = (room_wide > room_used) ? units_t'(room_wide - room_used) : '0;
     end
   end
 
-  for (genvar v = 0; v < NUM_VLS; v++) begin : g_room_sum
+  for (genvar v = 0; v < NUM_VLS; v++) begin : g_room_state
     `GD_ASSERT(a_held_registered, held_q[v] == held[v])
-    `GD_ASSERT(a_room_prepared, room_next[v] == room_sum[v])
+    `GD_ASSERT(a_room_within_state, $past(room_open) |-> room_q[v] <= room_state[v])
+    `GD_ASSERT(a_room_state,
+               $past(
+                   room_open
+               ) && $past(
+                   room_open, 2
+               ) && !$past(
+                   ret_q.valid
+               ) && !$past(
+                   ret_q.valid, 2
+               ) |-> room_q[v] == room_state[v])
   end
 
   // Room in one cycle, with returns counted at once. The room that rx sees after taking off the
-  // newer packet must never exceed it, and must equal it once no return has been counted for two
-  // cycles.
+  // newer packet must never exceed it, and must equal it once no return has been counted for three
+  // cycles in a session that has been up as long.
   units_t [NUM_VLS-1:0] rx_room;
 
   always_comb begin
@@ -402,7 +484,7 @@ module gd_ibuf
   units_t [NUM_VLS-1:0] exact_room_q;
   units_t [NUM_VLS-1:0] exact_room_d;
   units_t [NUM_VLS-1:0] exact_room;
-  logic   [        1:0] recent_ret_q;
+  logic   [        2:0] recent_ret_q;
   logic   [        2:0] recent_open_q;
 
   always_comb begin
@@ -417,7 +499,7 @@ module gd_ibuf
       if (ret_d.valid && (32'(ret_d.vl) == v)) begin
         exact_owed_d[v] = (exact_owed_d[v] > ret_d.num_units) ? exact_owed_d[v] - ret_d.num_units : '0;
       end
-      if (!room_open) begin
+      if (!charge_open) begin
         exact_owed_d[v] = '0;
       end
       exact_spare_d[v] = (reserve[v] > exact_owed_d[v]) ? reserve[v] - exact_owed_d[v] : '0;
@@ -425,7 +507,7 @@ module gd_ibuf
     end
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       room_wide = (UNITS_W + 5)'(BUF_UNITS) + (UNITS_W + 5)'(exact_spare_d[v]);
-      exact_room_d[v] = (room_open && (room_wide > held_sum)) ? units_t'(room_wide - held_sum) : '0;
+      exact_room_d[v] = (charge_open && (room_wide > held_sum)) ? units_t'(room_wide - held_sum) : '0;
     end
   end
 
@@ -462,7 +544,7 @@ module gd_ibuf
       exact_owed_q  <= exact_owed_d;
       exact_spare_q <= exact_spare_d;
       exact_room_q  <= exact_room_d;
-      recent_ret_q  <= {recent_ret_q[0], ret_d.valid};
+      recent_ret_q  <= {recent_ret_q[1:0], ret_d.valid};
       recent_open_q <= {recent_open_q[1:0], room_open};
     end
   end
