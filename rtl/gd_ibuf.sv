@@ -62,7 +62,7 @@ module gd_ibuf
   logic                     read_busy;
   ret_t                     done_ret;
 
-  // Credit manager, which takes each return a cycle after done (ret_q)
+  // Credit manager
   logic                     credit_up;
   logic                     credit_open;
   units_t     [NUM_VLS-1:0] reserve;
@@ -145,7 +145,7 @@ module gd_ibuf
       .link_up_i     (link_up_i),
       .init_done_i   (store_init_done),
       .idle_i        (store_idle && !read_busy),
-      .done_ret_i    (ret_q),
+      .done_ret_i    (done_ret),
       .ret_i         (ret_i),
       .tok_take_i    (tok_take_i),
       .tok_ret_i     (tok_ret_i),
@@ -179,12 +179,11 @@ module gd_ibuf
   // The sum of the held units is too slow to follow the charges in the same cycle, so each VL's
   // room is prepared a cycle ahead (prep_q) as if no packet had come, and the packet of that cycle
   // is taken off afterwards. It costs its own VL its charge and the others what it took beyond its
-  // VL's spare reserve (excess_q). The prepared room misses only what a return freed in that
-  // cycle, so a return reaches room_q four cycles after done. The credit manager therefore takes
-  // the return from ret_q, a cycle after done, and its RETURN message leaves three cycles after
-  // done at the earliest. A packet sent on that credit meets the check in rx a cycle later still,
-  // when room_q holds the return. The room stays zero until the POOL message has gone out, because
-  // the sender holds no credit before it.
+  // VL's spare reserve (excess_q). The prepared room also misses what a return freed in that
+  // cycle, which is registered beside it (relief_q) and added back. A return is registered first
+  // and reaches room_q three cycles after done, which is still before the sender can spend it. The
+  // room stays zero until the POOL message has gone out, because the sender holds no credit
+  // before it.
   //
   // cnt_i comes late in the cycle, so the room of every VL is charged for each VL the packet can
   // be on, and only the select and the keep test follow the VL decode.
@@ -217,6 +216,8 @@ module gd_ibuf
   charge_t                            excess_q;
   charge_t                            excess_d;
   charge_t [NUM_VLS-1:0]              last_step;
+  units_t  [NUM_VLS-1:0]              relief_q;
+  units_t  [NUM_VLS-1:0]              relief_d;
   room_t   [NUM_VLS-1:0]              room_base;
   room_t   [NUM_VLS-1:0][NUM_VLS-1:0] room_lift;
   vmask_t                             on_vl;
@@ -295,6 +296,37 @@ module gd_ibuf
     end
   end
 
+  // Room that the return on ret_q frees, which the prepared room of the next cycle misses. The
+  // returning VL gets back what its charge drops by, and the others what its held units drop by,
+  // which is the part of that charge above its reserve.
+  always_comb begin
+    units_t owed_pick;
+    units_t held_pick;
+    units_t reserve_pick;
+    units_t owed_drop;
+    units_t over;
+    units_t held_drop;
+    owed_pick = '0;
+    held_pick = '0;
+    reserve_pick = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (32'(ret_q.vl) == v) begin
+        owed_pick = owed_q[v];
+        held_pick = held_q[v];
+        reserve_pick = reserve[v];
+      end
+    end
+    owed_drop = (owed_pick > ret_q.num_units) ? ret_q.num_units : owed_pick;
+    over = held_pick - reserve_pick;
+    held_drop = (owed_drop < over) ? owed_drop : over;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      relief_d[v] = '0;
+      if (charge_open && ret_q.valid) begin
+        relief_d[v] = (32'(ret_q.vl) == v) ? owed_drop : held_drop;
+      end
+    end
+  end
+
   // A packet costs its own VL its whole charge and the others whatever it takes beyond its VL's
   // spare reserve. A packet within that spare leaves the other VLs at their base.
   assign charge = charge_t'(cnt_i.num_units);
@@ -343,7 +375,7 @@ module gd_ibuf
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       last_step[v] = packet_vl_q[v] ? packet_charge_q : excess_q;
-      room_base[v] = prep_q[v] - room_t'(last_step[v]);
+      room_base[v] = prep_q[v] + room_t'(relief_q[v]) - room_t'(last_step[v]);
       for (int unsigned u = 0; u < NUM_VLS; u++) begin
         room_lift[v][u] = (u == v) ? room_base[v] : room_base[v] + room_t'(spare_q[u]);
       end
@@ -382,6 +414,7 @@ module gd_ibuf
       below_q         <= '1;
       held_q          <= '0;
       ret_q           <= '0;
+      relief_q        <= '0;
       room_q          <= '0;
       spare_q         <= '0;
       prep_q          <= '0;
@@ -393,6 +426,7 @@ module gd_ibuf
       below_q         <= below_d;
       held_q          <= held_d;
       ret_q           <= ret_d;
+      relief_q        <= relief_d;
       room_q          <= room_next;
       spare_q         <= spare_d;
       prep_q          <= prep_d;
