@@ -187,7 +187,8 @@ module gd_ibuf
   //
   // cnt_i comes late in the cycle, so the room of every VL is charged for each VL the packet can
   // be on, and only the select and the keep test follow the VL decode.
-  localparam int unsigned ROOM_W = UNITS_W + $clog2(NUM_VLS) + 2;
+  localparam int unsigned VL_BITS = $clog2(NUM_VLS);
+  localparam int unsigned ROOM_W = UNITS_W + VL_BITS + 2;
 
   // The charge on cnt_i comes from a header length of LEN_W bits, so it never needs more than
   // CHARGE_W bits, and the carry chain behind cnt_i is kept to that width.
@@ -363,7 +364,7 @@ module gd_ibuf
     logic [          CHARGE_W:0] low;
     logic [UNITS_W-CHARGE_W-1:0] high;
     low  = {1'b0, room[CHARGE_W-1:0]} - {1'b0, amount};
-    high = room[UNITS_W-1:CHARGE_W];
+    high = unsigned'(room[UNITS_W-1:CHARGE_W]);
     if (room[ROOM_W-1] || ((room[ROOM_W-1:CHARGE_W] == '0) && low[CHARGE_W])) begin
       return '0;
     end
