@@ -85,22 +85,8 @@ Missed targets
   heads, and selects the credit of each unicast head and next entry by output VL, and this is the
   first build of the split.
 
-  ibuf misses by 206.8 ps in its unit run of ``make synth`` (two threads), from ``cnt_i`` into its
-  registered room (``room_q``), and every failing endpoint is a bit of ``room_q`` on a path from
-  ``cnt_i``. The held units of each VL now come from a register of their own (``held_q``), loaded
-  with the next charges, so the sum over the VLs starts at a flop. The paths into ``room_q`` from
-  the registered charges (``owed_q``) and from ``held_q`` meet by 955.4 and 293.9 ps, where the
-  one from ``owed_q`` had missed by 238.1 ps. From ``cnt_i``, the decode of the packet's VL, whose
-  first gate drives 97 loads, takes some 0.75 ns up to the select of the room, and synthesis
-  builds the 16-bit subtraction of the charge that follows as a ripple chain of full adders. Three
-  other arrangements (the subtraction ahead of the select, carry-select blocks of four bits, and
-  one subtraction from the picked spare reserve) came out 49 to 193 ps worse in the same unit run.
-  ``cnt_i`` comes straight from a register of rx, so the input budget of 30% of the period
-  overstates its arrival, and with the two netlists linked the path of an earlier RTL met by 303.2
-  ps (see Open checks).
-
   The other units meet, with the worst slack in the table below, from one run with three threads
-  per unit. voq and the crossbar were synthesized again on the current RTL with two threads.
+  per unit. voq, the crossbar and ibuf were synthesized again on the current RTL with two threads.
   Earlier runs with four threads, some of them on older RTL, gave drop and xbar 310.3 and 667.9
   ps.
 
@@ -109,6 +95,7 @@ Missed targets
   ======  ===========  ==================================================
   rx      91.8         ``spare_i`` to the remaining flit count
   tx      116.9        ``debit_i`` to the credit counters
+  ibuf    133.0        last cycle's packet VL to the registered room
   drop    213.4        ``rc_i`` to the backlog count
   csr     329.5        registered counter events to the units-in counters
   voq     273.6        not recorded in that run
@@ -120,17 +107,17 @@ Missed targets
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
   voq, the crossbar and the register file route clean, meet setup and hold at both corners and
   are proved equal to their RTL. drop was laid out on the RTL of commit a2ca5a8, ibuf on that of
-  commit 1644e9f, voq and the crossbar on that of commit 98d23fb, reconf, rx and tx on that of
+  commit 61c441c, voq and the crossbar on that of commit 98d23fb, reconf, rx and tx on that of
   commit 14a6aef, the register file on that of commit 5c8097d and route on that of commit
-  51dfbe9. The RTL of each of these units is unchanged since. The 18 register copies of reconf's
+  51dfbe9. The RTL of each of these units is unchanged since, but for how one width of ibuf is
+  written. The 18 register copies of reconf's
   current bank (``bank_q``) are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
-* ibuf's worst setup path at the slow corner, on the RTL of commit 1644e9f (held units
-  registered), runs from ``cnt_i`` into the registered room (``room_q``) and meets by 552.2 ps in
-  the layout. The unit's synthesis in ``make synth`` puts the same path 206.8 ps short, and the
-  two timings were not compared. On the RTL of commit 98d23fb the layout's worst path ended at
-  the output ``cause_o`` and met by 406.8 ps. Hold at the fast corner is met by 21.3 ps.
+* ibuf's worst setup path at the slow corner, on the RTL of commit 61c441c (room prepared a cycle
+  ahead), ends at the output ``cause_o`` and meets by 531.2 ps in the layout. The registered room
+  no longer holds the worst path. Hold at the fast corner is met by 20.9 ps only, into the write
+  address of a link table macro.
 * The crossbar routes clean on a die of 440 um square with pins on M4 to M7 and meets setup and
   hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 51,060
   buffers, which take 4,419 square micrometres, 11% on top of the rest of its area. Its clock tree
@@ -197,6 +184,13 @@ Open checks
   bank's SL-to-VL map reaches a queued multicast copy but not a queued unicast packet of the same
   channel and SL, because a unicast packet reads its output VL at routing (interface
   specification, Forwarding). The two can then leave on different output VLs. No test covers it.
+* No test shows that the room ibuf gives rx holds a return by the cycle in which a sender could
+  spend it. The unit testbench ties ``cnt_i`` to zero, so the room is checked only by the
+  assertions of ibuf in top-level tests, and these compare it with the held units and charges of
+  ibuf itself. A copy of the RTL whose room took each return a cycle later than a sender with no
+  link delay could spend it gave the same figures as the design in ``top_perm58_small`` and
+  ``top_uniform90_small`` (0.9709 and 0.7566), with no other check failed. A test that spends a
+  returned credit in the cycle it arrives, with the pool exhausted, is not written.
 * The credit check at the first flit of a data packet has not been timed across the whole switch
   since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
   registers, with every packet up to the one on ``cnt_i`` taken off, and rx takes off the packet
@@ -218,7 +212,8 @@ Open checks
 
   The worst path before the change ran from ibuf's spare of the older packet (``cnt_spare_q``)
   through ``room_o`` into rx's ``remain_q``. After it, the worst lies inside ibuf, from
-  ``owed_q`` to ``room_q``.
+  ``owed_q`` to ``room_q``. ibuf has since prepared the room of each VL a cycle ahead, and the pair
+  has not been linked again.
 * A multicast copy whose output is already down at the grant is removed from the copy set and
   counted nowhere, as the interface specification sets out (Link state). A testbench that does not
   know the grant cycle can therefore bound such copies but not balance them exactly. The
