@@ -266,7 +266,8 @@ module gd_ibuf
       owed_d[v] = hit ? charged : base;
       below_d[v] = hit ? cnt_i.num_units < gap : gap != '0;
       held_d[v] = ({UNITS_W{hit && charged_select}} & reserve_next[v]) |
-          ({UNITS_W{hit && !charged_select}} & charged) | ({UNITS_W{!hit}} & (empty_select ? reserve_next[v] : base));
+          ({UNITS_W{hit && !charged_select}} & charged) |
+          ({UNITS_W{!hit}} & (empty_select ? reserve_next[v] : base));
       spare_d[v] = ({UNITS_W{hit && charged_select}} & (reserve_next[v] - charged)) |
           ({UNITS_W{!hit && empty_select}} & (reserve_next[v] - base));
 
@@ -473,6 +474,15 @@ module gd_ibuf
   // Room of the current state as the whole sum. room_q may lag it after a return and must equal
   // it where none was taken in the two cycles before.
   units_t [NUM_VLS-1:0] room_state;
+  logic   [        1:0] steady_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steady_q <= '0;
+    end else begin
+      steady_q <= {steady_q[0], room_open && !ret_q.valid};
+    end
+  end
 
   always_comb begin
     logic [UNITS_W+4:0] room_wide;
@@ -487,16 +497,7 @@ module gd_ibuf
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_room_state
     `GD_ASSERT(a_held_registered, held_q[v] == held[v])
     `GD_ASSERT(a_room_within_state, $past(room_open) |-> room_q[v] <= room_state[v])
-    `GD_ASSERT(a_room_state,
-               $past(
-                   room_open
-               ) && $past(
-                   room_open, 2
-               ) && !$past(
-                   ret_q.valid
-               ) && !$past(
-                   ret_q.valid, 2
-               ) |-> room_q[v] == room_state[v])
+    `GD_ASSERT(a_room_state, steady_q == '1 |-> room_q[v] == room_state[v])
   end
 
   // Room in one cycle, with returns counted at once. The room that rx sees after taking off the
