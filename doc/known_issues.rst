@@ -110,8 +110,8 @@ Missed targets
   commit 61c441c, voq and the crossbar on that of commit 98d23fb, reconf, rx and tx on that of
   commit 14a6aef, the register file on that of commit 5c8097d and route on that of commit
   51dfbe9. The RTL of each of these units is unchanged since, but for how one width of ibuf is
-  written. The 18 register copies of reconf's
-  current bank (``bank_q``) are still 18 flops in its routed netlist.
+  written and an assertion of ibuf. The 18 register copies of reconf's current bank (``bank_q``)
+  are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
 * ibuf's worst setup path at the slow corner, on the RTL of commit 61c441c (room prepared a cycle
