@@ -53,6 +53,17 @@ count decremented instead of incremented) was drawn as a data row with the seed
 ``gaida-sw mutants draw 4``. The 19 rows whose text had moved were given the line where it now
 stands, the nearest one where the text occurs twice.
 
+When the request stage moved into voq and the allocator took its claims, six rows (m35 to m40) were
+added from the files that hold that logic alone (``draw.py --add 6 --files`` with
+``gd_voq_req.sv``, ``gd_alloc_elig.sv``, ``gd_alloc_req.sv``, ``gd_alloc_match.sv``,
+``gd_alloc_hold.sv`` and ``gd_alloc_ucres.sv``, seed ``gaida-sw mutants draw 5``). Rows drawn from
+``gd_voq_req.sv`` name ``voq_req_small``. route's new logic is one select of the SL-to-VL map, on
+which no operator of the list applies, so route got no new row. m40 landed in the logic that only
+feeds the assertion ``a_commits_disjoint``, so its kill shows that the assertion fires and says
+nothing about the tests' checks. m35 (the accept pointer of an input moved on the wrong kind of
+commit) survives its drawn test, ``alloc_small``, and every other allocator unit test, and
+``top_mc_gated_net`` and ``top_mc_copy_fall_net`` kill it, so the row names ``top_mc_gated_net``.
+
 Running
 -------
 
