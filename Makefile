@@ -95,7 +95,10 @@ coverage-times:
 	  "its build folder; make coverage-times copies the last run here"; \
 	  cat $(BUILD)/coverage/times.txt; } > dv/coverage/times.txt
 
-# SymbiYosys proofs at small sizes; anything but a pass fails the target
+# SymbiYosys proofs at small sizes; anything but a pass fails the target. Under make ci the
+# proofs share the machine with the tests and the coverage runs, and the free-list proof, 202 s
+# on its own in the last full run, took 705 s on one core of a loaded machine, so each file gets
+# 1200 s before it counts as failed.
 FORMAL_SBY := $(wildcard formal/*.sby)
 
 formal:
@@ -103,7 +106,7 @@ formal:
 	@for f in $(FORMAL_SBY); do \
 	  n=$$(basename $$f .sby); \
 	  start=$$SECONDS; \
-	  ( cd formal && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/$$n $$n.sby ) \
+	  ( cd formal && timeout 1200 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/$$n $$n.sby ) \
 	    > $(BUILD)/formal/$$n.log 2>&1 \
 	    || { grep -E 'DONE|failed assertion' $(BUILD)/formal/$$n.log; echo "formal: $$n FAILED"; exit 1; }; \
 	  grep -h 'DONE' $(BUILD)/formal/$$n.log; \
