@@ -1997,11 +1997,96 @@ module tb_alloc;
     env.credit[out] = new(60000, 0, 60000);
   endtask
 
+  // Multicast and one-cell unicast heads of one input, shown a cycle apart
+
+  // Input 0 gets a one-cell unicast head for output 1 and, a cycle later, a multicast head for
+  // outputs 2 and 3 on VL 1 (or the two the other way round), with credit everywhere and every
+  // port idle. A head shown in cycle h is judged in E at h and commits in M1 at h+1. The one-cell
+  // grant is taken at once by the idle read engine, so the input is offered again in the next
+  // cycle, and the bypass voids a request only on an output that the input committed in the
+  // cycle before, which the two packets never share. The second packet therefore commits in the
+  // cycle after the first. With split_inputs the multicast comes from input 1, as a control.
+  // Every copy is on output VL 0, the only VL in use, so that the multicast request is not held
+  // back by the VL choice.
+  task automatic mc_after_uc_case(bit mc_first, bit split_inputs);
+    int unsigned uc_in = 0;
+    int unsigned mc_in = split_inputs ? 1 : 0;
+    int unsigned uc_out = 1;
+    pmask_t      mc_mask = pmask_t'(4'b1100);
+    int unsigned mc_vl = 1 % NUM_VLS;
+    string       name;
+    int unsigned mark[NUM_PORTS];
+    longint      shown;
+    longint      uc_at;
+    longint      mc_at;
+    longint      first_at;
+    longint      second_at;
+    int unsigned waited = 0;
+
+    name = $sformatf("%s then %s, %s", mc_first ? "multicast" : "unicast",
+                     mc_first ? "unicast" : "multicast", split_inputs ? "two inputs" : "one input");
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.sl2vl = '0;
+    step(4);
+    foreach (mark[o]) mark[o] = env.commit_cycle[o].size();
+
+    // Heads shown in cycles shown and shown+1
+    shown = env.cycle + 1;
+    if (mc_first) void'(env.add_multicast(mc_in, mc_mask, mc_vl, '0, len_t'(58), 1'b0));
+    else void'(env.add_unicast(uc_in, uc_out, 0, '0, len_t'(58), 1'b0));
+    step(1);
+    if (mc_first) void'(env.add_unicast(uc_in, uc_out, 0, '0, len_t'(58), 1'b0));
+    else void'(env.add_multicast(mc_in, mc_mask, mc_vl, '0, len_t'(58), 1'b0));
+
+    while ((env.queue[uc_in][uc_out*NUM_VLS].size() != 0 ||
+            env.queue[mc_in][MCQ_BASE+mc_vl].size() != 0) && waited < 20) begin
+      step(1);
+      waited++;
+    end
+    env.check(env.queue[uc_in][uc_out*NUM_VLS].size() == 0 &&
+              env.queue[mc_in][MCQ_BASE+mc_vl].size() == 0, $sformatf(
+              "%s: packets not committed within 20 cycles", name));
+
+    // One commit on each of the three outputs, the copies together
+    uc_at = -1;
+    mc_at = -1;
+    env.check(env.commit_cycle[uc_out].size() == mark[uc_out] + 1 &&
+              env.commit_cycle[2].size() == mark[2] + 1 &&
+              env.commit_cycle[3].size() == mark[3] + 1, $sformatf(
+              "%s: not one commit on each of outputs %0d, 2 and 3", name, uc_out));
+    if (env.commit_cycle[uc_out].size() > mark[uc_out]) begin
+      uc_at = env.commit_cycle[uc_out][mark[uc_out]];
+    end
+    if (env.commit_cycle[2].size() > mark[2]) mc_at = env.commit_cycle[2][mark[2]];
+    env.check(env.commit_cycle[3].size() > mark[3] && env.commit_cycle[3][mark[3]] == mc_at,
+              $sformatf("%s: multicast copies committed apart", name));
+
+    first_at  = mc_first ? mc_at : uc_at;
+    second_at = mc_first ? uc_at : mc_at;
+    $display("alloc: %s: heads shown at %0d and %0d, commits at %0d and %0d", name, shown,
+             shown + 1, first_at, second_at);
+    env.check(first_at == shown + 1, $sformatf(
+              "%s: first packet committed at %0d, expected %0d", name, first_at, shown + 1));
+    env.check(second_at == shown + 2, $sformatf(
+              "%s: second packet committed at %0d, expected %0d", name, second_at, shown + 2));
+    drain(name, 50);
+  endtask
+
+  task automatic test_mc_after_uc();
+    mc_after_uc_case(1'b0, 1'b0);
+    mc_after_uc_case(1'b1, 1'b0);
+    mc_after_uc_case(1'b0, 1'b1);
+    mc_after_uc_case(1'b1, 1'b1);
+  endtask
+
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=starve_cells the starvation hold
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds and +CASES=credit_hold the two claim cases that the design is known to
-  // miss, and +CASES=main every other case, so that each group can stand as a known failure apart
+  // miss, +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
+  // and +CASES=main every other case, so that each group can stand as a known failure apart
   // from the rest
   initial begin
     int unsigned seed;
@@ -2014,7 +2099,7 @@ module tb_alloc;
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
-        cases != "credit_hold") begin
+        cases != "credit_hold" && cases != "mc_after_uc") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -2075,6 +2160,7 @@ module tb_alloc;
     if (cases == "all" || cases == "credit_hold") begin
       for (int unsigned partner = 0; partner <= 3; partner++) credit_hold_case(partner, 1'b1);
     end
+    if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
     if (cases == "all" || cases == "main") test_random(4000);
 
     if (env.errors == 0) begin
