@@ -62,7 +62,10 @@ which no operator of the list applies, so route got no new row. m40 landed in th
 feeds the assertion ``a_commits_disjoint``, so its kill shows that the assertion fires and says
 nothing about the tests' checks. m35 (the accept pointer of an input moved on the wrong kind of
 commit) survives its drawn test, ``alloc_small``, and every other allocator unit test, and
-``top_mc_gated_net`` and ``top_mc_copy_fall_net`` kill it, so the row names ``top_mc_gated_net``.
+``top_mc_gated_net`` and ``top_mc_copy_fall_net`` kill it, so the row names ``top_mc_gated_net``. m37 (a multicast request of an input left out after a
+grant of another of its queues) only delays a multicast head by one cycle behind a one-cell
+unicast of its input and survived every allocator and multicast test, so the allocator case
+``alloc_mc_after_uc`` was written from the allocator design's stage rules, and the row names it.
 
 Running
 -------
