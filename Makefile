@@ -124,8 +124,7 @@ $(SYNTH_DIR)/switch/wns.rpt: $(SYNTH_NETLISTS) $(TIMING_SDC) $(TIMING_SCRIPTS)
 	$(call TIMING_RUN,gd_switch,"$(TIMING_SDC)",$(SYNTH_DIR)/switch,$(SYNTH_NETLISTS))
 
 # Layout and equivalence of the routed netlists, unit by unit at full size, outside CI. The
-# allocator, crossbar, register file, reconf, voq and drop get a die sized by their pins
-# (syn/config.mk).
+# crossbar, register file, reconf, voq and drop get a die sized by their pins (syn/config.mk).
 PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_csr gd_ibuf gd_voq gd_xbar gd_alloc
 
 pnr: $(foreach u,$(PNR_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)

@@ -30,16 +30,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PLACE_DENSITY = 0.55
 
 # Units sized by their pins
-# The allocator has about 332,000 pins (head_i, next_i and third_i are 107,408 bits each), the
-# crossbar about 34,000, the register file 19,500 (dep_mask_o alone is 16,384),
+# The crossbar has about 34,000 pins, the register file 19,500 (dep_mask_o alone is 16,384),
 # reconf 17,600 (the reconfiguration state goes out once to every unit that reads it), the
 # queue unit 13,800 and drop 7,400. Pins go one track apart (48 nm on M4 and M5), and
 # the die edge is chosen so that half to two thirds of the edge tracks carry a pin. Sized by
 # area, these dies would have fewer pin slots than pins.
-# The crossbar also puts pins on M6 and M7, so that its die shrinks to 440 um. Its clock tree
-# reaches the registers later than the input minimum delay, and every picosecond of tree is paid
-# in hold buffers on the paths from its inputs.
-GD_PIN_EDGE_gd_alloc := 3450
+# The crossbar also puts pins on M6 and M7, so that its die shrinks to 440 um.
 GD_PIN_EDGE_gd_xbar := 440
 GD_PIN_EDGE_gd_csr := 420
 GD_PIN_EDGE_gd_reconf := 400
@@ -48,20 +44,16 @@ GD_PIN_EDGE_gd_drop := 170
 GD_PIN_EDGE := $(GD_PIN_EDGE_$(GD_TOP))
 GD_CORE_EDGE = $(shell echo $$(($(GD_PIN_EDGE) - 5)))
 
+# Pins on M4 to M7
+# The allocator is sized by area like most units, which gives it a die of about 214 um. Its
+# 15,939 pins would fill nine in ten of the 17,800 slots that M4 and M5 give there, so its pins
+# also go on M6 and M7, one track apart, where they fill about half.
 ifneq ($(filter $(GD_TOP),gd_xbar gd_alloc),)
   export IO_PLACER_H = M4 M6
   export IO_PLACER_V = M5 M7
 endif
-
-# The allocator's pin-sized die is about 2% cells. We leave out the fill, which would be tens of
-# millions of cells. Its clock is missed by far, so we skip the timing repair of global route
-# (which otherwise ends in DRT-9419), of the clock tree and the last gasp, to keep the run in
-# hours.
 ifeq ($(GD_TOP),gd_alloc)
-  export FILL_CELLS =
-  export SKIP_INCREMENTAL_REPAIR = 1
-  export SKIP_CTS_REPAIR_TIMING = 1
-  export SKIP_LAST_GASP = 1
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 ifneq ($(GD_PIN_EDGE),)
