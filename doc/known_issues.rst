@@ -120,8 +120,8 @@ Missed targets
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
   voq, the crossbar and the register file route clean, meet setup and hold at both corners and
   are proved equal to their RTL. drop was laid out on the RTL of commit a2ca5a8, ibuf on that of
-  commit 1644e9f, voq and the crossbar on that of commit 98d23fb, reconf, rx and tx on that of
-  commit 14a6aef, the register file on that of commit 5c8097d and route on that of commit
+  commit 1644e9f, voq on that of commit 98d23fb, reconf, rx and tx on that of commit 14a6aef,
+  the crossbar and the register file on that of commit c24033b and route on that of commit
   51dfbe9. The RTL of each of these units is unchanged since. The 18 register copies of reconf's
   current bank (``bank_q``) are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
@@ -131,15 +131,18 @@ Missed targets
   the layout. The unit's synthesis in ``make synth`` puts the same path 206.8 ps short, and the
   two timings were not compared. On the RTL of commit 98d23fb the layout's worst path ended at
   the output ``cause_o`` and met by 406.8 ps. Hold at the fast corner is met by 21.3 ps.
-* The crossbar routes clean on a die of 440 um square with pins on M4 to M7 and meets setup and
-  hold at both corners (``make pnr PNR_UNITS=gd_xbar``), but only because hold repair adds 51,060
-  buffers, which take 4,419 square micrometres, 11% on top of the rest of its area. Its clock tree
-  of 50,112 sinks reaches them 489 to 497 ps after the edge at WC, while the SDC takes an input to
-  change no earlier than 417 ps (15% of the period) after it. At the clock tree stage 16,640
-  endpoints missed hold and 46,207 buffers were added, and the repair after global routing added
-  4,853 more for 4,967 endpoints. The input minimum delay assumes a launching tree as deep as ours,
-  which does not hold for a unit with this many registers. Hold at the fast corner is met by 8.0 ps
-  only, into ``out_data_q``.
+* The port delays of the SDC count from a clock tree of 230 ps on the far side of every port
+  (Gaida-SW, section Layout). The figure is one for every unit and for both corners, while the
+  trees differ (233.5 to 243.5 ps in tx, 332.8 to 350.5 ps in ibuf, 448.5 to 461.3 ps in the
+  register file and 508.7 to 515.7 ps in the crossbar, at WC) and are shorter at BC. An output
+  must not change before 230 ps after the edge at either corner, which is pessimistic at BC, and a
+  unit whose own tree is shallower than that pays for it in hold buffers on its outputs. Only the
+  crossbar and the register file have been laid out with the figure, so rx, route, drop, tx,
+  reconf, ibuf and voq must be laid out again to show its cost to them. ibuf and tx were laid out
+  only to the clock tree stage to read their trees, with a draft of the SDC whose port delays
+  differed, which does not change the tree that is built. The input minimum delay of 15% of the
+  period is now counted after the launching tree, and nothing in the launching unit's own
+  constraints (an output minimum delay of 0) holds it to that.
 * voq (RTL of commit 98d23fb) routes clean only with its macros placed by hand at one phase to
   the M5 track grid (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood.
   The unit has a die of 360 um, which its 13,770 pins set and which its cells fill to 16%. Four
@@ -171,9 +174,10 @@ Missed targets
   four threads for the first run and three for the others. The third run was stopped once by a
   memory guard after placement, when other jobs filled the machine, and went on from there.
 * The allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no figures for
-  it. Its die in ``syn/config.mk`` is still sized by its old ports (3,450 um square for 332,000
-  bits), where its ports now carry 15,939 bits and its cells 10,890 square micrometres, so its
-  configuration must be set again before a layout. voq's ports grew from 13,770 to 19,133 bits with
+  it. Its die is now sized by its cell area (11,206 square micrometres in its unit synthesis on the
+  RTL of commit c24033b, a die of about 214 um), with its 15,939 pins on M4 to M7. On M4 and M5
+  alone they would fill 90% of the slots, so the pin count has no margin there and the die has not
+  been shown to place its pins or route. voq's ports grew from 13,770 to 19,133 bits with
   the request stage, and its die and hand-placed macros were not revisited. The reduced 4-port
   switch was not laid out.
 

@@ -22,8 +22,8 @@ set out_min 0
 # latency of our own tree until the tree is built, which leaves the timing before layout as it
 # was. The port delays are marked as holding that latency, so it is not added to them twice and
 # stays in them once the clock is propagated. This holds for every unit and for the switch as a
-# whole. The figure is the smallest insertion delay that the layouts of ibuf (which drives the
-# crossbar) and tx (which takes from it) report at the slow corner.
+# whole. The figure is the smaller insertion delay of the trees that the layouts of ibuf (which
+# drives the crossbar) and tx (which takes from it) build at the slow corner, rounded down.
 set tree_delay 230
 set_clock_latency $tree_delay [get_clocks core_clk]
 
