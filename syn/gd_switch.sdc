@@ -16,14 +16,15 @@ set out_min 0
 # Clock trees at the ports
 # The registers that drive an input or take an output sit behind a clock tree of their own, in
 # another unit or in the link layer and the AXI4-Lite master. We count the budgets from the edge
-# as it reaches those registers, so an input changes tree_delay later than its budget says and
-# an output is taken tree_delay later, at min and max alike. Without it the hold repair pads
-# every input path by the whole insertion delay of our own tree. The same figure is the ideal
-# latency of our own tree until the tree is built, which leaves the timing before layout as it
-# was. The port delays are marked as holding that latency, so it is not added to them twice and
-# stays in them once the clock is propagated. This holds for every unit and for the switch as a
-# whole. The figure is the smaller insertion delay of the trees that the layouts of ibuf (which
-# drives the crossbar) and tx (which takes from it) build at the slow corner, rounded down.
+# as it reaches those registers, so an input changes tree_delay later than its budget says and an
+# output is taken tree_delay later, at min and max alike. Without it the hold repair pads every
+# input path by the whole insertion delay of our own tree. The same figure is the ideal latency of
+# our own tree until the tree is built, so a path's budget before layout is as it was, though
+# synthesis then takes this figure in place of its own estimate of the tree. The port delays are
+# marked as holding that latency, so it is not added to them twice and stays in them once the
+# clock is propagated. This holds for every unit and for the switch as a whole. The figure is the
+# smaller insertion delay of the trees that the layouts of ibuf (which drives the crossbar) and tx
+# (which takes from it) build at the slow corner, rounded down.
 set tree_delay 230
 set_clock_latency $tree_delay [get_clocks core_clk]
 
