@@ -660,9 +660,27 @@ module gd_voq
     assign became_head = head_d[Q].valid
         && (!head_q[Q].valid || head_d[Q].desc.hcell != head_q[Q].desc.hcell);
     assign expected = copy_lookup(sl2vl_i, head_d[Q].desc.bank, head_d[Q].desc.sl);
+
+    // The load and the expected entries are registered here rather than taken through $past,
+    // which Verilator evaluated differently from Poppy for this check and failed on correct loads.
+    logic     loaded_q;
+    copy_vl_t expected_q;
+    copy_vl_t before_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        loaded_q   <= 1'b0;
+        expected_q <= '0;
+        before_q   <= '0;
+      end else begin
+        loaded_q   <= copy_load[v];
+        expected_q <= expected;
+        before_q   <= copy_vl_q[v];
+      end
+    end
+
     `GD_ASSERT(a_copy_load_new_head, copy_load[v] == became_head)
-    `GD_ASSERT(a_copy_vl_read, $past(copy_load[v]) |-> (copy_vl_q[v] == $past(expected)))
-    `GD_ASSERT(a_copy_vl_held, !$past(copy_load[v]) |-> $stable(copy_vl_q[v]))
+    `GD_ASSERT(a_copy_vl_read, loaded_q |-> (copy_vl_q[v] == expected_q))
+    `GD_ASSERT(a_copy_vl_held, !loaded_q |-> (copy_vl_q[v] == before_q))
   end
 
   `GD_COVER(c_pop_same_queue_back_to_back, refill && pop_refill_hit)
