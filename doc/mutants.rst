@@ -2,8 +2,9 @@ Mutant testing
 ==============
 
 We measure how well the tests catch real faults by planting one-line faults (mutants) in a copy
-of the RTL and running one test against each. The 30 lines are drawn at random, once, and kept in
-``dv/mutants/mutants.tsv`` together with the fault and the test that should catch it. Every row in
+of the RTL and running one test against each. The first 30 lines were drawn at random, once, and
+later draws added rows. All are kept in ``dv/mutants/mutants.tsv`` together with the fault and the
+test that should catch it. Every row in
 that table is a deliberate test bug. None of them is ever applied to the RTL in the repository.
 
 Drawing the lines
@@ -85,12 +86,12 @@ tree is reported apart and never counted as a kill. The results go to
 A survivor can be listed in ``dv/mutants/equivalent.tsv`` (id, status, reason) as proved
 equivalent, as waived, or as open. An open row is a known issue and is listed there. The target
 fails while any unlisted row survives, or when more than two rows are waived. Four rows run at a
-time, and the 30 rows take about a minute.
+time, and the 36 rows took 119 s inside ``make ci``.
 
 Results
 -------
 
-.. list-table:: Mutant results (``make mutants``, commit 2e3f312)
+.. list-table:: Mutant results (``make mutants``, commit 600091e)
    :header-rows: 1
    :widths: 5 7 34 34 20 10
 
@@ -116,8 +117,8 @@ Results
      - tx
      - ``pool_valid_q <= 1'b0;``
      - ``pool_valid_q <= 1'b1;``
-     - top_uc_random_small
-     - survived
+     - tx_credit_small
+     - killed
    * - m04
      - route
      - ``if (k <= int'(image[9:8]) && !image_port_ok(image[12+4*k+:IMAGE_PORT_W])) begin``
@@ -134,8 +135,8 @@ Results
      - voq
      - ``rt_rd_q  <= '0;``
      - ``rt_rd_q  <= '1;``
-     - top_uc_random_small
-     - survived
+     - voq_small
+     - killed
    * - m07
      - reconf
      - ``tok_req_q <= '0;``
@@ -153,19 +154,19 @@ Results
      - ``flit_eop_q   <= 1'b0;``
      - ``flit_eop_q   <= 1'b1;``
      - top_uc_random_small
-     - survived
+     - proved
    * - m10
      - switch
      - ``assign init_done = &route_init_done & &ibuf_init_done;``
      - ``assign init_done = |route_init_done & &ibuf_init_done;``
      - top_uc_random_small
-     - survived
+     - waived
    * - m11
      - drop
      - ``if (is_pkt) begin``
      - ``if (!(is_pkt)) begin``
-     - top_mtu_violation_small
-     - survived
+     - top_faulty_reconf_small
+     - killed
    * - m12
      - ibuf
      - ``credit_q <= '0;``
@@ -182,14 +183,14 @@ Results
      - tx
      - ``cnt_q.valid <= send & head.sop & (head_hdr.kind == KIND_UC || head_hdr.kind == KIND_MC);``
      - ``cnt_q.valid <= send & head.sop & (head_hdr.kind != KIND_UC || head_hdr.kind == KIND_MC);``
-     - top_uc_random_small
-     - survived
+     - top_traffic_counters_small
+     - killed
    * - m15
      - route
      - ``assign mc_wdata = init_busy_q ? '0 : access.data[NUM_PORTS-1:0];``
      - ``assign mc_wdata = init_busy_q ? '1 : access.data[NUM_PORTS-1:0];``
-     - top_uc_random_small
-     - survived
+     - top_table_unwritten_small
+     - killed
    * - m16
      - reconf
      - ``stuck_in_d = '0;``
@@ -200,19 +201,7 @@ Results
      - route
      - ``uc_addr[b] = access.index[UC_IDX_W-1:0];``
      - ``uc_addr[b] = access.index[UC_IDX_W-2:0];``
-     - top_uc_random_small
-     - survived
-   * - m18
-     - alloc
-     - ``gate[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];``
-     - ``gate[o][NUM_VLS-2:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];``
-     - alloc_small
-     - survived
-   * - m19
-     - voq
-     - ``link_we    = link_we | keep_third[q];``
-     - ``link_we    = link_we & keep_third[q];``
-     - top_uc_random_small
+     - top_uc_upper_half_small
      - killed
    * - m21
      - csr
@@ -225,7 +214,7 @@ Results
      - ``pool_q       <= '0;``
      - ``pool_q       <= '1;``
      - top_uc_random_small
-     - survived
+     - waived
    * - m23
      - rx
      - ``cause_d   = '0;``
@@ -248,8 +237,8 @@ Results
      - switch
      - ``assign cause[p] = rx_cause[p] | drop_cause[p] | ib_cause[p] |``
      - ``assign cause[p] = rx_cause[p] & drop_cause[p] | ib_cause[p] |``
-     - top_uc_random_small
-     - survived
+     - top_mtu_violation_small
+     - killed
    * - m27
      - reconf
      - ``is_stale = (first.epoch != target_q) && (first.epoch != cur_q);``
@@ -260,13 +249,7 @@ Results
      - route
      - ``mc_we[b]   = 1'b1;``
      - ``mc_we[b]   = 1'b0;``
-     - top_uc_random_small
-     - survived
-   * - m29
-     - alloc
-     - ``accept_o[i] = '0;``
-     - ``accept_o[i] = '1;``
-     - alloc_small
+     - top_table_unwritten_small
      - killed
    * - m30
      - voq
@@ -280,13 +263,71 @@ Results
      - ``assign up_o      = state_q != ST_UP;``
      - ibuf_small
      - killed
+   * - m32
+     - route
+     - ``entry.group[k] = port_t'(image[12+4*k+:IMAGE_PORT_W]);``
+     - ``entry.group[k] = port_t'(image[13+4*k+:IMAGE_PORT_W]);``
+     - top_adaptive_spread_small
+     - killed
+   * - m33
+     - reconf
+     - ``assign fire = running && !fired_q && (wdog_limit_i != '0) && (count_q >= wdog_limit_i);``
+     - ``assign fire = running && !fired_q && (wdog_limit_i == '0) && (count_q >= wdog_limit_i);``
+     - reconf_small
+     - killed
+   * - m34
+     - tx
+     - ``debited_vl_d[v] = debited_vl_d[v] + 1'b1;``
+     - ``debited_vl_d[v] = debited_vl_d[v] - 1'b1;``
+     - top_uc_random_small
+     - killed
+   * - m35
+     - alloc
+     - ``if (!from_old[i] && commit_o[i].kind == ACC_UC) begin``
+     - ``if (!from_old[i] && commit_o[i].kind != ACC_UC) begin``
+     - top_mc_gated_net
+     - killed
+   * - m36
+     - voq
+     - ``vl_req_wide[o][mc_head[v].outvl[o]] = 1'b1;``
+     - ``vl_req_wide[o][mc_head[v].outvl[o]] = 1'b0;``
+     - voq_req_small
+     - killed
+   * - m37
+     - alloc
+     - ``!(last_deq_i[i].valid && last_deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc.vl)) &&``
+     - ``!(last_deq_i[i].valid && last_deq_i[i].q != qidx_t'(MCQ_BASE) + qidx_t'(mc.vl)) &&``
+     - alloc_mc_after_uc_small
+     - killed
+   * - m38
+     - alloc
+     - ``mc_cand[v] = 1'b0;``
+     - ``mc_cand[v] = 1'b1;``
+     - alloc_small
+     - killed
+   * - m39
+     - voq
+     - ``starve_o[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];``
+     - ``starve_o[o] |= uc_flag[o*NUM_VLS+v] || uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];``
+     - voq_req_small
+     - killed
+   * - m40
+     - alloc
+     - ``out_overlap |= (commit_o[i].mask & out_committed) != '0;``
+     - ``out_overlap |= (commit_o[i].mask & out_committed) == '0;``
+     - alloc_small
+     - killed
 
-Of the 30 rows, 18 are killed and 12 survive. Every survivor was also run against the 33 small
-and network tests of ``dv/tests/list.txt`` that are not known failures. The full-build tests were
-not run on them. Until the survivors get new tests, proofs or waivers, ``make mutants`` fails.
+
+Of the 36 rows, 33 are killed, m09 is proved equivalent and m10 and m22 are waived, with the
+reasons in ``dv/mutants/equivalent.tsv``. The table gives the test each row runs now.
 
 Survivors
 ---------
+
+The first run, on commit 2e3f312, had 18 of its 30 rows killed and 12 surviving. Each survivor
+has since got a test that its row names, a proof or a waiver, except m18, whose line is gone.
+What the survivors of that run showed is kept below.
 
 Two survivors are caught by tests that are already in the suite, though not by the test their row
 names. m11 (drop, packet condition inverted) fails 13 tests, among them
