@@ -175,12 +175,6 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* ``.ci/run`` took 83.5 minutes on a clean clone on the 8-core machine, against an aim of 75
-  minutes. The coverage build of the allocator's unit testbench, which now holds a request stage
-  per input, took 814 s of it. ``make ci`` now runs its stages in three lanes, compiles each
-  testbench of ``make test`` and ``make net`` once, starts the allocator's coverage build first and
-  optimizes the input buffer's coverage builds. We estimate 40 to 50 minutes from single builds and
-  tests, and the item stays open until a full run of ``.ci/run`` measures it.
 * The request stage in voq gives the allocator the discard marks of its requested queues, its
   multicast candidate and its starving flags without a register, and route reads the load figure
   as a count of registers. These paths cross between units and have not been timed across the
