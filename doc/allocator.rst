@@ -673,55 +673,339 @@ waits of the table were not taken again. The same holds after one flagged head p
 What is left out
 ~~~~~~~~~~~~~~~~
 
-A flagged head that is ready but does not fit is no candidate, and nothing keeps the returns of its
-output channel for it. While one-unit heads of other inputs take each returned unit, it never fits
-and is marked at the lifetime (U2, and V3 for heads on other VLs of the output that share the
-pool). Its wait is not bounded. The credit hold below would answer it and is not built, so V3 and
-V4 do not arise in this RTL. The known issues list the open case.
+In the RTL a flagged head that is ready but does not fit is no candidate, and nothing keeps the
+returns of its output channel for it. While one-unit heads of other inputs take each returned unit,
+it never fits and is marked at the lifetime (U2, and V3 for heads on other VLs of the output that
+share the pool). Its wait is not bounded. The credit hold below answers it. It is designed and not
+built, so V3 and V4 do not arise in this RTL, and the known issues list the open case.
 
-Credit hold (not built)
-~~~~~~~~~~~~~~~~~~~~~~~
+Credit hold (designed, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A credit hold keeps one output channel (*o*, *h*) for one flagged head H that is ready but short of
-credit. While it holds, nothing but H is granted on (*o*, *h*), and a packet of another VL *u* of
-*o* is granted only within *u*'s own reserve, so that every returned pool unit stays for H.
+A credit hold keeps one output channel (*o*, *h*) for a flagged head H that is ready but short of
+credit. While it stands, no head but the holder's flagged ones is requested on (*o*, *h*), and a
+packet of another VL *u* of *o* is requested only within *u*'s own reserve, so every returned pool
+unit stays for H. The output is not closed and its VL choice is not forced, so the other VLs go on
+being served. Once H fits, it is an ordinary flagged head of the holder and closes the output the
+way the output hold does.
 
-We worked out what "within its own reserve" means for the figures that the allocator sees. tx
-keeps ``out[v]`` per VL and the receiver's reserves ``res[v]`` and pool, and ``avail_i`` is::
+We do not add a second kind of claim beside the output hold. Each output keeps one claim register,
+``hold_q[o]``, owned by one input and taken through R's existing pick. What the claim does depends on
+the holder's flagged heads for *o*:
 
-   head[v] = max(0, res[v] - out[v])
-   free    = pool - sum over u of max(out[u], res[u])
+* while one of them is ready and fits, the claim acts as the output hold described above;
+* while none fits and one is short, the claim becomes a credit hold on that head's output VL *h*.
+
+An output therefore carries at most one claim of either kind by construction, and a credit hold
+always starts as an output hold of the same input.
+
+**Reserve compare.** This is what "within its own reserve" means for the figures that the allocator
+sees. tx keeps ``out[v]`` per VL, the receiver's reserves ``res[v]`` and its pool, and ``avail_i``
+is::
+
+   head[v]  = max(0, res[v] - out[v])
+   free     = pool - sum over u of max(out[u], res[u])
    avail[v] = min(VL_CAP - out[v], free + head[v])
 
 A packet of charge *c* on VL *u* leaves ``free`` unchanged exactly when *c* <= ``head[u]``. The
-allocator does not see ``head`` or ``free``, only ``avail`` per VL (``credit_q`` and ``credit_e``).
-While H waits on the pool, ``avail[h]`` = ``free`` + ``head[h]``, so ``free`` <= ``avail[h]``, and
-``avail[u]`` <= ``free`` + ``head[u]`` always holds. Then::
+allocator sees only ``avail`` per VL. While H waits on the pool, ``avail[h]`` = ``free`` +
+``head[h]``, so ``free`` <= ``avail[h]``, and ``avail[u]`` <= ``free`` + ``head[u]`` always holds.
+Then::
 
    c <= credit_e[o][u] - credit_e[o][h]    implies    c <= head[u]
 
-so we would grant a packet of another VL on a credit-held output only under this compare. The
-debit in flight is taken off both figures alike, the clamp at zero only lowers the difference, and
-``credit_e[o][h]`` is below H's charge and never meets the clamp at ``CREDIT_MAX``, so the compare
-is safe with the figures as E has them. It is short of the exact rule by ``head[h]``, which only
-keeps more back for H. In the case of V3, VL 2 is over its reserve, so its one-unit heads see a
-difference of zero and wait, each return on VL 2 adds a unit to ``free``, and H fits within 20
-cycles. When H waits on ``VL_CAP`` instead of the pool, the compare does not keep ``free`` for H,
-but then only returns on VL *h* can help H, and the channel is closed to all others.
+The compare is short of the exact rule by ``head[h]``, which only keeps more back for H. When H
+waits on ``VL_CAP`` instead of the pool, the compare does not keep ``free`` for H, but then only
+returns on VL *h* help H, and the channel is barred to everyone else.
 
-The compare needs no new figure from tx. What is missing is the port budget. Every input's request
-stage must learn, per output, that a credit hold is set and on which VL (16 x 4 = 64 bits), and R
-must learn of each input's flagged heads that are ready but short (at least one candidate per
-input, 16 x 8 = 128 bits, or one flag per input and output, 256 bits). ``make alloc-ports`` leaves
-61 bits. One way to pay for it, which we have not worked through, is for C to broadcast the
-difference above in place of the credit of every VL but *h* of a credit-held output, so that the
-request stages need only the VL.
+C works the compare out once for the whole switch. For a credit-held output it registers, in place of
+the credit of every VL *u* other than *h*::
 
-V3 and V4 would then be answered as follows. In V3 the heads of VL 2 are held back by the compare.
-In V4 the credit hold and input 3's output hold are two claims on output 5, so R sets the credit
-hold only after the output hold has ended, and while it holds, a flagged head of another input on
-(5, VL1) meets another input's claim, is not eligible there, and must not show as ready and fitting
-to R either (the fault of V4).
+   left[v]      = max(0, avail_i[o][v] - debit_q[o].units)           (units, as today)
+   credit_q[o][u] = min(SEEN_MAX, max(0, left[u] - left[h])) >> CELL_SHIFT
+
+and the credit of VL *h* as today. The request stages take the debit in flight off every figure
+and compare as they do now, so their judgement is unchanged. The figure that they compare against
+is never above the true difference of their own ``credit_e`` values. If ``left[h]`` is at least the
+debit *d*, both figures lose *d*. If ``left[h]`` is below *d*, the request stage's ``credit_e[h]`` is
+zero and its ``credit_e[u]`` is ``left[u]`` - *d*, which is at least the broadcast difference less
+*d*. The clamp at zero and the one at ``SEEN_MAX`` only lower it. So a head that passes the compare
+on the broadcast figure passes the rule above.
+
+**Credit in cells.** Every charge is whole cells, and the request stage already drops the low bit of
+its credit before the compare (``gd_alloc_elig``, ``CELL_SHIFT``). C now drops it before the
+broadcast, so ``credit_o`` carries cells (8 bits at full size) and the request stage takes the
+debit in flight off in cells. Because a debit is a whole number of cells,
+``(x - d) >> 1`` equals ``(x >> 1) - d/2`` for every figure *x* and debit *d*, and the clamp at
+``SEEN_MAX`` = 511 units becomes 255 cells. Every compare gives the same answer as before. This frees
+the 128 bits that the credit hold needs.
+
+**Report (E).** Each request stage registers one report for the output that its input holds (an
+input holds one at most, so the report does not name the output):
+
+* ``{1, h}`` when the claim is already a credit hold on *h* and one of the input's flagged heads on
+  (*o*, *h*) is still ready;
+* otherwise ``{1, v}`` when none of its flagged ready heads for *o* fits and one is short, with *v*
+  the lowest output VL among the short ones;
+* otherwise ``{0, 0}``.
+
+A head counts as ready here only while its output link is up. The report is registered in E beside
+the requests (``short_q``), from the same judgement, and leaves voq as ``short_o``.
+
+**Starving flags.** The per-output flag that voq gives R becomes "flagged and ready", without "and
+fits". A head short of credit is therefore a candidate for the claim, and a holder whose flagged
+head stops fitting keeps its claim instead of losing it (the second half of U2).
+
+**R.** R keeps the claim per output:
+
+=====================  ===========================================================================
+Register               Contents
+=====================  ===========================================================================
+``hold_q[o]``          valid, holding input, ``credit`` (the claim is a credit hold) and its VL
+``fresh_q[o]``         the claim got a new holder in the cycle before, so the holder's report
+                       does not yet reflect it
+``count_q[o]``,        as for the output hold
+``ptr_q[o]``,
+``in_ptr_q[i]``
+=====================  ===========================================================================
+
+A claim is taken and released by the output hold's rules, on the changed flags. An output without a
+holder picks its next candidate round robin, and each input that holds no other output takes one
+of the outputs that picked it. A holder lets go when it has no flagged ready head for *o* left, or
+after ``NUM_VLS`` data commits on *o*. In every cycle R copies the holder's report into ``credit`` and
+the VL, with these exceptions:
+
+* R ignores the report while ``fresh_q[o]`` is set;
+* R does not turn an output hold into a credit hold while the multicast reservation's mask holds
+  *o*, so a reservation that came first keeps its copy's credit;
+* when a credit hold ends and the same cycle hands *o* to a new holder, the new claim keeps
+  ``credit`` and *h* until the new holder's report is read.
+
+The third rule keeps the channel barred between two credit holds. If the new holder does not need
+it, the channel stays barred for two cycles more than needed.
+
+**Bar (E).** Every request stage decodes, from ``hold_o``, the channels that another input's credit
+hold bars (``credit`` set, holder not this input), and on the holder's own input the heads on
+(*o*, *h*) that are not flagged. A barred head forms no request and no VL request, and a multicast
+head with a copy on a barred channel is not ready. The bar is applied where the link state is
+applied today (``uc_head_up``), so a barred head still counts as waiting for its head-of-queue
+timer, its starving flag and the load flags. It still shows to R as flagged and ready, which makes
+it a candidate for the claim when the claim ends.
+
+**Rounds.** M1 and M2 are unchanged. A held output is closed in a round only when that round carries
+the holder's starving request, whatever kind the claim has. A credit holder whose H is still short
+forms no starving request, so the output goes through the ordinary rounds for its other VLs. The
+handover compare of the rounds (``hold_next_i`` against ``hold_i``) reads the valid bit and the
+holder only, so that a change of kind alone does not close the output.
+
+**End.** A credit hold ends when R stops reading a report for it. That happens when H commits (its
+flag leaves with the dequeue), is discarded, or stops being ready because a gate closes or its
+link goes down. The claim as a whole ends when the holder has no flagged ready head left for *o* or
+after ``NUM_VLS`` commits. If the claim continues after its credit hold ends, it acts as an output
+hold again, or as a credit hold on the next short head's VL once the holder reports one.
+
+Cycle by cycle
+""""""""""""""
+
+Take a claim that R gives to input *p* for output *o* in cycle *f* (the cycle in which *p*'s
+flagged, ready, short head H first shows in the flags). The credit hold then takes effect as in
+the table.
+
+=====  ============================================================================================
+Cycle  Events
+=====  ============================================================================================
+f      R picks *p* for *o*. ``hold_q[o]`` = {*p*, output hold} from *f+1*.
+f+1    ``fresh_q[o]`` is set, so R ignores *p*'s report. E of *p* sees the claim, finds H short and
+       nothing of its own fitting, and registers the report {1, *h*}. *p* forms no starving request
+       for *o*, so *o* is not closed.
+f+2    R reads the report and writes the credit hold on *h*, in ``hold_q[o]`` from *f+3*.
+f+3    E of every other input bars (*o*, *h*). C reads the credit hold and registers the difference
+       for every other VL of *o*. The last requests formed without the bar (E at *f+2*) run in M1 at
+       *f+3* and in M2 at *f+4*. M2 skips an output committed in either cycle before it, so they
+       commit at most two packets on (*o*, *h*), and only with credit that E at *f+2* saw.
+f+4    E judges the other VLs of *o* against the difference.
+x      First cycle in which ``avail_i[o][h]``, less the debit leaving, covers H's charge. C
+       registers it.
+x+1    E of *p* judges H ready and fitting. H is now a flagged fitting head on the held output, so
+       *p* forms a starving request for *o*, and its report still names *h*.
+x+2    M1 closes *o* for *p*'s starving request and H commits once *p* and *o* are offered.
+x+3    ``deq_o`` carries H. The flag of H's queue is ignored from now, so *p*'s starving flag for
+       *o* falls (unless another flagged head of *p* is ready) and R releases the claim, which
+       the other inputs' E stops applying at *x+4*.
+=====  ============================================================================================
+
+Between *f+5* and *x* the returns on (*o*, *h*) build up. A commit on another VL of *o* takes its
+debit off every VL's ``avail_i`` until tx's pool figure settles, so it can delay *x* by that settle
+time but takes no pool unit. Before *f+3* the claim acts as an output hold whose head does not fit.
+The rounds treat it as no claim, except for the close at a new holder (Handover between holds),
+which keeps *o* idle in M1 at *f+1* and in M2 at *f+1* and *f+2*.
+
+For a credit hold handed over from another input at *c* (the first holder's H committed at
+*c-1*), ``hold_q[o]`` keeps ``credit`` and *h* with the new holder from *c+1*, ``fresh_q`` is set at
+*c+1* and the new holder's report is read at *c+2*. The other inputs never see the channel open.
+
+Ports
+"""""
+
+=============================  =================  ===========  ===================================
+Port                           Module             Bits         Change
+=============================  =================  ===========  ===================================
+``credit_o``                   gd_alloc           1,152 to     cells instead of units, and the
+                                                  1,024        difference on a credit-held output
+``credit_i``                   gd_voq_req         1,152 to     cells, debit taken off in cells
+                                                  1,024
+``hold_o``                     gd_alloc           80 to 144    ``uc_hold_t`` gains ``credit`` and
+                                                               ``vl``
+``hold_i``                     gd_voq_req         80 to 144    the same broadcast
+``short_i``                    gd_alloc           new, 64      per input, valid and VL of the
+                                                               report (``uc_short_t``)
+``short_o``                    gd_voq_req         new, 4       the report register
+``starve_i`` / ``starve_o``    both               unchanged    flagged and ready, no longer fits
+=============================  =================  ===========  ===================================
+
+``gd_alloc_elig`` takes its credit in cells and loses its own shift. ``gd_alloc_ucres`` takes
+``short_i`` and the reservation's mask, ``gd_alloc_match`` compares only the valid bit and the
+holder of ``hold_i``, and gd_switch and the allocator's unit harness connect ``short``. The port
+count of ``gd_alloc`` is 15,939 - 128 + 64 + 64 = 15,939 bits against 16,000, the same as
+``make alloc-ports`` counts today. We checked the widths by running the rule's portlist on a copy
+of rtl/ with only the port types of ``gd_alloc`` changed (outside the repository), which gave
+15,939, ``credit_o`` at 1,024, ``hold_o`` at 144 and ``short_i`` at 64. Nothing is lost by the cells
+broadcast, as shown above.
+
+Multicast and other claims
+""""""""""""""""""""""""""
+
+The multicast reservation keeps its precedence over the unicast claim, as it has over the output
+hold. A reservation that holds *o* first blocks the credit kind on *o*, so its copy takes the
+credit that it was judged with and the credit hold follows its commit. A multicast head that meets a
+credit hold already standing on the channel of one of its copies is not ready, so it neither waits
+nor becomes the holder, and one that held the reservation drops it three cycles later, as it does
+for any loss of readiness. A multicast whose copy for *o* is on another VL is judged against the
+difference. It can still take the reservation, close *o* and commit its copy ahead of H, which adds
+one copy (*M*) to H's wait, but it takes no pool unit from H, and it waits on nothing that H holds,
+so no cycle of waits forms.
+
+Worked example
+""""""""""""""
+
+This is the case of ``alloc_credit_hold_*`` and ``top_credit_hold_*``, stepped through by hand and
+not run. Output 5 gets back one unit every second cycle, inputs 0 to 2 stream one-cell packets
+(2 units) to it, and input 7's 10-unit head H for it is flagged, with ``HOQ_LIMIT`` of 4 (512 cycles
+from flag to mark). The streams take every cell as soon as it shows, so ``avail_i[5][0]`` is below
+2 units when H is flagged at *f*.
+
+In the unit case the streams and H are on VL 0, and VL 0 is at its ``VL_CAP``. R gives output 5 to
+input 7 at *f*, and input 7's report makes it a credit hold on (5, VL 0) in ``hold_q`` from *f+3*.
+The last stream packet commits at *f+3* or *f+4* and its debit is in ``avail_i`` by *f+6*, when the
+channel holds about 1 unit or less. 10 units need about 20 returns, so *x* is about *f+25*, H
+commits at *x+2*, about *f+27*, and its grant is on ``grant_o`` one cycle later. The streams
+request again from E at *x+4*. With the second short head of input 6 (partner 3),
+the claim passes to input 6 at *x+3* with the credit hold carried over, the channel starts from
+about zero again, and input 6's head commits about 22 cycles after H. The multicast of input 4
+(partner 1) has its copy for output 5 on VL 1 with ample credit, passes the difference and commits
+through the ordinary rounds, since no stream requests output 5 while the bar stands. The flagged
+one-cell head of input 6 on VL 1 (partner 2) meets input 7's claim and gets no claim of its own,
+but it passes the difference and is the only request on output 5, so it commits within a few
+cycles.
+
+In ``top_credit_hold_*`` the receiver advertises a reserve of one cell per VL and a pool of 32
+cells. With the streams on VL 0 (over its reserve) H waits on the pool, ``free`` must reach 10
+units, and H commits at about *f+27* as above. In the ``_vl`` tests the streams are on VL 1 and H
+on VL 0, which uses none of its reserve, so ``avail[0]`` = ``free`` + 2 and ``avail[1]`` =
+``free``. The difference for VL 1 is zero from E at *f+4*, so the streams stop there without a bar,
+``free`` must reach 8 units, and H commits at about *f+24*. H then reaches the pins after the usual
+pipeline from grant to output. All of these are far inside the 512 cycles from flag to mark.
+
+Timing
+""""""
+
+None of the new logic lies on the path that misses today, from ``uc_req_i`` through round 1 into
+``late_old_q``. M1 and M2 read no new field of the requests, and their handover compare reads fewer
+bits of registers than before.
+
+=====================================  ===================================================  ========
+New logic                              Path                                                 Stage
+=====================================  ===================================================  ========
+8-way select of ``left[h]``, a 10-bit  ``avail_i`` through the debit subtract into          C
+subtract and clamp per output and VL   ``credit_q`` (+1208.9 ps in the first build)
+report update and carry-over           ``short_i`` (a voq register) and ``res_q`` into      R
+                                       ``hold_q``, beside the existing pick
+bar decode and one AND per head        ``hold_o`` (registers) into the readiness after the  E
+                                       credit select, in parallel with the compare
+report pick                            head judgement into ``short_q``, beside the          E
+                                       request pick and shorter than it
+=====================================  ===================================================  ========
+
+The C path gains about a select and a subtract, which we expect to fit in its margin. The debit
+subtract in E becomes one bit narrower. None of this has been synthesized.
+
+Assertions
+""""""""""
+
+======================================  ==============  ===========================================
+Assertion                               Module          Checks
+======================================  ==============  ===========================================
+``a_credit_hold_channel``               gd_alloc_match  From the third cycle of an unchanged credit
+                                                        hold on (*o*, *h*), every commit on
+                                                        (*o*, *h*) is the holder's and comes from
+                                                        a starving request.
+``a_credit_kind_valid``                 gd_alloc_ucres  ``credit`` is set only on a valid claim,
+                                                        and it is never set anew on an output in
+                                                        the reservation's mask.
+``a_credit_from_report``                gd_alloc_ucres  ``credit`` or its VL changes only from
+                                                        the holder's report or a carry-over.
+``a_reserve_compare``                   gd_alloc        From the third cycle of an unchanged
+                                                        credit hold, a commit on (*o*, *u*) with
+                                                        *u* other than *h* has a charge within
+                                                        ``left[u] - left[h]`` as C read them for
+                                                        its requests, less the debit in flight.
+``a_reserved_copy_not_held``            gd_alloc        The reservation never holds a copy on a
+                                                        channel that another input's credit hold
+                                                        has barred for three cycles.
+``a_one_hold_per_input``                gd_alloc_ucres  unchanged
+======================================  ==============  ===========================================
+
+``a_reserve_compare`` keeps the signed difference of C's figures in a register of its own, without
+the clamp, the shift or the request stage's subtract, so it checks those against the rule. The
+allocator's unit testbench checks the rule itself against tx's figures: its credit model knows
+``head[u]`` and ``free``, and no debit on another VL of a credit-held output may lower ``free``.
+
+Reviews and departures
+""""""""""""""""""""""
+
+V3 is answered by the reserve compare. VL 2 is over its reserve, so ``avail[2]`` is at most
+``free``, which is at most ``avail[1]``, and its one-unit heads see a difference of zero and wait.
+Each return on VL 2 adds a unit to ``free``, and H fits within 20 cycles of the last debit.
+
+V4 cannot arise. Input 3's output hold and input 7's credit hold would be the same claim register
+of output 5, so input 7 gets its claim only after input 3's claim has ended. A head is barred only
+by another input's credit hold, and the holder's own flagged heads are never barred, so R never
+keeps a claim for a head that its own input has left out. The flagged head of another input on the
+barred channel shows to R as a candidate, which is what makes it the next holder.
+
+DR17 is answered for the credit hold in the same way. The credit hold and the output hold are one
+claim, and the multicast reservation either came first, in which case the credit kind waits for
+it, or meets a credit hold on its copy's channel and is not ready there. A reservation that forms
+beside a credit hold has its copy for *o* on another VL, passes the difference and bars nothing, and
+it lets go three cycles after its copy stops fitting, so neither waits on the other.
+
+The design departs from the plan in these points:
+
+* A credit hold is not a claim of its own. It is the output's one unicast claim acting for a holder
+  whose flagged heads are all short, so it starts as an output hold and turns into a credit hold
+  two cycles later, and R takes claims round robin among the flagged inputs when the output has
+  none, not in the order in which the heads became short.
+* Once H fits, the output is closed to everyone but the holder in every round that carries the
+  holder's starving request, as for any flagged head of a holder.
+* Other VLs are judged against C's registered difference less the debit in flight, which can be
+  below the plan's compare, and the difference reaches E one cycle after the bar.
+* The holder's own unflagged heads on the held channel are barred too.
+* A reservation whose copy on the held output is on another VL can still close the output and
+  commit ahead of H, and a reservation that came first delays the credit kind.
+* A carried-over credit hold can bar the channel for two cycles for a new holder that does not
+  need it.
+* Only the credit kind ends when the link goes down. The claim itself ends, as for the output hold,
+  when no flagged ready head is left.
 
 How the reviews are answered
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -731,7 +1015,8 @@ Case  Answer
 ====  ==========================================================================================
 U1    A hold belongs to an input and serves all its flagged heads for the output, round robin
       over its VLs, one per cycle, before the next input's turn.
-U2    Not answered. A hold takes only heads that fit (What is left out).
+U2    Not answered in the RTL, where a hold takes only heads that fit (What is left out). The
+      credit hold, designed and not built, keeps the channel's returns for the head.
 U3    A hold closes its output only in a round whose requests hold a starving request of the
       holder for it, so output 5 goes through the ordinary rounds during input 3's discards.
       The bound counts that time as *S*.
@@ -741,10 +1026,11 @@ V1    As for U3. The closing follows the requests of the round itself, not a sus
       the output and one with it is always closed.
 V2    An input holds one output at most (W1), so two held outputs of one input cannot block
       each other.
-V3    Does not arise, because the credit hold is not built. The case of U2 stays open. The
-      reserve compare under Credit hold (not built) would hold back the heads of other VLs.
-V4    Does not arise, because the credit hold is not built. Credit hold (not built) gives the
-      answer that one claim per output would make.
+V3    Does not arise, because the credit hold is not built. The case of U2 stays open. In the
+      design the reserve compare holds back the heads of other VLs (Credit hold).
+V4    Does not arise, because the credit hold is not built. In the design the output hold and
+      the credit hold are one claim register per output, and only another input's credit hold
+      bars a head (Credit hold).
 W1    One hold per input, with holders picked in one separable round. A picked input that holds
       another output keeps its place, and the wait is *J* in the bound.
 W2    Only a request with ``starving`` set closes a held output.
