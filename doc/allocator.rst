@@ -834,9 +834,11 @@ x+3    ``deq_o`` carries H. The flag of H's queue is ignored from now, so *p*'s 
        the other inputs' E stops applying at *x+4*.
 =====  ============================================================================================
 
-Between *f+5* and *x* the returns on (*o*, *h*) build up. A commit on another VL of *o* takes its
-debit off every VL's ``avail_i`` until tx's pool figure settles, so it can delay *x* by that settle
-time but takes no pool unit. Before *f+3* the claim acts as an output hold whose head does not fit.
+Between *f+5* and *x* the returns on (*o*, *h*) build up. A commit on another VL of *o* takes no
+pool unit, but tx takes its debit off every VL's ``avail_i`` for the few cycles until its pool
+figure settles. While another VL of *o* commits in every cycle, H therefore needs that many units
+more than its charge. When H waits on ``VL_CAP`` and its charge is within those units of the cap,
+it waits until the other VLs pause. The credit hold does not bound that case. Before *f+3* the claim acts as an output hold whose head does not fit.
 The rounds treat it as no claim, except for the close at a new holder (Handover between holds),
 which keeps *o* idle in M1 at *f+1* and in M2 at *f+1* and *f+2*.
 
