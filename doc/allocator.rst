@@ -684,10 +684,11 @@ Credit hold (designed, not built)
 
 A credit hold keeps one output channel (*o*, *h*) for a flagged head H that is ready but short of
 credit. While it stands, no head but the holder's flagged ones is requested on (*o*, *h*), and a
-packet of another VL *u* of *o* is requested only within *u*'s own reserve, so every returned pool
-unit stays for H. The output is not closed and its VL choice is not forced, so the other VLs go on
-being served. Once H fits, it is an ordinary flagged head of the holder and closes the output the
-way the output hold does.
+packet of another VL *u* of *o* is requested only while it cannot lower H's credit, that is within
+*u*'s own reserve or within the part of the pool that VL *h* cannot use under its ``VL_CAP``. Every
+returned unit that H can use therefore stays for H. The output is not closed and its VL choice is
+not forced, so the other VLs go on being served. Once H fits, it is an ordinary flagged head of
+the holder and closes the output the way the output hold does.
 
 We do not add a second kind of claim beside the output hold. Each output keeps one claim register,
 ``hold_q[o]``, owned by one input and taken through R's existing pick. What the claim does depends on
@@ -699,46 +700,69 @@ the holder's flagged heads for *o*:
 An output therefore carries at most one claim of either kind by construction, and a credit hold
 always starts as an output hold of the same input.
 
-**Reserve compare.** This is what "within its own reserve" means for the figures that the allocator
-sees. tx keeps ``out[v]`` per VL, the receiver's reserves ``res[v]`` and its pool, and ``avail_i``
-is::
+**Room of the other VLs.** tx keeps ``out[v]`` per VL, the receiver's reserves ``res[v]`` and its
+pool, and its credit figure is::
 
    head[v]  = max(0, res[v] - out[v])
    free     = pool - sum over u of max(out[u], res[u])
    avail[v] = min(VL_CAP - out[v], free + head[v])
 
-A packet of charge *c* on VL *u* leaves ``free`` unchanged exactly when *c* <= ``head[u]``. The
-allocator sees only ``avail`` per VL. While H waits on the pool, ``avail[h]`` = ``free`` +
-``head[h]``, so ``free`` <= ``avail[h]``, and ``avail[u]`` <= ``free`` + ``head[u]`` always holds.
-Then::
+A packet of charge *c* on VL *u* takes ``max(0, c - head[u])`` units from ``free`` and leaves
+``out[h]`` alone. H's figure ``avail[h]`` is therefore untouched by it as long as that take is no
+more than the pool that VL *h* cannot use anyway::
 
-   c <= credit_e[o][u] - credit_e[o][h]    implies    c <= head[u]
+   spare[h] = max(0, free + head[h] - (VL_CAP - out[h]))
+   room[u]  = head[u] + spare[h]
 
-The compare is short of the exact rule by ``head[h]``, which only keeps more back for H. When H
-waits on ``VL_CAP`` instead of the pool, the compare does not keep ``free`` for H, but then only
-returns on VL *h* help H, and the channel is barred to everyone else.
+While H waits on the pool, ``spare[h]`` is zero and ``room[u]`` is *u*'s exact headroom under its
+reserve. While H waits on ``VL_CAP``, the other VLs may also take the pool above what VL *h* can
+hold. A first form of this design compared ``avail[u] - avail[h]`` in the allocator instead. That
+figure cut VL *u* by ``head[h]``, so with a pool full of new packets at closed gates an old packet
+of VL *u* that fits its own reserve waited on VL *h* (CH2), and a debit of VL *u* still in flight
+was taken off both terms and cancelled in the difference (CH1).
 
-C works the compare out once for the whole switch. For a credit-held output it registers, in place of
-the credit of every VL *u* other than *h*::
+tx is told the held VL of each output from ``hold_o`` (wired in gd_switch, valid, ``credit`` and
+``vl``), and for a credit-held output it sends ``min(avail[u], room[u])`` for every VL *u* other
+than *h*, and ``avail[h]`` as before. ``head[u]`` is worked out per cycle from ``out``, ``res`` and
+the debits of the last two cycles on VL *u* only, so it reflects every debit in the same cycle as
+``avail`` does, and the allocator's subtract of the debit in flight covers it as it covers
+``avail``. A return that tx has not yet counted only makes ``head[u]`` low. ``spare[h]`` comes from
+the exact pipeline with every debit of the window taken off, which can only lower it, because a
+debit on *h* lowers both of its terms alike and a debit on another VL lowers ``free`` by at most its
+charge. Two commits on two other VLs cannot both spend the same spare units, because the allocator
+takes every debit in flight off every VL of the output and tx takes every debit of its window off
+``spare[h]``.
 
-   left[v]      = max(0, avail_i[o][v] - debit_q[o].units)           (units, as today)
-   credit_q[o][u] = min(SEEN_MAX, max(0, left[u] - left[h])) >> CELL_SHIFT
+For example, take the case of CH1. VL 0 is held for a 10-unit head, VL 1 has 2 units of reserve
+left (``head[1]`` = 2) and the pool is what VL 0 waits on, so ``spare[0]`` = 0 and VL 1's figure is
+2. Input 0's one-cell VL 1 head commits at 100. C at 101 takes its 2 units off VL 1's figure, which
+leaves 0, and tx's figure for VL 1 is 0 from then on, so input 1's VL 1 head waits for a return on
+VL 1 instead of taking two pool units.
 
-and the credit of VL *h* as today. The request stages take the debit in flight off every figure
-and compare as they do now, so their judgement is unchanged. The figure that they compare against
-is never above the true difference of their own ``credit_e`` values. If ``left[h]`` is at least the
-debit *d*, both figures lose *d*. If ``left[h]`` is below *d*, the request stage's ``credit_e[h]`` is
-zero and its ``credit_e[u]`` is ``left[u]`` - *d*, which is at least the broadcast difference less
-*d*. The clamp at zero and the one at ``SEEN_MAX`` only lower it. So a head that passes the compare
-on the broadcast figure passes the rule above.
+The window of tx's exact figure changes too. A debit of VL *u* lowers the figure of another VL only
+by the units it takes from the pool, ``max(0, c - head[u])`` with ``head[u]`` as tx knows it at the
+debit, so tx keeps that part beside each debit of the window and takes the whole charge off VL *u*
+and only the pool part off the others. A stream of other VLs within their reserves then no longer
+keeps H's figure low for the seven cycles of the window.
 
-**Credit in cells.** Every charge is whole cells, and the request stage already drops the low bit of
-its credit before the compare (``gd_alloc_elig``, ``CELL_SHIFT``). C now drops it before the
-broadcast, so ``credit_o`` carries cells (8 bits at full size) and the request stage takes the
-debit in flight off in cells. Because a debit is a whole number of cells,
-``(x - d) >> 1`` equals ``(x >> 1) - d/2`` for every figure *x* and debit *d*, and the clamp at
-``SEEN_MAX`` = 511 units becomes 255 cells. Every compare gives the same answer as before. This frees
-the 128 bits that the credit hold needs.
+**Credit in cells.** Every charge is whole cells, and the request stage already drops the low bit
+of its credit before the compare (``gd_alloc_elig``, ``CELL_SHIFT``). gd_switch now drops it from
+tx's figure before ``avail_i``, and the allocator takes the debit in flight off in cells, so
+``avail_i`` and ``credit_o`` both carry cells. Because a debit is a whole number of cells, ``(x -
+d) >> 1`` equals ``(x >> 1) - d/2`` for every figure *x* and debit *d*, and the clamp at
+``SEEN_MAX`` = 511 units becomes 255 cells, so every compare gives the same answer as before. This
+frees one bit per VL on each of the two ports, 256 bits in all.
+
+**Figures in C.** C registers the credit as today, one figure per output and VL less the debit in
+flight, and only adds this rule. tx forms ``avail_i`` from the claim of the cycle before, which C
+keeps (``hold_tx_q``). C registers zero for VL *u* of *o* when the claim of this cycle is a credit
+hold on a VL *h* other than *u*, or the holder's report in ``short_i`` names such a VL *h*, and tx
+did not form the figure under a credit hold on that same *h*. The report is what R reads in the
+same cycle, so the second term covers the claim that E will see with this figure, and a room
+formed for another held VL is not used, because its ``spare`` may be larger. Every figure that E
+compares for another VL of a credit-held output is then tx's room or zero, from the first cycle
+of the bar and across a change of the held VL within a claim (CH6). A zero that comes from a
+report which R ignores or blocks costs the other VLs one cycle.
 
 **Report (E).** Each request stage registers one report for the output that its input holds (an
 input holds one at most, so the report does not name the output):
@@ -769,28 +793,42 @@ Register               Contents
 ``in_ptr_q[i]``
 =====================  ===========================================================================
 
-A claim is taken and released by the output hold's rules, on the changed flags. An output without a
-holder picks its next candidate round robin, and each input that holds no other output takes one
-of the outputs that picked it. A holder lets go when it has no flagged ready head for *o* left, or
-after ``NUM_VLS`` data commits on *o*. In every cycle R copies the holder's report into ``credit`` and
-the VL, with these exceptions:
+A claim is taken and released by the output hold's rules, on the changed flags. A holder lets go
+when it has no flagged ready head for *o* left, or after ``NUM_VLS`` data commits on *o*. An output
+without a holder picks its next candidate round robin, and each input that holds no other output
+takes one of the outputs that picked it. An output whose pick holds an output hold elsewhere waits
+for it and keeps its pointer there, as before. An output whose pick holds a credit hold elsewhere
+does not wait, because a credit hold can last as long as the downstream takes to return a packet's
+charge. It moves its pointer past that input and picks its next candidate in the next cycle (CH4).
 
-* R ignores the report while ``fresh_q[o]`` is set;
-* R does not turn an output hold into a credit hold while the multicast reservation's mask holds
-  *o*, so a reservation that came first keeps its copy's credit;
-* when a credit hold ends and the same cycle hands *o* to a new holder, the new claim keeps
-  ``credit`` and *h* until the new holder's report is read.
+In every cycle R copies the holder's report into ``credit`` and the VL, with these exceptions:
+
+* R ignores the report while ``fresh_q[o]`` is set.
+* R neither sets ``credit`` on *o* nor keeps it across a handover while *o* is in the mask of the
+  standing multicast reservation or of any input's multicast candidate (``mc_cand_i``). Every
+  candidate of the cycle can become the reservation that R writes in it, so this also covers a
+  reservation and a credit hold that would start together (CH5).
+* When a credit hold ends and the same cycle hands *o* to a new holder, the new claim keeps
+  ``credit`` and *h* until the new holder's report is read, unless the rule above blocks it.
 
 The third rule keeps the channel barred between two credit holds. If the new holder does not need
 it, the channel stays barred for two cycles more than needed.
 
+R picks no multicast candidate whose mask holds an output with a standing credit hold. Its pick
+waits until that credit hold ends, and the second rule then keeps ``credit`` from coming back on
+the output until the reservation has taken it.
+
 **Bar (E).** Every request stage decodes, from ``hold_o``, the channels that another input's credit
 hold bars (``credit`` set, holder not this input), and on the holder's own input the heads on
-(*o*, *h*) that are not flagged. A barred head forms no request and no VL request, and a multicast
-head with a copy on a barred channel is not ready. The bar is applied where the link state is
-applied today (``uc_head_up``), so a barred head still counts as waiting for its head-of-queue
-timer, its starving flag and the load flags. It still shows to R as flagged and ready, which makes
-it a candidate for the claim when the claim ends.
+(*o*, *h*) that are not flagged. A barred head forms no request and no VL request. The bar is
+applied where the link state is applied today (``uc_head_up``), so a barred head still counts as
+waiting for its head-of-queue timer, its starving flag and the load flags. It still shows to R as
+flagged and ready, which makes it a candidate for the claim when the claim ends.
+
+A multicast head with a copy on a barred channel forms no request either, but it still counts
+toward ``MC_WAIT_CYCLES`` while its copies are ready and fit apart from the bar, and it can become
+a candidate. R holds the pick of such a candidate as above, and the candidate keeps ``credit``
+off its outputs, so it takes the reservation when the credit hold it waits for ends (CH3).
 
 **Rounds.** M1 and M2 are unchanged. A held output is closed in a round only when that round carries
 the holder's starving request, whatever kind the claim has. A credit holder whose H is still short
@@ -818,12 +856,16 @@ f      R picks *p* for *o*. ``hold_q[o]`` = {*p*, output hold} from *f+1*.
 f+1    ``fresh_q[o]`` is set, so R ignores *p*'s report. E of *p* sees the claim, finds H short and
        nothing of its own fitting, and registers the report {1, *h*}. *p* forms no starving request
        for *o*, so *o* is not closed.
-f+2    R reads the report and writes the credit hold on *h*, in ``hold_q[o]`` from *f+3*.
-f+3    E of every other input bars (*o*, *h*). C reads the credit hold and registers the difference
-       for every other VL of *o*. The last requests formed without the bar (E at *f+2*) run in M1 at
+f+2    R reads the report and writes the credit hold on *h*, in ``hold_q[o]`` from *f+3*. C sees
+       the same report, and ``avail_i`` was formed under the output hold, so C registers zero for
+       every other VL of *o*.
+f+3    E of every other input bars (*o*, *h*) and finds no credit on the other VLs of *o*. tx reads
+       the credit hold and forms the room figures. C registers zero once more, from a figure formed
+       under the output hold. The last requests formed without the bar (E at *f+2*) run in M1 at
        *f+3* and in M2 at *f+4*. M2 skips an output committed in either cycle before it, so they
-       commit at most two packets on (*o*, *h*), and only with credit that E at *f+2* saw.
-f+4    E judges the other VLs of *o* against the difference.
+       commit at most two packets on *o*, and only with credit that E at *f+2* saw.
+f+4    C registers tx's room figures for the other VLs of *o*.
+f+5    E judges the other VLs of *o* against their room.
 x      First cycle in which ``avail_i[o][h]``, less the debit leaving, covers H's charge. C
        registers it.
 x+1    E of *p* judges H ready and fitting. H is now a flagged fitting head on the held output, so
@@ -834,17 +876,26 @@ x+3    ``deq_o`` carries H. The flag of H's queue is ignored from now, so *p*'s 
        the other inputs' E stops applying at *x+4*.
 =====  ============================================================================================
 
-Between *f+5* and *x* the returns on (*o*, *h*) build up. A commit on another VL of *o* takes no
-pool unit, but tx takes its debit off every VL's ``avail_i`` for the few cycles until its pool
-figure settles. While another VL of *o* commits in every cycle, H therefore needs that many units
-more than its charge. When H waits on ``VL_CAP`` and its charge is within those units of the cap,
-it waits until the other VLs pause. The credit hold does not bound that case. Before *f+3* the claim acts as an output hold whose head does not fit.
-The rounds treat it as no claim, except for the close at a new holder (Handover between holds),
-which keeps *o* idle in M1 at *f+1* and in M2 at *f+1* and *f+2*.
+Before *f+3* the claim acts as an output hold whose head does not fit. The rounds treat it as no
+claim, except for the close at a new holder (Handover between holds), which keeps *o* idle in M1 at
+*f+1* and in M2 at *f+1* and *f+2*. The other VLs of *o* get no credit in E at *f+3* and *f+4*.
+
+Between *f+5* and *x* the returns on (*o*, *h*) and the pool build up for H. The allocator still
+takes each debit in flight off every VL of *o*, H's included, for the one or two cycles until tx's
+figure holds it. While another VL of *o* commits in every cycle, H therefore needs up to two such
+debits more than its charge, and where ``avail[h]`` cannot rise that far it waits until the other
+VLs pause. The credit hold does not bound that case.
 
 For a credit hold handed over from another input at *c* (the first holder's H committed at
 *c-1*), ``hold_q[o]`` keeps ``credit`` and *h* with the new holder from *c+1*, ``fresh_q`` is set at
 *c+1* and the new holder's report is read at *c+2*. The other inputs never see the channel open.
+
+When the holder's report moves to another VL *h'* within a claim (its H on *h* committed and a
+short head on *h'* is left), R writes the credit hold on *h'* in the cycle after it reads the
+report, and E frees (*o*, *h*) in the same cycle as it bars (*o*, *h'*). C saw the report a cycle
+earlier and registered zero for VL *h*, whose figure tx formed under the hold on *h*, and for the
+other VLs, whose room tx formed with ``spare[h]``. It does so again in the next cycle, so the other
+VLs are judged against their room under *h'* from the third cycle on (CH6).
 
 Ports
 """""
@@ -852,13 +903,18 @@ Ports
 =============================  =================  ===========  ===================================
 Port                           Module             Bits         Change
 =============================  =================  ===========  ===================================
-``credit_o``                   gd_alloc           1,152 to     cells instead of units, and the
-                                                  1,024        difference on a credit-held output
+``avail_i``                    gd_alloc           1,280 to     cells instead of units
+                                                  1,152
+``credit_o``                   gd_alloc           1,152 to     cells instead of units, zero where
+                                                  1,024        tx's figure was formed under
+                                                               another claim
 ``credit_i``                   gd_voq_req         1,152 to     cells, debit taken off in cells
                                                   1,024
 ``hold_o``                     gd_alloc           80 to 144    ``uc_hold_t`` gains ``credit`` and
                                                                ``vl``
 ``hold_i``                     gd_voq_req         80 to 144    the same broadcast
+``hold_i``                     gd_tx              new, 4       valid, ``credit`` and ``vl`` of its
+                                                               output's claim, from ``hold_o``
 ``short_i``                    gd_alloc           new, 64      per input, valid and VL of the
                                                                report (``uc_short_t``)
 ``short_o``                    gd_voq_req         new, 4       the report register
@@ -866,26 +922,55 @@ Port                           Module             Bits         Change
 =============================  =================  ===========  ===================================
 
 ``gd_alloc_elig`` takes its credit in cells and loses its own shift. ``gd_alloc_ucres`` takes
-``short_i`` and the reservation's mask, ``gd_alloc_match`` compares only the valid bit and the
-holder of ``hold_i``, and gd_switch and the allocator's unit harness connect ``short``. The port
-count of ``gd_alloc`` is 15,939 - 128 + 64 + 64 = 15,939 bits against 16,000, the same as
-``make alloc-ports`` counts today. We checked the widths by running the rule's portlist on a copy
-of rtl/ with only the port types of ``gd_alloc`` changed (outside the repository), which gave
-15,939, ``credit_o`` at 1,024, ``hold_o`` at 144 and ``short_i`` at 64. Nothing is lost by the cells
-broadcast, as shown above.
+``short_i``, the reservation's mask and the candidates' masks, ``gd_alloc_mcres`` takes the credit
+holds, ``gd_alloc_match`` compares only the valid bit and the holder of ``hold_i``, and gd_switch
+and the allocator's unit harness connect ``short`` and tx's ``hold_i``. tx gets its held VL from
+the ``hold_o`` broadcast, so ``gd_alloc`` needs no port for it. Its port count becomes 15,939 - 128
+- 128 + 64 + 64 = 15,811 bits against 16,000. We checked the widths by running the portlist of
+``make alloc-ports`` on a copy of rtl/ with only the port types of ``gd_alloc`` changed, outside the
+repository, which gave 15,811 with ``avail_i`` at 1,152, ``credit_o`` at 1,024, ``hold_o`` at 144
+and ``short_i`` at 64.
 
 Multicast and other claims
 """"""""""""""""""""""""""
 
 The multicast reservation keeps its precedence over the unicast claim, as it has over the output
-hold. A reservation that holds *o* first blocks the credit kind on *o*, so its copy takes the
-credit that it was judged with and the credit hold follows its commit. A multicast head that meets a
-credit hold already standing on the channel of one of its copies is not ready, so it neither waits
-nor becomes the holder, and one that held the reservation drops it three cycles later, as it does
-for any loss of readiness. A multicast whose copy for *o* is on another VL is judged against the
-difference. It can still take the reservation, close *o* and commit its copy ahead of H, which adds
-one copy (*M*) to H's wait, but it takes no pool unit from H, and it waits on nothing that H holds,
-so no cycle of waits forms.
+hold. The credit kind is never set or carried over on an output in the mask of the reservation or
+of a multicast candidate, so a reservation that comes first, or together with the credit hold,
+takes the credit that it was judged with and the credit hold follows its commit. A multicast head
+that meets a credit hold already standing on one of its outputs keeps counting toward its wait,
+becomes a candidate, and takes the reservation once that credit hold has ended, ahead of the next
+credit hold on the output. It waits for H, but H waits only on its own channel's returns and never
+on the multicast, so no cycle of waits forms. The cost is that the credit kind of a short head waits
+for every multicast candidate on its output, which the bound counts in *M*.
+
+Bound with credit holds
+"""""""""""""""""""""""
+
+A credit hold changes the bound of the output hold (Starvation reservation, Bound) in two terms. Each holder of *o* ahead
+of H whose claim turns into a credit hold keeps *o* for its flagged heads until the downstream has
+returned its short head's charge on (*o*, *h*). The allocator does not bound that time. An output
+that waits for a picked input no longer waits on a credit hold, so *J* counts only output holds,
+each at most (``NUM_VLS`` + 3) *P* + 4 cycles plus its own *S*, as before. H then commits at most
+
+   W = (F + 2 + M) P + N (P + 4) + S + J + Q
+
+cycles after its flag, with *Q* the sum of those credit waits over the holders of *o* up to and
+including H's own, and *M* including the copies of the multicast candidates that keep the credit
+kind off *o*. With *Q* = 0, which holds while no flagged head is short of credit, W is the figure
+of the output hold (505.6 cycles in ``top_reconf_hoq_full`` at *F* = 30). That test forms no credit
+hold today, and whether it will once the credit hold is built has not been measured. Each credit
+hold in the worked example below adds about 25 cycles of *Q*.
+
+An input skipped by an output's pointer because of its credit hold elsewhere gets that output's
+next turn when the pointer comes round again, so its flagged head for that output waits one more
+round of the output's holds for each skip.
+
+The credit hold adds no dependency between VLs only where every reserve of the receiver covers
+the largest packet of its VL, as the reserve rule of the interface specification (Credit) requires
+of the switch's own inputs. A VL *u* packet larger than ``res[u]`` fits ``room[u]`` only when
+``spare[h]`` makes up the rest, so on an output whose pool H waits on it waits until H commits. The
+tests' receivers, with a reserve of one cell per VL, are outside that rule.
 
 Worked example
 """"""""""""""
@@ -899,24 +984,30 @@ from flag to mark). The streams take every cell as soon as it shows, so ``avail_
 In the unit case the streams and H are on VL 0, and VL 0 is at its ``VL_CAP``. R gives output 5 to
 input 7 at *f*, and input 7's report makes it a credit hold on (5, VL 0) in ``hold_q`` from *f+3*.
 The last stream packet commits at *f+3* or *f+4* and its debit is in ``avail_i`` by *f+6*, when the
-channel holds about 1 unit or less. 10 units need about 20 returns, so *x* is about *f+25*, H
-commits at *x+2*, about *f+27*, and its grant is on ``grant_o`` one cycle later. The streams
-request again from E at *x+4*. With the second short head of input 6 (partner 3),
-the claim passes to input 6 at *x+3* with the credit hold carried over, the channel starts from
-about zero again, and input 6's head commits about 22 cycles after H. The multicast of input 4
-(partner 1) has its copy for output 5 on VL 1 with ample credit, passes the difference and commits
-through the ordinary rounds, since no stream requests output 5 while the bar stands. The flagged
-one-cell head of input 6 on VL 1 (partner 2) meets input 7's claim and gets no claim of its own,
-but it passes the difference and is the only request on output 5, so it commits within a few
-cycles.
+channel holds about 1 unit or less. H needs about 10 returns, which take about 20 cycles, so *x* is
+about *f+25*, H commits at *x+2*, about *f+27*, and its grant is on ``grant_o`` one cycle later. The
+streams request again from E at *x+4*. With the second short head of input 6 (partner 3), the claim
+passes to input 6 at *x+3* with the credit hold carried over, the channel starts from about zero
+again, and input 6's head commits about 22 cycles after H. The multicast of input 4 (partner 1)
+has its copy for output 5 on VL 1. VL 0 waits on its cap, so ``spare[0]`` is the whole pool, the
+copy's room is ample, and it commits through the ordinary rounds, since no stream requests output
+5 while the bar stands. Its commit comes before it waits long enough to become a candidate. The
+flagged one-cell head of input 6 on VL 1 (partner 2) meets input 7's claim and gets no claim of its
+own, but its room is ample for the same reason and it is the only request on output 5, so it
+commits within a few cycles.
+
+The reviewer's two-VL case (CH1) joins these cases. Output 5 holds VL 0 for a 10-unit head that
+waits on the pool, VL 1 has one cell of reserve left, and inputs 0 and 1 each have a one-cell VL 1
+head for output 5. Exactly one of the two commits before the next return on VL 1, and no commit on
+VL 1 lowers the pool that the held head waits on.
 
 In ``top_credit_hold_*`` the receiver advertises a reserve of one cell per VL and a pool of 32
 cells. With the streams on VL 0 (over its reserve) H waits on the pool, ``free`` must reach 10
 units, and H commits at about *f+27* as above. In the ``_vl`` tests the streams are on VL 1 and H
-on VL 0, which uses none of its reserve, so ``avail[0]`` = ``free`` + 2 and ``avail[1]`` =
-``free``. The difference for VL 1 is zero from E at *f+4*, so the streams stop there without a bar,
-``free`` must reach 8 units, and H commits at about *f+24*. H then reaches the pins after the usual
-pipeline from grant to output. All of these are far inside the 512 cycles from flag to mark.
+on VL 0, which uses none of its reserve, so ``avail[0]`` = ``free`` + 2, ``spare[0]`` is zero and
+VL 1, over its reserve, has no room. The streams stop from E at *f+3*, ``free`` must reach 8 units,
+and H commits at about *f+24*. H then reaches the pins after the usual pipeline from grant to
+output. All of these are far inside the 512 cycles from flag to mark.
 
 Timing
 """"""
@@ -928,18 +1019,22 @@ bits of registers than before.
 =====================================  ===================================================  ========
 New logic                              Path                                                 Stage
 =====================================  ===================================================  ========
-8-way select of ``left[h]``, a 10-bit  ``avail_i`` through the debit subtract into          C
-subtract and clamp per output and VL   ``credit_q`` (+1208.9 ps in the first build)
-report update and carry-over           ``short_i`` (a voq register) and ``res_q`` into      R
-                                       ``hold_q``, beside the existing pick
+zero rule per output and VL            ``short_i`` (a voq register) through a 16-way        C
+                                       select by holder and a VL compare into ``credit_q``
+                                       (+1208.9 ps in the first build)
+room figure, pool part of each debit   ``out``, ``res`` and the two last debits into        tx
+                                       ``avail_q``, an 8-way select of ``spare[h]`` beside
+                                       the exact pipeline
+report update and carry-over           ``short_i`` and the candidates' and reservation's    R
+                                       masks into ``hold_q``, beside the existing pick
 bar decode and one AND per head        ``hold_o`` (registers) into the readiness after the  E
                                        credit select, in parallel with the compare
 report pick                            head judgement into ``short_q``, beside the          E
                                        request pick and shorter than it
 =====================================  ===================================================  ========
 
-The C path gains about a select and a subtract, which we expect to fit in its margin. The debit
-subtract in E becomes one bit narrower. None of this has been synthesized.
+The C path gains a select and a compare and loses nothing, which we expect to fit in its margin.
+The debit subtract in E becomes one bit narrower. None of this has been synthesized.
 
 Assertions
 """"""""""
@@ -952,32 +1047,42 @@ Assertion                               Module          Checks
                                                         (*o*, *h*) is the holder's and comes from
                                                         a starving request.
 ``a_credit_kind_valid``                 gd_alloc_ucres  ``credit`` is set only on a valid claim,
-                                                        and it is never set anew on an output in
-                                                        the reservation's mask.
+                                                        and it is never set anew or carried over on
+                                                        an output in the mask of the reservation or
+                                                        of a multicast candidate.
 ``a_credit_from_report``                gd_alloc_ucres  ``credit`` or its VL changes only from
                                                         the holder's report or a carry-over.
-``a_reserve_compare``                   gd_alloc        From the third cycle of an unchanged
-                                                        credit hold, a commit on (*o*, *u*) with
-                                                        *u* other than *h* has a charge within
-                                                        ``left[u] - left[h]`` as C read them for
-                                                        its requests, less the debit in flight.
+``a_no_wait_on_credit``                 gd_alloc_ucres  An output without a holder never keeps its
+                                                        pointer on an input whose claim elsewhere
+                                                        is a credit hold.
+``a_held_figure``                       gd_alloc        Every figure C registers for a VL *u* of
+                                                        an output whose claim is a credit hold on
+                                                        another VL *h* is zero or was formed by tx
+                                                        under a credit hold on *h*.
 ``a_reserved_copy_not_held``            gd_alloc        The reservation never holds a copy on a
                                                         channel that another input's credit hold
                                                         has barred for three cycles.
+``a_held_debit_in_room``                gd_tx_credit    A debit on a VL *u* of an output whose
+                                                        credit hold on another VL *h* has stood for
+                                                        the four cycles before does not lower
+                                                        ``avail[h]`` as worked out from tx's
+                                                        ``out``, ``res`` and pool of that cycle.
 ``a_one_hold_per_input``                gd_alloc_ucres  unchanged
 ======================================  ==============  ===========================================
 
-``a_reserve_compare`` keeps the signed difference of C's figures in a register of its own, without
-the clamp, the shift or the request stage's subtract, so it checks those against the rule. The
-allocator's unit testbench checks the rule itself against tx's figures: its credit model knows
-``head[u]`` and ``free``, and no debit on another VL of a credit-held output may lower ``free``.
+The four cycles of ``a_held_debit_in_room`` run from the request stage's judgement to the debit's
+arrival in tx (E, M1 or M2, the debit register). The check works ``avail[h]`` out directly from the
+state of the cycle, as ``a_pool_rule`` does, not from the figure tx sent. The allocator's unit
+testbench checks the rule itself with its own credit model, which plays tx and knows ``head[u]``,
+``free`` and the cap: no commit on another VL of a credit-held output may lower the held VL's
+``avail`` once the hold has stood for four cycles.
 
 Reviews and departures
 """"""""""""""""""""""
 
-V3 is answered by the reserve compare. VL 2 is over its reserve, so ``avail[2]`` is at most
-``free``, which is at most ``avail[1]``, and its one-unit heads see a difference of zero and wait.
-Each return on VL 2 adds a unit to ``free``, and H fits within 20 cycles of the last debit.
+V3 is answered by the room figure. VL 2 is over its reserve, so ``head[2]`` is zero, and while H
+waits on the pool ``spare[1]`` is zero too, so the one-unit VL 2 heads get no credit on output 5 and
+wait. Each return on VL 2 goes to ``free``, and H fits within about 20 cycles of the last debit.
 
 V4 cannot arise. Input 3's output hold and input 7's credit hold would be the same claim register
 of output 5, so input 7 gets its claim only after input 3's claim has ended. A head is barred only
@@ -986,28 +1091,36 @@ keeps a claim for a head that its own input has left out. The flagged head of an
 barred channel shows to R as a candidate, which is what makes it the next holder.
 
 DR17 is answered for the credit hold in the same way. The credit hold and the output hold are one
-claim, and the multicast reservation either came first, in which case the credit kind waits for
-it, or meets a credit hold on its copy's channel and is not ready there. A reservation that forms
-beside a credit hold has its copy for *o* on another VL, passes the difference and bars nothing, and
-it lets go three cycles after its copy stops fitting, so neither waits on the other.
+claim. The credit kind never starts or carries over on an output in the mask of the multicast
+reservation or of a candidate for it, and R picks no candidate whose mask holds an output with a
+standing credit hold, so the reservation and a credit hold never stand on one output. Neither waits
+on the other: the candidate waits for H, and H waits only on its channel's returns.
 
-The design departs from the plan in these points:
+The review of this design (design review, Credit hold design) found CH1 to CH7, answered here as
+follows:
 
-* A credit hold is not a claim of its own. It is the output's one unicast claim acting for a holder
-  whose flagged heads are all short, so it starts as an output hold and turns into a credit hold
-  two cycles later, and R takes claims round robin among the flagged inputs when the output has
-  none, not in the order in which the heads became short.
-* Once H fits, the output is closed to everyone but the holder in every round that carries the
-  holder's starving request, as for any flagged head of a holder.
-* Other VLs are judged against C's registered difference less the debit in flight, which can be
-  below the plan's compare, and the difference reaches E one cycle after the bar.
-* The holder's own unflagged heads on the held channel are barred too.
-* A reservation whose copy on the held output is on another VL can still close the output and
-  commit ahead of H, and a reservation that came first delays the credit kind.
-* A carried-over credit hold can bar the channel for two cycles for a new holder that does not
-  need it.
-* Only the credit kind ends when the link goes down. The claim itself ends, as for the output hold,
-  when no flagged ready head is left.
+====  ==========================================================================================
+Case  Answer
+====  ==========================================================================================
+CH1   No difference of two figures is taken. Each other VL gets tx's room, which a debit of
+      another VL lowers only through ``spare[h]`` and the allocator's subtract of every debit in
+      flight, never back up (Room of the other VLs).
+CH2   Other VLs are judged against ``room[u]``, which is *u*'s exact headroom while H waits on the
+      pool. The claim of no dependency needs every reserve to cover the largest packet of its VL
+      (Bound with credit holds).
+CH3   A multicast head on a barred channel counts toward its wait, and its candidacy keeps the
+      credit kind off its outputs at the next handover (R, Bar).
+CH4   An output does not wait for a picked input that holds a credit hold elsewhere, and W is
+      restated with *Q* (R, Bound with credit holds).
+CH5   R blocks the credit kind on the mask of every multicast candidate of the cycle, not only the
+      reservation it read (R).
+CH6   C's zero rule reads the holder's report, so the freed VL is judged against zero until its
+      room reaches E (Figures in C, Cycle by cycle).
+CH7   The worked example says 10 returns in about 20 cycles.
+====  ==========================================================================================
+
+The departures of the credit hold from the plan are listed with the others (Departures from the
+plan).
 
 How the reviews are answered
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1029,7 +1142,8 @@ V1    As for U3. The closing follows the requests of the round itself, not a sus
 V2    An input holds one output at most (W1), so two held outputs of one input cannot block
       each other.
 V3    Does not arise, because the credit hold is not built. The case of U2 stays open. In the
-      design the reserve compare holds back the heads of other VLs (Credit hold).
+      design the heads of other VLs get only their room, which cannot lower H's credit (Credit
+      hold).
 V4    Does not arise, because the credit hold is not built. In the design the output hold and
       the credit hold are one claim register per output, and only another input's credit hold
       bars a head (Credit hold).
@@ -1675,3 +1789,28 @@ plan, and what they cost:
 * ``busy_o`` marks the outputs held by a pending or in-service packet, all from registers.
 * ``ALLOC_ITERS`` is 2 only. The plan allows 2 to 3, but a third round would run beside two
   other allocations and need a filter against both.
+
+The credit hold (designed, not built) departs from the plan in these points:
+
+* A credit hold is not a claim of its own. It is the output's one unicast claim acting for a holder
+  whose flagged heads are all short, so it starts as an output hold and turns into a credit hold
+  two cycles later, and R takes claims round robin among the flagged inputs when the output has
+  none, not in the order in which the heads became short.
+* Once H fits, the output is closed to everyone but the holder in every round that carries the
+  holder's starving request, as for any flagged head of a holder.
+* Other VLs of a credit-held output are judged against a room that tx works out, their headroom
+  under their reserve plus the pool that the held VL cannot use under its ``VL_CAP``, instead of
+  the plan's compare in the allocator. tx is told each output's held VL, and ``avail_i`` and
+  ``credit_o`` carry cells to pay for the claim's fields. The room reaches E two cycles after the
+  bar, and the other VLs get no credit in between.
+* tx takes a debit of one VL off the figures of the others only by the units it draws from the
+  pool.
+* The holder's own unflagged heads on the held channel are barred too.
+* The credit kind waits for every multicast candidate and reservation on its output, and a
+  multicast candidate waits for a credit hold that stands on one of its outputs.
+* An output does not wait for a picked input that holds a credit hold elsewhere, so that input
+  loses its turn there.
+* A carried-over credit hold can bar the channel for two cycles for a new holder that does not
+  need it.
+* Only the credit kind ends when the link goes down. The claim itself ends, as for the output hold,
+  when no flagged ready head is left.

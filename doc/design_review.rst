@@ -11,7 +11,8 @@ review of the second form of that proposal, with output and credit holds, found 
 review of the output hold as built found W1 to W4. The FAULTY timing was worked out as F1 and
 F2, a review of the plan for request stages at the inputs found DR16 to DR20 and one of the split
 as built R1 to R4, and a review of the close of an
-output at a handover between two holds found K1. Each row gives the
+output at a handover between two holds found K1, and a review of the credit hold as designed found
+CH1 to CH7. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
@@ -367,13 +368,13 @@ hold was built after this review, and none of these cases has been run as a dire
    * - V3
      - medium
      - Credit of an output is one pool behind the per-VL reserves, and tx and E take every debit from every VL of the output. Output 5's downstream input has VL1 over its reserve and VL2 over its reserve, and one pool unit comes back every 2 cycles. Head H of input 7 on (5, VL1) needs 10 units and takes the credit hold of (5, VL1). Inputs 0 to 2 stream one-unit packets on (5, VL2), which the hold does not hold back, and each returned unit goes to one of them within two cycles. H never fits and is marked, as in U2. So U2 is answered only when the small heads share H's output VL.
-     - Does not arise, because the credit hold is not built. U2 stays open.
-     - none
+     - Designed, not built. A packet on another VL *u* of a credit-held output gets credit only up to its room, *u*'s headroom under its reserve plus the pool that the held VL cannot use under its VL_CAP, which tx works out and sends while it is told the held VL. Here VL 2 is over its reserve and H waits on the pool, so the VL 2 heads get no credit on output 5 and each return goes to H (allocator design, Credit hold). U2 stays open in the RTL.
+     - alloc_credit_hold_full and alloc_credit_hold_small, and top_credit_hold_vl_small and top_credit_hold_vl_full (the streams on another VL than the short head), all listed known and failing until the credit hold is built
    * - V4
      - high
      - Input 3 holds output 5 for its flagged one-unit head G on (5, VL1), and output 5 is still busy with another input's packet. R then sets the credit hold of (5, VL1) for head H of input 7, which does not fit. From the next E, G is left out as a head on the held channel that is not the held one. uc_ready_q and uc_fit_q are the head judgement of E, and the proposal does not say that the leave-out reaches them, so R still sees G ready and fitting and keeps input 3's hold. Output 5 is then closed to every input but input 3, which requests nothing for it. The returns build up, H fits but cannot take the output hold while input 3 has one, and output 5 idles until G is marked, up to 512 cycles after its flag.
-     - Does not arise, because the credit hold is not built.
-     - none
+     - Designed, not built. The output hold and the credit hold are one claim register per output, so input 7 gets its claim only after input 3's has ended. Only another input's credit hold bars a head, the holder's own flagged heads are never barred, and a barred head still shows to R as flagged and ready (allocator design, Credit hold).
+     - alloc_credit_hold_full and alloc_credit_hold_small with partner 3 (a second short head of another input takes the claim after the first), listed known and failing until the credit hold is built
 
 No fault was found in the other cases worked: back-to-back one-cell grants on the held output
 (one flagged head per cycle, and nothing left for the holder to pick in the two cycles before its
@@ -503,7 +504,7 @@ someone who had no part in it found DR16 to DR20.
    * - DR17
      - high
      - Two exclusive claims on one output (a multicast reservation and a credit hold, or a credit hold and an output hold) each bar the other's head, and the output idles until a lifetime drop.
-     - Built for the output hold and the multicast reservation, which are the claims that exist: an output carries one of them at a time and a head that meets another input's claim is not eligible there. The credit hold is not built (known issues).
+     - Built for the output hold and the multicast reservation, which are the claims that exist: an output carries one of them at a time and a head that meets another input's claim is not eligible there. The credit hold is designed as a kind of the output hold's claim, not built (known issues). Its credit kind is never set or carried over on an output in the mask of the reservation or of a multicast candidate, and no candidate whose mask holds a credit-held output is picked, so a reservation and a credit hold never stand on one output (allocator design, Credit hold).
      - alloc_claims_full and alloc_claims_small (every pair of the built claims on one output, each head within its bound); alloc_credit_hold_full and alloc_credit_hold_small fail as known failures
    * - DR18
      - high
@@ -600,3 +601,63 @@ multicast reservation on the same output, discards on the holder's input, a link
 heads that stop fitting, and credit within one cell of a charge. A handover closes the output for
 one cycle in M1 and two in M2, so one-cell packets see two idle cycles at a handover. The rate
 tests flag no heads and so never form a hold, which leaves that cost unmeasured (listed).
+
+Credit hold design
+------------------
+
+The allocator design gives a credit hold for a flagged head that is short of credit, as a kind of
+the output's one claim, designed and not built (allocator design, Credit hold). A reviewer who had
+no part in it read the requirements, the plan and that section and worked the cases below through
+its rules and formulas. Nothing was simulated. The design was revised to answer each row, and none
+of the fixes has been built or run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - CH1
+     - medium
+     - Output 5 holds VL 0 for a 10-unit head H that waits on the pool, with 6 units free, and VL 1 has 2 units of reserve left (avail 6 and 8, a difference of one cell). Inputs 0 and 1 each have a one-cell VL 1 head for output 5. Input 0's head commits at 100 from VL 1's reserve, C at 101 takes its debit off both figures of the difference, where it cancels, and E at 102 takes off only the commits of 101. Input 1's head commits at 103 with both units from the pool that H waits on. This recurs after every reserve commit of another VL, and the compare assertion cannot see it because it reads the same figures.
+     - No difference is taken. tx sends each other VL of a credit-held output its room, headroom under its reserve plus the pool that the held VL cannot use under its VL_CAP. A debit lowers that room only on its own VL and through the allocator's subtract of every debit in flight, so here VL 1's figure is 0 after input 0's commit. tx also takes a debit off the other VLs' figures only by the units it draws from the pool.
+     - designed, not built. The case is to join alloc_credit_hold_full and alloc_credit_hold_small, whose credit model checks that no commit on another VL lowers the held VL's credit; it is not written yet
+   * - CH2
+     - high
+     - At MTU 4096 every reserve is 66 units. Downstream of output 5, VL 0 holds 10 units at a closed gate and new VL 2 packets fill the pool at another, so a flagged 66-unit VL 0 head H takes a credit hold. An old 66-unit VL 1 head fits VL 1's empty reserve exactly but sees a difference of only 10 units and waits. If those gates wait for the token behind this old packet, nothing moves until H is discarded, so the hold makes VL 1 wait on VL 0 during a reconfiguration. With reserves below one packet the rule stops every larger packet of another VL until H commits.
+     - Other VLs are judged against their room, which is their exact headroom while H waits on the pool, so the old VL 1 head fits. tx is told the held VL from the claim broadcast, and avail_i moves to cells to pay for the claim's fields (15,811 port bits, from the portlist of make alloc-ports run on a copy with only the new port types). The design states that it adds no dependency between VLs only where every reserve covers the largest packet of its VL, as the interface specification's reserve rule requires, and the known issues list the case outside it.
+     - designed, not built. top_credit_hold_vl_small and top_credit_hold_vl_full (listed known); the reconfiguration case is not written
+   * - CH3
+     - medium
+     - Inputs 0 to 6 keep backlogs of 66-unit VL 0 packets for output 5, which gets one unit back every second cycle, so every head is flagged before its turn and each handover carries the credit kind over. Input 7's one-cell multicast M for outputs 2 and 5, with its copy for 5 on VL 0, is not ready under the bar, never counts toward its wait threshold or takes the reservation, and is discarded at its lifetime.
+     - A multicast head with a copy on a barred channel forms no request but counts toward its wait while its copies are ready and fit apart from the bar, and can become a candidate. R neither sets nor carries over the credit kind on an output in the mask of a candidate, so M takes the reservation when the credit hold it waits for ends.
+     - designed, not built; no test is written
+   * - CH4
+     - medium
+     - Input 3 holds a credit hold on output 5 for about 132 cycles, or up to the head's lifetime if the returns stop, and also has a flagged head for output 9. Output 9's round robin stops on input 3 and waits for the whole credit hold, so the flagged heads of inputs 0 to 2 on output 9 get no hold. The bound's J and its term N (P + 4) assume holds that end within a few packets, and W was not restated.
+     - An output whose picked input holds a credit hold elsewhere moves its pointer past it and picks its next candidate, so J counts output holds only. W is restated with a term Q, the credit waits of the holders ahead of H, which the allocator does not bound, and the known issues list it.
+     - designed, not built; no test is written
+   * - CH5
+     - low
+     - In one cycle R picks multicast head M, whose copy for output 5 is on VL 0, as the new reservation holder and turns input 7's claim on output 5 into a credit hold on VL 0. The rule read only the standing reservation, so both stand from the next cycle, E bars M's copy, and output 5 is closed to all but M for about three cycles in which neither M nor H can commit.
+     - R blocks the credit kind on every output in the mask of each multicast candidate of the cycle, which includes the reservation it writes. The assertion a_credit_kind_valid checks against both.
+     - designed, not built; no test is written
+   * - CH6
+     - low
+     - Holder p has short flagged heads on (5, VL 0) and (5, VL 1). When the VL 0 head commits, the credit hold moves to VL 1, and E frees VL 0 while the figures it reads still carry VL 0's raw credit, pool included, so one packet of another input on VL 0 can take pool units that the VL 1 head waits on. Nothing checks a changed hold.
+     - C registers zero for the other VLs of an output whose claim is, or by the holder's report will be, a credit hold on a VL under which tx did not form the figure. The freed VL is thus judged against zero until its room under the new held VL reaches E, and a_held_figure checks every such figure.
+     - designed, not built; no test is written
+   * - CH7
+     - low
+     - The worked example says that 10 units need about 20 returns at one unit every second cycle. They need 10 returns, which take about 20 cycles.
+     - The sentence is corrected.
+     - the allocator design, Credit hold, Worked example
+
+No fault was found in the other cases worked: the port count as given before the revision
+(15,939 bits), the credit broadcast in cells, one claim per output and the fresh flag at a new
+holder, a credit hold that waits on VL_CAP, the end of a credit hold at H's commit, discard or link
+loss, two credit holds in one switch, reset, BANK_SWAP, and the channel from the third cycle of an
+unchanged credit hold.

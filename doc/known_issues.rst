@@ -277,11 +277,22 @@ Features not yet built
   0 to 2 stream one-unit packets to it (on the head's VL or on another VL that draws on the same
   pool), and head H of input 7 needs 10 units. Each returned unit goes to a one-unit head, H never
   fits, never becomes a candidate for a hold, and is dropped as HOQ at the lifetime (design review,
-  U2 and V3). The credit hold that was proposed for it is not built. The allocator design
-  (Starvation reservation, Credit hold) gives the compare that would keep other VLs within their
-  reserves, from the credit figures the allocator already has, but the claim needs at least 192
-  more port bits on ``gd_alloc`` (the hold's kind and VL per output, and a short candidate per
-  input), where ``make alloc-ports`` leaves 61 under its budget.
+  U2 and V3). The credit hold that would serve it is designed and not built (allocator design,
+  Starvation reservation, Credit hold). As designed, it leaves these open:
+
+  * The time in which a credit hold waits for its output's returns is not bounded by the
+    allocator, so the bound of a flagged head carries a term *Q* for the credit holds ahead of it,
+    and whether ``top_reconf_hoq_full`` stays within 512 cycles from flag to mark once credit holds
+    form there is not known.
+  * Where a receiver's reserve is below the largest packet of its VL, outside the reserve rule of
+    the interface specification, a packet of that VL on an output with a credit hold on another VL
+    waits until the held head commits.
+  * The allocator takes every debit in flight off every VL of the output for one or two cycles, so
+    while other VLs of a credit-held output commit in every cycle, the held head needs up to two of
+    their debits more than its charge, and waits until they pause where its credit cannot rise
+    that far.
+  * The credit kind waits for every multicast candidate and reservation on its output, so a steady
+    multicast load on the output can delay it without limit.
 * The bound of the output hold (allocator design, Starvation reservation) does not limit the time
   in which a holder's input runs discards (*S*), nor, in the worst case, the time in which an
   output waits for a picked input that holds another output (*J*). Both can take a flagged head
