@@ -59,14 +59,12 @@ module gd_alloc_elig
   // What a lookup by output VL returns
   typedef struct packed {
     logic              open;
-    vl_t               outvl;
     logic              big;
     logic [HEAD_W-1:0] cells;
   } head_look_t;
 
   typedef struct packed {
     logic              open;
-    vl_t               outvl;
     logic              big;
     logic [PAIR_W-1:0] cells;
   } pair_look_t;
@@ -85,11 +83,9 @@ module gd_alloc_elig
         cells_t cells;
         cells = cells_t'(credit_i[o][u] >> CELL_SHIFT);
         head_vl_table[o][u].open = gate_i[o][u];
-        head_vl_table[o][u].outvl = vl_t'(u);
         head_vl_table[o][u].big = (cells >> HEAD_W) != '0;
         head_vl_table[o][u].cells = cells[HEAD_W-1:0];
         pair_vl_table[o][u].open = gate_i[o][u];
-        pair_vl_table[o][u].outvl = vl_t'(u);
         pair_vl_table[o][u].big = (cells >> PAIR_W) != '0;
         pair_vl_table[o][u].cells = cells[PAIR_W-1:0];
       end
@@ -130,9 +126,10 @@ module gd_alloc_elig
   endfunction
 
   // Head alone, or the next entry behind the head's charge
-  function automatic uc_eval_t judge_head(flits_t flits, logic valid, logic bank, head_look_t look);
+  function automatic uc_eval_t judge_head(flits_t flits, logic valid, logic bank, vl_t outvl,
+                                          head_look_t look);
     uc_eval_t result;
-    result.outvl = look.outvl;
+    result.outvl = outvl;
     result.cells = flits;
     result.bank = bank;
     result.ready = valid && look.open;
@@ -142,9 +139,9 @@ module gd_alloc_elig
   endfunction
 
   function automatic uc_eval_t judge_pair(pair_flits_t flits, flits_t cells, logic valid,
-                                          logic bank, pair_look_t look);
+                                          logic bank, vl_t outvl, pair_look_t look);
     uc_eval_t result;
-    result.outvl = look.outvl;
+    result.outvl = outvl;
     result.cells = cells;
     result.bank = bank;
     result.ready = valid && look.open;
@@ -189,6 +186,7 @@ module gd_alloc_elig
           head_flits,
           head.valid && !marked && !head.desc.discard,
           head.desc.bank,
+          head.desc.outvl,
           head_vl_lookup(
               head_vl_table[o], head.desc.outvl, head.desc.bank == cur_bank_i)
       );
@@ -197,6 +195,7 @@ module gd_alloc_elig
           next_flits,
           next.valid && !next.desc.discard,
           next.desc.bank,
+          next.desc.outvl,
           pair_vl_lookup(
               pair_vl_table[o], next.desc.outvl, next.desc.bank == cur_bank_i)
       );
@@ -234,6 +233,7 @@ module gd_alloc_elig
           flits,
           1'b1,
           desc.bank,
+          copy_vl_i[v][o],
           head_vl_lookup(
               head_vl_table[o], copy_vl_i[v][o], desc.bank == cur_bank_i)
       );
