@@ -69,20 +69,24 @@ its pool figure settles, and ``avail_i`` in cycle *c* reflects every debit prese
 ``debit_o`` up to cycle *c-1*. ``debit_o`` in cycle *c* carries the commits of cycle *c-1*, so
 ``avail_i`` in cycle *c* reflects the commits up to *c-2*.
 
-Stage C in cycle *c* registers, for every output *o* and VL *v*::
+The allocator works in cells, because every charge is a whole number of cells. gd_switch drops the
+low bit of tx's figure on its way to ``avail_i``, and stage C in cycle *c* registers, for every
+output *o* and VL *v*::
 
-   credit_q[o][v] = min(CREDIT_MAX, max(0, avail_i[o][v] - debit_o[o].units))
+   credit_q[o][v] = min(CREDIT_MAX, max(0, avail_i[o][v] - debit_o[o].units / 2))
 
 so ``credit_q`` in cycle *c+1* reflects the commits up to *c-1*. In stage E the debit leaving in
 that cycle is taken off once more::
 
-   credit_e[o][v] = max(0, credit_q[o][v] - debit_o[o].units)
+   credit_e[o][v] = max(0, credit_q[o][v] - debit_o[o].units / 2)
 
 and ``credit_e`` in cycle *t-1* reflects every commit up to *t-2*. Both subtractions take the
-whole charge of the actual grant from every VL of the output, as tx does. ``CREDIT_MAX`` is
-511 units at full size (9 bits), at least four MTU packets, because at most two debits are taken
-off the clamped figure and at most two packets are compared against it. The clamp then never
-fails a compare that the true credit passes.
+whole charge of the actual grant from every VL of the output, as tx does. Because a debit is whole
+cells, ``(x - d) >> 1`` equals ``(x >> 1) - d/2`` for every figure *x* and debit *d*, so every
+compare gives the answer that the figure in units would give. ``CREDIT_MAX`` is 255 cells at full
+size (8 bits), at least four MTU packets, because at most two debits are taken off the clamped
+figure and at most two packets are compared against it. The clamp then never fails a compare that
+the true credit passes.
 
 The only commits that E cannot see are those of cycle *t-1*, which run beside it. The hold rules
 below allow exactly one kind of commit on an output in two consecutive cycles: two commits from
@@ -204,7 +208,7 @@ a register, except the load figure (see the departures).
 =====================================  ===================================================  ======
 Group                                  Bits                                                 Total
 =====================================  ===================================================  ======
-credit seen, per output and VL         16 x 8 x 9                                           1,152
+credit seen, per output and VL         16 x 8 x 8                                           1,024
 ``debit_o``                            16 x 20                                              320
 ``deq_o``                              16 x 10                                              160
 chosen VL per output                   16 x 3                                               48
@@ -228,10 +232,10 @@ A unicast request holds the 15 bits that E registered before, the starving bit a
 cells of the head and of the entry behind it (6 each) and the banks of both. The one-cell flag
 follows from the cells. The multicast request holds valid, VL, mask, cells and bank. A multicast
 candidate holds valid, VL, mask, copy VLs, whether it lies at or past R's pointer, and whether
-the held queue is still ready. The other ports of alloc are the credit figures from tx
-(16 x 8 x 10 = 1,280), the VL arbiter's configuration (80), ``rc_i.active`` and ``rc_i.cur_bank``
+the held queue is still ready. The other ports of alloc are the credit figures from tx in cells
+(16 x 8 x 9 = 1,152), the VL arbiter's configuration (80), ``rc_i.active`` and ``rc_i.cur_bank``
 (2), ``tok_gate_i`` (128), ``room_i``, ``out_up_i``, ``tok_hold_i`` and ``done_i`` (64), and the
-clock and reset. ``make alloc-ports`` counts 15,939 port bits at full size, against 334,076 with
+clock and reset. ``make alloc-ports`` counts 15,683 port bits at full size, against 334,076 with
 ``head_i``, ``next_i`` and ``third_i``. ``hol_wait`` now goes from voq to drop directly.
 
 Departures from the plan, each kept so that the cycle behaviour stays as it is:
@@ -254,7 +258,7 @@ Departures from the plan, each kept so that the cycle behaviour stays as it is:
 * A multicast request carries no copy VLs. E asks for a multicast head only when every copy is
   on its output's chosen VL, so alloc restores them from ``chosen_vl_q`` one cycle old, and M2
   from the copy of the request it keeps.
-* ``avail_i`` is saturated in gd_switch at ``SEEN_MAX`` + 63 cells in units (10 bits). A debit
+* ``avail_i`` is saturated in gd_switch at ``SEEN_MAX`` + 63 cells, in cells (9 bits). A debit
   is at most one packet, so the credit registered in C is the same.
 * The load figure that route reads is counted in alloc from voq's registered per-output flags and
   a copy of ``up_q`` one cycle older. It is the same figure in the same cycle, but ``occupancy_o``
@@ -745,13 +749,9 @@ debit, so tx keeps that part beside each debit of the window and takes the whole
 and only the pool part off the others. A stream of other VLs within their reserves then no longer
 keeps H's figure low for the seven cycles of the window.
 
-**Credit in cells.** Every charge is whole cells, and the request stage already drops the low bit
-of its credit before the compare (``gd_alloc_elig``, ``CELL_SHIFT``). gd_switch now drops it from
-tx's figure before ``avail_i``, and the allocator takes the debit in flight off in cells, so
-``avail_i`` and ``credit_o`` both carry cells. Because a debit is a whole number of cells, ``(x -
-d) >> 1`` equals ``(x >> 1) - d/2`` for every figure *x* and debit *d*, and the clamp at
-``SEEN_MAX`` = 511 units becomes 255 cells, so every compare gives the same answer as before. This
-frees one bit per VL on each of the two ports, 256 bits in all.
+**Credit in cells.** This part is built (Credit loop). ``avail_i`` and ``credit_o`` carry cells, and
+every compare gives the same answer as it did in units. It freed one bit per VL on each of the two
+ports, 256 bits in all, and ``make alloc-ports`` counts 15,683 bits.
 
 **Figures in C.** C registers the credit as today, one figure per output and VL less the debit in
 flight, and only adds this rule. tx forms ``avail_i`` from the claim of the cycle before, which C
@@ -903,13 +903,12 @@ Ports
 =============================  =================  ===========  ===================================
 Port                           Module             Bits         Change
 =============================  =================  ===========  ===================================
-``avail_i``                    gd_alloc           1,280 to     cells instead of units
-                                                  1,152
-``credit_o``                   gd_alloc           1,152 to     cells instead of units, zero where
-                                                  1,024        tx's figure was formed under
-                                                               another claim
-``credit_i``                   gd_voq_req         1,152 to     cells, debit taken off in cells
-                                                  1,024
+``avail_i``                    gd_alloc           1,152        cells instead of units (built)
+``credit_o``                   gd_alloc           1,024        cells instead of units (built),
+                                                               zero where tx's figure was formed
+                                                               under another claim
+``credit_i``                   gd_voq_req         1,024        cells, debit taken off in cells
+                                                               (built)
 ``hold_o``                     gd_alloc           80 to 144    ``uc_hold_t`` gains ``credit`` and
                                                                ``vl``
 ``hold_i``                     gd_voq_req         80 to 144    the same broadcast
@@ -925,8 +924,8 @@ Port                           Module             Bits         Change
 ``short_i``, the reservation's mask and the candidates' masks, ``gd_alloc_mcres`` takes the credit
 holds, ``gd_alloc_match`` compares only the valid bit and the holder of ``hold_i``, and gd_switch
 and the allocator's unit harness connect ``short`` and tx's ``hold_i``. tx gets its held VL from
-the ``hold_o`` broadcast, so ``gd_alloc`` needs no port for it. Its port count becomes 15,939 - 128
-- 128 + 64 + 64 = 15,811 bits against 16,000. We checked the widths by running the portlist of
+the ``hold_o`` broadcast, so ``gd_alloc`` needs no port for it. Its port count becomes 15,683 + 64 +
+64 = 15,811 bits against 16,000. We checked the widths by running the portlist of
 ``make alloc-ports`` on a copy of rtl/ with only the port types of ``gd_alloc`` changed, outside the
 repository, which gave 15,811 with ``avail_i`` at 1,152, ``credit_o`` at 1,024, ``hold_o`` at 144
 and ``short_i`` at 64.

@@ -76,9 +76,9 @@ module gd_alloc
     end else begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
-          units_t left;
-          left = less_debit(units_t'(avail_i[o][v]), debit_q[o].valid, debit_q[o].num_units);
-          credit_q[o][v] <= (left > units_t'(SEEN_MAX)) ? seen_t'(SEEN_MAX) : seen_t'(left);
+          avail_t left;
+          left = less_debit(avail_i[o][v], debit_q[o].valid, debit_q[o].num_units);
+          credit_q[o][v] <= (left > avail_t'(SEEN_MAX)) ? seen_t'(SEEN_MAX) : seen_t'(left);
         end
       end
       room_q     <= room_i;
@@ -416,7 +416,7 @@ module gd_alloc
                debit_d[o].valid |-> (room_q[o] && up_q[o] && out_up_i[o] && !tok_hold_q[o]))
     `GD_ASSERT(a_credit_not_negative,
                (debit_o[o].valid && out_up_i[o]) |-> (32'(debit_o[o].vl) < NUM_VLS &&
-                                     debit_o[o].num_units <= units_t'(avail_i[o][debit_o[o].vl[VL_IDX_W-1:0]])))
+                                     (debit_o[o].num_units >> CELL_SHIFT) <= units_t'(avail_i[o][debit_o[o].vl[VL_IDX_W-1:0]])))
   end
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check_in

@@ -40,17 +40,16 @@ module gd_alloc_elig
 
   typedef logic [NUM_Q-1:0] qmask_t;
 
-  // Every charge is whole cells, so credit is compared in cells. A head takes at most
-  // 2^FLITS_W - 1 cells and a head with its next entry twice that, so credit past those figures
-  // is folded into one flag ahead of the lookups, which keeps them narrow.
-  localparam int unsigned CELL_SHIFT = $clog2(CELL_UNITS);
-  localparam int unsigned CELLS_W = SEEN_W - CELL_SHIFT;
+  // A head takes at most 2^FLITS_W - 1 cells and a head with its next entry twice that, so
+  // credit past those figures is folded into one flag ahead of the lookups, which keeps them
+  // narrow.
+  localparam int unsigned CELLS_W = SEEN_W;
   localparam int unsigned PAIR_FLITS_W = FLITS_W + 1;
   localparam int unsigned HEAD_W = (CELLS_W > FLITS_W) ? FLITS_W : CELLS_W;
   localparam int unsigned PAIR_W = (CELLS_W > PAIR_FLITS_W) ? PAIR_FLITS_W : CELLS_W;
 
   if ((1 << CELL_SHIFT) != CELL_UNITS) begin : g_cell_units
-    $error("gd_alloc_elig compares in cells, CELL_UNITS must be a power of two");
+    $error("credit is broadcast in cells, CELL_UNITS must be a power of two");
   end
 
   typedef logic [CELLS_W-1:0] cells_t;
@@ -81,7 +80,7 @@ module gd_alloc_elig
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       for (int unsigned u = 0; u < VL_SPAN; u++) begin
         cells_t cells;
-        cells = cells_t'(credit_i[o][u] >> CELL_SHIFT);
+        cells = cells_t'(credit_i[o][u]);
         head_vl_table[o][u].open = gate_i[o][u];
         head_vl_table[o][u].big = (cells >> HEAD_W) != '0;
         head_vl_table[o][u].cells = cells[HEAD_W-1:0];

@@ -4,10 +4,12 @@ package gd_alloc_pkg;
 
   import gd_pkg::*;
 
-  // Credit seen by the request stage, clamped at four MTU packets. At most two debits are taken
-  // off the clamped figure and at most two packets are compared against it, so the clamp never
-  // fails a compare that the true credit passes.
-  localparam int unsigned SEEN_W = $clog2(4 * MTU_PKT_UNITS + 1);
+  // Credit seen by the request stage, in cells and clamped at four MTU packets. At most two
+  // debits are taken off the clamped figure and at most two packets are compared against it, so
+  // the clamp never fails a compare that the true credit passes. Every charge is whole cells, so
+  // the low bits of a figure in units never change a compare.
+  localparam int unsigned CELL_SHIFT = $clog2(CELL_UNITS);
+  localparam int unsigned SEEN_W = $clog2(4 * MTU_PKT_UNITS + 1) - $clog2(CELL_UNITS);
   localparam int unsigned SEEN_MAX = (1 << SEEN_W) - 1;
 
   // Every value a vl_t can take, so that lookups by VL never leave their array
@@ -19,9 +21,10 @@ package gd_alloc_pkg;
   localparam int unsigned MC_WAIT_W = $clog2(MC_WAIT_CYCLES + 1);
   localparam int unsigned NUM_MCQ_ALL = NUM_PORTS * NUM_VLS;
 
-  // Credit from tx, saturated where the debit in flight can no longer bring it under SEEN_MAX. A
-  // debit is one packet, so stage C registers the same figure from it as from the full count.
-  localparam int unsigned AVAIL_MAX = SEEN_MAX + ((1 << FLITS_W) - 1) * CELL_UNITS;
+  // Credit from tx in cells, saturated where the debit in flight can no longer bring it under
+  // SEEN_MAX. A debit is one packet, so stage C registers the same figure from it as from the
+  // full count.
+  localparam int unsigned AVAIL_MAX = SEEN_MAX + ((1 << FLITS_W) - 1);
   localparam int unsigned AVAIL_W = $clog2(AVAIL_MAX + 1);
 
   // Multicast queues of the whole switch, as the reservation numbers them
@@ -146,17 +149,21 @@ package gd_alloc_pkg;
   endfunction
 
   function automatic avail_t avail_clamp(units_t amount);
-    return (amount > units_t'(AVAIL_MAX)) ? avail_t'(AVAIL_MAX) : avail_t'(amount);
+    units_t cells;
+    cells = amount >> CELL_SHIFT;
+    return (cells > units_t'(AVAIL_MAX)) ? avail_t'(AVAIL_MAX) : avail_t'(cells);
   endfunction
 
   function automatic vl_t next_vl(vl_t vl);
     return (32'(vl) >= NUM_VLS - 1) ? vl_t'(0) : vl + vl_t'(1);
   endfunction
 
-  // Credit left once a debit in flight is taken off, never below zero
-  function automatic units_t less_debit(units_t amount, logic valid, units_t charge);
+  // Credit in cells left once a debit in flight is taken off, never below zero
+  function automatic avail_t less_debit(avail_t amount, logic valid, units_t charge);
+    avail_t cells;
+    cells = avail_t'(charge >> CELL_SHIFT);
     if (!valid) return amount;
-    return (amount > charge) ? amount - charge : '0;
+    return (amount > cells) ? amount - cells : '0;
   endfunction
 
 endpackage

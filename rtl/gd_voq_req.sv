@@ -63,7 +63,7 @@ module gd_voq_req
       tok_gate_wide[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         credit_e[o][v] =
-            seen_t'(less_debit(units_t'(credit_i[o][v]), debit_i[o].valid, debit_i[o].num_units));
+            seen_t'(less_debit(avail_t'(credit_i[o][v]), debit_i[o].valid, debit_i[o].num_units));
       end
     end
   end

@@ -171,9 +171,10 @@ module tb_voq_req;
     return int'(pkt_units(d.length));
   endfunction
 
+  // The broadcast credit is in cells, and the debit in units
   function automatic int unsigned credit_e(int unsigned o, vl_t v);
     int c;
-    c = int'(credit[o][v]);
+    c = int'(credit[o][v]) * CELL_UNITS;
     if (debit[o].valid) c -= int'(debit[o].num_units);
     return (c < 0) ? 0 : c;
   endfunction
@@ -641,7 +642,7 @@ module tb_voq_req;
     ))
       0: return SEEN_MAX;
       1: return 0;
-      default: return $urandom_range(30 * CELL_UNITS, 0);
+      default: return $urandom_range(30, 0);
     endcase
   endfunction
 
@@ -908,8 +909,8 @@ module tb_voq_req;
     step();
     step();
     step_begin();
-    credit[o][0] = seen_t'(12 * CELL_UNITS);
-    credit[o][1%NUM_VLS] = seen_t'(12 * CELL_UNITS);
+    credit[o][0] = seen_t'(12);
+    credit[o][1%NUM_VLS] = seen_t'(12);
     pop(q);
     step_end();
     pop(q);
