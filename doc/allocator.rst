@@ -64,8 +64,9 @@ that loses the first round and wins the second adds one cycle.
 Credit loop
 -----------
 
-Credits are counted in 64-byte units. tx subtracts every debit from every VL of its output until
-its pool figure settles, and ``avail_i`` in cycle *c* reflects every debit presented on
+Credits are counted in 64-byte units. Until its pool figure settles, tx subtracts every debit
+whole from its own VL and by the units it drew from the pool from the other VLs of its output, and
+``avail_i`` in cycle *c* reflects every debit presented on
 ``debit_o`` up to cycle *c-1*. ``debit_o`` in cycle *c* carries the commits of cycle *c-1*, so
 ``avail_i`` in cycle *c* reflects the commits up to *c-2*.
 
@@ -683,8 +684,8 @@ it never fits and is marked at the lifetime (U2, and V3 for heads on other VLs o
 share the pool). Its wait is not bounded. The credit hold below answers it. It is designed and not
 built, so V3 and V4 do not arise in this RTL, and the known issues list the open case.
 
-Credit hold (designed, not built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Credit hold (designed, built in part)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A credit hold keeps one output channel (*o*, *h*) for a flagged head H that is ready but short of
 credit. While it stands, no head but the holder's flagged ones is requested on (*o*, *h*), and a
@@ -703,6 +704,10 @@ the holder's flagged heads for *o*:
 
 An output therefore carries at most one claim of either kind by construction, and a credit hold
 always starts as an output hold of the same input.
+
+Two parts are built: the credit broadcast in cells (Credit loop) and tx's side of the room below
+(``gd_tx_credit``). The claim's kind in R, the report, the bar, C's zero rule and the multicast
+rules are not built, and gd_switch gives tx no held VL until they are.
 
 **Room of the other VLs.** tx keeps ``out[v]`` per VL, the receiver's reserves ``res[v]`` and its
 pool, and its credit figure is::
@@ -725,9 +730,9 @@ figure cut VL *u* by ``head[h]``, so with a pool full of new packets at closed g
 of VL *u* that fits its own reserve waited on VL *h* (CH2), and a debit of VL *u* still in flight
 was taken off both terms and cancelled in the difference (CH1).
 
-tx is told the held VL of each output from ``hold_o`` (wired in gd_switch, valid, ``credit`` and
-``vl``), and for a credit-held output it sends ``min(avail[u], room[u])`` for every VL *u* other
-than *h*, and ``avail[h]`` as before. ``head[u]`` is worked out per cycle from ``out``, ``res`` and
+tx is told the held VL of each output (``held_i`` and ``held_vl_i`` of gd_tx, from the ``credit`` and
+``vl`` of ``hold_o`` in gd_switch), and for a credit-held output it sends ``min(avail[u],
+room[u])`` for every VL *u* other than *h*, and ``avail[h]`` as before. ``head[u]`` is worked out per cycle from ``out``, ``res`` and
 the debits of the last two cycles on VL *u* only, so it reflects every debit in the same cycle as
 ``avail`` does, and the allocator's subtract of the debit in flight covers it as it covers
 ``avail``. A return that tx has not yet counted only makes ``head[u]`` low. ``spare[h]`` comes from
@@ -748,6 +753,17 @@ by the units it takes from the pool, ``max(0, c - head[u])`` with ``head[u]`` as
 debit, so tx keeps that part beside each debit of the window and takes the whole charge off VL *u*
 and only the pool part off the others. A stream of other VLs within their reserves then no longer
 keeps H's figure low for the seven cycles of the window.
+
+tx's part is built in ``gd_tx_credit``: the room of the other VLs while a VL is held, the pool part
+of each debit in the window, and ``a_held_debit_in_room``. ``tx_credit_small`` and
+``tx_credit_full`` hold a VL drawn at random at each of three caps (one that leaves no spare pool,
+one that leaves much, and one that leaves a few units), send a packet every eighth cycle and then
+one in every cycle, and check every figure against the credit rule and the room worked out by the
+testbench, and that no debit of another VL lowers the held VL's credit. Four faults planted in a
+copy of ``gd_tx_credit`` (no room, no pool part, no window on ``spare``, no debit in the headroom)
+each failed ``tx_credit_full`` and, for the third, ``tx_credit_small`` as well. Until the allocator forms
+credit holds, gd_switch gives tx no held VL, so at the top level only the pool part of the window
+is in use.
 
 **Credit in cells.** This part is built (Credit loop). ``avail_i`` and ``credit_o`` carry cells, and
 every compare gives the same answer as it did in units. It freed one bit per VL on each of the two
@@ -912,8 +928,9 @@ Port                           Module             Bits         Change
 ``hold_o``                     gd_alloc           80 to 144    ``uc_hold_t`` gains ``credit`` and
                                                                ``vl``
 ``hold_i``                     gd_voq_req         80 to 144    the same broadcast
-``hold_i``                     gd_tx              new, 4       valid, ``credit`` and ``vl`` of its
-                                                               output's claim, from ``hold_o``
+``held_i``, ``held_vl_i``      gd_tx              new, 4       a credit hold on its output and
+                                                               its VL, from ``hold_o`` (built,
+                                                               tied off in gd_switch)
 ``short_i``                    gd_alloc           new, 64      per input, valid and VL of the
                                                                report (``uc_short_t``)
 ``short_o``                    gd_voq_req         new, 4       the report register
@@ -923,7 +940,7 @@ Port                           Module             Bits         Change
 ``gd_alloc_elig`` takes its credit in cells and loses its own shift. ``gd_alloc_ucres`` takes
 ``short_i``, the reservation's mask and the candidates' masks, ``gd_alloc_mcres`` takes the credit
 holds, ``gd_alloc_match`` compares only the valid bit and the holder of ``hold_i``, and gd_switch
-and the allocator's unit harness connect ``short`` and tx's ``hold_i``. tx gets its held VL from
+and the allocator's unit harness connect ``short`` and tx's held VL. tx gets its held VL from
 the ``hold_o`` broadcast, so ``gd_alloc`` needs no port for it. Its port count becomes 15,683 + 64 +
 64 = 15,811 bits against 16,000. We checked the widths by running the portlist of
 ``make alloc-ports`` on a copy of rtl/ with only the port types of ``gd_alloc`` changed, outside the
@@ -995,10 +1012,10 @@ flagged one-cell head of input 6 on VL 1 (partner 2) meets input 7's claim and g
 own, but its room is ample for the same reason and it is the only request on output 5, so it
 commits within a few cycles.
 
-The reviewer's two-VL case (CH1) joins these cases. Output 5 holds VL 0 for a 10-unit head that
+The case of CH1 runs in ``alloc_credit_hold_*`` too. Output 5 holds VL 0 for a 10-unit head that
 waits on the pool, VL 1 has one cell of reserve left, and inputs 0 and 1 each have a one-cell VL 1
-head for output 5. Exactly one of the two commits before the next return on VL 1, and no commit on
-VL 1 lowers the pool that the held head waits on.
+head for output 5. Exactly one of the two commits before the flagged head, because VL 1 gets no
+return in that time and ``spare[0]`` is zero, and the other follows it.
 
 In ``top_credit_hold_*`` the receiver advertises a reserve of one cell per VL and a pool of 32
 cells. With the streams on VL 0 (over its reserve) H waits on the pool, ``free`` must reach 10
@@ -1789,7 +1806,7 @@ plan, and what they cost:
 * ``ALLOC_ITERS`` is 2 only. The plan allows 2 to 3, but a third round would run beside two
   other allocations and need a filter against both.
 
-The credit hold (designed, not built) departs from the plan in these points:
+The credit hold, designed and built only in part, departs from the plan in these points:
 
 * A credit hold is not a claim of its own. It is the output's one unicast claim acting for a holder
   whose flagged heads are all short, so it starts as an output hold and turns into a credit hold
@@ -1803,7 +1820,7 @@ The credit hold (designed, not built) departs from the plan in these points:
   ``credit_o`` carry cells to pay for the claim's fields. The room reaches E two cycles after the
   bar, and the other VLs get no credit in between.
 * tx takes a debit of one VL off the figures of the others only by the units it draws from the
-  pool.
+  pool. This is built, and it raises the figures that tx sends while debits are in its window.
 * The holder's own unflagged heads on the held channel are barred too.
 * The credit kind waits for every multicast candidate and reservation on its output, and a
   multicast candidate waits for a credit hold that stands on one of its outputs.

@@ -363,6 +363,9 @@ module gd_switch
         .issue_i     (xb_issue[p]),
         .room_o      (tx_room[p]),
         .debit_i     (debit[p]),
+        // The allocator forms no credit hold yet, so tx holds back no VL
+        .held_i      (1'b0),
+        .held_vl_i   ('0),
         .avail_o     (tx_avail[p]),
         .tok_req_i   (tok_req[p]),
         .tok_sent_o  (tok_sent[p]),

@@ -26,6 +26,8 @@ module gd_tx
     input  xb_issue_t                            issue_i,
     output logic                                 room_o,
     input  debit_t                               debit_i,
+    input  logic                                 held_i,
+    input  vl_t                                  held_vl_i,
     output units_t    [NUM_VLS-1:0]              avail_o,
     input  vmask_t                               tok_req_i,
     output vmask_t                               tok_sent_o,
@@ -578,6 +580,8 @@ module gd_tx
       .debit_i     (debit_i),
       .credit_i    (tx_credit_i),
       .tok_take_i  (tok_load ? tok_pick : '0),
+      .held_i      (held_i),
+      .held_vl_i   (held_vl_i),
       .avail_o     (avail_o),
       .tok_credit_o(tok_credit)
   );

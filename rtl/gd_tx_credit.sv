@@ -1,9 +1,11 @@
 // Downstream credit accounting of one output. We keep the units outstanding per VL and derive
 // the credit available to each VL from the receiver's reserves and pool in a feed-forward
 // pipeline, because the sum over VLs does not fit one cycle. Debits still in that pipeline are
-// subtracted from every VL's figure at the output register, so avail_o reflects every debit up
-// to the previous cycle and is never above the true figure (a debit lowers another VL's credit
-// by at most its own size). Returns show up a few cycles late, which only delays credit.
+// subtracted at the output register, the whole charge from their own VL and the part they drew
+// from the pool from the others, so avail_o reflects every debit up to the previous cycle and is
+// never above the true figure. While the allocator holds a VL of this output for a head short of
+// credit, every other VL gets at most its headroom under its reserve plus the pool that the held
+// VL cannot use under the VL cap, so that no commit of theirs lowers the held VL's credit.
 
 `include "gd_assert.svh"
 
@@ -17,6 +19,8 @@ module gd_tx_credit
     input  debit_t                debit_i,
     input  credit_t               credit_i,
     input  vmask_t                tok_take_i,
+    input  logic                  held_i,
+    input  vl_t                   held_vl_i,
     output units_t  [NUM_VLS-1:0] avail_o,
     output vmask_t                tok_credit_o
 );
@@ -84,14 +88,20 @@ module gd_tx_credit
   sum_t [NUM_VLS-1:0] head_c_q;
   sum_t [NUM_VLS-1:0] cap_c_q;
 
-  // Stage C: credit under the pool rule; stage D: the exact figure
+  // Stage C: credit under the pool rule; stage D: the exact figure and the pool beyond the cap
   sum_t [NUM_VLS-1:0] pool_room_q;
   sum_t [NUM_VLS-1:0] cap_d_q;
   sum_t [NUM_VLS-1:0] exact_q;
+  sum_t [NUM_VLS-1:0] spare_q;
 
-  // Debits not yet in the exact figure
+  // Debits not yet in the exact figure, whole and by the part drawn from the pool
   units_t [HIST_LEN-1:0] hist_q;
+  units_t [HIST_LEN-1:0] hist_pool_q;
+  vl_t [HIST_LEN-1:0] hist_vl_q;
   sum_t window_q;
+  sum_t window_pool_q;
+  sum_t [NUM_VLS-1:0] window_own_q;
+  units_t debit_pool_q;
   units_t [NUM_VLS-1:0] avail_q;
 
   logic debit_ok;
@@ -111,6 +121,41 @@ module gd_tx_credit
   // avail_q is cleared while the link is down, so the debit in flight needs no link gate
   assign debit_now = (debit_i.valid & (32'(debit_i.vl) < NUM_VLS)) ? debit_i.num_units : '0;
   assign debit_last = debit_q.valid ? debit_q.num_units : '0;
+
+  // Headroom under each reserve with the debits of this and the last cycle taken off, and the
+  // part of the debit arriving now that the pool pays. Returns not yet counted only lower both.
+  sum_t [NUM_VLS-1:0] head_before;
+  sum_t [NUM_VLS-1:0] head_now;
+  units_t debit_pool_now;
+  logic held;
+  sum_t spare_now;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      head_before[v] = widen(res_q[v]) - widen(out_q[v]);
+      if (debit_q.valid && 32'(debit_q.vl) == v) begin
+        head_before[v] = head_before[v] - widen(debit_q.num_units);
+      end
+      head_before[v] = clamp_zero(head_before[v]);
+      head_now[v] = head_before[v];
+      if (debit_i.valid && 32'(debit_i.vl) == v) begin
+        head_now[v] = clamp_zero(head_now[v] - widen(debit_i.num_units));
+      end
+    end
+
+    debit_pool_now = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (debit_i.valid && 32'(debit_i.vl) == v) begin
+        debit_pool_now = saturate(widen(debit_i.num_units) - head_before[v]);
+      end
+    end
+  end
+
+  assign held = held_i & (32'(held_vl_i) < NUM_VLS);
+  // A debit on the held VL lowers both terms of the spare pool alike, but it is taken off whole
+  assign spare_now = clamp_zero(
+      spare_q[held_vl_i[VL_IDX_W-1:0]] - window_q - widen(debit_last) - widen(debit_now)
+  );
 
   always_comb begin
     tok_back = '0;
@@ -212,6 +257,7 @@ module gd_tx_credit
       pool_room_q <= '0;
       cap_d_q     <= '0;
       exact_q     <= '0;
+      spare_q     <= '0;
     end else begin
       // Stage A
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
@@ -253,6 +299,11 @@ module gd_tx_credit
       // Stage D
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         if (!pool_valid_q || settle_q != '0) begin
+          spare_q[v] <= '0;
+        end else begin
+          spare_q[v] <= clamp_zero(pool_room_q[v] - cap_d_q[v]);
+        end
+        if (!pool_valid_q || settle_q != '0) begin
           exact_q[v] <= '0;
         end else if (pool_room_q[v] < cap_d_q[v]) begin
           exact_q[v] <= clamp_zero(pool_room_q[v]);
@@ -265,23 +316,56 @@ module gd_tx_credit
 
   // Debit window and output. The window holds the debits of the cycles between the state the
   // exact figure was computed from and the previous cycle.
+  units_t debit_pool_last;
+
+  assign debit_pool_last = debit_q.valid ? debit_pool_q : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_q   <= '0;
-      window_q <= '0;
-      avail_q  <= '0;
+      debit_pool_q  <= '0;
+      hist_q        <= '0;
+      hist_pool_q   <= '0;
+      hist_vl_q     <= '0;
+      window_q      <= '0;
+      window_pool_q <= '0;
+      window_own_q  <= '0;
+      avail_q       <= '0;
     end else begin
-      hist_q[0] <= debit_last;
+      debit_pool_q   <= debit_pool_now;
+      hist_q[0]      <= debit_last;
+      hist_pool_q[0] <= debit_pool_last;
+      hist_vl_q[0]   <= debit_q.vl;
       for (int unsigned k = 1; k < HIST_LEN; k++) begin
-        hist_q[k] <= hist_q[k-1];
+        hist_q[k]      <= hist_q[k-1];
+        hist_pool_q[k] <= hist_pool_q[k-1];
+        hist_vl_q[k]   <= hist_vl_q[k-1];
       end
       window_q <= window_q + widen(debit_last) - widen(hist_q[HIST_LEN-1]);
+      window_pool_q <= window_pool_q + widen(debit_pool_last) - widen(hist_pool_q[HIST_LEN-1]);
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        sum_t own;
+        own = window_own_q[v];
+        if (32'(debit_q.vl) == v) begin
+          own = own + widen(debit_last) - widen(debit_pool_last);
+        end
+        if (32'(hist_vl_q[HIST_LEN-1]) == v) begin
+          own = own - widen(hist_q[HIST_LEN-1]) + widen(hist_pool_q[HIST_LEN-1]);
+        end
+        window_own_q[v] <= own;
+      end
 
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        sum_t figure;
+        figure = exact_q[v] - window_pool_q - window_own_q[v];
+        figure = figure - ((32'(debit_q.vl) == v) ? widen(debit_last) : widen(debit_pool_last));
+        figure = figure - ((32'(debit_i.vl) == v) ? widen(debit_now) : widen(debit_pool_now));
+        if (held && 32'(held_vl_i) != v && head_now[v] + spare_now < figure) begin
+          figure = head_now[v] + spare_now;
+        end
         if (!link_up_i) begin
           avail_q[v] <= '0;
         end else begin
-          avail_q[v] <= saturate(exact_q[v] - window_q - widen(debit_last) - widen(debit_now));
+          avail_q[v] <= saturate(figure);
         end
       end
     end
@@ -305,6 +389,66 @@ module gd_tx_credit
   end
 
   `GD_ASSERT(a_pool_rule, pool_valid_q |-> (committed <= widen(pool_q)))
+
+  // Credit of the held VL under the rule, from a given count of outstanding units
+  function automatic sum_t held_credit(sum_t [NUM_VLS-1:0] outs, int unsigned h);
+    sum_t used;
+    sum_t pool_term;
+    sum_t cap_term;
+    used = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      used = used + ((outs[v] > widen(res_q[v])) ? outs[v] : widen(res_q[v]));
+    end
+    pool_term = widen(pool_q) - used + clamp_zero(widen(res_q[h]) - outs[h]);
+    cap_term  = widen(cap_q) - outs[h];
+    return (pool_term < cap_term) ? pool_term : cap_term;
+  endfunction
+
+  // A debit of another VL may not lower the held VL's credit once the hold has stood for the four
+  // cycles from the request stage's judgement to the debit's arrival here
+  logic [3:0] held_hist_q;
+  vl_t [3:0] held_vl_hist_q;
+  logic held_steady;
+  sum_t [NUM_VLS-1:0] out_before;
+  sum_t [NUM_VLS-1:0] out_after;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_hist_q    <= '0;
+      held_vl_hist_q <= '0;
+    end else begin
+      held_hist_q       <= {held_hist_q[2:0], held};
+      held_vl_hist_q[0] <= held_vl_i;
+      for (int unsigned k = 1; k < 4; k++) begin
+        held_vl_hist_q[k] <= held_vl_hist_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    held_steady = held;
+    for (int unsigned k = 0; k < 4; k++) begin
+      held_steady &= held_hist_q[k] && held_vl_hist_q[k] == held_vl_i;
+    end
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      out_before[v] = widen(out_q[v]);
+      if (debit_q.valid && 32'(debit_q.vl) == v) begin
+        out_before[v] = out_before[v] + widen(debit_q.num_units);
+      end
+      if (is_return && 32'(credit_q.vl) == v) begin
+        out_before[v] = out_before[v] - widen(credit_q.num_units);
+      end
+      out_after[v] = out_before[v];
+      if (32'(debit_i.vl) == v) begin
+        out_after[v] = out_after[v] + widen(debit_i.num_units);
+      end
+    end
+  end
+
+  `GD_ASSERT(
+      a_held_debit_in_room,
+      (debit_ok && held_steady && debit_i.vl != held_vl_i && pool_valid_q && settle_q == '0) |-> (held_credit(
+      out_after, 32'(held_vl_i)) >= held_credit(out_before, 32'(held_vl_i))))
   `GD_ASSERT(a_debit_vl, debit_i.valid |-> (32'(debit_i.vl) < NUM_VLS))
   `GD_ASSERT(a_debit_fits, debit_ok |-> (debit_i.num_units <= avail_q[debit_i.vl[VL_IDX_W-1:0]]))
   `GD_ASSERT(a_debit_under_cap, debit_q.valid |-> (widen(out_q[debit_q.vl[VL_IDX_W-1:0]]) + widen(

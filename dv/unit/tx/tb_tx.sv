@@ -47,6 +47,8 @@ module tb_tx;
       .issue_i     (issue),
       .room_o      (room),
       .debit_i     (debit),
+      .held_i      (1'b0),
+      .held_vl_i   ('0),
       .avail_o     (avail),
       .tok_req_i   ('0),
       .tok_sent_o  (tok_sent),

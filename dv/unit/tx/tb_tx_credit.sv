@@ -4,6 +4,9 @@ module tb_tx_credit;
   import gd_pkg::*;
 
   localparam int unsigned CAP = 200;
+  localparam int unsigned SMALL_CAP = 40;
+  // Leaves a few units of the pool beyond the cap of a held VL with nothing outstanding
+  localparam int unsigned TIGHT_CAP = 110;
   localparam int unsigned RESERVE = 16;
   localparam int unsigned POOL = RESERVE * NUM_VLS + 100;
   localparam int unsigned SETTLE = 12;
@@ -17,15 +20,21 @@ module tb_tx_credit;
   credit_t credit;
   units_t [NUM_VLS-1:0] avail;
   vmask_t tok_credit;
+  units_t cap = units_t'(CAP);
+  logic held = 1'b0;
+  vl_t held_vl = '0;
+  int unsigned cap_choice[3] = '{CAP, SMALL_CAP, TIGHT_CAP};
 
   gd_tx_credit dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .link_up_i   (link_up),
-      .vl_cap_i    (units_t'(CAP)),
+      .vl_cap_i    (cap),
       .debit_i     (debit),
       .credit_i    (credit),
       .tok_take_i  ('0),
+      .held_i      (held),
+      .held_vl_i   (held_vl),
       .avail_o     (avail),
       .tok_credit_o(tok_credit)
   );
@@ -55,8 +64,27 @@ module tb_tx_credit;
     for (int unsigned u = 0; u < NUM_VLS; u++)
     if (u != v) others += (out[u] > res[u]) ? out[u] : res[u];
     room = int'(pool) - others - int'(out[v]);
-    if (int'(CAP) - int'(out[v]) < room) room = int'(CAP) - int'(out[v]);
+    if (int'(cap) - int'(out[v]) < room) room = int'(cap) - int'(out[v]);
     return (room > 0) ? room : 0;
+  endfunction
+
+  // While a VL is held, another VL may take its headroom under its reserve and the pool that the
+  // held VL cannot use under the cap, and no more
+  function automatic int unsigned headroom(int unsigned v);
+    return (res[v] > out[v]) ? res[v] - out[v] : 0;
+  endfunction
+
+  function automatic int unsigned expected(int unsigned v);
+    int used;
+    int spare;
+    int unsigned h;
+    h = int'(held_vl);
+    if (!held || v == h || !pool_seen) return allowed(v);
+    used = 0;
+    for (int unsigned u = 0; u < NUM_VLS; u++) used += (out[u] > res[u]) ? out[u] : res[u];
+    spare = int'(pool) - used + int'(headroom(h)) - (int'(cap) - int'(out[h]));
+    if (spare < 0) spare = 0;
+    return (headroom(v) + spare < allowed(v)) ? headroom(v) + spare : allowed(v);
   endfunction
 
   function automatic void clear_session();
@@ -84,8 +112,8 @@ module tb_tx_credit;
   task automatic settle_and_check(string when);
     repeat (SETTLE) @(negedge clk);
     for (int unsigned v = 0; v < NUM_VLS; v++)
-      check(int'(avail[v]) == int'(allowed(v)), $sformatf(
-            "%s: vl%0d credit %0d, expected %0d", when, v, avail[v], allowed(v)));
+      check(int'(avail[v]) == int'(expected(v)), $sformatf(
+            "%s: vl%0d credit %0d, expected %0d", when, v, avail[v], expected(v)));
     check(tok_credit == '1, $sformatf("%s: token credits %b", when, tok_credit));
   endtask
 
@@ -97,15 +125,16 @@ module tb_tx_credit;
     settle_and_check({when, ", after POOL"});
   endtask
 
-  // Random packets that keep the rule, with their charge returned a few cycles later
-  task automatic traffic(int unsigned cycles);
+  // Random packets within tx's figure, one every period cycles, with their charge returned a few
+  // cycles later. tx's figure must keep the rule, and while a VL is held, the room of the others.
+  task automatic traffic(int unsigned cycles, int unsigned period = 8);
     int unsigned due[$];
     int unsigned due_vl[$];
     int unsigned due_units[$];
     int unsigned sent;
     sent = 0;
     for (int unsigned t = 0; t < cycles || due.size() != 0; t++) begin
-      debit = '0;
+      debit  = '0;
       credit = '0;
       if (due.size() != 0 && due[0] <= t) begin
         credit = '{
@@ -120,16 +149,37 @@ module tb_tx_credit;
         void'(due_vl.pop_front());
         void'(due_units.pop_front());
       end
-      if (t < cycles && t % 8 == 0) begin
+      if (t < cycles && t % period == 0) begin
         int unsigned v;
         int unsigned amount;
+        int unsigned held_before;
+        int unsigned limit;
         v = $urandom_range(NUM_VLS - 1, 0);
         amount = $urandom_range(8, 1);
-        check(int'(avail[v]) <= int'(allowed(v)), $sformatf(
-              "vl%0d credit %0d above the rule's %0d", v, avail[v], allowed(v)));
+        limit = expected(v);
+        check(int'(avail[v]) <= int'(limit), $sformatf(
+              "vl%0d credit %0d above the rule's %0d (held %0d on vl%0d)",
+              v,
+              avail[v],
+              limit,
+              held,
+              held_vl
+              ));
         if (amount <= avail[v]) begin
           debit = '{valid: 1'b1, vl: vl_t'(v), num_units: units_t'(amount)};
+          held_before = allowed(int'(held_vl));
           out[v] += amount;
+          if (held && v != int'(held_vl)) begin
+            int unsigned held_after = allowed(int'(held_vl));
+            check(held_after >= held_before, $sformatf(
+                  "debit of %0d on vl%0d lowered the held vl%0d from %0d to %0d",
+                  amount,
+                  v,
+                  held_vl,
+                  held_before,
+                  held_after
+                  ));
+          end
           due.push_back(t + $urandom_range(40, 10));
           due_vl.push_back(v);
           due_units.push_back(amount);
@@ -138,9 +188,30 @@ module tb_tx_credit;
       end
       @(negedge clk);
     end
-    debit = '0;
+    debit  = '0;
     credit = '0;
     check(sent >= cycles / 16, $sformatf("only %0d packets sent in %0d cycles", sent, cycles));
+  endtask
+
+  // One VL held at each cap, first at the cycle of a packet every eighth cycle, then in every
+  // cycle, so that the debits in flight overlap
+  task automatic held_phases(string when);
+    foreach (cap_choice[k]) begin
+      cap = units_t'(cap_choice[k]);
+      held = 1'b1;
+      held_vl = vl_t'($urandom_range(NUM_VLS - 1, 0));
+      settle_and_check($sformatf("%s, vl%0d held, cap %0d", when, held_vl, cap));
+      traffic(300);
+      settle_and_check($sformatf("%s, vl%0d held, cap %0d, after traffic", when, held_vl, cap));
+      traffic(300, 1);
+      settle_and_check($sformatf("%s, vl%0d held, cap %0d, after dense traffic", when, held_vl, cap
+                       ));
+    end
+    held = 1'b0;
+    cap  = units_t'(CAP);
+    settle_and_check({when, ", hold released"});
+    traffic(300, 1);
+    settle_and_check({when, ", after dense traffic without a hold"});
   endtask
 
   task automatic reset_pulse();
@@ -163,6 +234,7 @@ module tb_tx_credit;
     advertise("first session");
     traffic(400);
     settle_and_check("first session, after traffic");
+    held_phases("first session");
 
     // Reset while the link stays up, with the peer's advertisement arriving in the first cycle
     // after it, as when the reset comes just after link-up and the link layer drops the link
@@ -183,6 +255,7 @@ module tb_tx_credit;
     advertise("second link-up");
     traffic(200);
     settle_and_check("second link-up, after traffic");
+    held_phases("second link-up");
 
     if (failures != 0) $fatal(1, "TEST tx_credit: FAILED (%0d of %0d checks)", failures, checks);
     $display("TEST tx_credit: PASSED (%0d checks)", checks);
