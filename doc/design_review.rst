@@ -624,7 +624,7 @@ of the fixes has been built or run.
      - medium
      - Output 5 holds VL 0 for a 10-unit head H that waits on the pool, with 6 units free, and VL 1 has 2 units of reserve left (avail 6 and 8, a difference of one cell). Inputs 0 and 1 each have a one-cell VL 1 head for output 5. Input 0's head commits at 100 from VL 1's reserve, C at 101 takes its debit off both figures of the difference, where it cancels, and E at 102 takes off only the commits of 101. Input 1's head commits at 103 with both units from the pool that H waits on. This recurs after every reserve commit of another VL, and the compare assertion cannot see it because it reads the same figures.
      - No difference is taken. tx sends each other VL of a credit-held output its room, headroom under its reserve plus the pool that the held VL cannot use under its VL_CAP. A debit lowers that room only on its own VL and through the allocator's subtract of every debit in flight, so here VL 1's figure is 0 after input 0's commit. tx also takes a debit off the other VLs' figures only by the units it draws from the pool.
-     - designed, not built. The case is to join alloc_credit_hold_full and alloc_credit_hold_small, whose credit model checks that no commit on another VL lowers the held VL's credit; it is not written yet
+     - tx's room and the pool part of its window are built and run in tx_credit_small and tx_credit_full, with a_held_debit_in_room; the claim in the allocator is not built. The case runs in alloc_credit_hold_full and alloc_credit_hold_small (credit_hold_two_vl_case), which fail as known: on this RTL both VL 1 heads commit before the flagged head
    * - CH2
      - high
      - At MTU 4096 every reserve is 66 units. Downstream of output 5, VL 0 holds 10 units at a closed gate and new VL 2 packets fill the pool at another, so a flagged 66-unit VL 0 head H takes a credit hold. An old 66-unit VL 1 head fits VL 1's empty reserve exactly but sees a difference of only 10 units and waits. If those gates wait for the token behind this old packet, nothing moves until H is discarded, so the hold makes VL 1 wait on VL 0 during a reconfiguration. With reserves below one packet the rule stops every larger packet of another VL until H commits.

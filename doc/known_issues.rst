@@ -17,8 +17,13 @@ Failing tests
   flagged, with ``HOQ_LIMIT`` of 4 (512 cycles from flag to mark). The head still waits 570 cycles
   after its flag when the case ends, alone, beside a multicast head for the output and beside a
   flagged one-cell head on another VL with ample credit. Beside a second flagged 10-unit head
-  (input 6), neither commits, and the second still waits 550 cycles after its flag. The credit hold
-  that would serve them is not built (see Features not yet built).
+  (input 6), neither commits, and the second still waits 550 cycles after its flag. A second case
+  holds VL 0 of output 5 over its one-cell reserve with 6 units of the pool free, flags input 7's
+  10-unit VL 0 head, then brings a one-cell VL 1 head at each of inputs 0 and 1 and returns no VL
+  1 unit until the flagged head has committed. Only the head that VL 1's reserve covers should
+  commit before the flagged head. Both do, the second from the pool that the flagged head waits
+  on (design review, CH1). The credit hold that would serve them is not built (see Features not
+  yet built).
 * ``top_credit_hold_small``, ``top_credit_hold_full``, ``top_credit_hold_vl_small`` and
   ``top_credit_hold_vl_full``: a head that is short of credit is dropped at its lifetime, seen at
   the switch's ports. Output 5's receiver advertises a reserve of one cell per VL and a pool of 32
@@ -278,7 +283,8 @@ Features not yet built
   pool), and head H of input 7 needs 10 units. Each returned unit goes to a one-unit head, H never
   fits, never becomes a candidate for a hold, and is dropped as HOQ at the lifetime (design review,
   U2 and V3). The credit hold that would serve it is designed and not built (allocator design,
-  Starvation reservation, Credit hold). As designed, it leaves these open:
+  Starvation reservation, Credit hold), but for tx's part, which gd_switch does not yet drive. As
+  designed, it leaves these open:
 
   * The time in which a credit hold waits for its output's returns is not bounded by the
     allocator, so the bound of a flagged head carries a term *Q* for the credit holds ahead of it,

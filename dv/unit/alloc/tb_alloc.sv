@@ -1997,6 +1997,79 @@ module tb_alloc;
     env.credit[out] = new(60000, 0, 60000);
   endtask
 
+  // Output 5 has VL 0 over its one-cell reserve with 6 units of the pool free and VL 1's reserve
+  // untouched, and input 7's flagged 10-unit head on VL 0 waits on the pool. Once it is flagged,
+  // inputs 0 and 1 each bring a one-cell VL 1 head, and no VL 1 unit comes back until the flagged
+  // head has committed. While it waits, VL 1 may take only its own reserve, so one of the two
+  // commits before the flagged head and the other after it.
+  task automatic credit_hold_two_vl_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned short_in = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned q = out * NUM_VLS;
+    int unsigned over = 40;
+    longint      lifetime;
+    longint      flag;
+    longint      shown;
+    longint      short_at;
+    longint      vl1_at[2];
+    longint      waited = 0;
+    int unsigned early = 0;
+    quiet_knobs();
+    env.credit[out] = new(over + 2 * (NUM_VLS - 1) + 6, CELL_UNITS, 60000);
+    env.credit[out].outstanding[0] = over;
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = flag_lifetime();
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[short_in][q] = 1;
+    while (!env.starving[short_in][q] && waited < 100) begin
+      step(1);
+      waited++;
+    end
+    flag = env.flag_cycle[short_in][q];
+    step(10);
+    for (int unsigned i = 0; i < 2; i++) begin
+      void'(env.add_unicast(i, out, 1, sl_t'(1), len_t'(58), 1'b0));
+    end
+    shown = env.cycle;
+    step(20);
+    waited = 0;
+    while (env.queue[short_in][q].size() != 0 && waited < lifetime + 60) begin
+      step(1);
+      waited++;
+      if (env.cycle % 2 == 0) env.credit[out].give_back(0, 1);
+    end
+    short_at = commit_of(out, short_in, flag);
+    env.credit[out].give_back(0, over);
+    env.credit[out].give_back(1, 2 * CELL_UNITS);
+    step(40);
+    env.credit[out].give_back(1, 2 * CELL_UNITS);
+    for (int unsigned i = 0; i < 2; i++) begin
+      vl1_at[i] = commit_of(out, i, shown);
+      if (vl1_at[i] >= 0 && (short_at < 0 || vl1_at[i] < short_at)) early++;
+    end
+    $display("alloc: flagged head on the pool beside two one-cell heads on another VL: %s %0d cycles after its flag, %0d of the two before it",
+             (short_at >= 0) ? "committed" : "not committed",
+             (short_at >= 0) ? short_at - flag : env.cycle - flag, early);
+    env.check(short_at >= 0 && short_at - flag <= lifetime, $sformatf(
+              "credit hold, two VLs: flagged head not committed within its lifetime %0d",
+              lifetime));
+    env.check(early == 1, $sformatf(
+              "credit hold, two VLs: %0d one-cell heads of VL 1 committed while the flagged head waited on the pool, expected exactly the one that its reserve covers",
+              early));
+    env.check(vl1_at[0] >= 0 && vl1_at[1] >= 0,
+              "credit hold, two VLs: a one-cell VL 1 head never committed");
+
+    starve_off();
+    drain("credit hold, two VLs", 400);
+    env.cfg.hoq_limit = '0;
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
   // Multicast and one-cell unicast heads of one input, shown a cycle apart
 
   // Input 0 gets a one-cell unicast head for output 1 and, a cycle later, a multicast head for
@@ -2159,6 +2232,7 @@ module tb_alloc;
     end
     if (cases == "all" || cases == "credit_hold") begin
       for (int unsigned partner = 0; partner <= 3; partner++) credit_hold_case(partner, 1'b1);
+      credit_hold_two_vl_case();
     end
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
     if (cases == "all" || cases == "main") test_random(4000);
