@@ -767,7 +767,12 @@ is in use.
 
 **Credit in cells.** This part is built (Credit loop). ``avail_i`` and ``credit_o`` carry cells, and
 every compare gives the same answer as it did in units. It freed one bit per VL on each of the two
-ports, 256 bits in all, and ``make alloc-ports`` counts 15,683 bits.
+ports, 256 bits in all, and ``make alloc-ports`` counts 15,683 bits. The unit targets of ``make
+synth`` gave ``gd_voq_req`` 50,284 cells and a worst slack of -56.0 ps, from ``debit_i`` through the
+now narrower debit subtract into ``uc_req_q`` (50,511 and -196.0 ps before), and ``gd_alloc``
+92,026 cells and -166.1 ps into ``late_old_q`` (91,710 and -335.1 ps before). The allocator's
+change touches only stage C, so its gain on ``late_old_q`` is not explained by it and may not hold
+in another run.
 
 **Figures in C.** C registers the credit as today, one figure per output and VL less the debit in
 flight, and only adds this rule. tx forms ``avail_i`` from the claim of the cycle before, which C
