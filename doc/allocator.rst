@@ -730,12 +730,12 @@ figure cut VL *u* by ``head[h]``, so with a pool full of new packets at closed g
 of VL *u* that fits its own reserve waited on VL *h* (CH2), and a debit of VL *u* still in flight
 was taken off both terms and cancelled in the difference (CH1).
 
-tx is told the held VL of each output (``held_i`` and ``held_vl_i`` of gd_tx, from the ``credit`` and
-``vl`` of ``hold_o`` in gd_switch), and for a credit-held output it sends ``min(avail[u],
-room[u])`` for every VL *u* other than *h*, and ``avail[h]`` as before. ``head[u]`` is worked out per cycle from ``out``, ``res`` and
-the debits of the last two cycles on VL *u* only, so it reflects every debit in the same cycle as
-``avail`` does, and the allocator's subtract of the debit in flight covers it as it covers
-``avail``. A return that tx has not yet counted only makes ``head[u]`` low. ``spare[h]`` comes from
+tx is told the held VL of each output (``held_i`` and ``held_vl_i`` of gd_tx, from the ``credit``
+and ``vl`` of ``hold_o`` in gd_switch), and for a credit-held output it sends ``min(avail[u],
+room[u])`` for every VL *u* other than *h*, and ``avail[h]`` as before. ``head[u]`` is worked out
+per cycle from ``out``, ``res`` and the debits of the last two cycles on VL *u* only, so it
+reflects every debit in the same cycle as ``avail`` does, and the allocator's subtract of the
+debit in flight covers it as it covers ``avail``. A return that tx has not yet counted only makes ``head[u]`` low. ``spare[h]`` comes from
 the exact pipeline with every debit of the window taken off, which can only lower it, because a
 debit on *h* lowers both of its terms alike and a debit on another VL lowers ``free`` by at most its
 charge. Two commits on two other VLs cannot both spend the same spare units, because the allocator
@@ -761,9 +761,8 @@ one that leaves much, and one that leaves a few units), send a packet every eigh
 one in every cycle, and check every figure against the credit rule and the room worked out by the
 testbench, and that no debit of another VL lowers the held VL's credit. Four faults planted in a
 copy of ``gd_tx_credit`` (no room, no pool part, no window on ``spare``, no debit in the headroom)
-each failed ``tx_credit_full`` and, for the third, ``tx_credit_small`` as well. Until the allocator forms
-credit holds, gd_switch gives tx no held VL, so at the top level only the pool part of the window
-is in use.
+each failed both tests. Until the allocator forms credit holds, gd_switch gives tx no held VL, so
+at the top level only the pool part of the window is in use.
 
 **Credit in cells.** This part is built (Credit loop). ``avail_i`` and ``credit_o`` carry cells, and
 every compare gives the same answer as it did in units. It freed one bit per VL on each of the two
