@@ -733,14 +733,14 @@ was taken off both terms and cancelled in the difference (CH1).
 tx is told the held VL of each output (``held_i`` and ``held_vl_i`` of gd_tx, from the ``credit``
 and ``vl`` of ``hold_o`` in gd_switch), and for a credit-held output it sends ``min(avail[u],
 room[u])`` for every VL *u* other than *h*, and ``avail[h]`` as before. ``head[u]`` is worked out
-per cycle from ``out``, ``res`` and the debits of the last two cycles on VL *u* only, so it
-reflects every debit in the same cycle as ``avail`` does, and the allocator's subtract of the
-debit in flight covers it as it covers ``avail``. A return that tx has not yet counted only makes ``head[u]`` low. ``spare[h]`` comes from
-the exact pipeline with every debit of the window taken off, which can only lower it, because a
-debit on *h* lowers both of its terms alike and a debit on another VL lowers ``free`` by at most its
-charge. Two commits on two other VLs cannot both spend the same spare units, because the allocator
-takes every debit in flight off every VL of the output and tx takes every debit of its window off
-``spare[h]``.
+per cycle from ``out``, ``res`` and the debits of the last two cycles on VL *u* only, so it reflects
+every debit in the same cycle as ``avail`` does, and the allocator's subtract of the debit in flight
+covers it as it covers ``avail``. A return that tx has not yet counted only makes ``head[u]`` low.
+``spare[h]`` comes from the exact pipeline with every debit of the window taken off, which can only
+lower it, because a debit on *h* lowers both of its terms alike and a debit on another VL lowers
+``free`` by at most its charge. Two commits on two other VLs cannot both spend the same spare units,
+because the allocator takes every debit in flight off every VL of the output and tx takes every
+debit of its window off ``spare[h]``.
 
 For example, take the case of CH1. VL 0 is held for a 10-unit head, VL 1 has 2 units of reserve
 left (``head[1]`` = 2) and the pool is what VL 0 waits on, so ``spare[0]`` = 0 and VL 1's figure is
@@ -967,11 +967,12 @@ for every multicast candidate on its output, which the bound counts in *M*.
 Bound with credit holds
 """""""""""""""""""""""
 
-A credit hold changes the bound of the output hold (Starvation reservation, Bound) in two terms. Each holder of *o* ahead
-of H whose claim turns into a credit hold keeps *o* for its flagged heads until the downstream has
-returned its short head's charge on (*o*, *h*). The allocator does not bound that time. An output
-that waits for a picked input no longer waits on a credit hold, so *J* counts only output holds,
-each at most (``NUM_VLS`` + 3) *P* + 4 cycles plus its own *S*, as before. H then commits at most
+A credit hold changes the bound of the output hold (Starvation reservation, Bound) in two terms.
+Each holder of *o* ahead of H whose claim turns into a credit hold keeps *o* for its flagged heads
+until the downstream has returned its short head's charge on (*o*, *h*). The allocator does not
+bound that time. An output that waits for a picked input no longer waits on a credit hold, so *J*
+counts only output holds, each at most (``NUM_VLS`` + 3) *P* + 4 cycles plus its own *S*, as before.
+H then commits at most
 
    W = (F + 2 + M) P + N (P + 4) + S + J + Q
 
