@@ -89,6 +89,45 @@ def flist_files(flist):
 
 # Builds
 
+# A large build's compiler jobs take several GB each, and under make ci the builds share the
+# machine with the simulator's tests. A build waits for this much free memory before it starts,
+# unless it would be the only one, and a build whose compiler the system killed is built once
+# more on its own. The log's tail is printed for any build that fails.
+BUILD_MEMORY_GIB = 6
+KILLED = re.compile(r"Killed|signal terminated program|Cannot allocate memory|bad_alloc|"
+                    r"virtual memory exhausted")
+
+
+def available_gib():
+    try:
+        for line in Path("/proc/meminfo").read_text().splitlines():
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 2**20
+    except OSError:
+        pass
+    return float("inf")
+
+
+class Gate:
+    """Counts the builds in progress, so that a build can wait for memory or to be alone."""
+
+    def __init__(self):
+        self.cond = threading.Condition()
+        self.running = 0
+        self.alone = threading.Lock()
+
+    def enter(self, alone=False):
+        with self.cond:
+            while self.running and (alone or available_gib() < BUILD_MEMORY_GIB):
+                self.cond.wait(timeout=10)
+            self.running += 1
+
+    def leave(self):
+        with self.cond:
+            self.running -= 1
+            self.cond.notify_all()
+
+
 class Build:
     def __init__(self, flist, top, build_dir):
         self.flist = flist
@@ -108,12 +147,7 @@ class Build:
         inputs = self.sources + self.covers + [self.flist]
         return all((ROOT / f).stat().st_mtime < built for f in inputs)
 
-    def run(self, threads, reuse):
-        start = time.time()
-        if reuse and self.up_to_date():
-            self.ok = True
-            say(f"build  {self.name:34s} reused")
-            return
+    def compile(self, threads):
         self.dir.mkdir(parents=True, exist_ok=True)
         flags = VERILATOR_FLAGS
         if Path(self.flist).stem in OPTIMIZED:
@@ -122,10 +156,34 @@ class Build:
                    "-Mdir", str(self.dir), "-f", self.flist, *self.covers]
         with open(self.dir / "build.log", "w") as log:
             result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        return result.returncode == 0 and self.binary.exists()
+
+    def run(self, threads, reuse, gate):
+        start = time.time()
+        if reuse and self.up_to_date():
+            self.ok = True
+            say(f"build  {self.name:34s} reused")
+            return
+        log_path = self.dir / "build.log"
+        gate.enter()
+        try:
+            self.ok = self.compile(threads)
+        finally:
+            gate.leave()
+        if not self.ok and KILLED.search(log_path.read_text(errors="replace")):
+            say(f"build  {self.name:34s} killed, built again alone")
+            with gate.alone:
+                gate.enter(alone=True)
+                try:
+                    self.ok = self.compile(threads)
+                finally:
+                    gate.leave()
         self.seconds = time.time() - start
-        self.ok = result.returncode == 0 and self.binary.exists()
         verdict = "ok" if self.ok else "FAILED"
-        say(f"build  {self.name:34s} {verdict:6s} {self.seconds:5.0f}s  {self.dir / 'build.log'}")
+        say(f"build  {self.name:34s} {verdict:6s} {self.seconds:5.0f}s  {log_path}")
+        if not self.ok:
+            tail = log_path.read_text(errors="replace").splitlines()[-15:]
+            say("\n".join(f"       {line}" for line in tail))
 
 
 # Test runs
@@ -198,6 +256,7 @@ def build_and_run(builds, chosen, jobs, args, run_dir, times):
     results = []
     errors = []
     builds_left = [len(builds)]
+    gate = Gate()
 
     def push(priority, kind, item):
         heapq.heappush(ready, (-priority, next(sequence), kind, item))
@@ -219,7 +278,7 @@ def build_and_run(builds, chosen, jobs, args, run_dir, times):
             try:
                 if kind == "build":
                     try:
-                        item.run(args.threads, args.reuse)
+                        item.run(args.threads, args.reuse, gate)
                     finally:
                         with cond:
                             builds_left[0] -= 1
