@@ -27,7 +27,7 @@ COVER_BINDS = {
 # an hour to optimize at -O1 for the network build, so the builds are not optimized. The tests
 # then run a few times slower, which costs far less.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert",
+    "--cc", "--main", "--exe", "--timing", "--assert",
     "--coverage-line", "--coverage-user", "--no-coverage-toggle",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-CFLAGS", "-O0",
@@ -89,11 +89,14 @@ def flist_files(flist):
 
 # Builds
 
-# A large build's compiler jobs take several GB each, and under make ci the builds share the
-# machine with the simulator's tests. A build waits for this much free memory before it starts,
-# unless it would be the only one, and a build whose compiler the system killed is built once
-# more on its own. The log's tail is printed for any build that fails.
-BUILD_MEMORY_GIB = 6
+# A large build's C++ compiler jobs take over 2 GB each, and under make ci the builds share the
+# machine with the simulator's tests. The C++ is compiled after Verilator has exited, which frees
+# its own 1.4 to 2.6 GB, and a compile starts only when there is room for its jobs, one minute
+# after the last one started so that its memory shows, unless no other compile runs. A build
+# whose compiler the system killed is built once more with no other compile beside it. The log's
+# tail is printed for any build that fails.
+JOB_MEMORY_GIB = 3
+SETTLE_SECONDS = 60
 KILLED = re.compile(r"Killed|signal terminated program|Cannot allocate memory|bad_alloc|"
                     r"virtual memory exhausted")
 
@@ -109,18 +112,21 @@ def available_gib():
 
 
 class Gate:
-    """Counts the builds in progress, so that a build can wait for memory or to be alone."""
+    """Admits C++ compiles by free memory, or one at a time."""
 
     def __init__(self):
         self.cond = threading.Condition()
         self.running = 0
+        self.last_start = 0.0
         self.alone = threading.Lock()
 
-    def enter(self, alone=False):
+    def enter(self, need_gib, alone=False):
         with self.cond:
-            while self.running and (alone or available_gib() < BUILD_MEMORY_GIB):
-                self.cond.wait(timeout=10)
+            while self.running and (alone or available_gib() < need_gib or
+                                    time.time() - self.last_start < SETTLE_SECONDS):
+                self.cond.wait(timeout=5)
             self.running += 1
+            self.last_start = time.time()
 
     def leave(self):
         with self.cond:
@@ -147,15 +153,24 @@ class Build:
         inputs = self.sources + self.covers + [self.flist]
         return all((ROOT / f).stat().st_mtime < built for f in inputs)
 
-    def compile(self, threads):
+    def compile(self, threads, gate, alone=False):
         self.dir.mkdir(parents=True, exist_ok=True)
         flags = VERILATOR_FLAGS
         if Path(self.flist).stem in OPTIMIZED:
             flags = [("-O2" if flag == "-O0" else flag) for flag in flags]
-        command = ["verilator", *flags, "-j", str(threads), "--top-module", self.top,
-                   "-Mdir", str(self.dir), "-f", self.flist, *self.covers]
+        verilate = ["verilator", *flags, "-j", str(threads), "--top-module", self.top,
+                    "-Mdir", str(self.dir), "-f", self.flist, *self.covers]
+        compile_cpp = ["make", "-C", str(self.dir), "-f", f"V{self.top}.mk", "-j", str(threads)]
         with open(self.dir / "build.log", "w") as log:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+            result = subprocess.run(verilate, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                return False
+            gate.enter(JOB_MEMORY_GIB * threads, alone)
+            try:
+                result = subprocess.run(compile_cpp, cwd=ROOT, stdout=log,
+                                        stderr=subprocess.STDOUT)
+            finally:
+                gate.leave()
         return result.returncode == 0 and self.binary.exists()
 
     def run(self, threads, reuse, gate):
@@ -165,19 +180,11 @@ class Build:
             say(f"build  {self.name:34s} reused")
             return
         log_path = self.dir / "build.log"
-        gate.enter()
-        try:
-            self.ok = self.compile(threads)
-        finally:
-            gate.leave()
+        self.ok = self.compile(threads, gate)
         if not self.ok and KILLED.search(log_path.read_text(errors="replace")):
             say(f"build  {self.name:34s} killed, built again alone")
             with gate.alone:
-                gate.enter(alone=True)
-                try:
-                    self.ok = self.compile(threads)
-                finally:
-                    gate.leave()
+                self.ok = self.compile(threads, gate, alone=True)
         self.seconds = time.time() - start
         verdict = "ok" if self.ok else "FAILED"
         say(f"build  {self.name:34s} {verdict:6s} {self.seconds:5.0f}s  {log_path}")
