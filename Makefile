@@ -82,8 +82,13 @@ test-times:
 	  cat $(or $(wildcard $(BUILD)/test/results.txt $(BUILD)/net/results.txt $(BUILD)/net8/results.txt),$(error no test results in $(BUILD))) | \
 	  awk '{ print $$2, $$3 + 0 }' | sort -k2,2nr -k1,1 -s; } > dv/tests/times.txt
 
-# Line, branch and cover point coverage in Verilator; the full-size top-level builds are left out
-COV_SKIP := dv/tb/tb_full.f dv/tb/tb_full_macros.f
+# Line, branch and cover point coverage in Verilator. The full-size top-level builds are left
+# out, and so are the full-size allocator and request-stage testbenches and the network build
+# with RAM macros (builds of 2,287, 1,227 and 1,420 s in the last full run, the first on the
+# lane's longest path). The runs of commit 600091e reached every line, branch and cover point
+# without them that they reached with them. Their tests still run in make test.
+COV_SKIP := dv/tb/tb_full.f dv/tb/tb_full_macros.f dv/unit/alloc/tb_alloc.f \
+	dv/unit/voq/tb_voq_req.f dv/tb/tb_net_macros.f
 
 coverage:
 	@mkdir -p $(BUILD)/coverage

@@ -24,9 +24,13 @@ once however many ports the build has.
 
 The full-size top-level builds (``dv/tb/tb_full.f``, and ``dv/tb/tb_full_macros.f`` with the SRAM
 macros) are left out of ``make coverage`` because their C++ compile takes several minutes, so the
-top level is measured at the small and network sizes.
-The unit testbenches run at every size the list gives them. ``make coverage COV_SKIP=`` takes the
-full-size top-level tests as well.
+top level is measured at the small and network sizes. The full-size allocator and request-stage
+testbenches (``dv/unit/alloc/tb_alloc.f``, ``dv/unit/voq/tb_voq_req.f``) and the network build with
+the SRAM macros (``dv/tb/tb_net_macros.f``) are left out too. Their builds took 2,287, 1,227 and
+1,420 s in a full run of ``make ci``, and the runs of commit 600091e reached every line, branch and
+cover point without them that they reached with them. Their tests still run in ``make test``. The
+other unit testbenches run at every size the list gives them. ``make coverage COV_SKIP=`` takes
+every build.
 
 Cover points
 ------------
