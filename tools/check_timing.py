@@ -20,6 +20,7 @@ SLACK = re.compile(rf"^\s+({NUM})\s+slack \((?:met|violated)\)$")
 PATH_LINES = [
     re.compile(r"^\s+delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net$"),
     re.compile(rf"^\s+{NUM}\s+{NUM}\s+input delay and latency$"),
+    re.compile(rf"^\s+{NUM}\s+{NUM}\s+clock latency$"),
     re.compile(rf"^\s+{NUM}\s+{NUM}\s+[\^v]\s+\d+\s+{NUM}\s+{NUM}\s+\S.*$"),
     re.compile(rf"^\s+{NUM}\s+arrival at \S.*$"),
     re.compile(rf"^\s+{NUM}\s+required$"),
