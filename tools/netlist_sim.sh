@@ -14,7 +14,7 @@ TMPDIR=/tmp gatesyn tools/synth.tcl gd_switch syn/gd_switch_small_macros.f syn/g
 grep -h 'FLOW-040' "$build/synth.log"
 
 # The shell in dv/netlist takes the RTL's name, so the netlist's own module is renamed
-sed 's/^module gd_switch(/module gd_switch_netlist(/' "$build/synth/gd_switch.v" >"$build/gd_switch_netlist.v"
+sed 's/^module gd_switch(/module gd_switch_netlist(/' "$build/synth/netlist.v" >"$build/gd_switch_netlist.v"
 grep -q '^module gd_switch_netlist(' "$build/gd_switch_netlist.v" || { echo "netlist-sim: no gd_switch in the netlist"; exit 1; }
 
 {
