@@ -672,6 +672,10 @@
     bit watch;
     bit stop;
     int unsigned want[NUM_PORTS];
+`ifdef GD_NETLIST
+    // The netlist keeps no grant net to sample, so the case fails there instead of checking less
+    gd_log::check(0, "faulty_stream samples the grant of the RTL, which the netlist lacks");
+`else
     s = 0;
     f = 1;
     g = 2 % NUM_PORTS;
@@ -764,6 +768,7 @@
     step(2);
     check_causes(CAUSE_FAULTY, want);
     final_checks('0);
+`endif
   endtask
 
   // A sender that breaks the credit rule on VL0 toward an output that never gets credit, so
