@@ -57,51 +57,57 @@ Missed targets
   entries, and at the small build fewer packets enter (11,741 of 12,000), because one more cycle
   of buffer residency lengthens its short credit loop.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner. Its last run, on an RTL with the one-stage allocator, gave -2928.1
-  ps, and the same with the 79 nets of more than 64 pins between units taken as ideal. That path
-  ran from the skid count of an input buffer's store (``skid_count_q``) through the read engine's
-  done and the allocator into the queue flops of voq (``next_q``). Since then the allocator is
-  pipelined and gives its dequeue, grant and debit from registers, and the read engine sets its
-  done flags a cycle ahead, so ``done_o`` is a few gates after its own registers, the output room
-  (``room_i``) and the bank block of the store. In ibuf's own run of ``make synth`` on that RTL,
-  ``done_o`` meets its output budget by 817.9 ps, on a path from ``room_i``. The switch-wide run
-  has not been repeated on the current RTL.
-* The run before this one gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
+  switch at the slow corner. On the RTL of commit e30b666 it gives -7549.7 ps, from the FAULTY bit
+  of port 4 in the register file (``cfg_q[204]``) into drop's marks (``mark_q``) of every input.
+  One inverter in csr drives that bit into 802 pins (49 in each drop) on a net that has no buffer
+  before layout, so this figure is far worse than a buffered net would give.
+* With the 2346 nets of more than 64 pins between units taken as ideal, the same run gives
+  -887.1 ps, on a path that leaves the allocator and comes back to it in one cycle. It starts at
+  the dequeue register (``deq_q``), goes through ``deq_o`` into the voq of input 14, where the
+  dequeue decode clears the starving flag of the queue that has just left and ``starve_o`` is
+  formed without a register, and ends in the allocator's unicast holds (``ptr_q`` and ``hold_q`` of
+  ``u_ucres``). voq keeps its own budget on this path, since the dequeue reaches it at 947 ps and
+  ``starve_o`` leaves at 1927 ps where its output budget allows 2174.6 ps. The allocator's input
+  budget, however, takes ``starve_i`` to arrive at 1063.4 ps, as it would from a register, so no
+  unit's budget covers the path and it must be cut in the RTL. Paths from ``deq_q`` hold 163 of the
+  200 worst endpoints of this run. The next group runs from the allocator's debit register
+  (``debit_q``) into voq's requests (``uc_req_q``), down to -503.0 ps. There the debit reaches voq
+  at 1149 ps, close to its budget of 1063.4 ps, and voq's own logic takes the rest, so that miss is
+  voq's, as in its unit run. Paths of the same kind as the first, through ``mc_cand_o`` and through
+  the allocator's load figure, are listed under the open checks. The run before the allocator was
+  pipelined gave -2928.1 ps.
+* An earlier run gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
   state, which one inverter in reconf drove into 693 pins. reconf now keeps 18 copies of the bank
   register, one for the route, voq and drop of each input port and one each for alloc and csr,
   which swap in the same cycle. Its netlist keeps every copy with its own inverter and is proved
   equal to the RTL, and in the unit netlists the copy of each input port drives 43 pins (14 in
-  drop, 4 in route and 25 in voq). The bank no longer appears among the failing paths.
+  drop, 4 in route and 25 in voq). The bank is not among the 200 worst endpoints of the
+  current run.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
-  and voq miss the clock now that the request stage runs in voq. The allocator misses by 335.1 ps
-  with 91,710 cells on 11,677 square micrometres, on a path from ``uc_req_i`` through round 1 into
-  ``late_old_q`` (RTL of this release, with one flagged head per cycle). An earlier run, before the
-  handover close between two holds, gave 387.9 ps into ``debit_q``. voq misses by 438.3 ps
-  with 152,106 cells on 24,646 square micrometres, from ``deq_i`` through the request stage into
-  ``uc_req_q``, where the decode of ``deq_i`` that also selects voq's own queue flops drives about
-  100 loads before the request stage sees it. The request stage built alone (``gd_voq_req``)
-  misses by 196.0 ps from ``debit_i`` and by 128.6 ps from ``deq_i``, with 50,511 cells. Each of
-  these paths starts at a port whose input budget of 30% of the period assumes a late arrival,
-  while the request, the dequeue and the debit come straight from a register of the other unit,
-  and none has been timed with the two netlists linked. Before the move
-  the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by 1845.3 ps.
+  and voq miss the clock now that the request stage runs in voq. On the RTL of commit e30b666
+  with two threads, the allocator misses by 171.2 ps with 93,122 cells on 11,916 square
+  micrometres, on a path from ``uc_req_i`` into ``late_old_q``, and voq by 213.0 ps with 153,191
+  cells on 24,795 square micrometres, from ``deq_i`` through the request stage into
+  ``uc_req_q``. Both paths start at a port whose input budget of 30% of the period assumes a late
+  arrival, while the request and the dequeue come straight from a register of the other unit.
+  The request stage built alone by the same rule (``gd_voq_req``) misses by 21.9 ps from
+  ``debit_i`` into ``uc_req_q``, with 50,322 cells. Earlier runs on older RTL gave the allocator
+  335.1 ps and 387.9 ps, voq 438.3 ps and the request stage 196.0 ps. Before the move the
+  allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by 1845.3 ps.
 
-  The other units meet, with the worst slack in the table below, from one run with three threads
-  per unit. voq, the crossbar, ibuf, rx, route, drop, tx and reconf were synthesized again on the
-  current RTL with two threads. Earlier runs with four threads, some of them on older RTL, gave
-  drop and xbar 310.3 and 667.9 ps.
+  The other units meet, with the worst slack in the table below from the same run.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
   ======  ===========  ==================================================
-  rx      306.4        ``spare_i`` to the late end-of-packet flag
-  tx      134.7        ``debit_i`` to the credit counters
-  drop    238.3        ``cfg_i`` to the starving flags (``starve_q``)
-  ibuf    133.0        last cycle's packet VL to the registered room
-  csr     329.5        registered counter events to the units-in counters
-  reconf  588.9        ``start_i`` to the target epoch of the start stage
-  xbar    684.8        ``issue_i`` to ``issue_o``
-  route   152.9        ``occupancy_i`` through the SL-to-VL map to ``rt_o``
+  rx      319.3        ``spare_i`` to the flits left (``remain_q``)
+  tx      203.3        ``debit_i`` to the credit counters
+  drop    334.6        ``cfg_i`` to the starving flags (``starve_q``)
+  ibuf    160.1        last cycle's packet VL to the registered room
+  csr     305.0        registered counter events to the units-in counters
+  reconf  696.1        ``start_i`` to the current epoch of the start stage
+  xbar    673.0        ``issue_i`` to ``issue_o``
+  route   86.8         ``occupancy_i`` to ``rt_o``
   ======  ===========  ==================================================
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
@@ -175,10 +181,24 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The request stage in voq gives the allocator the discard marks of its requested queues, its
-  multicast candidate and its starving flags without a register, and route reads the load figure
-  as a count of registers. These paths cross between units and have not been timed across the
-  switch.
+* The request stage in voq gives the allocator its multicast candidate and its starving flags
+  without a register, and the allocator gives route the load figure as a count of voq's wanted
+  flags, also without a register. Each unit keeps its own port budget on these paths, but the unit
+  that takes them expects them from a register, 30% of the period after the edge, so no unit's
+  budget covers the whole path. The switch-wide run of ``make synth`` on the RTL of commit e30b666,
+  with the nets of more than 64 pins between units taken as ideal, gives these worst paths:
+
+  ==================================================  ==================  ==========
+  Path                                                Units               Slack (ps)
+  ==================================================  ==================  ==========
+  ``deq_q`` through ``starve_o`` into ``u_ucres``     alloc, voq, alloc   -887.1
+  ``deq_q`` through ``mc_cand_o`` into ``u_mcres``    alloc, voq, alloc   -143.7
+  ``wanted_q`` through ``occupancy_o`` into ``rt_o``  voq, alloc, route   -151.6
+  ==================================================  ==================  ==========
+
+  The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
+  stage, and their worst paths into the allocator meet by 1210.7 ps or more even with every net
+  timed as it stands.
 * After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
   bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but not a
   multicast head or a queued unicast packet of the same channel and SL, because a unicast packet
@@ -212,8 +232,10 @@ Open checks
 
   The worst path before the change ran from ibuf's spare of the older packet (``cnt_spare_q``)
   through ``room_o`` into rx's ``remain_q``. After it, the worst lies inside ibuf, from
-  ``owed_q`` to ``room_q``. ibuf has since prepared the room of each VL a cycle ahead, and the pair
-  has not been linked again.
+  ``owed_q`` to ``room_q``. ibuf has since prepared the room of each VL a cycle ahead. In the
+  switch-wide run of ``make synth`` on the RTL of commit e30b666, with the nets of more than 64
+  pins between units taken as ideal, the worst paths into rx's ``remain_q`` meet by 1131.0 ps
+  through ``room_o``, by 567.6 ps through ``spare_o`` and by 198.2 ps from rx's own ``cnt_o``.
 * A multicast copy whose output is already down at the grant is removed from the copy set and
   counted nowhere, as the interface specification sets out (Link state). A testbench that does not
   know the grant cycle can therefore bound such copies but not balance them exactly. The
@@ -251,6 +273,9 @@ Open checks
   was lost, and checks nothing about that credit. The return is checked in
   ``top_rx_token_discard_small`` and ``top_rx_token_discard_net``.
 * The network tests check order only on deterministic VLs.
+* ``make netlist-sim`` runs ``smoke``, ``uc_random`` and ``reset_traffic`` only. The
+  ``faulty_stream`` case samples the grant inside the RTL, which the netlist does not keep, so its
+  netlist build fails at its start and the FAULTY bound is not checked on a netlist.
 * The faulty-link runs take the grant of each packet that crosses the faulty link from the read
   engine's grant port, as the interface specification (Faulty outputs) defines its bound there. A
   grant that the allocator holds back after it commits would be shown later than the cycle after
