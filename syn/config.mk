@@ -84,5 +84,16 @@ ifneq ($(filter $(GD_TOP),gd_ibuf gd_voq),)
   export MACRO_ROWS_HALO_Y = 6
 endif
 
+# Units with a shallow clock tree
+# rx (178 to 181 ps at WC) and tx (225 to 238 ps) reach their outputs before the SDC's
+# tree_delay of 230 ps has passed, so every output needs hold buffers, and more at BC where the
+# tree is shorter. rx ran out of the clock tree stage's buffer allowance and missed hold at BC by
+# 90.7 ps, and tx missed by 4.3 ps after detailed routing. These units repair hold to a 20 ps
+# margin and without the cap on buffers.
+ifneq ($(filter $(GD_TOP),gd_rx gd_tx),)
+  export HOLD_SLACK_MARGIN = 20
+  export POST_CTS_TCL = $(GD_SYN_DIR)/hold.tcl
+endif
+
 # Worst setup and hold path at each corner, read by the layout check
 export POST_FINAL_REPORT_TCL = $(GD_SYN_DIR)/signoff.tcl
