@@ -104,35 +104,61 @@ Missed targets
   route   152.9        ``occupancy_i`` through the SL-to-VL map to ``rt_o``
   ======  ===========  ==================================================
 
-* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
-  voq, the crossbar and the register file route clean, meet setup and hold at both corners and
-  are proved equal to their RTL. rx, route, drop, tx and reconf were laid out on the RTL of commit
-  c24033b, ibuf on that of commit 61c441c (its routed netlist also proved equal to the current
-  RTL), the crossbar and the register file on that of commit c24033b and voq on that of commit 98d23fb.
-  The RTL of voq has changed since. The 18 register
-  copies of reconf's current bank (``bank_q``) are still 18 flops in its routed netlist.
+* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf
+  and voq were laid out on the RTL of commit e30b666 with the SDC's clock tree figure, and the
+  crossbar and the register file on that of commit c24033b. Every one of them routes clean with no
+  router DRC violation and is proved equal to its RTL, and all but tx meet setup and hold at both
+  corners. tx misses hold at BC by 1.8 ps on the output ``tx_flit_o`` (see the clock tree figure
+  below), so ``make pnr`` fails on it. The 18 register copies of reconf's current bank
+  (``bank_q``) are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
-* ibuf's worst setup path at the slow corner, on the RTL of commit 61c441c (room prepared a cycle
-  ahead), ends at the output ``cause_o`` and meets by 531.2 ps in the layout. The registered room
-  no longer holds the worst path. Hold at the fast corner is met by 20.9 ps only, into the write
-  address of a link table macro.
+* ibuf's worst setup path at the slow corner, on the RTL of commit e30b666, runs from ``room_i``
+  to the output ``cause_o`` and meets by 453.4 ps in the layout. Hold at the fast corner is met by
+  15.0 ps only, into the write data of a data bank macro.
 * The port delays of the SDC count from a clock tree of 230 ps on the far side of every port
   (Gaida-SW, section Layout). The figure is one for every unit and for both corners, while the
-  trees differ (233.5 to 243.5 ps in tx, 332.8 to 350.5 ps in ibuf, 448.5 to 461.3 ps in the
-  register file and 508.7 to 515.7 ps in the crossbar, at WC) and are shorter at BC. An output
-  must not change before 230 ps after the edge at either corner, which is pessimistic at BC, and a
-  unit whose own tree is shallower than that pays for it in hold buffers on its outputs. Only the
-  crossbar and the register file have been laid out with the figure, so rx, route, drop, tx,
-  reconf, ibuf and voq must be laid out again to show its cost to them. ibuf and tx were laid out
-  only to the clock tree stage to read their trees, with a draft of the SDC whose port delays
-  differed, which does not change the tree that is built. The input minimum delay of 15% of the
+  trees differ (177.6 to 181.3 ps in rx, 225.2 to 237.7 ps in tx, 256.8 to 259.4 ps in route,
+  371.6 to 379.6 ps in drop, 411.2 to 430.1 ps in ibuf, 433.5 to 451.5 ps in voq, 448.5 to
+  461.3 ps in the register file, 456.0 to 463.7 ps in reconf and 508.7 to 515.7 ps in the
+  crossbar, at WC) and are shorter at BC. An output must not change before 230 ps after the
+  edge at either corner, which is pessimistic at BC, and a unit whose own tree is shallower than
+  that pays for it in hold buffers on its outputs. Every unit but the allocator has now been laid
+  out with the figure (``make pnr``). Its hold cost, in buffers added by hold repair, is:
+
+  ======  ==========  ============  ============
+  Unit    RTL commit  Hold buffers  BC hold (ps)
+  ======  ==========  ============  ============
+  rx      e30b666     8,206         7.8
+  tx      e30b666     4,603         -1.8
+  route   e30b666     995           19.7
+  reconf  e30b666     300           39.1
+  drop    e30b666     316           12.3
+  ibuf    e30b666     1,419         15.0
+  voq     e30b666     266           30.6
+  csr     c24033b     2,268         36.8
+  xbar    c24033b     3,221         16.1
+  ======  ==========  ============  ============
+
+  rx and tx, whose trees are the shallowest, missed hold at BC in their first runs (by 90.7 ps
+  with 4,518 buffers and by 4.3 ps with 4,468), because rx's repairs stopped at their cap of 20%
+  of the instances and tx lost the last picoseconds in detailed routing. They now repair hold to a
+  20 ps margin with a second, uncapped pass after the clock tree (``syn/hold.tcl``). rx meets, and
+  its hold buffers nearly match its other cells in number. tx still misses by 1.8 ps, since
+  detailed routing took more than the margin on ``tx_flit_o``. The input minimum delay of 15% of the
   period is now counted after the launching tree, and nothing in the launching unit's own
   constraints (an output minimum delay of 0) holds it to that.
-* voq (RTL of commit 98d23fb) routes clean only with its macros placed by hand at one phase to
-  the M5 track grid (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood.
-  The unit has a die of 360 um, which its 13,770 pins set and which its cells fill to 16%. Four
-  runs were made (``make pnr PNR_UNITS=gd_voq``):
+* voq meets setup at WC by 122.1 ps in its layout (``debit_i`` into ``uc_req_q``), though its
+  synthesis misses (-213.0 ps from ``deq_i`` into ``uc_req_q`` in the synthesis run of
+  ``make pnr``). The layout gains because voq's own tree (433.5 to 451.5 ps) clocks its registers
+  about 200 ps later than the 230 ps that the SDC gives the allocator's tree, from which
+  ``deq_i`` and ``debit_i`` come. The allocator has not been laid out, and if its tree is as deep
+  as voq's, the gain is gone. voq's outputs lose the same amount (``grant_desc_o`` stood at
+  -539.1 ps before repair at the clock tree stage).
+* voq routes clean only with its macros placed by hand at one phase to the M5 track grid
+  (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood. The unit has a die
+  of 360 um, which its 13,770 pins set on the RTL of commit 98d23fb and which its cells filled to
+  16%. Four runs were made on that RTL (``make pnr PNR_UNITS=gd_voq``):
 
   ============================================ ========== ====== ====== ========
   floorplan                                    violations shorts routed time (s)
@@ -153,19 +179,20 @@ Missed targets
   the second and fourth, which had 4 between them. With columns 32.4 um apart every pin edge lies
   18 nm to the right of an M5 track, as in the second and fourth column before, and the unit
   routes clean. The first three layouts had shorts, which extraction refuses (RCX-0577), so only
-  the last has slack and equivalence figures (Gaida-SW, section Layout). The rule is not general.
+  the last has slack and equivalence figures (602.5 ps of setup slack at WC and 30.4 ps of hold
+  slack at BC, proved equal to its RTL). The rule is not general.
   Half of the buffer unit's macros stand at the other phase, and so did one descriptor macro of
   the first runs, and both route clean. A change to voq's pins or die must
   therefore be laid out again before the placement is trusted. The times are wall times with
   four threads for the first run and three for the others. The third run was stopped once by a
-  memory guard after placement, when other jobs filled the machine, and went on from there.
+  memory guard after placement, when other jobs filled the machine, and went on from there. With
+  the request stage (RTL of commit e30b666) voq has 19,133 pins on the same die and placement,
+  its cells fill 24% of the core, and it routes clean again with no violation.
 * The allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no figures for
   it. Its die is now sized by its cell area (11,206 square micrometres in its unit synthesis on the
   RTL of commit c24033b, a die of about 214 um), with its 15,939 pins on M4 to M7. On M4 and M5
   alone they would fill 90% of the slots, so the pin count has no margin there and the die has not
-  been shown to place its pins or route. voq's ports grew from 13,770 to 19,133 bits with
-  the request stage, and its die and hand-placed macros were not revisited. The reduced 4-port
-  switch was not laid out.
+  been shown to place its pins or route. The reduced 4-port switch was not laid out.
 
 Open checks
 -----------
