@@ -113,9 +113,8 @@ Missed targets
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf
   and voq were laid out on the RTL of commit e30b666 with the SDC's clock tree figure, and the
   crossbar and the register file on that of commit c24033b. Every one of them routes clean with no
-  router DRC violation and is proved equal to its RTL, and all but tx meet setup and hold at both
-  corners. tx misses hold at BC by 1.8 ps on the output ``tx_flit_o`` (see the clock tree figure
-  below), so ``make pnr`` fails on it. The 18 register copies of reconf's current bank
+  router DRC violation, is proved equal to its RTL and meets setup and hold at both corners. The
+  allocator has not been laid out (see below). The 18 register copies of reconf's current bank
   (``bank_q``) are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
@@ -136,7 +135,7 @@ Missed targets
   Unit    RTL commit  Hold buffers  BC hold (ps)
   ======  ==========  ============  ============
   rx      e30b666     8,206         7.8
-  tx      e30b666     4,603         -1.8
+  tx      e30b666     7,664         16.4
   route   e30b666     995           19.7
   reconf  e30b666     300           39.1
   drop    e30b666     316           12.3
@@ -150,8 +149,9 @@ Missed targets
   with 4,518 buffers and by 4.3 ps with 4,468), because rx's repairs stopped at their cap of 20%
   of the instances and tx lost the last picoseconds in detailed routing. They now repair hold to a
   20 ps margin with a second, uncapped pass after the clock tree (``syn/hold.tcl``). rx meets, and
-  its hold buffers nearly match its other cells in number. tx still misses by 1.8 ps, since
-  detailed routing took more than the margin on ``tx_flit_o``. The input minimum delay of 15% of the
+  its hold buffers nearly match its other cells in number. tx still missed by 1.8 ps on
+  ``tx_flit_o`` with that margin, since detailed routing took more than it, and meets by 16.4 ps
+  with a margin of 40 ps. The input minimum delay of 15% of the
   period is now counted after the launching tree, and nothing in the launching unit's own
   constraints (an output minimum delay of 0) holds it to that.
 * voq meets setup at WC by 122.1 ps in its layout (``debit_i`` into ``uc_req_q``), though its

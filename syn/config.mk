@@ -89,10 +89,14 @@ endif
 # tree_delay of 230 ps has passed, so every output needs hold buffers, and more at BC where the
 # tree is shorter. rx ran out of the clock tree stage's buffer allowance and missed hold at BC by
 # 90.7 ps, and tx missed by 4.3 ps after detailed routing. These units repair hold to a 20 ps
-# margin and without the cap on buffers.
+# margin and without the cap on buffers. tx still missed by 1.8 ps at BC after detailed routing
+# with 20 ps, so it takes 40.
 ifneq ($(filter $(GD_TOP),gd_rx gd_tx),)
   export HOLD_SLACK_MARGIN = 20
   export POST_CTS_TCL = $(GD_SYN_DIR)/hold.tcl
+endif
+ifeq ($(GD_TOP),gd_tx)
+  export HOLD_SLACK_MARGIN = 40
 endif
 
 # Worst setup and hold path at each corner, read by the layout check
