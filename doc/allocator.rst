@@ -1187,7 +1187,55 @@ below are otherwise of the one-round build.
 Timing
 ------
 
-The pipelined ``gd_alloc`` was built once with the unit target of ``make synth``
+The current RTL, built with the unit target of ``make synth`` (``build/synth/gd_alloc/netlist.v``,
+two threads) against the SDC that counts the port delays from a 230 ps clock tree, misses by
+171.2 ps (total negative slack 24,452 ps) with 93,122 cells on 11,916 square micrometres. The
+table gives the worst endpoint of each register group. Every path but the one into the VL choice
+runs from a request of a request stage through the bypass, round 1, the late checks and the
+commit select. The worst starts at the starving bit of input 13's request for output 15.
+
+============================  ===========  ====================================
+Registers (``make synth``)    Worst slack  From
+============================  ===========  ====================================
+``late_old_q``                -171.2 ps    ``uc_req_i`` (starving bit)
+``debit_q``                   -148.5 ps    ``uc_req_i``
+``last_one_q``                -127.8 ps    ``uc_req_i``
+V, ``vl_q``                   -120.9 ps    ``vl_high_i``
+hold state, ``pend_one_q``    -119.5 ps    ``uc_req_i``
+hold state, ``refused_q``     -92.8 ps     ``pend_q`` of the hold state
+M1, ``out_ptr_q``             -88.7 ps     ``uc_req_i``
+hold state, ``pend_flits_q``  -87.0 ps     ``uc_req_i``
+============================  ===========  ====================================
+
+Synthesis estimates that the buffering and sizing of layout meet the clock with 34 ps to spare.
+The layout of this netlist is given in Gaida-SW, section Layout.
+
+We tried four rewrites of the commit that keep the ports the same cycle for cycle, each built
+the same way. None came closer than the RTL above, so none of them is in the RTL.
+
+===  ===============================================================  =========  ======  =====================
+No.  Rewrite                                                          Slack      Cells   Worst endpoint, from
+===  ===============================================================  =========  ======  =====================
+1    charge, one-cell flag and old-token check of every request       -196.4 ps  99,828  ``debit_q``, ``pend_q``
+     formed per input and output beside the rounds and selected per
+     output, and the VL arbiter's configuration registered in alloc
+2    as 1, with the charge selected per input and the configuration   -269.1 ps  98,816  ``debit_q``, ``pend_q``
+     not registered
+3    as 2, with the charge, VL and old-token flag of each output      -174.4 ps  94,579  ``refused_q``,
+     taken from the accepts ahead of the late checks, so that only                       ``uc_req_i``
+     the valid bits wait for them
+4    as 3, with the holder's starving bit read one-hot by the         -289.1 ps  95,339  ``out_ptr_q``,
+     registered holder instead of by index                                               ``uc_req_i``
+===  ===============================================================  =========  ======  =====================
+
+The endpoints that no rewrite touched moved by up to 200 ps between these runs (M1's
+``out_ptr_q`` from -88.7 ps in the current RTL to -289.1 ps in rewrite 4), so one run of a small
+rewrite says little about it. With the configuration registered (rewrite 1) the VL choice still
+missed by 148.3 ps, now from ``debit_q`` through the turn update, so that register alone does not
+close V. Every worst path runs through the front of M1 (the request, the bypass and the hold
+offers) and round 1, and that part has not been shortened.
+
+The pipelined ``gd_alloc`` was first built with the unit target of ``make synth``
 (``build/synth/gd_alloc/netlist.v``), with the credit lookup by bank and SL and the descriptor
 select beside the rounds but before the charge select of Current RTL. It misses by 383.9 ps (total
 negative slack 104,400 ps) at 268,259.8 square micrometres of cells, about twice the one-stage

@@ -73,10 +73,13 @@ Missed targets
   equal to the RTL, and in the unit netlists the copy of each input port drives 43 pins (14 in
   drop, 4 in route and 25 in voq). The bank no longer appears among the failing paths.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
-  and voq miss the clock now that the request stage runs in voq. The allocator misses by 335.1 ps
-  with 91,710 cells on 11,677 square micrometres, on a path from ``uc_req_i`` through round 1 into
-  ``late_old_q`` (RTL of this release, with one flagged head per cycle). An earlier run, before the
-  handover close between two holds, gave 387.9 ps into ``debit_q``. voq misses by 438.3 ps
+  and voq miss the clock now that the request stage runs in voq. The allocator misses by 171.2 ps
+  with 93,122 cells on 11,916 square micrometres (``make synth``, two threads, current RTL), on a
+  path from the starving bit of ``uc_req_i`` through round 1 into ``late_old_q``. An earlier run
+  of the same RTL reported 335.1 ps with 91,710 cells, and one before the handover close between
+  two holds 387.9 ps into ``debit_q``. The report of the 335.1 ps run has no clock tree figure in
+  its port delays, and the cause of the difference was not found. Four rewrites of the commit gave
+  between -174.4 and -289.1 ps and were left out (allocator design, Timing). voq misses by 438.3 ps
   with 152,106 cells on 24,646 square micrometres, from ``deq_i`` through the request stage into
   ``uc_req_q``, where the decode of ``deq_i`` that also selects voq's own queue flops drives about
   100 loads before the request stage sees it. The request stage built alone (``gd_voq_req``)
