@@ -77,8 +77,9 @@ Missed targets
   with 93,122 cells on 11,916 square micrometres (``make synth``, two threads, current RTL), on a
   path from the starving bit of ``uc_req_i`` through round 1 into ``late_old_q``. An earlier run
   of the same RTL reported 335.1 ps with 91,710 cells, and one before the handover close between
-  two holds 387.9 ps into ``debit_q``. The report of the 335.1 ps run has no clock tree figure in
-  its port delays, and the cause of the difference was not found. Four rewrites of the commit gave
+  two holds 387.9 ps into ``debit_q``. The report of the 335.1 ps run gives that path the same
+  budget (its input delay and required time are both 230 ps lower), and the cause of the
+  difference was not found. Four rewrites of the commit gave
   between -174.4 and -289.1 ps and were left out (allocator design, Timing). voq misses by 438.3 ps
   with 152,106 cells on 24,646 square micrometres, from ``deq_i`` through the request stage into
   ``uc_req_q``, where the decode of ``deq_i`` that also selects voq's own queue flops drives about
@@ -162,13 +163,15 @@ Missed targets
   therefore be laid out again before the placement is trusted. The times are wall times with
   four threads for the first run and three for the others. The third run was stopped once by a
   memory guard after placement, when other jobs filled the machine, and went on from there.
-* The allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no figures for
-  it. Its die is now sized by its cell area (11,206 square micrometres in its unit synthesis on the
-  RTL of commit c24033b, a die of about 214 um), with its 15,939 pins on M4 to M7. On M4 and M5
-  alone they would fill 90% of the slots, so the pin count has no margin there and the die has not
-  been shown to place its pins or route. voq's ports grew from 13,770 to 19,133 bits with
-  the request stage, and its die and hand-placed macros were not revisited. The reduced 4-port
-  switch was not laid out.
+* The allocator was laid out once on the RTL of commit e30b666 (``make pnr PNR_UNITS=gd_alloc
+  PNR_CORES=2``), on a die of 220.3 um that the flow sized from its cell area, with its 15,939
+  pins on M4 to M7. It routes with no DRC violation but fails the layout check. Setup at WC
+  misses by 81.7 ps, from ``uc_req_i`` through round 1 into ``late_old_q``, and hold at BC misses
+  by 10.4 ps at the output ``credit_o``, which must not change before the SDC's clock tree figure
+  of 230 ps. Hold at WC (+68.6 ps) and setup at BC (+660.1 ps) are met. The equivalence proof of the routed netlist had not ended after 1,631 s of its 1,800 s budget when this was written, so it counts as not passed. The run took
+  over 3,370 s with two threads on a machine loaded with other jobs.
+* voq's ports grew from 13,770 to 19,133 bits with the request stage, and its die and hand-placed
+  macros were not revisited. The reduced 4-port switch was not laid out.
 
 Open checks
 -----------
