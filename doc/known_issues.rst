@@ -91,8 +91,11 @@ Missed targets
   ``uc_req_q``. Both paths start at a port whose input budget of 30% of the period assumes a late
   arrival, while the request and the dequeue come straight from a register of the other unit.
   The request stage built alone by the same rule (``gd_voq_req``) misses by 21.9 ps from
-  ``debit_i`` into ``uc_req_q``, with 50,322 cells. Earlier runs on older RTL gave the allocator
-  335.1 ps and 387.9 ps, voq 438.3 ps and the request stage 196.0 ps. Before the move the
+  ``debit_i`` into ``uc_req_q``, with 50,322 cells. Earlier runs gave the allocator 335.1 ps
+  (91,710 cells, on the same RTL, with a report that gives the path the same budget, and the
+  cause of the difference was not found) and 387.9 ps, voq 438.3 ps and the request stage
+  196.0 ps. A second attempt on the allocator's own paths tried four rewrites of the commit,
+  which gave between -174.4 and -289.1 ps and were left out (allocator design, Timing). Before the
   allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by 1845.3 ps.
 
   The other units meet, with the worst slack in the table below from the same run.
@@ -114,7 +117,7 @@ Missed targets
   and voq were laid out on the RTL of commit e30b666 with the SDC's clock tree figure, and the
   crossbar and the register file on that of commit c24033b. Every one of them routes clean with no
   router DRC violation, is proved equal to its RTL and meets setup and hold at both corners. The
-  allocator has not been laid out (see below). The 18 register copies of reconf's current bank
+  allocator fails its layout check (see below). The 18 register copies of reconf's current bank
   (``bank_q``) are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
@@ -194,11 +197,16 @@ Missed targets
   memory guard after placement, when other jobs filled the machine, and went on from there. With
   the request stage (RTL of commit e30b666) voq has 19,133 pins on the same die and placement,
   its cells fill 24% of the core, and it routes clean again with no violation.
-* The allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no figures for
-  it. Its die is now sized by its cell area (11,206 square micrometres in its unit synthesis on the
-  RTL of commit c24033b, a die of about 214 um), with its 15,939 pins on M4 to M7. On M4 and M5
-  alone they would fill 90% of the slots, so the pin count has no margin there and the die has not
-  been shown to place its pins or route. The reduced 4-port switch was not laid out.
+* The allocator was laid out once on the RTL of commit e30b666 (``make pnr PNR_UNITS=gd_alloc
+  PNR_CORES=2``), on a die of 220.3 um that the flow sized from its cell area, with its 15,939
+  pins on M4 to M7. It routes with no DRC violation but fails the layout check. Setup at WC misses
+  by 81.7 ps, from ``uc_req_i`` through round 1 into ``late_old_q``, and hold at BC misses by
+  10.4 ps at the output ``credit_o``, which must not change before the SDC's clock tree figure of
+  230 ps (its own tree is 294 to 319 ps deep at WC). Hold at WC (+68.6 ps) and setup at BC
+  (+660.1 ps) are met, with 1,214 hold buffers. The equivalence proof of the routed netlist did not
+  end: the machine's log shows an equivalence process ended for lack of memory while it ran, and
+  the report holds no verdict, so it counts as not passed. The run took over 3,370 s with two
+  threads on a machine loaded with other jobs. The reduced 4-port switch was not laid out.
 
 Open checks
 -----------
