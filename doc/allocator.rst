@@ -370,6 +370,20 @@ the holder. While it is set, the output is not offered to the holder's own packe
 last packet then ends, the output goes through the ordinary round robin, whose pointer has passed
 the holder, and the other input wins it at the cost of the idle cycle of a handover.
 
+When the holder's stream runs off the output's chosen VL, the round robin alone is not enough.
+Each output also keeps the inputs that were kept out while the chosen VL differed from the VL of
+the output's last commit (``waiting_q``, cleared with ``refused_q``), and while any is kept, the
+output is offered to no other input until the holder's packet has ended. Without this, a third
+input on the stream's VL can win every handover. Take inputs 0 and 1 streaming one-cell packets
+to output 5 on VL 0, and input 3 with one packet on VL 1, with weights of one cell. V turns to
+VL 1 after each VL 0 commit, but the cycles fed by that choice are the ones in which the stream's
+pending grant holds the output, so the stream commits off the chosen VL there, or nothing
+commits. V counts those cycles as VL 1 commits (see VL choice) and gives the handover cycle back
+to VL 0, where the other stream's request is on the chosen VL and beats input 3's. Input 3 then
+waits for as long as the two streams last (``alloc_vl_small``, case VL 1 beside two VL 0
+streams). With ``waiting_q`` the handover goes to input 3, which was kept out on VL 1, and
+traffic on one VL is not affected, because there the chosen VL is the stream's own.
+
 The late checks kill an accept, after the round and before the commit registers, when any of
 these holds:
 
@@ -1352,6 +1366,10 @@ These follow from the design by reasoning. The cases measured so far are under C
 * ``refused_q`` takes an output from a streaming input as soon as another input waits, at the
   cost of one idle cycle per handover. Two inputs that both stream to one output therefore share
   it with an idle cycle between their turns.
+* After a one-cell commit, V counts its two choices in flight as commits on their VLs even where
+  the output is held by the committing input's pending grant and no input that asks for the
+  chosen VL can take it. ``waiting_q`` gives such an input the next handover, but only an input
+  that was kept out counts, so the turn itself is still short by those cycles.
 
 Departures from the plan
 ------------------------
@@ -1378,6 +1396,10 @@ plan, and what they cost:
 * An output held by one input's stream of packets is taken from that input once another input's
   request is kept out (``refused_q``), which the plan does not need because it frees outputs in
   the cycle of ``done_i``.
+* While the stream runs off the output's chosen VL, the handover goes only to the inputs that
+  were kept out (``waiting_q``), not through the round robin of the plan, so that an input on the
+  chosen VL is not passed over by another stream at every handover (see Holds and the late
+  checks).
 * A commit to an output whose link is down in that cycle is killed, because the credit seen by E
   is up to two cycles old.
 * voq shows three entries of each unicast queue instead of two, because the dequeue leaves from a

@@ -322,6 +322,8 @@ module gd_alloc
       .want_i        (want),
       .done_i        (done_i),
       .room_i        (room_i),
+      .chosen_vl_i   (chosen_old_q),
+      .commit_vl_i   (commit_outvl),
       .grant_o       (grant_o),
       .in_offer_o    (in_offer),
       .out_offer_o   (out_offer),

@@ -18,6 +18,8 @@ module gd_alloc_hold
     input  pmask_t       [NUM_PORTS-1:0] want_i,
     input  logic         [NUM_PORTS-1:0] done_i,
     input  pmask_t                       room_i,
+    input  vl_t          [NUM_PORTS-1:0] chosen_vl_i,
+    input  vl_t          [NUM_PORTS-1:0] commit_vl_i,
     output alloc_grant_t [NUM_PORTS-1:0] grant_o,
     output pmask_t                       in_offer_o,
     output pmask_t       [NUM_PORTS-1:0] out_offer_o,
@@ -39,6 +41,10 @@ module gd_alloc_hold
   pmask_t                       pend_one_d;
   pmask_t                       refused_q;
   pmask_t                       refused_d;
+  pmask_t       [NUM_PORTS-1:0] waiting_q;
+  pmask_t       [NUM_PORTS-1:0] waiting_d;
+  vl_t          [NUM_PORTS-1:0] last_vl_q;
+  vl_t          [NUM_PORTS-1:0] last_vl_d;
 
   pmask_t                       take;
   pmask_t                       wait_out;
@@ -120,7 +126,8 @@ module gd_alloc_hold
         others = ~(pmask_t'(1) << j);
         own[j][o] = pend_col[o][j] || serv_col[o][j];
         kept_out[j][o] = (hard_col[o] & others) != '0;
-        out_offer_o[j][o] = !kept_out[j][o] && !(refused_q[o] && own[j][o]);
+        out_offer_o[j][o] = !kept_out[j][o] && !(refused_q[o] && own[j][o]) &&
+            !(waiting_q[o] != '0 && !out_free[o] && !waiting_q[o][j]);
       end
     end
   end
@@ -131,6 +138,18 @@ module gd_alloc_hold
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
       blocked |= want_i[j] & kept_out[j] & {NUM_PORTS{in_offer_o[j]}};
       new_source |= commit_i[j].valid ? (commit_i[j].mask & ~own[j]) : '0;
+    end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      logic off_turn;
+      off_turn = chosen_vl_i[o] != last_vl_q[o];
+      last_vl_d[o] = last_vl_q[o];
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        waiting_d[o][j] = (want_i[j][o] && kept_out[j][o] && in_offer_o[j] && off_turn) ||
+            (waiting_q[o][j] && !new_source[o]);
+        if (commit_i[j].valid && commit_i[j].mask[o]) begin
+          last_vl_d[o] = commit_vl_i[o];
+        end
+      end
     end
   end
 
@@ -148,7 +167,11 @@ module gd_alloc_hold
     end
   end
 
-  // A stream from one input gives way once another input's request is kept out by the hold
+  // A stream from one input gives way once another input's request is kept out by the hold. When
+  // the stream runs off the chosen VL, only the inputs kept out take the output over from its
+  // last packet. With the round robin open to all, a third input could win every such handover
+  // on the stream's VL, while V counts the chosen VL as served in the cycles that the stream
+  // holds, so the input kept out on it would never get in.
   assign refused_d = blocked | (refused_q & ~new_source);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -160,6 +183,8 @@ module gd_alloc_hold
       left_q <= '0;
       pend_one_q <= '0;
       refused_q <= '0;
+      waiting_q <= '0;
+      last_vl_q <= '0;
     end else begin
       pend_q <= pend_d;
       pend_flits_q <= pend_flits_d;
@@ -168,6 +193,8 @@ module gd_alloc_hold
       serv_mask_q <= serv_mask_d;
       left_q <= left_d;
       refused_q <= refused_d;
+      waiting_q <= waiting_d;
+      last_vl_q <= last_vl_d;
     end
   end
 
@@ -187,10 +214,12 @@ module gd_alloc_hold
                (pend_q[i].valid && pend_q[i].discard) |-> (pend_q[i].mask == '0))
   end
 
-  // Two inputs hold one output only while the older packet ends
+  // Two inputs hold one output only while the older packet ends, and an input waits for the
+  // output only while it is refused to its holder
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_owner
     `GD_ASSERT(a_one_pending_per_output, $onehot0(pend_col[o]))
     `GD_ASSERT(a_one_served_per_output, $onehot0(serv_col[o]))
+    `GD_ASSERT(a_waiting_refused, (waiting_q[o] != '0) |-> refused_q[o])
   end
 
 endmodule
