@@ -548,6 +548,46 @@ module tb_alloc;
     end
   endfunction
 
+  // Inputs 1 and 2 stream one-cell packets to output 0 on VL 0 and hand the output to each other,
+  // and input 3 shows one packet on VL 1. With weights of one cell, VL 1 takes the turn after
+  // the next VL 0 packet. We allow four stream grants for the choices and commits already under
+  // way, at each phase of the streams' handovers.
+  task automatic vl_beside_streams_case();
+    int unsigned worst = 0;
+    int unsigned waited_most = 0;
+    env.cfg.vl_weight[0] = 8'(CELL_UNITS);
+    env.cfg.vl_weight[1] = 8'(CELL_UNITS);
+    env.cfg.vl_high = '0;
+    env.cfg.high_limit = '0;
+    for (int unsigned phase = 0; phase < 6; phase++) begin
+      int unsigned streamed;
+      int unsigned waited = 0;
+      for (int unsigned n = 0; n < 20 + phase; n++) begin
+        feed_sl(1, 0, 0);
+        feed_sl(2, 0, 0);
+        step(1);
+      end
+      streamed = env.grants_per_input[1] + env.grants_per_input[2];
+      void'(env.add_unicast(3, 0, 0, sl_t'(1), len_t'(58), 1'b0));
+      while (env.queue[3][0].size() != 0 && waited < 400) begin
+        feed_sl(1, 0, 0);
+        feed_sl(2, 0, 0);
+        step(1);
+        waited++;
+      end
+      env.check(env.queue[3][0].size() == 0, $sformatf(
+                "VL 1 beside two VL 0 streams: not granted in %0d cycles", waited));
+      streamed = env.grants_per_input[1] + env.grants_per_input[2] - streamed;
+      if (streamed > worst) worst = streamed;
+      if (waited > waited_most) waited_most = waited;
+    end
+    $display("alloc: VL 1 beside two VL 0 streams: at most %0d stream grants and %0d cycles before it",
+             worst, waited_most);
+    env.check(worst <= 4, $sformatf(
+              "VL 1 beside two VL 0 streams: %0d stream grants before it", worst));
+    drain("VL 1 beside streams", 200);
+  endtask
+
   // Weighted high and low arbitration between two output VLs
   task automatic test_vl_weights();
     quiet_knobs();
@@ -559,6 +599,7 @@ module tb_alloc;
     vl_share_case(CELL_UNITS, 2 * CELL_UNITS, 0, 0);
     vl_share_case(CELL_UNITS, CELL_UNITS, 1, 0);
     vl_share_case(CELL_UNITS, CELL_UNITS, 1, 2 * CELL_UNITS);
+    vl_beside_streams_case();
     env.sl2vl = '0;
     env.cfg.vl_high = '0;
     env.cfg.vl_weight = '1;
