@@ -684,6 +684,16 @@ and ``top_uniform90_full`` and ``top_perm58_full`` gave the figures above. The h
 waits of the table were not taken again. The same holds after one flagged head per cycle, with
 ``top_perm58_net`` at 0.9919 and ``top_uniform90_net`` at 0.9995 accepted.
 
+Two flagged one-cell heads in one queue, for two VLs of one output, are served by the hold one at
+a time, because the second only becomes head, with a new timer, when the first has left. The
+second then competes in the ordinary rounds against the streams on the other VL, which is where
+the handover to the inputs kept out (Holds and the late checks) lets it in. With that rule,
+``top_starve_cells_shared_full`` and ``_small`` pass, the second packet leaving 25 cycles after
+the return with two stream packets between the two. Before it, the second packet waited behind 19
+and 41 stream packets. After that change ``alloc_starve_full`` and ``alloc_starve_cells_full``
+gave the figures of the table, ``top_reconf_hoq_full`` passed with seeds 1 to 3 (its hold counts
+were not taken), ``top_uniform90_net`` accepted 1.0010 and ``top_perm58_net`` gave 0.9919.
+
 What is left out
 ~~~~~~~~~~~~~~~~
 
@@ -1064,6 +1074,10 @@ VL 1 high, limit 0, two inputs                  turns of 2 and 2 packets against
                                                 1 and 1, 400 grants
 VL 1 high, limit 2 cells, two inputs            turns of 2 and 3 packets against  as above
                                                 1 and 3, 428 grants
+one VL 1 packet of a third input beside two     4 stream grants and 8 cycles at   4 grants
+inputs streaming on VL 0, weights of one cell   most, and never granted in 400
+                                                cycles before the handover to
+                                                the inputs kept out
 ==============================================  ================================  ==============
 
 The bound of the stream case was 4 and is now 5, because Worked examples gives the waiter's grant
