@@ -29,20 +29,6 @@ Failing tests
   and the streams take every unit that comes back. The small build folds the ports to output 3,
   input 2 and streams from inputs 0 and 1, with the same result. The credit hold that would serve
   the head is not built (see Features not yet built).
-* ``top_starve_cells_shared_small``, ``top_starve_cells_shared_full``: with ``HOQ_LIMIT`` of 4, a
-  packet on VL 1 of an output waits while many VL 0 packets of other inputs leave. Output 5's
-  receiver advertises no reserve and a pool of 64 cells, input 0 takes the pool with one-cell
-  packets on VL 0, and the receiver holds every return. Input 3 then sends two one-cell packets to
-  output 5 that arrive on VL 0 and leave on VLs 0 and 1, and 400 cycles later inputs 0 to 2 start
-  to stream one-cell packets to output 5 on VL 0. About 850 cycles after the two packets arrived,
-  every unit comes back at once. With the reset weights of one unit, VL 1 should take the turn
-  after every VL 0 packet (interface specification, Forwarding), so the second packet should
-  follow the first after a few stream packets at most. It leaves 55 cycles after the return, with
-  19 stream packets between the two (95 cycles and 41 packets at the small build). With
-  ``HOQ_LIMIT`` at 0 the same stimulus passes, and the two packets leave one cycle apart. When
-  the two packets arrive on VLs 0 and 1 (``top_starve_cells_*``) they leave within the starvation
-  bound.
-
 Missed targets
 --------------
 
