@@ -313,6 +313,24 @@ module gd_alloc
     end
   end
 
+  // Outputs each input asks for on any VL, and the outputs claimed by a hold or the reservation,
+  // as R writes them and as the rounds see them
+  pmask_t [NUM_PORTS-1:0] asks;
+  pmask_t                 claim;
+  pmask_t                 claim_stage;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        asks[i][o] = uc_req[i][o].head || (mc_req[i].valid && mc_req[i].mask[o]);
+      end
+    end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      claim[o] = uc_hold[o].valid || res.mask[o];
+      claim_stage[o] = hold_stage_q[o].valid || res_stage_q.mask[o];
+    end
+  end
+
   gd_alloc_hold u_hold (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -324,6 +342,10 @@ module gd_alloc
       .room_i        (room_i),
       .chosen_vl_i   (chosen_old_q),
       .commit_vl_i   (commit_outvl),
+      .asks_i        (asks),
+      .claim_i       (claim),
+      .claim_stage_i (claim_stage),
+      .out_up_i      (out_up_i),
       .grant_o       (grant_o),
       .in_offer_o    (in_offer),
       .out_offer_o   (out_offer),

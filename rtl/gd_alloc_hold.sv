@@ -20,6 +20,10 @@ module gd_alloc_hold
     input  pmask_t                       room_i,
     input  vl_t          [NUM_PORTS-1:0] chosen_vl_i,
     input  vl_t          [NUM_PORTS-1:0] commit_vl_i,
+    input  pmask_t       [NUM_PORTS-1:0] asks_i,
+    input  pmask_t                       claim_i,
+    input  pmask_t                       claim_stage_i,
+    input  pmask_t                       out_up_i,
     output alloc_grant_t [NUM_PORTS-1:0] grant_o,
     output pmask_t                       in_offer_o,
     output pmask_t       [NUM_PORTS-1:0] out_offer_o,
@@ -118,6 +122,16 @@ module gd_alloc_hold
   // Offers per input and output. An input's own packets never collide with its next one.
   pmask_t [NUM_PORTS-1:0] own;
   pmask_t [NUM_PORTS-1:0] kept_out;
+  pmask_t                 handover_kept;
+
+  // The handover is kept for the inputs kept out only while one of them is offered. Their
+  // requests enter through waiting_q, one cycle old, so the offers wait on no request of the
+  // round.
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      handover_kept[o] = !out_free[o] && ((waiting_q[o] & in_offer_o) != '0);
+    end
+  end
 
   always_comb begin
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
@@ -127,7 +141,7 @@ module gd_alloc_hold
         own[j][o] = pend_col[o][j] || serv_col[o][j];
         kept_out[j][o] = (hard_col[o] & others) != '0;
         out_offer_o[j][o] = !kept_out[j][o] && !(refused_q[o] && own[j][o]) &&
-            !(waiting_q[o] != '0 && !out_free[o] && !waiting_q[o][j]);
+            !(handover_kept[o] && !waiting_q[o][j]);
       end
     end
   end
@@ -144,9 +158,12 @@ module gd_alloc_hold
       off_turn = chosen_vl_i[o] != last_vl_q[o];
       last_vl_d[o] = last_vl_q[o];
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-        waiting_d[o][j] = (want_i[j][o] && kept_out[j][o] && in_offer_o[j] && off_turn) ||
-            (waiting_q[o][j] && !new_source[o]);
-        if (commit_i[j].valid && commit_i[j].mask[o]) begin
+        logic committed;
+        committed = commit_i[j].valid && commit_i[j].mask[o];
+        waiting_d[o][j] = ((want_i[j][o] && kept_out[j][o] && in_offer_o[j] && off_turn) ||
+                           waiting_q[o][j]) && asks_i[j][o] && !committed && !claim_i[o] &&
+            out_up_i[o];
+        if (committed) begin
           last_vl_d[o] = commit_vl_i[o];
         end
       end
@@ -171,7 +188,9 @@ module gd_alloc_hold
   // the stream runs off the chosen VL, only the inputs kept out take the output over from its
   // last packet. With the round robin open to all, a third input could win every such handover
   // on the stream's VL, while V counts the chosen VL as served in the cycles that the stream
-  // holds, so the input kept out on it would never get in.
+  // holds, so the input kept out on it would never get in. An input kept out loses its place
+  // only when it commits to the output or stops asking for it, or when a hold, the reservation
+  // or a link fall takes the output.
   assign refused_d = blocked | (refused_q & ~new_source);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,12 +233,12 @@ module gd_alloc_hold
                (pend_q[i].valid && pend_q[i].discard) |-> (pend_q[i].mask == '0))
   end
 
-  // Two inputs hold one output only while the older packet ends, and an input waits for the
-  // output only while it is refused to its holder
+  // Two inputs hold one output only while the older packet ends, and no input waits for an
+  // output that a hold or the reservation claims
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_owner
     `GD_ASSERT(a_one_pending_per_output, $onehot0(pend_col[o]))
     `GD_ASSERT(a_one_served_per_output, $onehot0(serv_col[o]))
-    `GD_ASSERT(a_waiting_refused, (waiting_q[o] != '0) |-> refused_q[o])
+    `GD_ASSERT(a_waiting_unclaimed, (waiting_q[o] != '0) |-> !claim_stage_i[o])
   end
 
 endmodule
