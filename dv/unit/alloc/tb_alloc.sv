@@ -2122,13 +2122,315 @@ module tb_alloc;
     mc_after_uc_case(1'b1, 1'b1);
   endtask
 
+  // Handover to the inputs kept out
+
+  // Ports of the cases below, with the reduced builds folded onto four ports. Inputs a and b
+  // stream on VL 0, input c sends on VL 1, input d has the flagged head and input e the
+  // multicast for outputs out and other.
+  typedef struct {
+    int unsigned out;
+    int unsigned other;
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    int unsigned d;
+    int unsigned e;
+  } kept_ports_t;
+
+  function automatic kept_ports_t kept_ports();
+    kept_ports_t p;
+    if (NUM_PORTS >= 8) p = '{5, 2, 0, 1, 3, 7, 4};
+    else p = '{1, 3, 0, 2, 3, 2, 2};
+    return p;
+  endfunction
+
+  // Weights of one cell on VL 0 and VL 1 of output out, and service level 1 on VL 1
+  function automatic void kept_setup(kept_ports_t p);
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    env.cfg.vl_weight[0] = 8'(CELL_UNITS);
+    env.cfg.vl_weight[1] = 8'(CELL_UNITS);
+    env.cfg.vl_high = '0;
+    env.cfg.high_limit = '0;
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][p.out][1] = vl_t'(1);
+  endfunction
+
+  function automatic void kept_restore();
+    starve_off();
+    env.forced_down = '0;
+    env.trickle = '{default: 0};
+    env.sl2vl = '0;
+    env.cfg.vl_weight = '1;
+    fresh_credit(1024, 0, 1024);
+  endfunction
+
+  // Most grants of other inputs on output o between two grants of input i, counting the runs
+  // before the first and after the last grant of the log
+  function automatic int unsigned most_between(int unsigned o, int unsigned i);
+    int unsigned run = 0;
+    int unsigned worst = 0;
+    foreach (env.commit_input[o][k]) begin
+      if (env.commit_input[o][k] == i) run = 0;
+      else run++;
+      if (run > worst) worst = run;
+    end
+    return worst;
+  endfunction
+
+  // Inputs a and b stream one-cell VL 0 packets to output out and input c one-cell VL 1 packets,
+  // with weights of one cell. The rule then alternates one VL 0 and one VL 1 packet, and a turn
+  // may run one packet past its weight or end one packet short, so a turn has two packets at
+  // most. Input c waits for one VL 0 turn, and a VL 0 input for the other VL 0 input's turn and
+  // the two VL 1 turns around it.
+  task automatic kept_three_inputs_case();
+    localparam int unsigned WINDOW = 600;
+    localparam int unsigned VL0_GAP = 6;
+    localparam int unsigned VL1_GAP = 2;
+    kept_ports_t p = kept_ports();
+    int unsigned gap[3];
+    int unsigned count[3] = '{0, 0, 0};
+    int unsigned source[3];
+    source = '{p.a, p.b, p.c};
+    kept_setup(p);
+    for (int unsigned n = 0; n < 20 + WINDOW; n++) begin
+      if (n == 20) env.clear_starve_log();
+      stream_vl(p.a, p.out, 0, 0, 1);
+      stream_vl(p.b, p.out, 0, 0, 1);
+      stream_vl(p.c, p.out, 0, 1, 1);
+      step(1);
+    end
+    foreach (source[k]) begin
+      gap[k] = most_between(p.out, source[k]);
+      foreach (env.commit_input[p.out][n]) if (env.commit_input[p.out][n] == source[k]) count[k]++;
+    end
+    $write("alloc: three inputs on two VLs: %0d, %0d and %0d grants in %0d cycles,", count[0],
+           count[1], count[2], WINDOW);
+    $display(" at most %0d, %0d and %0d grants of others between two", gap[0], gap[1], gap[2]);
+    env.check(gap[0] <= VL0_GAP && gap[1] <= VL0_GAP, $sformatf(
+              "three inputs on two VLs: VL 0 inputs wait %0d and %0d grants, bound %0d", gap[0],
+              gap[1], VL0_GAP));
+    env.check(gap[2] <= VL1_GAP, $sformatf(
+              "three inputs on two VLs: VL 1 input waits %0d grants, bound %0d", gap[2], VL1_GAP));
+    drain("three inputs on two VLs", 400);
+    kept_restore();
+  endtask
+
+  // Inputs a and b stream one-cell VL 0 packets to output out, and input c shows one VL 1
+  // packet, which drop marks the given number of cycles later, with output out's link going down
+  // for a few cycles at the mark when link is set. Output out must go on serving a and b with no
+  // idle cycle beyond the one of a handover and one for the request register, and after the link
+  // comes back within the cycles that the link state takes through C, E and M1.
+  localparam int unsigned KEPT_IDLE = 2;
+  localparam int unsigned KEPT_DOWN = 6;
+  localparam int unsigned KEPT_UP_FIRST = 4;
+
+  task automatic kept_head_gone_case(bit link);
+    kept_ports_t p = kept_ports();
+    int unsigned q = p.out * NUM_VLS;
+    int unsigned tested = 0;
+    int unsigned worst_idle = 0;
+    longint      worst_first = 0;
+    kept_setup(p);
+    for (int unsigned lead = 0; lead < 6; lead++) begin
+      longint marked;
+      longint up_at;
+      longint first;
+      int unsigned idle;
+      for (int unsigned n = 0; n < 20 + lead; n++) begin
+        stream_vl(p.a, p.out, 0, 0, 1);
+        stream_vl(p.b, p.out, 0, 0, 1);
+        step(1);
+      end
+      env.clear_starve_log();
+      void'(env.add_unicast(p.c, p.out, 0, sl_t'(1), len_t'(58), 1'b0));
+      for (int unsigned n = 0; n < 1 + lead; n++) begin
+        stream_vl(p.a, p.out, 0, 0, 1);
+        stream_vl(p.b, p.out, 0, 0, 1);
+        step(1);
+      end
+      env.keep_marked[p.c][q] = 1'b1;
+      marked = env.cycle;
+      up_at = -1;
+      if (link) env.forced_down[p.out] = 1'b1;
+      for (int unsigned n = 0; n < 40; n++) begin
+        if (link && n == KEPT_DOWN) env.forced_down[p.out] = 1'b0;
+        if (link && n >= KEPT_DOWN && up_at < 0 && env.now.up[p.out]) up_at = env.cycle;
+        stream_vl(p.a, p.out, 0, 0, 1);
+        stream_vl(p.b, p.out, 0, 0, 1);
+        step(1);
+      end
+      env.keep_marked[p.c][q] = 1'b0;
+      env.check(env.queue[p.c][q].size() == 0, "kept-out head gone: marked head not discarded");
+      if (commit_of(p.out, p.c, 0) >= 0) continue;
+      tested++;
+      if (!link) up_at = marked;
+      first = -1;
+      foreach (env.commit_cycle[p.out][k]) begin
+        if (first < 0 && env.commit_cycle[p.out][k] > up_at) first = env.commit_cycle[p.out][k];
+      end
+      idle = longest_idle(p.out, link ? first : marked, marked + 38);
+      if (idle > worst_idle) worst_idle = idle;
+      if (link && first - up_at > worst_first) worst_first = first - up_at;
+
+      env.check(first >= 0 && (!link || first - up_at <= KEPT_UP_FIRST), $sformatf(
+                "kept-out head gone: first commit %0d cycles after the link came back, bound %0d",
+                first - up_at, KEPT_UP_FIRST));
+      env.check(idle <= KEPT_IDLE, $sformatf(
+                "kept-out head gone%s: output %0d idle %0d cycles, bound %0d",
+                link ? " with the link down" : "", p.out, idle, KEPT_IDLE));
+    end
+    $write("alloc: kept-out head discarded%s: %0d of 6 leads tested, idle at most %0d", link ?
+               " with the link down" : "", tested, worst_idle);
+    if (link) $write(", first commit %0d cycles after the link came back", worst_first);
+    $display("");
+    env.check(tested > 0, "kept-out head gone: the head was granted before its mark at every lead");
+    drain("kept-out head gone", 400);
+    kept_restore();
+  endtask
+
+  // Output out has no reserve and a pool that takes input c's largest VL 1 packet only while
+  // VL 0 has at most 12 cells out, and no VL 0 credit comes back. Inputs a and b stream 8-flit
+  // VL 0 packets there. Input c's packet shows when VL 0 has the given cells out, so it fits
+  // while it is kept out, and the given number of cycles later c also shows its largest packet
+  // for output other, which is free. c then reads that packet while the VL 0 stream takes the
+  // pool below its VL 1 packet. VL 0 must go on with no gap beyond a packet, a handover's idle
+  // cycle and one cycle for the request register, until its own credit runs low. Shows at which
+  // c took output out while its packet fit test nothing and are counted apart.
+  localparam int unsigned KEPT_POOL_FLITS = 8;
+
+  task automatic kept_pool_short_case();
+    kept_ports_t p = kept_ports();
+    int unsigned q = p.out * NUM_VLS;
+    int unsigned charge = int'(pkt_units(len_t'(MAX_PKT_BYTES)));
+    int unsigned pool = charge + 12 * CELL_UNITS;
+    int unsigned bound = KEPT_POOL_FLITS - 1 + KEPT_IDLE;
+    int unsigned worst_idle = 0;
+    int unsigned tested = 0;
+    int unsigned shows = 0;
+    kept_setup(p);
+    env.knobs.return_pct = 0;
+    for (int unsigned shown_at = 0; shown_at <= 8; shown_at += 4) begin
+      for (int unsigned lead = 1; lead <= 4; lead++) begin
+        longint      from = env.cycle;
+        longint      to;
+        int unsigned idle;
+        shows++;
+        env.credit[p.out] = new(pool, 0, 60000);
+        env.clear_starve_log();
+        while (env.credit[p.out].outstanding[0] < shown_at * CELL_UNITS &&
+               env.cycle < from + 400) begin
+          stream_vl(p.a, p.out, 0, 0, KEPT_POOL_FLITS);
+          stream_vl(p.b, p.out, 0, 0, KEPT_POOL_FLITS);
+          step(1);
+        end
+        void'(env.add_unicast(p.c, p.out, 0, sl_t'(1), len_t'(MAX_PKT_BYTES), 1'b0));
+        from = env.cycle;
+        while (env.credit[p.out].outstanding[0] + 2 * KEPT_POOL_FLITS * CELL_UNITS < pool &&
+               env.queue[p.c][q].size() != 0 && env.cycle < from + 400) begin
+          if (env.cycle == from + lead) begin
+            void'(env.add_unicast(p.c, p.other, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+          end
+          stream_vl(p.a, p.out, 0, 0, KEPT_POOL_FLITS);
+          stream_vl(p.b, p.out, 0, 0, KEPT_POOL_FLITS);
+          step(1);
+        end
+        to = env.cycle - 4;
+        if (env.queue[p.c][q].size() != 0) begin
+          tested++;
+          idle = longest_idle(p.out, from, to);
+          if (idle > worst_idle) worst_idle = idle;
+          env.check(idle <= bound, $sformatf(
+                    "kept-out head short of pool credit: output %0d idle %0d cycles, bound %0d",
+                    p.out, idle, bound));
+        end
+        env.credit[p.out] = new(60000, 0, 60000);
+        drain("kept-out head short of pool credit", 800);
+      end
+    end
+    $display("alloc: kept-out head short of pool credit: %0d of %0d shows tested, idle at most %0d",
+             tested, shows, worst_idle);
+    env.check(tested > 0, "kept-out head short of pool credit: granted while it fit every time");
+    kept_restore();
+  endtask
+
+  // Input a streams one-cell VL 0 packets to output out and input c one-cell VL 1 packets, so
+  // each keeps the other out at its turns. Input d's flagged one-cell head (mc clear) or input
+  // e's multicast for out and other (mc set) shows the given number of cycles later. It must
+  // commit within its own bound, and out must not idle beyond the handover and the closing of
+  // the new claim.
+  localparam int unsigned KEPT_CLAIM_IDLE = 3;
+
+  task automatic kept_claim_case(bit mc, int unsigned offset);
+    kept_ports_t p = kept_ports();
+    int unsigned q = p.out * NUM_VLS;
+    int unsigned waited = 0;
+    int unsigned idle;
+    longint      shown;
+    longint      at;
+    longint      bound;
+    kept_setup(p);
+    for (int unsigned n = 0; n < 20 + offset; n++) begin
+      stream_vl(p.a, p.out, 0, 0, 1);
+      stream_vl(p.c, p.out, 0, 1, 1);
+      if (mc) begin
+        stream_to(p.a, p.other, MC_STREAM_FLITS);
+      end
+      step(1);
+    end
+    env.clear_starve_log();
+    if (mc) begin
+      void'(env.add_multicast(p.e, (pmask_t'(1) << p.out) | (pmask_t'(1) << p.other), 0, '0,
+                              len_t'(58), 1'b0));
+      shown = env.cycle + 1;
+      bound = mc_bound(1);
+    end else begin
+      void'(env.add_unicast(p.d, p.out, 0, '0, len_t'(58), 1'b0));
+      env.starve_after[p.d][q] = 0;
+      shown = -1;
+      bound = hold_bound(0, 0, 1, 1);
+    end
+    while ((mc ? env.queue[p.e][MCQ_BASE].size() : env.queue[p.d][q].size()) != 0 &&
+           waited < 400) begin
+      stream_vl(p.a, p.out, 0, 0, 1);
+      stream_vl(p.c, p.out, 0, 1, 1);
+      if (mc) stream_to(p.a, p.other, MC_STREAM_FLITS);
+      step(1);
+      waited++;
+    end
+    if (!mc) shown = env.flag_cycle[p.d][q];
+    at = commit_of(p.out, mc ? p.e : p.d, shown);
+    idle = longest_idle(p.out, shown, (at < 0) ? env.cycle - 1 : at - 1);
+    $display("alloc: %s beside a kept-out input, %0d cycles in: committed after %0d (bound %0d), idle run %0d",
+             mc ? "multicast reservation" : "output hold", offset, at - shown, bound, idle);
+    env.check(at >= 0 && at - shown <= bound, $sformatf(
+              "%s beside a kept-out input: committed %0d cycles after %s, bound %0d", mc ?
+                  "reservation" : "hold", at - shown, mc ? "showing" : "its flag", bound));
+    env.check(idle <= KEPT_CLAIM_IDLE, $sformatf(
+              "%s beside a kept-out input: output %0d idle %0d cycles, bound %0d", mc ?
+                  "reservation" : "hold", p.out, idle, KEPT_CLAIM_IDLE));
+    drain("claim beside a kept-out input", 400);
+    kept_restore();
+  endtask
+
+  task automatic test_kept_out();
+    kept_three_inputs_case();
+    kept_head_gone_case(1'b0);
+    kept_head_gone_case(1'b1);
+    kept_pool_short_case();
+    for (int unsigned offset = 0; offset < 6; offset++) kept_claim_case(1'b0, offset);
+    for (int unsigned offset = 0; offset < 6; offset++) kept_claim_case(1'b1, offset);
+  endtask
+
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=starve_cells the starvation hold
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds and +CASES=credit_hold the two claim cases that the design is known to
   // miss, +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
-  // and +CASES=main every other case, so that each group can stand as a known failure apart
-  // from the rest
+  // +CASES=kept_out the handover to the inputs kept out, and +CASES=main every other case, so
+  // that each group can stand as a known failure apart from the rest
   initial begin
     int unsigned seed;
     string       cases;
@@ -2140,7 +2442,7 @@ module tb_alloc;
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
-        cases != "credit_hold" && cases != "mc_after_uc") begin
+        cases != "credit_hold" && cases != "mc_after_uc" && cases != "kept_out") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -2202,6 +2504,7 @@ module tb_alloc;
       for (int unsigned partner = 0; partner <= 3; partner++) credit_hold_case(partner, 1'b1);
     end
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
+    if (cases == "all" || cases == "kept_out") test_kept_out();
     if (cases == "all" || cases == "main") test_random(4000);
 
     if (env.errors == 0) begin
