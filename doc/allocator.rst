@@ -370,19 +370,80 @@ the holder. While it is set, the output is not offered to the holder's own packe
 last packet then ends, the output goes through the ordinary round robin, whose pointer has passed
 the holder, and the other input wins it at the cost of the idle cycle of a handover.
 
-When the holder's stream runs off the output's chosen VL, the round robin alone is not enough.
-Each output also keeps the inputs that were kept out while the chosen VL differed from the VL of
-the output's last commit (``waiting_q``, cleared with ``refused_q``), and while any is kept, the
-output is offered to no other input until the holder's packet has ended. Without this, a third
-input on the stream's VL can win every handover. Take inputs 0 and 1 streaming one-cell packets
-to output 5 on VL 0, and input 3 with one packet on VL 1, with weights of one cell. V turns to
-VL 1 after each VL 0 commit, but the cycles fed by that choice are the ones in which the stream's
-pending grant holds the output, so the stream commits off the chosen VL there, or nothing
-commits. V counts those cycles as VL 1 commits (see VL choice) and gives the handover cycle back
-to VL 0, where the other stream's request is on the chosen VL and beats input 3's. Input 3 then
-waits for as long as the two streams last (``alloc_vl_small``, case VL 1 beside two VL 0
-streams). With ``waiting_q`` the handover goes to input 3, which was kept out on VL 1, and
-traffic on one VL is not affected, because there the chosen VL is the stream's own.
+When the holder's stream runs off the output's chosen VL, the round robin alone is not enough,
+because a third input on the stream's VL can win every handover. Take inputs 0 and 1 streaming
+one-cell packets to output 5 on VL 0, and input 3 with one packet on VL 1, with weights of one
+cell. V turns to VL 1 after each VL 0 commit, but the cycles fed by that choice are the ones in
+which the stream's pending grant holds the output, so the stream commits off the chosen VL there,
+or nothing commits. V counts those cycles as VL 1 commits (see VL choice) and gives the handover
+cycle back to VL 0, where the other stream's request is on the chosen VL and beats input 3's.
+Input 3 then waits for as long as the two streams last (``alloc_vl_small``, case VL 1 beside two
+VL 0 streams).
+
+Each output therefore records the inputs kept out on its chosen VL (``waiting_q``, one bit per
+input). An input is recorded in an allocation when all of these hold:
+
+* the hold state kept out its request for the output;
+* the request was on the output's chosen VL, or was a multicast, which E only forms when every
+  copy is on its output's chosen VL;
+* its input was offered;
+* the chosen VL differs from the VL of the output's last commit.
+
+So in the example input 3 is recorded while V has chosen VL 1, and input 1, whose request is on
+VL 0, is not. Traffic on one VL never records an input, because there the chosen VL is the
+stream's own. A recorded input keeps its place until one of these happens, and its bit is cleared
+in the next cycle:
+
+* it commits to the output (the commits of other inputs leave it in place);
+* it has no request for the output on any VL, because its head was discarded, stopped fitting,
+  or left for another output;
+* the output's link is down (``out_up_i`` low);
+* R gives the output a hold or the multicast reservation (see Precedence below).
+
+While the output is held and at least one recorded input is offered, the output is offered to the
+recorded inputs alone. Otherwise the record has no effect and the handover goes through the
+ordinary round robin. The record therefore only chooses among inputs that can take the output in
+that cycle. It never keeps the output for an input that is busy on another output, or that has
+nothing left to send.
+
+With several recorded inputs they are served in turn. Say inputs 0 and 1 have backlogs of VL 0
+packets for output 5 and input 3 a backlog of VL 1 packets, with weights of one cell. While input
+3 streams, V turns to VL 0 and both 0 and 1 are recorded. Input 0 wins the handover by the
+pointer and input 1 keeps its place. While input 0 streams, V turns to VL 1 and input 3 is
+recorded beside input 1, so the next two handovers go to 1 and 3, in pointer order.
+``alloc_kept_out_small`` and ``_full`` measure at most three grants of other inputs between two
+grants of one input, against six for a VL 0 input and two for the VL 1 input by the turn rule
+(one VL 0 turn of the other input and two VL 1 turns, each of at most two packets). Without
+keeping the place, the commit of input 0 cleared input 1 with the rest, and input 1 was never
+served.
+
+**Precedence.** An output hold, the close at a handover between holds and the multicast
+reservation all go ahead of the record. R's claim on an output (``hold_o`` valid or ``res_q``
+mask set, as R writes them) clears the output's record in the next cycle, the cycle in which the
+rounds first see that claim, and no input is recorded while it lasts. The assertion
+``a_waiting_unclaimed`` in ``gd_alloc_hold`` checks that a round never sees a record beside a
+claim. An input that loses its place this way is recorded again the next time it is kept out on
+the chosen VL.
+
+**Timing.** The record reads the requests through its register. A bit is kept in cycle *t+1*
+only when its input asked for the output in *t* (``asks`` in ``gd_alloc``, the head request of
+any VL or the multicast mask). The offers therefore depend on registers alone (the record and
+the hold state's input offers), and not on the requests of the round, so the path from
+``uc_req_i`` through round 1 into ``late_old_q`` gains nothing. The requests reach only
+``waiting_d``, which sits beside ``refused_d``. The cost is one cycle. When a recorded head
+is discarded or stops fitting, the record still holds the handover for one cycle, and the output
+can idle in that cycle (``alloc_kept_out_*``, idle at most two cycles at a handover). The
+restriction adds a 16-wide AND-OR per output ahead of the offers, from registers.
+
+We did not take two simpler rules. V could count its choices in flight only for cycles that the
+output can take, which goes to the cause, but V would then need the hold state of the two cycles
+beside it, and the turn lengths that ``alloc_vl_small`` checks were measured with the present
+count. That rule was not built for this revision. A limit on the number of handovers that the record may steer
+answers none of the cases above by itself, because the first steered handover is already the one
+that can idle the output or pass over a recorded input. ``refused_q`` is not held set by the
+record either. It is set again as soon as a recorded input's request is kept out on the chosen
+VL, and holding it set gave every holder one packet per turn, which lowered ``top_uniform90_net``
+from 0.9989 to 0.9971.
 
 The late checks kill an accept, after the round and before the commit registers, when any of
 these holds:
@@ -1078,6 +1139,20 @@ one VL 1 packet of a third input beside two     4 stream grants and 8 cycles at 
 inputs streaming on VL 0, weights of one cell   most, and never granted in 400
                                                 cycles before the handover to
                                                 the inputs kept out
+backlogs of two inputs on VL 0 and one on VL    at most 3 grants of others        6 for VL 0, 2
+1, weights of one cell (SS1)                    between two of one input, 0       for VL 1
+                                                grants in 600 cycles for one
+                                                VL 0 input before the fix (small
+                                                size only)
+recorded head discarded before the handover,    idle at most 2 cycles, first      2 idle, 4 after
+with and without a link fall (SS2)              commit 2 cycles after the link    the link
+                                                comes back
+recorded MTU head short of pool credit while    idle at most 7 cycles (9 before   9 cycles
+its input reads elsewhere, 8-flit VL 0 stream   the fix, small size)
+(SS3, SS6)
+output hold or multicast reservation beside a   hold 3 cycles after the flag,     7 and 23
+recorded input (SS4, SS5)                       multicast 19 to 20 after          cycles, 3 idle
+                                                showing, idle at most 2
 ==============================================  ================================  ==============
 
 The bound of the stream case was 4 and is now 5, because Worked examples gives the waiter's grant
@@ -1384,6 +1459,11 @@ These follow from the design by reasoning. The cases measured so far are under C
   the output is held by the committing input's pending grant and no input that asks for the
   chosen VL can take it. ``waiting_q`` gives such an input the next handover, but only an input
   that was kept out counts, so the turn itself is still short by those cycles.
+* A recorded input whose request disappears still steers the handover for one cycle, because the
+  record reads the requests through its register, so the output can idle for that cycle.
+* An input that loses its place to an output hold or the multicast reservation waits again until
+  it is kept out on the chosen VL, so in the cycles after the claim it competes in the ordinary
+  round robin.
 
 Departures from the plan
 ------------------------
@@ -1411,9 +1491,10 @@ plan, and what they cost:
   request is kept out (``refused_q``), which the plan does not need because it frees outputs in
   the cycle of ``done_i``.
 * While the stream runs off the output's chosen VL, the handover goes only to the inputs that
-  were kept out (``waiting_q``), not through the round robin of the plan, so that an input on the
-  chosen VL is not passed over by another stream at every handover (see Holds and the late
-  checks).
+  were kept out on the chosen VL and can take the output in that cycle (``waiting_q``), not
+  through the round robin of the plan, so that an input on the chosen VL is not passed over by
+  another stream at every handover. Output holds and the multicast reservation go first (see
+  Holds and the late checks).
 * A commit to an output whose link is down in that cycle is killed, because the credit seen by E
   is up to two cycles old.
 * voq shows three entries of each unicast queue instead of two, because the dequeue leaves from a
