@@ -11,7 +11,8 @@ review of the second form of that proposal, with output and credit holds, found 
 review of the output hold as built found W1 to W4. The FAULTY timing was worked out as F1 and
 F2, a review of the plan for request stages at the inputs found DR16 to DR20 and one of the split
 as built R1 to R4, and a review of the close of an
-output at a handover between two holds found K1. Each row gives the
+output at a handover between two holds found K1, and one of the handover to the inputs kept out
+found SS1 to SS7. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
@@ -600,3 +601,61 @@ multicast reservation on the same output, discards on the holder's input, a link
 heads that stop fitting, and credit within one cell of a charge. A handover closes the output for
 one cycle in M1 and two in M2, so one-cell packets see two idle cycles at a handover. The rate
 tests flag no heads and so never form a hold, which leaves that cost unmeasured (listed).
+
+Handover to the inputs kept out
+-------------------------------
+
+While an output's stream runs off its chosen VL, the allocator records the inputs kept out and
+gives the handover to them (allocator design, Holds and the late checks). A reviewer who had no
+part in the change worked the cases below through the design text and the RTL note on
+``refused_q``, with output 5, one-cell packets and ample credit unless a row says otherwise. The
+rows give the case as it was reviewed. Before the fix, ``alloc_kept_out_small`` failed only on
+SS1 (the full size was not run on that RTL). In the RTL of that time the record steered an output only while it was held, so in the
+cases of SS2 to SS6 the output went to the ordinary round robin once the holder's packet had
+ended, and it idled at most two cycles at a handover (nine in the SS3 case with 8-flit packets,
+where the fix gives seven), not until a lifetime drop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - SS1
+     - high
+     - Inputs 0 and 1 have backlogs of VL 0 packets for output 5 and input 3 of VL 1 packets, with weights of one cell. Input 3's stream records 0 and 1, input 0 wins the handover, and its commit clears input 1 with the rest. During input 0's stream only input 3 is recorded, because input 1's request is never on a chosen VL other than VL 0, and the pointer gives the next handover after input 3 to input 0 again. Input 1 is never served.
+     - Built. Only the committing input's bit clears on a commit, so the recorded inputs are served in turn. ``refused_q`` is not held set by the record (see the allocator design for the cost of doing so).
+     - alloc_kept_out_small and alloc_kept_out_full, three inputs on two VLs: at most three grants of others between two grants of one input, bounds six and two. Before the fix one VL 0 input had no grant in 600 cycles at the small size (the full size was not run on that RTL).
+   * - SS2
+     - high
+     - Input 3's recorded VL 1 head is discarded at its lifetime, or output 5's link goes down and drop discards every head for it, before the handover. The record stays, so output 5 is offered only to input 3, which has nothing for it, and idles.
+     - Built. A bit is kept only while its input asks for the output on some VL, the record steers the output only while a recorded input is offered, and the whole record clears while the output's link is down.
+     - alloc_kept_out_*, recorded head discarded at six leads, with and without the link going down: idle at most two cycles, first commit two cycles after the link comes back (bound four).
+   * - SS3
+     - high
+     - Input 3's recorded 33-cell VL 1 head fits only from the shared pool, and the stream's later VL 0 commits take the pool below it. Output 5 then serves nothing, not even input 4's VL 2 packet within VL 2's own reserve, until pool credit returns, which makes VL 2 wait on other VLs' buffers.
+     - Built with SS2. A head short of credit forms no request, so its bit clears in the next cycle. The restriction reads that request one cycle old, so such a head can idle the output for one cycle at most.
+     - alloc_kept_out_*, recorded MTU head short of pool credit while its input reads another MTU packet, VL 0 streams of 8-flit packets at 12 shows: idle at most seven cycles, bound nine (a packet, the handover cycle and the register). The case has two VLs at the small size, so the VL served beside the short head is VL 0, not a third VL.
+   * - SS4
+     - high
+     - Input 3 is recorded, and R then gives output 5 to input 7 for a flagged VL 0 head. The hold offers output 5 only to input 7 and the record only to input 3, so nothing commits until the flagged head is dropped at its lifetime.
+     - Built. R's claim clears the record in the cycle in which the rounds first see it, and no input is recorded while the claim lasts. ``a_waiting_unclaimed`` in ``gd_alloc_hold`` checks that no round sees both.
+     - alloc_kept_out_*, output hold beside a recorded input at six offsets: committed three cycles after its flag (bound seven), idle at most two cycles (bound three); a_waiting_unclaimed in every simulation.
+   * - SS5
+     - high
+     - Input 3 is recorded, and input 4's multicast for outputs 2 and 5 becomes the reservation holder. The reservation opens output 5 only to input 4 and the record only to input 3, so neither commits and output 2 stays reserved and idle, a deadlock at ``HOQ_LIMIT`` 0.
+     - Built with SS4. The reservation's mask clears the record like a hold.
+     - alloc_kept_out_*, multicast reservation beside a recorded input at six offsets: committed 19 to 20 cycles after showing (bound 23), idle at most two cycles (bound three).
+   * - SS6
+     - low
+     - Input 3, the only recorded input, starts a 33-flit packet on output 2, or holds output 2, just as input 0's packet on output 5 ends. Output 5 idles while inputs 0 and 1 wait, up to about 61 cycles per handover, or 673 with a hold.
+     - Built with SS2. The record steers the output only while a recorded input is offered.
+     - alloc_kept_out_*, the SS3 case, where the recorded input reads an MTU packet for another output. A hold on the other output was not written as a case.
+   * - SS7
+     - low
+     - The design text says that every input kept out while the chosen VL differs from the last commit's is recorded, without saying that the request must be on the chosen VL. Under that reading input 1's VL 0 request is recorded in the text's own example and wins the handover.
+     - Written. The allocator design lists the conditions of a record, on the chosen VL or a multicast, and each way a bit clears.
+     - the text; the rule is the one of ``gd_alloc_hold`` and of the SS1 case above.
