@@ -29,6 +29,7 @@ Failing tests
   and the streams take every unit that comes back. The small build folds the ports to output 3,
   input 2 and streams from inputs 0 and 1, with the same result. The credit hold that would serve
   the head is not built (see Features not yet built).
+
 Missed targets
 --------------
 
@@ -161,6 +162,10 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
+* The handover to the inputs kept out has no allocator case in which the recorded input holds
+  another output for flagged heads, and ``alloc_kept_out_small`` serves VL 0 beside the short
+  VL 1 head in its pool case because the small build has two VLs. A recorded input whose request
+  disappears still steers the handover for one cycle (allocator design, Known weaknesses).
 * The request stage in voq gives the allocator the discard marks of its requested queues, its
   multicast candidate and its starving flags without a register, and route reads the load figure
   as a count of registers. These paths cross between units and have not been timed across the
