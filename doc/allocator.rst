@@ -400,6 +400,9 @@ in the next cycle:
 * the output's link is down (``out_up_i`` low);
 * R gives the output a hold or the multicast reservation (see Precedence below).
 
+A multicast is only requested while every copy is on its output's chosen VL, so an input recorded
+for its multicast drops out when V turns away. Such a head is left to the multicast reservation.
+
 While the output is held and at least one recorded input is offered, the output is offered to the
 recorded inputs alone. Otherwise the record has no effect and the handover goes through the
 ordinary round robin. The record therefore only chooses among inputs that can take the output in
@@ -754,6 +757,12 @@ the return with two stream packets between the two. Before it, the second packet
 and 41 stream packets. After that change ``alloc_starve_full`` and ``alloc_starve_cells_full``
 gave the figures of the table, ``top_reconf_hoq_full`` passed with seeds 1 to 3 (its hold counts
 were not taken), ``top_uniform90_net`` accepted 1.0010 and ``top_perm58_net`` gave 0.9919.
+
+After the record kept each input's place until it commits (Holds and the late checks), both
+``top_starve_cells_shared`` tests still pass with the second packet 25 cycles after the return,
+``top_starve_cells_full`` and ``_small`` pass, ``top_reconf_hoq_full`` passes with seeds 1 to 3
+(hold counts not taken), ``top_perm58_full`` gives 0.9934 and ``top_perm58_net`` 0.9919,
+and ``top_uniform90_full`` accepts 1.0004 and ``top_uniform90_net`` 0.9989.
 
 What is left out
 ~~~~~~~~~~~~~~~~
