@@ -1309,6 +1309,15 @@ slack 97,280 ps) at 253,056 square micrometres and 2,046,901 cells. Its worst pa
 ``late_old_q``, from ``deq_q`` and from ``pend_q`` of the hold state. The table below is of the
 first build.
 
+With the record of inputs kept out (Holds and the late checks), the unit target of ``make synth``
+(``build/synth/gd_alloc/netlist.v``, two threads, the SDC with the 230 ps clock tree) misses by
+181.3 ps (total negative slack 35,545 ps) with 95,237 cells on 12,172 square micrometres. The
+worst path still runs from ``uc_req_i`` through round 1 into ``late_old_q``. The RTL without the
+record missed by 171.2 ps with 93,122 cells on the same SDC. The record's own register ends no
+path among the worst 30, but ``last_vl_q``, which takes the VL of each commit, ends paths from
+``uc_req_i`` at -164.7 ps, and a path from ``left_q`` of the hold state through the input offers
+and the restriction into ``pend_one_q`` misses by 147.0 ps.
+
 The same netlist was then timed stage by stage, to the registers of each stage in turn.
 
 =========================================  ===========  =========================================
