@@ -1316,7 +1316,10 @@ worst path still runs from ``uc_req_i`` through round 1 into ``late_old_q``. The
 record missed by 171.2 ps with 93,122 cells on the same SDC. The record's own register ends no
 path among the worst 30, but ``last_vl_q``, which takes the VL of each commit, ends paths from
 ``uc_req_i`` at -164.7 ps, and a path from ``left_q`` of the hold state through the input offers
-and the restriction into ``pend_one_q`` misses by 147.0 ps.
+and the restriction into ``pend_one_q`` misses by 147.0 ps. Built the same way without the input
+offers in the restriction (not in the RTL), the allocator missed by 198.4 ps from ``vl_high_i``
+into V and by 127.5 ps into ``late_old_q``, so these unit figures move by tens of picoseconds
+between small changes of the RTL.
 
 The same netlist was then timed stage by stage, to the registers of each stage in turn.
 
