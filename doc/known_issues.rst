@@ -29,19 +29,6 @@ Failing tests
   and the streams take every unit that comes back. The small build folds the ports to output 3,
   input 2 and streams from inputs 0 and 1, with the same result. The credit hold that would serve
   the head is not built (see Features not yet built).
-* ``top_starve_cells_shared_small``, ``top_starve_cells_shared_full``: with ``HOQ_LIMIT`` of 4, a
-  packet on VL 1 of an output waits while many VL 0 packets of other inputs leave. Output 5's
-  receiver advertises no reserve and a pool of 64 cells, input 0 takes the pool with one-cell
-  packets on VL 0, and the receiver holds every return. Input 3 then sends two one-cell packets to
-  output 5 that arrive on VL 0 and leave on VLs 0 and 1, and 400 cycles later inputs 0 to 2 start
-  to stream one-cell packets to output 5 on VL 0. About 850 cycles after the two packets arrived,
-  every unit comes back at once. With the reset weights of one unit, VL 1 should take the turn
-  after every VL 0 packet (interface specification, Forwarding), so the second packet should
-  follow the first after a few stream packets at most. It leaves 55 cycles after the return, with
-  19 stream packets between the two (95 cycles and 41 packets at the small build). With
-  ``HOQ_LIMIT`` at 0 the same stimulus passes, and the two packets leave one cycle apart. When
-  the two packets arrive on VLs 0 and 1 (``top_starve_cells_*``) they leave within the starvation
-  bound.
 
 Missed targets
 --------------
@@ -216,14 +203,6 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The request stage in voq gives the allocator its multicast candidate and its starving flags
-  without a register, and the allocator gives route the load figure as a count of voq's wanted
-  flags, also without a register. Each unit keeps its own port budget on these paths, but the unit
-  that takes them expects them from a register, 30% of the period after the edge, so no unit's
-  budget covers the whole path. The switch-wide run of ``make synth`` on the RTL of commit e30b666,
-  with the nets of more than 64 pins between units taken as ideal, gives these worst paths:
-
-  ==================================================  ==================  ==========
   Path                                                Units               Slack (ps)
   ==================================================  ==================  ==========
   ``deq_q`` through ``starve_o`` into ``u_ucres``     alloc, voq, alloc   -887.1
@@ -234,7 +213,19 @@ Open checks
   The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
   stage, and their worst paths into the allocator meet by 1210.7 ps or more even with every net
   timed as it stands.
-* After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
+=======
+* The handover to the inputs kept out has no allocator case in which the recorded input holds
+  another output for flagged heads, and ``alloc_kept_out_small`` serves VL 0 beside the short
+  VL 1 head in its pool case because the small build has two VLs. A recorded input whose request
+  disappears still steers the handover for one cycle (allocator design, Known weaknesses).
+* The request stage in voq gives the allocator its multicast candidate and its starving flags
+  without a register, and the allocator gives route the load figure as a count of voq's wanted
+  flags, also without a register. Each unit keeps its own port budget on these paths, but the unit
+  that takes them expects them from a register, 30% of the period after the edge, so no unit's
+  budget covers the whole path. The switch-wide run of ``make synth`` on the RTL of commit e30b666,
+  with the nets of more than 64 pins between units taken as ideal, gives these worst paths:
+
+  ==================================================  ==================  ===* After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
   bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but not a
   multicast head or a queued unicast packet of the same channel and SL, because a unicast packet
   reads its output VL at routing and a multicast packet as it becomes head (interface
