@@ -82,8 +82,11 @@ Missed targets
   (91,710 cells, on the same RTL, with a report that gives the path the same budget, and the
   cause of the difference was not found) and 387.9 ps, voq 438.3 ps and the request stage
   196.0 ps. A second attempt on the allocator's own paths tried four rewrites of the commit,
-  which gave between -174.4 and -289.1 ps and were left out (allocator design, Timing). Before the
-  allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by 1845.3 ps.
+  which gave between -174.4 and -289.1 ps and were left out (allocator design, Timing). With the
+  handover to the inputs kept out, which came after that run, the allocator's unit run of
+  ``make synth`` gives -181.3 ps with 95,237 cells on 12,172 square micrometres, on the same path.
+  Before the move the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage
+  allocator by 1845.3 ps.
 
   The other units meet, with the worst slack in the table below from the same run.
 
