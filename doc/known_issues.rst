@@ -206,17 +206,6 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-  Path                                                Units               Slack (ps)
-  ==================================================  ==================  ==========
-  ``deq_q`` through ``starve_o`` into ``u_ucres``     alloc, voq, alloc   -887.1
-  ``deq_q`` through ``mc_cand_o`` into ``u_mcres``    alloc, voq, alloc   -143.7
-  ``wanted_q`` through ``occupancy_o`` into ``rt_o``  voq, alloc, route   -151.6
-  ==================================================  ==================  ==========
-
-  The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
-  stage, and their worst paths into the allocator meet by 1210.7 ps or more even with every net
-  timed as it stands.
-=======
 * The handover to the inputs kept out has no allocator case in which the recorded input holds
   another output for flagged heads, and ``alloc_kept_out_small`` serves VL 0 beside the short
   VL 1 head in its pool case because the small build has two VLs. A recorded input whose request
@@ -228,7 +217,18 @@ Open checks
   budget covers the whole path. The switch-wide run of ``make synth`` on the RTL of commit e30b666,
   with the nets of more than 64 pins between units taken as ideal, gives these worst paths:
 
-  ==================================================  ==================  ===* After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
+  ==================================================  ==================  ==========
+  Path                                                Units               Slack (ps)
+  ==================================================  ==================  ==========
+  ``deq_q`` through ``starve_o`` into ``u_ucres``     alloc, voq, alloc   -887.1
+  ``deq_q`` through ``mc_cand_o`` into ``u_mcres``    alloc, voq, alloc   -143.7
+  ``wanted_q`` through ``occupancy_o`` into ``rt_o``  voq, alloc, route   -151.6
+  ==================================================  ==================  ==========
+
+  The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
+  stage, and their worst paths into the allocator meet by 1210.7 ps or more even with every net
+  timed as it stands.
+* After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
   bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but not a
   multicast head or a queued unicast packet of the same channel and SL, because a unicast packet
   reads its output VL at routing and a multicast packet as it becomes head (interface
