@@ -92,11 +92,8 @@ endif
 # margin and without the cap on buffers. tx still missed by 1.8 ps at BC after detailed routing
 # with 20 ps, so it takes 40.
 ifneq ($(filter $(GD_TOP),gd_rx gd_tx),)
-  export HOLD_SLACK_MARGIN = 20
+  export HOLD_SLACK_MARGIN = $(if $(filter gd_tx,$(GD_TOP)),40,20)
   export POST_CTS_TCL = $(GD_SYN_DIR)/hold.tcl
-endif
-ifeq ($(GD_TOP),gd_tx)
-  export HOLD_SLACK_MARGIN = 40
 endif
 
 # Worst setup and hold path at each corner, read by the layout check
