@@ -34,19 +34,6 @@ Failing tests
   and the streams take every unit that comes back. The small build folds the ports to output 3,
   input 2 and streams from inputs 0 and 1, with the same result. The credit hold that would serve
   the head is not built (see Features not yet built).
-* ``top_starve_cells_shared_small``, ``top_starve_cells_shared_full``: with ``HOQ_LIMIT`` of 4, a
-  packet on VL 1 of an output waits while many VL 0 packets of other inputs leave. Output 5's
-  receiver advertises no reserve and a pool of 64 cells, input 0 takes the pool with one-cell
-  packets on VL 0, and the receiver holds every return. Input 3 then sends two one-cell packets to
-  output 5 that arrive on VL 0 and leave on VLs 0 and 1, and 400 cycles later inputs 0 to 2 start
-  to stream one-cell packets to output 5 on VL 0. About 850 cycles after the two packets arrived,
-  every unit comes back at once. With the reset weights of one unit, VL 1 should take the turn
-  after every VL 0 packet (interface specification, Forwarding), so the second packet should
-  follow the first after a few stream packets at most. It leaves 55 cycles after the return, with
-  19 stream packets between the two (95 cycles and 41 packets at the small build). With
-  ``HOQ_LIMIT`` at 0 the same stimulus passes, and the two packets leave one cycle apart. When
-  the two packets arrive on VLs 0 and 1 (``top_starve_cells_*``) they leave within the starvation
-  bound.
 
 Missed targets
 --------------
@@ -62,82 +49,120 @@ Missed targets
   entries, and at the small build fewer packets enter (11,741 of 12,000), because one more cycle
   of buffer residency lengthens its short credit loop.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner. Its last run, on an RTL with the one-stage allocator, gave -2928.1
-  ps, and the same with the 79 nets of more than 64 pins between units taken as ideal. That path
-  ran from the skid count of an input buffer's store (``skid_count_q``) through the read engine's
-  done and the allocator into the queue flops of voq (``next_q``). Since then the allocator is
-  pipelined and gives its dequeue, grant and debit from registers, and the read engine sets its
-  done flags a cycle ahead, so ``done_o`` is a few gates after its own registers, the output room
-  (``room_i``) and the bank block of the store. In ibuf's own run of ``make synth`` on that RTL,
-  ``done_o`` meets its output budget by 817.9 ps, on a path from ``room_i``. The switch-wide run
-  has not been repeated on the current RTL.
-* The run before this one gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
+  switch at the slow corner. On the RTL of commit e30b666 it gives -7549.7 ps, from the FAULTY bit
+  of port 4 in the register file (``cfg_q[204]``) into drop's marks (``mark_q``) of every input.
+  One inverter in csr drives that bit into 802 pins (49 in each drop) on a net that has no buffer
+  before layout, so this figure is far worse than a buffered net would give.
+* With the 2346 nets of more than 64 pins between units taken as ideal, the same run gives
+  -887.1 ps, on a path that leaves the allocator and comes back to it in one cycle. It starts at
+  the dequeue register (``deq_q``), goes through ``deq_o`` into the voq of input 14, where the
+  dequeue decode clears the starving flag of the queue that has just left and ``starve_o`` is
+  formed without a register, and ends in the allocator's unicast holds (``ptr_q`` and ``hold_q`` of
+  ``u_ucres``). voq keeps its own budget on this path, since the dequeue reaches it at 947 ps and
+  ``starve_o`` leaves at 1927 ps where its output budget allows 2174.6 ps. The allocator's input
+  budget, however, takes ``starve_i`` to arrive at 1063.4 ps, as it would from a register, so no
+  unit's budget covers the path and it must be cut in the RTL. Paths from ``deq_q`` hold 163 of the
+  200 worst endpoints of this run. The next group runs from the allocator's debit register
+  (``debit_q``) into voq's requests (``uc_req_q``), down to -503.0 ps. There the debit reaches voq
+  at 1149 ps, close to its budget of 1063.4 ps, and voq's own logic takes the rest, so that miss is
+  voq's, as in its unit run. Paths of the same kind as the first, through ``mc_cand_o`` and through
+  the allocator's load figure, are listed under the open checks. The run before the allocator was
+  pipelined gave -2928.1 ps.
+* An earlier run gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
   state, which one inverter in reconf drove into 693 pins. reconf now keeps 18 copies of the bank
   register, one for the route, voq and drop of each input port and one each for alloc and csr,
   which swap in the same cycle. Its netlist keeps every copy with its own inverter and is proved
   equal to the RTL, and in the unit netlists the copy of each input port drives 43 pins (14 in
-  drop, 4 in route and 25 in voq). The bank no longer appears among the failing paths.
+  drop, 4 in route and 25 in voq). The bank is not among the 200 worst endpoints of the
+  current run.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
-  and voq miss the clock now that the request stage runs in voq. The allocator misses by 335.1 ps
-  with 91,710 cells on 11,677 square micrometres, on a path from ``uc_req_i`` through round 1 into
-  ``late_old_q`` (RTL of this release, with one flagged head per cycle). An earlier run, before the
-  handover close between two holds, gave 387.9 ps into ``debit_q``. voq misses by 438.3 ps
-  with 152,106 cells on 24,646 square micrometres, from ``deq_i`` through the request stage into
-  ``uc_req_q``, where the decode of ``deq_i`` that also selects voq's own queue flops drives about
-  100 loads before the request stage sees it. The request stage built alone (``gd_voq_req``)
-  misses by 196.0 ps from ``debit_i`` and by 128.6 ps from ``deq_i``, with 50,511 cells. Each of
-  these paths starts at a port whose input budget of 30% of the period assumes a late arrival,
-  while the request, the dequeue and the debit come straight from a register of the other unit,
-  and none has been timed with the two netlists linked. Before the move
-  the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by 1845.3 ps.
+  and voq miss the clock now that the request stage runs in voq. On the RTL of commit e30b666
+  with two threads, the allocator misses by 171.2 ps with 93,122 cells on 11,916 square
+  micrometres, on a path from ``uc_req_i`` into ``late_old_q``, and voq by 213.0 ps with 153,191
+  cells on 24,795 square micrometres, from ``deq_i`` through the request stage into
+  ``uc_req_q``. Both paths start at a port whose input budget of 30% of the period assumes a late
+  arrival, while the request and the dequeue come straight from a register of the other unit.
+  The request stage built alone by the same rule (``gd_voq_req``) misses by 21.9 ps from
+  ``debit_i`` into ``uc_req_q``, with 50,322 cells. Earlier runs gave the allocator 335.1 ps
+  (91,710 cells, on the same RTL, with a report that gives the path the same budget, and the
+  cause of the difference was not found) and 387.9 ps, voq 438.3 ps and the request stage
+  196.0 ps. A second attempt on the allocator's own paths tried four rewrites of the commit,
+  which gave between -174.4 and -289.1 ps and were left out (allocator design, Timing). With the
+  handover to the inputs kept out, which came after that run, the allocator's unit run of
+  ``make synth`` gives -181.3 ps with 95,237 cells on 12,172 square micrometres, on the same path.
+  Before the move the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage
+  allocator by 1845.3 ps.
 
-  The other units meet, with the worst slack in the table below, from one run with three threads
-  per unit. voq, the crossbar, ibuf, rx, route, drop, tx and reconf were synthesized again on the
-  current RTL with two threads. Earlier runs with four threads, some of them on older RTL, gave
-  drop and xbar 310.3 and 667.9 ps.
+  The other units meet, with the worst slack in the table below from the same run.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
   ======  ===========  ==================================================
-  rx      306.4        ``spare_i`` to the late end-of-packet flag
-  tx      134.7        ``debit_i`` to the credit counters
-  drop    238.3        ``cfg_i`` to the starving flags (``starve_q``)
-  ibuf    133.0        last cycle's packet VL to the registered room
-  csr     329.5        registered counter events to the units-in counters
-  reconf  588.9        ``start_i`` to the target epoch of the start stage
-  xbar    684.8        ``issue_i`` to ``issue_o``
-  route   152.9        ``occupancy_i`` through the SL-to-VL map to ``rt_o``
+  rx      319.3        ``spare_i`` to the flits left (``remain_q``)
+  tx      203.3        ``debit_i`` to the credit counters
+  drop    334.6        ``cfg_i`` to the starving flags (``starve_q``)
+  ibuf    160.1        last cycle's packet VL to the registered room
+  csr     305.0        registered counter events to the units-in counters
+  reconf  696.1        ``start_i`` to the current epoch of the start stage
+  xbar    673.0        ``issue_i`` to ``issue_o``
+  route   86.8         ``occupancy_i`` to ``rt_o``
   ======  ===========  ==================================================
 
-* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
-  voq, the crossbar and the register file route clean, meet setup and hold at both corners and
-  are proved equal to their RTL. rx, route, drop, tx and reconf were laid out on the RTL of commit
-  c24033b, ibuf on that of commit 61c441c (its routed netlist also proved equal to the current
-  RTL), the crossbar and the register file on that of commit c24033b and voq on that of commit 98d23fb.
-  The RTL of voq has changed since. The 18 register
-  copies of reconf's current bank (``bank_q``) are still 18 flops in its routed netlist.
+* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf
+  and voq were laid out on the RTL of commit e30b666 with the SDC's clock tree figure, and the
+  crossbar and the register file on that of commit c24033b. Every one of them routes clean with no
+  router DRC violation, is proved equal to its RTL and meets setup and hold at both corners. The
+  allocator fails its layout check (see below). The 18 register copies of reconf's current bank
+  (``bank_q``) are still 18 flops in its routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
-* ibuf's worst setup path at the slow corner, on the RTL of commit 61c441c (room prepared a cycle
-  ahead), ends at the output ``cause_o`` and meets by 531.2 ps in the layout. The registered room
-  no longer holds the worst path. Hold at the fast corner is met by 20.9 ps only, into the write
-  address of a link table macro.
+* ibuf's worst setup path at the slow corner, on the RTL of commit e30b666, runs from ``room_i``
+  to the output ``cause_o`` and meets by 453.4 ps in the layout. Hold at the fast corner is met by
+  15.0 ps only, into the write data of a data bank macro.
 * The port delays of the SDC count from a clock tree of 230 ps on the far side of every port
   (Gaida-SW, section Layout). The figure is one for every unit and for both corners, while the
-  trees differ (233.5 to 243.5 ps in tx, 332.8 to 350.5 ps in ibuf, 448.5 to 461.3 ps in the
-  register file and 508.7 to 515.7 ps in the crossbar, at WC) and are shorter at BC. An output
-  must not change before 230 ps after the edge at either corner, which is pessimistic at BC, and a
-  unit whose own tree is shallower than that pays for it in hold buffers on its outputs. Only the
-  crossbar and the register file have been laid out with the figure, so rx, route, drop, tx,
-  reconf, ibuf and voq must be laid out again to show its cost to them. ibuf and tx were laid out
-  only to the clock tree stage to read their trees, with a draft of the SDC whose port delays
-  differed, which does not change the tree that is built. The input minimum delay of 15% of the
+  trees differ (177.6 to 181.3 ps in rx, 225.2 to 237.7 ps in tx, 256.8 to 259.4 ps in route,
+  371.6 to 379.6 ps in drop, 411.2 to 430.1 ps in ibuf, 433.5 to 451.5 ps in voq, 448.5 to
+  461.3 ps in the register file, 456.0 to 463.7 ps in reconf and 508.7 to 515.7 ps in the
+  crossbar, at WC) and are shorter at BC. An output must not change before 230 ps after the
+  edge at either corner, which is pessimistic at BC, and a unit whose own tree is shallower than
+  that pays for it in hold buffers on its outputs. Every unit but the allocator has now been laid
+  out with the figure (``make pnr``). Its hold cost, in buffers added by hold repair, is:
+
+  ======  ==========  ============  ============
+  Unit    RTL commit  Hold buffers  BC hold (ps)
+  ======  ==========  ============  ============
+  rx      e30b666     8,206         7.8
+  tx      e30b666     7,664         16.4
+  route   e30b666     995           19.7
+  reconf  e30b666     300           39.1
+  drop    e30b666     316           12.3
+  ibuf    e30b666     1,419         15.0
+  voq     e30b666     266           30.6
+  csr     c24033b     2,268         36.8
+  xbar    c24033b     3,221         16.1
+  ======  ==========  ============  ============
+
+  rx and tx, whose trees are the shallowest, missed hold at BC in their first runs (by 90.7 ps
+  with 4,518 buffers and by 4.3 ps with 4,468), because rx's repairs stopped at their cap of 20%
+  of the instances and tx lost the last picoseconds in detailed routing. They now repair hold to a
+  20 ps margin with a second, uncapped pass after the clock tree (``syn/hold.tcl``). rx meets, and
+  its hold buffers nearly match its other cells in number. tx still missed by 1.8 ps on
+  ``tx_flit_o`` with that margin, since detailed routing took more than it, and meets by 16.4 ps
+  with a margin of 40 ps. The input minimum delay of 15% of the
   period is now counted after the launching tree, and nothing in the launching unit's own
   constraints (an output minimum delay of 0) holds it to that.
-* voq (RTL of commit 98d23fb) routes clean only with its macros placed by hand at one phase to
-  the M5 track grid (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood.
-  The unit has a die of 360 um, which its 13,770 pins set and which its cells fill to 16%. Four
-  runs were made (``make pnr PNR_UNITS=gd_voq``):
+* voq meets setup at WC by 122.1 ps in its layout (``debit_i`` into ``uc_req_q``), though its
+  synthesis misses (-213.0 ps from ``deq_i`` into ``uc_req_q`` in the synthesis run of
+  ``make pnr``). The layout gains because voq's own tree (433.5 to 451.5 ps) clocks its registers
+  about 200 ps later than the 230 ps that the SDC gives the allocator's tree, from which
+  ``deq_i`` and ``debit_i`` come. The allocator has not been laid out, and if its tree is as deep
+  as voq's, the gain is gone. voq's outputs lose the same amount (``grant_desc_o`` stood at
+  -539.1 ps before repair at the clock tree stage).
+* voq routes clean only with its macros placed by hand at one phase to the M5 track grid
+  (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood. The unit has a die
+  of 360 um, which its 13,770 pins set on the RTL of commit 98d23fb and which its cells filled to
+  16%. Four runs were made on that RTL (``make pnr PNR_UNITS=gd_voq``):
 
   ============================================ ========== ====== ====== ========
   floorplan                                    violations shorts routed time (s)
@@ -158,19 +183,25 @@ Missed targets
   the second and fourth, which had 4 between them. With columns 32.4 um apart every pin edge lies
   18 nm to the right of an M5 track, as in the second and fourth column before, and the unit
   routes clean. The first three layouts had shorts, which extraction refuses (RCX-0577), so only
-  the last has slack and equivalence figures (Gaida-SW, section Layout). The rule is not general.
+  the last has slack and equivalence figures (602.5 ps of setup slack at WC and 30.4 ps of hold
+  slack at BC, proved equal to its RTL). The rule is not general.
   Half of the buffer unit's macros stand at the other phase, and so did one descriptor macro of
   the first runs, and both route clean. A change to voq's pins or die must
   therefore be laid out again before the placement is trusted. The times are wall times with
   four threads for the first run and three for the others. The third run was stopped once by a
-  memory guard after placement, when other jobs filled the machine, and went on from there.
-* The allocator is in ``PNR_UNITS`` but has not been laid out, so ``make pnr`` has no figures for
-  it. Its die is now sized by its cell area (11,206 square micrometres in its unit synthesis on the
-  RTL of commit c24033b, a die of about 214 um), with its 15,939 pins on M4 to M7. On M4 and M5
-  alone they would fill 90% of the slots, so the pin count has no margin there and the die has not
-  been shown to place its pins or route. voq's ports grew from 13,770 to 19,133 bits with
-  the request stage, and its die and hand-placed macros were not revisited. The reduced 4-port
-  switch was not laid out.
+  memory guard after placement, when other jobs filled the machine, and went on from there. With
+  the request stage (RTL of commit e30b666) voq has 19,133 pins on the same die and placement,
+  its cells fill 24% of the core, and it routes clean again with no violation.
+* The allocator was laid out once on the RTL of commit e30b666 (``make pnr PNR_UNITS=gd_alloc
+  PNR_CORES=2``), on a die of 220.3 um that the flow sized from its cell area, with its 15,939
+  pins on M4 to M7. It routes with no DRC violation but fails the layout check. Setup at WC misses
+  by 81.7 ps, from ``uc_req_i`` through round 1 into ``late_old_q``, and hold at BC misses by
+  10.4 ps at the output ``credit_o``, which must not change before the SDC's clock tree figure of
+  230 ps (its own tree is 294 to 319 ps deep at WC). Hold at WC (+68.6 ps) and setup at BC
+  (+660.1 ps) are met, with 1,214 hold buffers. The equivalence proof of the routed netlist did not
+  end: the machine's log shows an equivalence process ended for lack of memory while it ran, and
+  the report holds no verdict, so it counts as not passed. The run took over 3,370 s with two
+  threads on a machine loaded with other jobs. The reduced 4-port switch was not laid out.
 
 Open checks
 -----------
@@ -180,10 +211,28 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The request stage in voq gives the allocator the discard marks of its requested queues, its
-  multicast candidate and its starving flags without a register, and route reads the load figure
-  as a count of registers. These paths cross between units and have not been timed across the
-  switch.
+* The handover to the inputs kept out has no allocator case in which the recorded input holds
+  another output for flagged heads, and ``alloc_kept_out_small`` serves VL 0 beside the short
+  VL 1 head in its pool case because the small build has two VLs. A recorded input whose request
+  disappears still steers the handover for one cycle (allocator design, Known weaknesses).
+* The request stage in voq gives the allocator its multicast candidate and its starving flags
+  without a register, and the allocator gives route the load figure as a count of voq's wanted
+  flags, also without a register. Each unit keeps its own port budget on these paths, but the unit
+  that takes them expects them from a register, 30% of the period after the edge, so no unit's
+  budget covers the whole path. The switch-wide run of ``make synth`` on the RTL of commit e30b666,
+  with the nets of more than 64 pins between units taken as ideal, gives these worst paths:
+
+  ==================================================  ==================  ==========
+  Path                                                Units               Slack (ps)
+  ==================================================  ==================  ==========
+  ``deq_q`` through ``starve_o`` into ``u_ucres``     alloc, voq, alloc   -887.1
+  ``deq_q`` through ``mc_cand_o`` into ``u_mcres``    alloc, voq, alloc   -143.7
+  ``wanted_q`` through ``occupancy_o`` into ``rt_o``  voq, alloc, route   -151.6
+  ==================================================  ==================  ==========
+
+  The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
+  stage, and their worst paths into the allocator meet by 1210.7 ps or more even with every net
+  timed as it stands.
 * After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
   bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but not a
   multicast head or a queued unicast packet of the same channel and SL, because a unicast packet
@@ -217,8 +266,10 @@ Open checks
 
   The worst path before the change ran from ibuf's spare of the older packet (``cnt_spare_q``)
   through ``room_o`` into rx's ``remain_q``. After it, the worst lies inside ibuf, from
-  ``owed_q`` to ``room_q``. ibuf has since prepared the room of each VL a cycle ahead, and the pair
-  has not been linked again.
+  ``owed_q`` to ``room_q``. ibuf has since prepared the room of each VL a cycle ahead. In the
+  switch-wide run of ``make synth`` on the RTL of commit e30b666, with the nets of more than 64
+  pins between units taken as ideal, the worst paths into rx's ``remain_q`` meet by 1131.0 ps
+  through ``room_o``, by 567.6 ps through ``spare_o`` and by 198.2 ps from rx's own ``cnt_o``.
 * A multicast copy whose output is already down at the grant is removed from the copy set and
   counted nowhere, as the interface specification sets out (Link state). A testbench that does not
   know the grant cycle can therefore bound such copies but not balance them exactly. The
@@ -256,6 +307,9 @@ Open checks
   was lost, and checks nothing about that credit. The return is checked in
   ``top_rx_token_discard_small`` and ``top_rx_token_discard_net``.
 * The network tests check order only on deterministic VLs.
+* ``make netlist-sim`` runs ``smoke``, ``uc_random`` and ``reset_traffic`` only. The
+  ``faulty_stream`` case samples the grant inside the RTL, which the netlist does not keep, so its
+  netlist build fails at its start and the FAULTY bound is not checked on a netlist.
 * The faulty-link runs take the grant of each packet that crosses the faulty link from the read
   engine's grant port, as the interface specification (Faulty outputs) defines its bound there. A
   grant that the allocator holds back after it commits would be shown later than the cycle after
