@@ -31,6 +31,7 @@ module gd_alloc
     input  disc_req_t    [NUM_PORTS-1:0]                disc_req_i,
     input  vmask_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] vl_req_i,
     input  pmask_t       [NUM_PORTS-1:0]                starve_i,
+    input  uc_short_t    [NUM_PORTS-1:0]                short_i,
     input  mc_cand_t     [NUM_PORTS-1:0]                mc_cand_i,
     input  pmask_t       [NUM_PORTS-1:0]                uc_mark_i,
     input  pmask_t       [NUM_PORTS-1:0]                uc_old_mark_i,
@@ -57,15 +58,50 @@ module gd_alloc
     $error("gd_alloc runs exactly two rounds, ALLOC_ITERS is %0d", ALLOC_ITERS);
   end
 
-  deq_t   [NUM_PORTS-1:0]              deq_q;
-  debit_t [NUM_PORTS-1:0]              debit_q;
+  deq_t     [NUM_PORTS-1:0]              deq_q;
+  debit_t   [NUM_PORTS-1:0]              debit_q;
 
   // Stage C
-  seen_t  [NUM_PORTS-1:0][NUM_VLS-1:0] credit_q;
-  pmask_t                              room_q;
-  pmask_t                              up_q;
-  pmask_t                              tok_hold_q;
-  pmask_t                              out_open;
+  seen_t    [NUM_PORTS-1:0][NUM_VLS-1:0] credit_q;
+  seen_t    [NUM_PORTS-1:0][NUM_VLS-1:0] credit_d;
+  pmask_t                                room_q;
+  pmask_t                                up_q;
+  pmask_t                                tok_hold_q;
+  pmask_t                                out_open;
+  uc_hold_t [NUM_PORTS-1:0]              uc_hold;
+  uc_hold_t [NUM_PORTS-1:0]              hold_tx_q;
+
+  // tx formed this cycle's figures under the claims of the cycle before. A figure of another VL
+  // of a credit-held output is used only where tx formed it as the room under that same held VL,
+  // and otherwise goes in as zero. The holder's report counts as well as the claim, because R
+  // reads it now and E will judge this figure under the claim that R writes from it.
+  function automatic logic held_elsewhere(logic valid, vl_t held, int unsigned vl, logic formed,
+                                          vl_t formed_vl);
+    return valid && 32'(held) != vl && !(formed && formed_vl == held);
+  endfunction
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      uc_short_t report;
+      logic      formed;
+      logic      claimed;
+      report  = short_i[uc_hold[o].port];
+      formed  = hold_tx_q[o].valid && hold_tx_q[o].credit;
+      claimed = uc_hold[o].valid && uc_hold[o].credit;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        avail_t left;
+        left = less_debit(avail_i[o][v], debit_q[o].valid, debit_q[o].num_units);
+        credit_d[o][v] = (left > avail_t'(SEEN_MAX)) ? seen_t'(SEEN_MAX) : seen_t'(left);
+        if (held_elsewhere(
+                claimed, uc_hold[o].vl, v, formed, hold_tx_q[o].vl
+            ) || held_elsewhere(
+                uc_hold[o].valid && report.valid, report.vl, v, formed, hold_tx_q[o].vl
+            )) begin
+          credit_d[o][v] = '0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,14 +109,10 @@ module gd_alloc
       room_q     <= '0;
       up_q       <= '0;
       tok_hold_q <= '0;
+      hold_tx_q  <= '0;
     end else begin
-      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        for (int unsigned v = 0; v < NUM_VLS; v++) begin
-          avail_t left;
-          left = less_debit(avail_i[o][v], debit_q[o].valid, debit_q[o].num_units);
-          credit_q[o][v] <= (left > avail_t'(SEEN_MAX)) ? seen_t'(SEEN_MAX) : seen_t'(left);
-        end
-      end
+      credit_q   <= credit_d;
+      hold_tx_q  <= uc_hold;
       room_q     <= room_i;
       up_q       <= out_up_i;
       tok_hold_q <= tok_hold_i;
@@ -128,17 +160,28 @@ module gd_alloc
 
   assign chosen_vl_o = chosen_vl_q;
 
-  // Output holds (R) for starving heads, from the flags of the request stages
-  uc_hold_t [NUM_PORTS-1:0] uc_hold;
+  // Claims (R) for starving heads, from the flags and reports of the request stages
   uc_hold_t [NUM_PORTS-1:0] hold_stage_q;
+  uc_hold_t [NUM_PORTS-1:0] hold_next;
+  pmask_t                   credit_held;
 
   gd_alloc_ucres u_ucres (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .starve_i(starve_i),
-      .deq_i   (deq_q),
-      .hold_o  (uc_hold)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .starve_i   (starve_i),
+      .deq_i      (deq_q),
+      .short_i    (short_i),
+      .res_mask_i (res.mask),
+      .mc_cand_i  (mc_cand_i),
+      .hold_o     (uc_hold),
+      .hold_next_o(hold_next)
   );
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      credit_held[o] = uc_hold[o].valid && uc_hold[o].credit;
+    end
+  end
 
   assign hold_o = uc_hold;
 
@@ -146,12 +189,13 @@ module gd_alloc
   mc_res_t res_stage_q;
 
   gd_alloc_mcres u_mcres (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .mc_cand_i(mc_cand_i),
-      .res_o    (res),
-      .res_vl_o (res_vl),
-      .ptr_o    (res_ptr_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mc_cand_i    (mc_cand_i),
+      .credit_held_i(credit_held),
+      .res_o        (res),
+      .res_vl_o     (res_vl),
+      .ptr_o        (res_ptr_o)
   );
 
   assign res_o = res;
@@ -441,6 +485,23 @@ module gd_alloc
     `GD_ASSERT(a_credit_not_negative,
                (debit_o[o].valid && out_up_i[o]) |-> (32'(debit_o[o].vl) < NUM_VLS &&
                                      (debit_o[o].num_units >> CELL_SHIFT) <= units_t'(avail_i[o][debit_o[o].vl[VL_IDX_W-1:0]])))
+  end
+
+  // Figures of the other VLs of a credit-held output, as E will judge them under the claim that R
+  // writes now, and no reservation beside a credit hold
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check_held
+    // The holder of the next claim does not matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    uc_hold_t next_hold;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign next_hold = hold_next[o];
+    for (genvar v = 0; v < NUM_VLS; v++) begin : g_vl
+      `GD_ASSERT(a_held_figure,
+                 (next_hold.valid && next_hold.credit && 32'(next_hold.vl) != v) |->
+                 (credit_d[o][v] == '0 ||
+                  (hold_tx_q[o].valid && hold_tx_q[o].credit && hold_tx_q[o].vl == next_hold.vl)))
+    end
+    `GD_ASSERT(a_reserved_copy_not_held, !(res.mask[o] && uc_hold[o].valid && uc_hold[o].credit))
   end
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check_in

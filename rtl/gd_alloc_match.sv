@@ -88,7 +88,8 @@ module gd_alloc_match
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       closed1[o] = hold_i[o].valid && uc_req_i[hold_i[o].port][o].starving;
       closed2[o] = hold_i[o].valid && uc_old_i[hold_i[o].port][o].starving;
-      handover1[o] = hold_next_i[o].valid && hold_next_i[o] != hold_i[o];
+      handover1[o] = hold_next_i[o].valid &&
+          !(hold_i[o].valid && hold_next_i[o].port == hold_i[o].port);
       handover2[o] = handover1[o] ||
           (hold_i[o].valid && !(prev_held_q[o] && prev_holder_q[o] == hold_i[o].port));
     end
@@ -431,5 +432,46 @@ module gd_alloc_match
     end
     `GD_ASSERT(a_no_commit_at_handover, (handed & ~excused) == '0)
   end
+
+`ifndef SYNTHESIS
+  // Age of each credit hold as R writes it. The bar reaches the requests of E in the cycle after
+  // R writes the hold, and M2 runs them one cycle later still, so from the third cycle on only
+  // the holder's starving requests reach the channel.
+  typedef logic [1:0] age_t;
+
+  age_t     [NUM_PORTS-1:0] credit_age_q;
+  uc_hold_t [NUM_PORTS-1:0] hold_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_age_q <= '0;
+      hold_seen_q  <= '0;
+    end else begin
+      hold_seen_q <= hold_next_i;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (!(hold_next_i[o].valid && hold_next_i[o].credit)) begin
+          credit_age_q[o] <= '0;
+        end else if (hold_next_i[o] != hold_seen_q[o]) begin
+          credit_age_q[o] <= age_t'(1);
+        end else if (credit_age_q[o] != age_t'(3)) begin
+          credit_age_q[o] <= credit_age_q[o] + age_t'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_credit_check
+    logic   steady;
+    pmask_t foreign;
+    assign steady = credit_age_q[o] >= age_t'(2) && hold_next_i[o] == hold_seen_q[o] &&
+        hold_next_i[o].valid && hold_next_i[o].credit;
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+      assign foreign[i] = commit_o[i].mask[o] && outvl_o[o] == hold_next_i[o].vl &&
+          !(commit_o[i].kind == ACC_UC && hold_next_i[o].port == port_t'(i) &&
+            (from_old[i] ? uc_old_i[i][o].starving : uc_req_i[i][o].starving));
+    end
+    `GD_ASSERT(a_credit_hold_channel, steady |-> (foreign == '0))
+  end
+`endif
 
 endmodule

@@ -4,7 +4,8 @@
 // dequeued or the moment it is no longer ready everywhere, because a reservation kept by a gated
 // new packet could block the old packet whose departure releases the gate. The wait counters sit
 // in each input's request stage, which offers its lowest candidate at or past the pointer, or else
-// its lowest one, so the pick here is the same as over every multicast queue.
+// its lowest one, so the pick here is the same as over every multicast queue. A candidate with an
+// output under a credit hold waits until that hold ends.
 
 `include "gd_assert.svh"
 
@@ -15,6 +16,7 @@ module gd_alloc_mcres
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  mc_cand_t [NUM_PORTS-1:0] mc_cand_i,
+    input  pmask_t                   credit_held_i,
     output mc_res_t                  res_o,
     output vl_t      [NUM_PORTS-1:0] res_vl_o,
     output slot_t                    ptr_o
@@ -34,8 +36,8 @@ module gd_alloc_mcres
   // Lowest input with a candidate at or past the pointer, else the lowest input with one
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      cand[i] = mc_cand_i[i].valid;
-      past[i] = mc_cand_i[i].valid && mc_cand_i[i].past;
+      cand[i] = mc_cand_i[i].valid && (mc_cand_i[i].mask & credit_held_i) == '0;
+      past[i] = cand[i] && mc_cand_i[i].past;
       slot[i] = slot_t'(i * NUM_VLS) + slot_t'(mc_cand_i[i].vl);
     end
     pick = (past != '0) ? (past & (~past + 1'b1)) : (cand & (~cand + 1'b1));

@@ -124,11 +124,21 @@ package gd_alloc_pkg;
     pmask_t mask;
   } mc_res_t;
 
-  // Output hold of one output for an input with starving heads on it
+  // Claim of one output for an input with starving heads on it. credit makes it a credit hold
+  // on VL vl, which bars that channel to every other head.
   typedef struct packed {
     logic  valid;
     port_t port;
+    logic  credit;
+    vl_t   vl;
   } uc_hold_t;
+
+  // Report of a holder's request stage: its flagged heads for the output it holds are short of
+  // credit, or the claim is a credit hold that one of them still needs, on VL vl
+  typedef struct packed {
+    logic valid;
+    vl_t  vl;
+  } uc_short_t;
 
   // Matching result of one input
   typedef enum logic [1:0] {

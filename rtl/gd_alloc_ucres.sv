@@ -1,7 +1,9 @@
-// Output holds for starving unicast heads. Free outputs and inputs that hold no output are
+// Claims of outputs for starving unicast heads. Free outputs and inputs that hold no output are
 // matched in one separable round, each output picking round robin among the inputs with a flagged
-// head for it that is ready and fits, as each input's request stage reports per output. The holder lets go when no such head is left or after
-// NUM_VLS data commits on the output, and the rounds decide from its requests whether it closes.
+// ready head for it, as each input's request stage reports per output. The holder lets go when no
+// such head is left or after NUM_VLS data commits on the output, and the rounds decide from its
+// requests whether it closes. The holder's report turns the claim into a credit hold on the VL of
+// its short head, which the request stages bar to every other head.
 
 `include "gd_assert.svh"
 
@@ -9,11 +11,15 @@ module gd_alloc_ucres
   import gd_pkg::*;
   import gd_alloc_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  pmask_t   [NUM_PORTS-1:0] starve_i,
-    input  deq_t     [NUM_PORTS-1:0] deq_i,
-    output uc_hold_t [NUM_PORTS-1:0] hold_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  pmask_t    [NUM_PORTS-1:0] starve_i,
+    input  deq_t      [NUM_PORTS-1:0] deq_i,
+    input  uc_short_t [NUM_PORTS-1:0] short_i,
+    input  pmask_t                    res_mask_i,
+    input  mc_cand_t  [NUM_PORTS-1:0] mc_cand_i,
+    output uc_hold_t  [NUM_PORTS-1:0] hold_o,
+    output uc_hold_t  [NUM_PORTS-1:0] hold_next_o
 );
 
   localparam int unsigned COUNT_W = $clog2(NUM_VLS + 1);
@@ -29,6 +35,26 @@ module gd_alloc_ucres
   ptr_t     [NUM_PORTS-1:0] ptr_d;
   ptr_t     [NUM_PORTS-1:0] in_ptr_q;
   ptr_t     [NUM_PORTS-1:0] in_ptr_d;
+  pmask_t                   fresh_q;
+  pmask_t                   fresh_d;
+
+  // Inputs whose claim is a credit hold, which an output does not wait for, and the outputs that
+  // a reservation or a multicast candidate may take, where no credit kind starts
+  pmask_t                   credit_busy;
+  pmask_t                   blocked;
+
+  always_comb begin
+    credit_busy = '0;
+    blocked = res_mask_i;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      if (hold_q[o].valid && hold_q[o].credit) begin
+        credit_busy |= pmask_t'(1) << hold_q[o].port;
+      end
+    end
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      blocked |= mc_cand_i[i].valid ? mc_cand_i[i].mask : '0;
+    end
+  end
 
   // Release, and each free output's round-robin pick among its candidates
   uc_hold_t [NUM_PORTS-1:0] kept;
@@ -62,9 +88,11 @@ module gd_alloc_ucres
       end
     end
 
-    // A holder that lets go hands the output straight to the next candidate
+    // A holder that lets go hands the output straight to the next candidate. A credit hold can
+    // last as long as the downstream takes to return a packet's charge, so its input is passed
+    // over and keeps its turn for when the pointer comes round.
     always_comb begin
-      next_cand = kept[o].valid ? '0 : cand[o];
+      next_cand = kept[o].valid ? '0 : (cand[o] & ~credit_busy);
       if (hold_q[o].valid) begin
         next_cand[hold_q[o].port] = 1'b0;
       end
@@ -83,11 +111,13 @@ module gd_alloc_ucres
     `GD_ASSERT(a_hold_ptr_in_range, 32'(ptr_q[o]) < NUM_PORTS)
     `GD_ASSERT(a_hold_count_bound, 32'(count_q[o]) < NUM_VLS)
     `GD_ASSERT(a_hold_taken_by_candidate,
-               (hold_d[o].valid && hold_d[o] != hold_q[o]) |-> cand[o][hold_d[o].port])
+               (hold_d[o].valid && !(hold_q[o].valid && hold_q[o].port == hold_d[o].port)) |->
+               cand[o][hold_d[o].port])
     `GD_ASSERT(a_hold_ends_without_head,
                (hold_q[o].valid && !cand[o][hold_q[o].port]) |->
                (!hold_d[o].valid || hold_d[o].port != hold_q[o].port))
     `GD_ASSERT(a_hold_count_clear, !hold_q[o].valid |-> (count_q[o] == '0))
+    `GD_ASSERT(a_no_wait_on_credit, (pick[o] & credit_busy) == '0)
   end
 
   // An input holds one output at most. An input that still holds one is not taken by another
@@ -120,20 +150,64 @@ module gd_alloc_ucres
     );
   end
 
+  uc_hold_t [NUM_PORTS-1:0] taken;
+
   always_comb begin
-    hold_d   = kept;
+    taken    = '0;
     ptr_d    = ptr_q;
     in_ptr_d = in_ptr_q;
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         if (accept[i][o]) begin
-          hold_d[o].valid = 1'b1;
-          hold_d[o].port = port_t'(i);
+          taken[o].valid = 1'b1;
+          taken[o].port = port_t'(i);
           ptr_d[o] = (i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1);
           in_ptr_d[i] = (o == NUM_PORTS - 1) ? '0 : ptr_t'(o + 1);
         end
       end
     end
+  end
+
+  // Kind of each claim. A kept claim follows its holder's report, except in the cycle after it
+  // was taken, when the report still belongs to the input's earlier state. A new holder keeps a
+  // credit hold that ends in the same cycle until its own report is read, so the channel stays
+  // barred between two credit holds. The credit kind never starts or carries over where a
+  // multicast reservation or candidate may take the output, because the bar would keep the copy
+  // from ever being ready.
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_kind
+    uc_short_t report;
+
+    assign report = short_i[hold_q[o].port];
+
+    always_comb begin
+      hold_d[o]  = '0;
+      fresh_d[o] = 1'b0;
+      if (kept[o].valid) begin
+        hold_d[o] = kept[o];
+        if (!fresh_q[o]) begin
+          hold_d[o].credit = report.valid && (hold_q[o].credit || !blocked[o]);
+          hold_d[o].vl = hold_d[o].credit ? report.vl : '0;
+        end
+      end else if (taken[o].valid) begin
+        hold_d[o] = taken[o];
+        hold_d[o].credit = hold_q[o].valid && hold_q[o].credit && !blocked[o];
+        hold_d[o].vl = hold_d[o].credit ? hold_q[o].vl : '0;
+        fresh_d[o] = 1'b1;
+      end
+    end
+
+    `GD_ASSERT(a_credit_kind_valid,
+               (!hold_q[o].credit || hold_q[o].valid) &&
+               (!(hold_d[o].credit && !(hold_q[o].credit && hold_q[o].port == hold_d[o].port)) ||
+                !blocked[o]))
+    `GD_ASSERT(a_credit_from_report,
+               (hold_d[o].valid && hold_q[o].valid && hold_d[o].port == hold_q[o].port &&
+                {hold_d[o].credit, hold_d[o].vl} != {hold_q[o].credit, hold_q[o].vl}) |->
+               (!fresh_q[o] && hold_d[o].credit == report.valid &&
+                (!hold_d[o].credit || hold_d[o].vl == report.vl)))
+    `GD_ASSERT(a_credit_carried_over,
+               (hold_d[o].credit && !(hold_q[o].valid && hold_d[o].port == hold_q[o].port)) |->
+               (hold_q[o].credit && hold_d[o].vl == hold_q[o].vl))
   end
 
   // One hold per input
@@ -159,14 +233,17 @@ module gd_alloc_ucres
       count_q  <= '0;
       ptr_q    <= '0;
       in_ptr_q <= '0;
+      fresh_q  <= '0;
     end else begin
       hold_q   <= hold_d;
       count_q  <= count_d;
       ptr_q    <= ptr_d;
       in_ptr_q <= in_ptr_d;
+      fresh_q  <= fresh_d;
     end
   end
 
   assign hold_o = hold_q;
+  assign hold_next_o = hold_d;
 
 endmodule

@@ -116,6 +116,7 @@ module gd_switch
   disc_req_t [NUM_PORTS-1:0] disc_req;
   vmask_t [NUM_PORTS-1:0][NUM_PORTS-1:0] vl_req;
   pmask_t [NUM_PORTS-1:0] req_starve;
+  uc_short_t [NUM_PORTS-1:0] req_short;
   mc_cand_t [NUM_PORTS-1:0] mc_cand;
   pmask_t [NUM_PORTS-1:0] uc_mark;
   pmask_t [NUM_PORTS-1:0] uc_old_mark;
@@ -246,6 +247,7 @@ module gd_switch
         .disc_req_o   (disc_req[p]),
         .vl_req_o     (vl_req[p]),
         .starve_o     (req_starve[p]),
+        .short_o      (req_short[p]),
         .mc_cand_o    (mc_cand[p]),
         .uc_mark_o    (uc_mark[p]),
         .uc_old_mark_o(uc_old_mark[p]),
@@ -320,6 +322,7 @@ module gd_switch
       .disc_req_i   (disc_req),
       .vl_req_i     (vl_req),
       .starve_i     (req_starve),
+      .short_i      (req_short),
       .mc_cand_i    (mc_cand),
       .uc_mark_i    (uc_mark),
       .uc_old_mark_i(uc_old_mark),
@@ -363,9 +366,8 @@ module gd_switch
         .issue_i     (xb_issue[p]),
         .room_o      (tx_room[p]),
         .debit_i     (debit[p]),
-        // The allocator forms no credit hold yet, so tx holds back no VL
-        .held_i      (1'b0),
-        .held_vl_i   ('0),
+        .held_i      (uc_hold[p].valid && uc_hold[p].credit),
+        .held_vl_i   (uc_hold[p].vl),
         .avail_o     (tx_avail[p]),
         .tok_req_i   (tok_req[p]),
         .tok_sent_o  (tok_sent[p]),

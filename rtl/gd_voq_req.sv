@@ -43,6 +43,7 @@ module gd_voq_req
     output disc_req_t                              disc_req_o,
     output vmask_t    [NUM_PORTS-1:0]              vl_req_o,
     output pmask_t                                 starve_o,
+    output uc_short_t                              short_o,
     output mc_cand_t                               mc_cand_o,
     output pmask_t                                 uc_mark_o,
     output pmask_t                                 uc_old_mark_o,
@@ -96,9 +97,26 @@ module gd_voq_req
       .wait_o       (waiting)
   );
 
-  // Requests and VL requests leave out a unicast entry whose output link is down. The load flags,
-  // the starving flags and the head-of-queue timer still see the head as waiting, so a head
-  // behind a dead link ages out as before.
+  // Starving flags. The flag of the queue in deq_i belongs to the head that has just left.
+  logic   [NUM_UCQ-1:0] uc_flag;
+  pmask_t               hold_mine;
+  pmask_t               held;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+      uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) == q);
+    end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      hold_mine[o] = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
+      held[o] = hold_i[o].valid && hold_i[o].credit;
+    end
+  end
+
+  // Requests and VL requests leave out a unicast entry whose output link is down, and an entry
+  // on a channel that a credit hold bars: every entry of other inputs there, and the holder's own
+  // entries there but its flagged heads. The load flags, the starving flags and the head-of-queue
+  // timer still see the head as waiting, so a head behind a dead link ages out as before and a
+  // barred flagged head is a candidate for the claim once the credit hold ends.
   uc_eval_t [NUM_UCQ-1:0] uc_head_up;
   uc_eval_t [NUM_UCQ-1:0] uc_next_up;
 
@@ -106,8 +124,30 @@ module gd_voq_req
     uc_head_up = uc_head;
     uc_next_up = uc_next;
     for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-      uc_head_up[q].ready = uc_head[q].ready && up_i[q/NUM_VLS];
-      uc_next_up[q].ready = uc_next[q].ready && up_i[q/NUM_VLS];
+      int unsigned o;
+      logic head_barred;
+      logic next_barred;
+      o = q / NUM_VLS;
+      head_barred = held[o] && uc_head[q].outvl == hold_i[o].vl && !(hold_mine[o] && uc_flag[q]);
+      next_barred = held[o] && uc_next[q].outvl == hold_i[o].vl;
+      uc_head_up[q].ready = uc_head[q].ready && up_i[o] && !head_barred;
+      uc_next_up[q].ready = uc_next[q].ready && up_i[o] && !next_barred;
+    end
+  end
+
+  // A multicast head with a copy on a barred channel forms no request, but its wait counter runs
+  // on its readiness apart from the bar, so that it can take the reservation once the credit hold
+  // ends
+  mc_eval_t [NUM_VLS-1:0] mc_head_open;
+
+  always_comb begin
+    mc_head_open = mc_head;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (mc_head[v].mask[o] && held[o] && mc_head[v].outvl[o] == hold_i[o].vl) begin
+          mc_head_open[v].ready = 1'b0;
+        end
+      end
     end
   end
 
@@ -123,7 +163,7 @@ module gd_voq_req
         if (uc_head_up[o*NUM_VLS+v].ready && uc_head_up[o*NUM_VLS+v].fit) begin
           vl_req_wide[o][uc_head_up[o*NUM_VLS+v].outvl] = 1'b1;
         end
-        if (mc_head[v].ready && mc_head[v].mask[o]) begin
+        if (mc_head_open[v].ready && mc_head[v].mask[o]) begin
           vl_req_wide[o][mc_head[v].outvl[o]] = 1'b1;
         end
         wanted[o] |= uc_head[o*NUM_VLS+v].ready;
@@ -131,24 +171,55 @@ module gd_voq_req
     end
   end
 
-  // Starving flags. The flag of the queue in deq_i belongs to the head that has just left.
-  logic   [NUM_UCQ-1:0] uc_flag;
-  logic   [NUM_UCQ-1:0] uc_ready_q;
-  logic   [NUM_UCQ-1:0] uc_fit_q;
-  pmask_t               hold_mine;
+  // Per-output flags for R: a flagged head that is ready with its link up, short of credit or not
+  logic [NUM_UCQ-1:0] uc_ready_q;
 
   always_comb begin
-    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-      uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) == q);
-    end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      hold_mine[o] = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
-      starve_o[o]  = 1'b0;
+      starve_o[o] = 1'b0;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        starve_o[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];
+        starve_o[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v];
       end
     end
   end
+
+  // Report on the output this input holds. A credit hold stays on its VL while a flagged head
+  // there is ready. Otherwise, when no flagged ready head fits and one is short, the report names
+  // the lowest output VL among the short ones.
+  uc_short_t short_d;
+  uc_short_t short_q;
+
+  always_comb begin
+    short_d = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      logic      stays;
+      logic      fits;
+      uc_short_t lowest;
+      stays  = 1'b0;
+      fits   = 1'b0;
+      lowest = '0;
+      for (int v = NUM_VLS - 1; v >= 0; v--) begin
+        int unsigned q;
+        logic        ready;
+        q = o * NUM_VLS + 32'(v);
+        ready = uc_flag[q] && uc_head[q].ready && up_i[o];
+        stays |= ready && held[o] && uc_head[q].outvl == hold_i[o].vl;
+        fits |= ready && uc_head[q].fit;
+        if (ready && !uc_head[q].fit && (!lowest.valid || uc_head[q].outvl <= lowest.vl)) begin
+          lowest = '{valid: 1'b1, vl: uc_head[q].outvl};
+        end
+      end
+      if (hold_mine[o]) begin
+        if (stays) begin
+          short_d = '{valid: 1'b1, vl: hold_i[o].vl};
+        end else if (!fits) begin
+          short_d = lowest;
+        end
+      end
+    end
+  end
+
+  assign short_o = short_q;
 
   // Requests
   uc_req_t [NUM_PORTS-1:0] uc_req;
@@ -162,7 +233,7 @@ module gd_voq_req
       .rst_ni     (rst_ni),
       .uc_head_i  (uc_head_up),
       .uc_next_i  (uc_next_up),
-      .mc_head_i  (mc_head),
+      .mc_head_i  (mc_head_open),
       .disc_i     (disc),
       .chosen_vl_i(chosen_vl_i),
       .starve_i   (uc_flag),
@@ -254,7 +325,7 @@ module gd_voq_req
     if (!rst_ni) begin
       vl_req_q    <= '0;
       uc_ready_q  <= '0;
-      uc_fit_q    <= '0;
+      short_q     <= '0;
       mc_ready_q  <= '0;
       wait_q      <= '0;
       uc_old_vl_q <= '0;
@@ -267,9 +338,9 @@ module gd_voq_req
         uc_old_vl_q[o] <= uc_req[o].vl;
       end
       for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-        uc_ready_q[q] <= uc_head[q].ready;
-        uc_fit_q[q]   <= uc_head[q].fit;
+        uc_ready_q[q] <= uc_head[q].ready && up_i[q/NUM_VLS];
       end
+      short_q <= short_d;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         mc_ready_q[v] <= mc_head[v].ready;
       end

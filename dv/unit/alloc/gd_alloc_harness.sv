@@ -32,7 +32,8 @@ module gd_alloc_harness
     output pmask_t                                 busy_o,
     output logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hol_wait_o,
     output logic      [NUM_PORTS-1:0][        1:0] occupancy_o,
-    output pmask_t                                 late_old_o
+    output pmask_t                                 late_old_o,
+    output uc_hold_t  [NUM_PORTS-1:0]              hold_o
 );
 
   qhead_t   [NUM_PORTS-1:0][  NUM_Q-1:0] head;
@@ -78,6 +79,7 @@ module gd_alloc_harness
   disc_req_t    [NUM_PORTS-1:0]                disc_req;
   vmask_t       [NUM_PORTS-1:0][NUM_PORTS-1:0] vl_req;
   pmask_t       [NUM_PORTS-1:0]                starve;
+  uc_short_t    [NUM_PORTS-1:0]                short_report;
   mc_cand_t     [NUM_PORTS-1:0]                mc_cand;
   pmask_t       [NUM_PORTS-1:0]                uc_mark;
   pmask_t       [NUM_PORTS-1:0]                uc_old_mark;
@@ -118,6 +120,7 @@ module gd_alloc_harness
         .disc_req_o   (disc_req[i]),
         .vl_req_o     (vl_req[i]),
         .starve_o     (starve[i]),
+        .short_o      (short_report[i]),
         .mc_cand_o    (mc_cand[i]),
         .uc_mark_o    (uc_mark[i]),
         .uc_old_mark_o(uc_old_mark[i]),
@@ -181,6 +184,7 @@ module gd_alloc_harness
       .disc_req_i   (disc_req),
       .vl_req_i     (vl_req),
       .starve_i     (starve),
+      .short_i      (short_report),
       .mc_cand_i    (mc_cand),
       .uc_mark_i    (uc_mark),
       .uc_old_mark_i(uc_old_mark),
@@ -200,5 +204,7 @@ module gd_alloc_harness
       .occupancy_o  (occupancy_o),
       .late_old_o   (late_old_o)
   );
+
+  assign hold_o = hold;
 
 endmodule

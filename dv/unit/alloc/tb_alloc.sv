@@ -5,6 +5,7 @@ module tb_alloc;
 
   import gd_pkg::*;
   import tb_alloc_pkg::*;
+  import gd_alloc_pkg::uc_hold_t;
 
   localparam int unsigned MAX_CYCLES = 60000;
   localparam int unsigned RATE_WARMUP = 20;
@@ -38,6 +39,7 @@ module tb_alloc;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hol_wait;
   logic      [NUM_PORTS-1:0][        1:0] occupancy;
   pmask_t                                 late_old;
+  uc_hold_t  [NUM_PORTS-1:0]              claim;
 
   alloc_env                               env;
   answer_t                                answer;
@@ -65,7 +67,8 @@ module tb_alloc;
       .busy_o       (busy),
       .hol_wait_o   (hol_wait),
       .occupancy_o  (occupancy),
-      .late_old_o   (late_old)
+      .late_old_o   (late_old),
+      .hold_o       (claim)
   );
 
   always #5 clk = ~clk;
@@ -99,6 +102,10 @@ module tb_alloc;
       answer.busy = busy;
       answer.hol_wait = hol_wait;
       answer.late_old = late_old;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        env.held[o] = claim[o].valid && claim[o].credit;
+        env.held_vl[o] = int'(claim[o].vl);
+      end
       env.observe(answer);
     end else if (env != null) begin
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin

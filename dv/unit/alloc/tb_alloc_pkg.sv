@@ -75,6 +75,28 @@ package tb_alloc_pkg;
       return (shared < 0) ? 0 : shared;
     endfunction
 
+    // Figure tx sends for VL u while the output's claim is a credit hold on VL h: at most the
+    // headroom under u's reserve plus the pool that h cannot use under the cap (allocator design,
+    // Credit hold)
+    function int unsigned held_figure(int unsigned u, int unsigned h);
+      int signed sum = 0;
+      int signed head_u;
+      int signed head_h;
+      int signed spare;
+      int unsigned room;
+      int unsigned plain;
+      foreach (outstanding[v]) sum += int'(max2(visible(v), reserve[v]));
+      head_u = int'(reserve[u]) - int'(visible(u));
+      head_h = int'(reserve[h]) - int'(visible(h));
+      if (head_u < 0) head_u = 0;
+      if (head_h < 0) head_h = 0;
+      spare = int'(pool) - sum + head_h - (int'(cap) - int'(visible(h)));
+      if (spare < 0) spare = 0;
+      room  = unsigned'(head_u + spare);
+      plain = avail(u);
+      return (room < plain) ? room : plain;
+    endfunction
+
     // True when a packet of this charge may start on the VL
     function bit fits(int unsigned vl, int unsigned charge);
       int unsigned sum = 0;
@@ -288,6 +310,9 @@ package tb_alloc_pkg;
   class alloc_env;
     alloc_knobs  knobs;
     credit_model credit          [NUM_PORTS];
+    // Credit hold per output as tx reads it from the claim broadcast
+    bit          held            [NUM_PORTS];
+    int unsigned held_vl         [NUM_PORTS];
     sl2vl_t      sl2vl;
     cfg_t        cfg;
 
@@ -382,6 +407,10 @@ package tb_alloc_pkg;
       knobs = new();
       cycle = 0;
       foreach (credit[o]) credit[o] = new(1024, 0, 1024);
+      foreach (held[o]) begin
+        held[o] = 1'b0;
+        held_vl[o] = 0;
+      end
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         for (int unsigned c = 0; c < CELLS; c++) free_cells[i].push_back(c);
         in_busy_until[i] = -1;
@@ -706,7 +735,8 @@ package tb_alloc_pkg;
       end
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
-          now.avail[o][v] = units_t'(credit[o].avail(v));
+          now.avail[o][v] = units_t'((held[o] && held_vl[o] != v) ?
+                                     credit[o].held_figure(v, held_vl[o]) : credit[o].avail(v));
         end
       end
     endfunction

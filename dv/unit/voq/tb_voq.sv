@@ -54,6 +54,7 @@ module tb_voq;
       .disc_req_o   (),
       .vl_req_o     (),
       .starve_o     (),
+      .short_o      (),
       .mc_cand_o    (),
       .uc_mark_o    (),
       .uc_old_mark_o(),

@@ -73,6 +73,7 @@ module tb_voq_req;
       .disc_req_o   (disc_req),
       .vl_req_o     (vl_req),
       .starve_o     (starve_out),
+      .short_o      (),
       .mc_cand_o    (),
       .uc_mark_o    (),
       .uc_old_mark_o(),
@@ -116,7 +117,6 @@ module tb_voq_req;
   bit disc_checked;
   disc_req_t disc_expected;
   bit ready_prev[NUM_UCQ];
-  bit fit_prev[NUM_UCQ];
   bit judged_prev[NUM_UCQ];
   desc_t held_desc;
   bit held_valid = 1'b0;
@@ -250,12 +250,10 @@ module tb_voq_req;
       o = q / NUM_VLS;
       judged_prev[q] = settled(q);
       ready_prev[q] = 1'b0;
-      fit_prev[q] = 1'b0;
       if (depth_seen(q) != 0) begin
         desc_t h;
         h = entry_seen(q, 0);
-        ready_prev[q] = uc_ready(h, o) && !head_marked(q);
-        fit_prev[q] = charge(h) <= credit_e(o, h.outvl);
+        ready_prev[q] = up[o] && uc_ready(h, o) && !head_marked(q);
       end
     end
 
@@ -571,7 +569,8 @@ module tb_voq_req;
     else if (disc_expected.valid) num_disc_mark++;
   endfunction
 
-  // starve_o follows this cycle's flags and dequeue and the readiness registered at the last edge
+  // starve_o follows this cycle's flags and dequeue and the readiness registered at the last edge,
+  // with the link up, whether or not the head fits (allocator design, Credit hold)
   function automatic void compare_starve();
     for (int o = 0; o < NUM_PORTS; o++) begin
       bit ok;
@@ -582,7 +581,7 @@ module tb_voq_req;
         int unsigned q;
         q = o * NUM_VLS + v;
         if (!judged_prev[q]) ok = 1'b0;
-        if (starve[q] && !(deq.valid && int'(deq.q) == q) && ready_prev[q] && fit_prev[q])
+        if (starve[q] && !(deq.valid && int'(deq.q) == q) && ready_prev[q])
           expect_flag = 1'b1;
       end
       if (ok) begin
@@ -959,7 +958,6 @@ module tb_voq_req;
     rst_n = 1'b1;
     for (int q = 0; q < NUM_UCQ; q++) begin
       ready_prev[q] = 1'b0;
-      fit_prev[q] = 1'b0;
       judged_prev[q] = 1'b1;
     end
 
