@@ -103,8 +103,11 @@ module tb_alloc;
       answer.hol_wait = hol_wait;
       answer.late_old = late_old;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        bit same;
+        same = env.held[o] && env.held_vl[o] == int'(claim[o].vl);
         env.held[o] = claim[o].valid && claim[o].credit;
         env.held_vl[o] = int'(claim[o].vl);
+        env.held_age[o] = !env.held[o] ? 0 : same ? env.held_age[o] + 1 : 1;
       end
       env.observe(answer);
     end else if (env != null) begin
@@ -1976,8 +1979,9 @@ module tb_alloc;
     partner_q = (partner == 1) ? MCQ_BASE + 1 : (partner == 2) ? q + 1 : q;
     void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
     env.starve_after[short_in][q] = 1;
+    // The partner shows 20 cycles in, and the case runs until it has left as well
     while ((env.queue[short_in][q].size() != 0 ||
-            (partner == 3 && env.queue[partner_in][partner_q].size() != 0)) &&
+            (partner != 0 && (waited <= 20 || env.queue[partner_in][partner_q].size() != 0))) &&
            waited < lifetime + 60) begin
       for (int unsigned i = 0; i < streams; i++) stream_to(i, out, 1);
       if (partner != 0 && waited == 20) begin
@@ -2113,6 +2117,207 @@ module tb_alloc;
 
     starve_off();
     drain("credit hold, two VLs", 400);
+    env.cfg.hoq_limit = '0;
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
+  // Input short_in holds output out for a flagged 10-unit VL 0 head that gets no credit back, so
+  // the claim turns into a credit hold and stands. The same input and every other input then show
+  // a flagged one-cell head for output other, which has ample credit. An output whose pick holds a
+  // credit hold elsewhere must not wait for it, so the other inputs' heads commit within the bound
+  // of their own holds, with one packet ahead of each (design review, CH4).
+  task automatic credit_hold_elsewhere_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned other = (NUM_PORTS >= 8) ? 9 : (out + 1) % NUM_PORTS;
+    int unsigned short_in = (NUM_PORTS >= 8) ? 3 : NUM_PORTS - 1;
+    int unsigned q = out * NUM_VLS;
+    int unsigned oq = other * NUM_VLS;
+    int unsigned waited = 0;
+    int unsigned late = 0;
+    longint      bound = hold_bound(1, 0, 1, NUM_PORTS);
+    longint      worst = 0;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.credit[out] = new(3 * CELL_UNITS, 0, 60000);
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[short_in][q] = 1;
+    while (!(claim[out].valid && claim[out].credit) && waited < 60) begin
+      step(1);
+      waited++;
+    end
+    env.check(claim[out].valid && claim[out].credit && int'(claim[out].port) == short_in,
+              "credit hold elsewhere: the short head's claim did not become a credit hold");
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (i == out) continue;
+      void'(env.add_unicast(i, other, 0, '0, len_t'(58), 1'b0));
+      env.starve_after[i][oq] = 1;
+    end
+    waited = 0;
+    while (waited < 200) begin
+      step(1);
+      waited++;
+    end
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      longint at;
+      if (i == out || i == short_in) continue;
+      at = commit_of(other, i, env.flag_cycle[i][oq]);
+      if (at < 0 || at - env.flag_cycle[i][oq] > bound) late++;
+      if (at >= 0 && at - env.flag_cycle[i][oq] > worst) worst = at - env.flag_cycle[i][oq];
+    end
+    $display(
+        "alloc: flagged heads beside an input with a credit hold elsewhere: worst %0d cycles after the flag, bound %0d, %0d late",
+        worst, bound, late);
+    env.check(late == 0, $sformatf(
+              "credit hold elsewhere: %0d flagged heads for output %0d not committed within %0d",
+              late,
+              other,
+              bound
+              ));
+    env.check(env.queue[short_in][q].size() != 0,
+              "credit hold elsewhere: the short head left without credit");
+
+    env.credit[out].pool = 60000;
+    starve_off();
+    drain("credit hold elsewhere", 400);
+    env.cfg.hoq_limit = '0;
+    env.credit[out]   = new(60000, 0, 60000);
+  endtask
+
+  // Output out gets one unit back every second cycle on VL 0, which is at its cap. Inputs a and b
+  // each have a flagged 10-unit VL 0 head for it, and once a's claim is a credit hold, input m
+  // shows a one-cell multicast for out and other whose copies are on VL 0. The multicast has
+  // waited its 16 cycles by the time a's head commits, so it takes the reservation ahead of b's
+  // credit hold, and it must commit before b's head (design review, CH3 and CH5).
+  task automatic credit_hold_multicast_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned other = 2 % NUM_PORTS;
+    int unsigned a = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned b = (NUM_PORTS >= 8) ? 6 : 2;
+    int unsigned m = (NUM_PORTS >= 8) ? 4 : 0;
+    int unsigned q = out * NUM_VLS;
+    int unsigned waited = 0;
+    longint      lifetime;
+    longint      shown = -1;
+    longint      a_at;
+    longint      b_at;
+    longint      m_at;
+    pmask_t      mask;
+    if (NUM_PORTS < 8) other = 3;
+    mask = (pmask_t'(1) << out) | (pmask_t'(1) << other);
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    vl0_starved(out);
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = flag_lifetime();
+    void'(env.add_unicast(a, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    void'(env.add_unicast(b, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[a][q] = 1;
+    env.starve_after[b][q] = 1;
+    while ((env.queue[a][q].size() != 0 || env.queue[b][q].size() != 0 ||
+            shown < 0 || env.queue[m][MCQ_BASE].size() != 0) && waited < lifetime + 60) begin
+      if (shown < 0 && claim[out].valid && claim[out].credit) begin
+        void'(env.add_multicast(m, mask, 0, '0, len_t'(58), 1'b0));
+        shown = env.cycle + 1;
+      end
+      step(1);
+      waited++;
+      if (env.cycle % 2 == 0) env.credit[out].give_back(0, 1);
+    end
+    a_at = commit_of(out, a, 0);
+    b_at = commit_of(out, b, 0);
+    m_at = (shown >= 0) ? commit_of(out, m, shown) : -1;
+    $display(
+        "alloc: multicast beside two credit holds: heads committed %0d and %0d cycles after the first flag, multicast %0d cycles after it showed",
+        a_at - env.flag_cycle[a][q], b_at - env.flag_cycle[a][q], m_at - shown);
+    env.check(shown >= 0 && m_at >= 0 && m_at - shown <= lifetime,
+              "credit hold and multicast: the multicast was not committed within its lifetime");
+    env.check(
+        a_at >= 0 && b_at >= 0 && a_at - env.flag_cycle[a][q] <= lifetime &&
+              b_at - env.flag_cycle[b][q] <= lifetime,
+        "credit hold and multicast: a flagged head was not committed within its lifetime");
+    env.check(m_at >= 0 && b_at >= 0 && (a_at < b_at ? m_at < b_at : m_at < a_at), $sformatf(
+              "credit hold and multicast: multicast at %0d behind both flagged heads (%0d, %0d)",
+              m_at,
+              a_at,
+              b_at
+              ));
+
+    env.credit[out].give_back(0, VL_CAP_UNITS);
+    env.credit[out].cap = 60000;
+    starve_off();
+    drain("credit hold and multicast", 400);
+    env.cfg.hoq_limit = '0;
+    env.credit[out]   = new(60000, 0, 60000);
+  endtask
+
+  // Input p has flagged 10-unit heads for output out on VL 0 and VL 1, both short of the pool,
+  // and input s streams one-cell VL 0 packets there. The pool gets two units back every second
+  // cycle and nothing comes back on either VL's reserve, which the streams and the heads have
+  // used up. When p's first head commits, the credit hold moves to the other VL. From then on
+  // every unit that comes back belongs to p's second head, so no stream packet may commit until
+  // it has, which the credit model checks through its free pool (design review, CH6).
+  task automatic credit_hold_moves_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned p = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned s = 0;
+    int unsigned q = out * NUM_VLS;
+    int unsigned waited = 0;
+    int unsigned between = 0;
+    longint      lifetime;
+    longint      first;
+    longint      second;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.credit[out] = new(24 * CELL_UNITS, CELL_UNITS, 60000);
+    env.credit[out].outstanding[0] = 12 * CELL_UNITS;
+    env.credit[out].outstanding[1] = 12 * CELL_UNITS;
+    env.sl2vl = '0;
+    for (int unsigned k = 0; k < 2; k++) env.sl2vl[k][out][1] = vl_t'(1);
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = flag_lifetime();
+    void'(env.add_unicast(p, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    void'(env.add_unicast(p, out, 1, sl_t'(1), len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[p][q]   = 1;
+    env.starve_after[p][q+1] = 1;
+    while ((env.queue[p][q].size() != 0 || env.queue[p][q+1].size() != 0) &&
+           waited < lifetime + 60) begin
+      stream_to(s, out, 1);
+      step(1);
+      waited++;
+      if (env.cycle % 2 == 0) begin
+        if (env.credit[out].outstanding[0] > CELL_UNITS) env.credit[out].give_back(0, 2);
+        else env.credit[out].give_back(1, 2);
+      end
+    end
+    first  = commit_of(out, p, 0);
+    second = commit_of(out, p, first + 1);
+    foreach (env.commit_cycle[out][n]) begin
+      if (env.commit_input[out][n] == s && env.commit_cycle[out][n] > first &&
+          (second < 0 || env.commit_cycle[out][n] < second))
+        between++;
+    end
+    $display(
+        "alloc: credit hold moved to a second VL: heads committed %0d and %0d cycles after their flags, %0d stream packets between them",
+        first - env.flag_cycle[p][q], second - env.flag_cycle[p][q+1], between);
+    env.check(first >= 0 && second >= 0 && second - env.flag_cycle[p][q+1] <= lifetime,
+              "credit hold moved: a flagged head was not committed within its lifetime");
+    env.check(between == 0, $sformatf(
+              "credit hold moved: %0d stream packets took pool units that the second head waited on",
+              between
+              ));
+
+    env.credit[out].give_back(0, 60000);
+    env.credit[out].give_back(1, 60000);
+    starve_off();
+    drain("credit hold moved", 400);
     env.cfg.hoq_limit = '0;
     env.sl2vl = '0;
     env.credit[out] = new(60000, 0, 60000);
@@ -2583,6 +2788,9 @@ module tb_alloc;
     if (cases == "all" || cases == "credit_hold") begin
       for (int unsigned partner = 0; partner <= 3; partner++) credit_hold_case(partner, 1'b1);
       credit_hold_two_vl_case();
+      credit_hold_elsewhere_case();
+      credit_hold_multicast_case();
+      credit_hold_moves_case();
     end
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
     if (cases == "all" || cases == "kept_out") test_kept_out();

@@ -97,6 +97,17 @@ package tb_alloc_pkg;
       return (room < plain) ? room : plain;
     endfunction
 
+    // Credit of a VL by the rule, from every unit sent so far
+    function int unsigned true_avail(int unsigned vl);
+      int signed shared;
+      int signed capped;
+      shared = int'(pool) - int'(committed()) + int'(max2(outstanding[vl], reserve[vl])) -
+          int'(outstanding[vl]);
+      capped = int'(cap) - int'(outstanding[vl]);
+      if (capped < shared) shared = capped;
+      return (shared < 0) ? 0 : shared;
+    endfunction
+
     // True when a packet of this charge may start on the VL
     function bit fits(int unsigned vl, int unsigned charge);
       int unsigned sum = 0;
@@ -313,6 +324,7 @@ package tb_alloc_pkg;
     // Credit hold per output as tx reads it from the claim broadcast
     bit          held            [NUM_PORTS];
     int unsigned held_vl         [NUM_PORTS];
+    int unsigned held_age        [NUM_PORTS];
     sl2vl_t      sl2vl;
     cfg_t        cfg;
 
@@ -410,6 +422,7 @@ package tb_alloc_pkg;
       foreach (held[o]) begin
         held[o] = 1'b0;
         held_vl[o] = 0;
+        held_age[o] = 0;
       end
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         for (int unsigned c = 0; c < CELLS; c++) free_cells[i].push_back(c);
@@ -655,7 +668,17 @@ package tb_alloc_pkg;
         end
         pop_valid[i] = 0;
         if (trickle[i] != 0) credit[i].give_back(0, trickle[i]);
-        if (debit_valid[i]) credit[i].debit(debit_vl[i], debit_units[i]);
+        // Once a credit hold has stood for the four cycles from judgement to debit, no debit on
+        // another VL of its output may lower the held VL's credit
+        if (debit_valid[i] && held[i] && held_age[i] >= 4 && debit_vl[i] != held_vl[i]) begin
+          int unsigned held_before = credit[i].true_avail(held_vl[i]);
+          credit[i].debit(debit_vl[i], debit_units[i]);
+          check(credit[i].true_avail(held_vl[i]) >= held_before, $sformatf(
+                "output %0d: a debit of %0d units on VL %0d took credit from VL %0d under its credit hold",
+                i, debit_units[i], debit_vl[i], held_vl[i]));
+        end else if (debit_valid[i]) begin
+          credit[i].debit(debit_vl[i], debit_units[i]);
+        end
         credit[i].reveal();
         debit_valid[i] = 0;
       end

@@ -40,6 +40,7 @@ module tb_voq_req;
   disc_req_t disc_req;
   vmask_t [NUM_PORTS-1:0] vl_req;
   pmask_t starve_out;
+  uc_short_t short_out;
   desc_t grant_desc;
 
   gd_voq #(
@@ -73,7 +74,7 @@ module tb_voq_req;
       .disc_req_o   (disc_req),
       .vl_req_o     (vl_req),
       .starve_o     (starve_out),
-      .short_o      (),
+      .short_o      (short_out),
       .mc_cand_o    (),
       .uc_mark_o    (),
       .uc_old_mark_o(),
@@ -117,6 +118,10 @@ module tb_voq_req;
   bit disc_checked;
   disc_req_t disc_expected;
   bit ready_prev[NUM_UCQ];
+  uc_short_t short_expected;
+  bit short_checked = 1'b0;
+  int unsigned num_barred = 0;
+  int unsigned num_short = 0;
   bit judged_prev[NUM_UCQ];
   desc_t held_desc;
   bit held_valid = 1'b0;
@@ -219,6 +224,12 @@ module tb_voq_req;
     return h.mask & up & ((h.bank == rc.cur_bank) ? ~cfg.faulty : '1);
   endfunction
 
+  // A credit hold bars its channel to every entry but the holder's flagged heads (allocator
+  // design, Credit hold)
+  function automatic bit on_held_channel(int o, vl_t outvl);
+    return hold[o].valid && hold[o].credit && outvl == hold[o].vl;
+  endfunction
+
   function automatic bit mc_eligible(int unsigned v);
     int unsigned q;
     desc_t h;
@@ -234,6 +245,7 @@ module tb_voq_req;
         if (!gate_open(o, cv, h.bank)) return 1'b0;
         if (charge(h) > credit_e(o, cv)) return 1'b0;
         if (cv != chosen[o]) return 1'b0;
+        if (on_held_channel(o, cv)) return 1'b0;
       end
     end
     return 1'b1;
@@ -292,6 +304,10 @@ module tb_voq_req;
           e.head_of[v] = h;
           eligible[v] = up[o] && uc_ready(h, o) && !head_marked(q) &&
               charge(h) <= credit_e(o, h.outvl);
+          if (on_held_channel(o, h.outvl) && !(e.held && starve[q] && !e.bypass[v])) begin
+            if (eligible[v] && e.checked) num_barred++;
+            eligible[v] = 1'b0;
+          end
           if (!up[o] && e.checked) num_link_down++;
           e.fit_after[v] = charge(h) + CELL_UNITS <= credit_e(o, h.outvl);
           if (depth_seen(q) > 1) begin
@@ -299,7 +315,7 @@ module tb_voq_req;
             n = entry_seen(q, 1);
             e.next_of[v] = n;
             e.next_ok[v] = !e.held && up[o] && uc_ready(n, o) &&
-                charge(h) + charge(n) <= credit_e(o, n.outvl);
+                charge(h) + charge(n) <= credit_e(o, n.outvl) && !on_held_channel(o, n.outvl);
           end
         end
         if (eligible[v]) begin
@@ -333,6 +349,35 @@ module tb_voq_req;
       end
       uc_expected[o] = e;
       output_context[o] = (failures < 30) ? describe(o) : "";
+    end
+
+    // Report of the holder's request stage on the output this input holds
+    short_expected = '0;
+    short_checked = 1'b1;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      bit stays;
+      bit fits;
+      uc_short_t lowest;
+      if (!(hold[o].valid && int'(hold[o].port) == INPUT_PORT)) continue;
+      stays = 1'b0;
+      fits = 1'b0;
+      lowest = '0;
+      for (int v = 0; v < NUM_VLS; v++) begin
+        int unsigned q;
+        desc_t h;
+        bit ready;
+        q = o * NUM_VLS + v;
+        if (!settled(q)) short_checked = 1'b0;
+        if (depth_seen(q) == 0 || !starve[q] || (deq.valid && int'(deq.q) == q)) continue;
+        h = entry_seen(q, 0);
+        ready = up[o] && uc_ready(h, o) && !head_marked(q);
+        if (!ready) continue;
+        if (on_held_channel(o, h.outvl)) stays = 1'b1;
+        if (charge(h) <= credit_e(o, h.outvl)) fits = 1'b1;
+        else if (!lowest.valid || h.outvl < lowest.vl) lowest = '{valid: 1'b1, vl: h.outvl};
+      end
+      if (stays) short_expected = '{valid: 1'b1, vl: hold[o].vl};
+      else if (!fits) short_expected = lowest;
     end
 
     mc_checked = mc_settled;
@@ -581,8 +626,7 @@ module tb_voq_req;
         int unsigned q;
         q = o * NUM_VLS + v;
         if (!judged_prev[q]) ok = 1'b0;
-        if (starve[q] && !(deq.valid && int'(deq.q) == q) && ready_prev[q])
-          expect_flag = 1'b1;
+        if (starve[q] && !(deq.valid && int'(deq.q) == q) && ready_prev[q]) expect_flag = 1'b1;
       end
       if (ok) begin
         if (expect_flag) num_starve_flag++;
@@ -661,6 +705,10 @@ module tb_voq_req;
         hold[o].valid = 1'b1;
         hold[o].port = ($urandom_range(1, 0) == 0) ? port_t'(INPUT_PORT) :
             port_t'($urandom_range(NUM_PORTS - 1, 0));
+        if (group == "credit" && $urandom_range(1, 0) == 0) begin
+          hold[o].credit = 1'b1;
+          hold[o].vl = vl_t'($urandom_range(HOT_VLS - 1, 0));
+        end
       end
     end
     for (int c = 0; c < NUM_CH; c++) tok_gate[c] = $urandom_range(7, 0) != 0;
@@ -670,7 +718,9 @@ module tb_voq_req;
       int unsigned o;
       o = q / NUM_VLS;
       starve[q] = $urandom_range(3, 0) == 0;
-      if (group != "hold" && hold[o].valid && int'(hold[o].port) == INPUT_PORT) starve[q] = 1'b0;
+      if (group != "hold" && group != "credit" && hold[o].valid &&
+          int'(hold[o].port) == INPUT_PORT)
+        starve[q] = 1'b0;
     end
     if (deq_last.valid) marks[deq_last.q] = 1'b0;
     if (discard_phase)
@@ -758,6 +808,11 @@ module tb_voq_req;
 
     compare_heads();
     compare_starve();
+    if (short_checked) begin
+      if (short_expected.valid) num_short++;
+      check(short_out === short_expected, $sformatf(
+            "report %p, expected %p", short_out, short_expected));
+    end
     if (deq.valid) begin
       held_desc  = model[deq.q][0];
       held_valid = 1'b1;
@@ -934,7 +989,8 @@ module tb_voq_req;
 
   initial begin
     void'($value$plusargs("GROUP=%s", group));
-    if (group != "main" && group != "hold" && group != "link") $fatal(1, "unknown group %s", group);
+    if (group != "main" && group != "hold" && group != "link" && group != "credit")
+      $fatal(1, "unknown group %s", group);
     rst_n = 1'b0;
     cfg = '0;
     cfg.active_vls = 4'(NUM_VLS);
@@ -957,7 +1013,7 @@ module tb_voq_req;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int q = 0; q < NUM_UCQ; q++) begin
-      ready_prev[q] = 1'b0;
+      ready_prev[q]  = 1'b0;
       judged_prev[q] = 1'b1;
     end
 
@@ -991,8 +1047,11 @@ module tb_voq_req;
     check(num_bypass_next >= 10, $sformatf(
           "only %0d bypass requests with a next entry", num_bypass_next));
     check(num_next >= 100, $sformatf("only %0d next entries checked", num_next));
-    if (group == "hold")
+    if (group == "hold" || group == "credit")
       check(num_starving >= 20, $sformatf("only %0d starving requests", num_starving));
+    if (group == "credit")
+      check(num_barred >= 20 && num_short >= 20, $sformatf(
+            "only %0d barred heads and %0d reports", num_barred, num_short));
     check(num_held_plain >= 20, $sformatf(
           "only %0d requests on held outputs without a flag", num_held_plain));
     if (group == "link")
@@ -1009,10 +1068,10 @@ module tb_voq_req;
     if (failures != 0)
       $fatal(1, "TEST voq_req %s: FAILED (%0d of %0d checks)", group, failures, checks);
     $display(
-        "TEST voq_req %s: PASSED (%0d checks: %0d unicast, %0d empty, %0d next, %0d bypass, %0d bypass with next, %0d starving, %0d held plain, %0d multicast, %0d+%0d discard, %0d starving flags, %0d waiting grants)",
+        "TEST voq_req %s: PASSED (%0d checks: %0d unicast, %0d empty, %0d next, %0d bypass, %0d bypass with next, %0d starving, %0d held plain, %0d multicast, %0d+%0d discard, %0d starving flags, %0d waiting grants, %0d barred heads, %0d reports)",
         group, checks, num_uc_head, num_uc_none, num_next, num_bypass, num_bypass_next,
         num_starving, num_held_plain, num_mc, num_disc_queue, num_disc_mark, num_starve_flag,
-        num_grant_wait);
+        num_grant_wait, num_barred, num_short);
     $finish;
   end
 
