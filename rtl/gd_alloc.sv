@@ -86,8 +86,8 @@ module gd_alloc
       logic      formed;
       logic      claimed;
       report  = short_i[uc_hold[o].port];
-      formed  = hold_tx_q[o].valid && hold_tx_q[o].credit;
-      claimed = uc_hold[o].valid && uc_hold[o].credit;
+      formed  = hold_tx_q[o].valid && hold_tx_q[o].credit && hold_tx_q[o].room;
+      claimed = uc_hold[o].valid && uc_hold[o].credit && uc_hold[o].room;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         avail_t left;
         left = less_debit(avail_i[o][v], debit_q[o].valid, debit_q[o].num_units);
@@ -95,7 +95,11 @@ module gd_alloc
         if (held_elsewhere(
                 claimed, uc_hold[o].vl, v, formed, hold_tx_q[o].vl
             ) || held_elsewhere(
-                uc_hold[o].valid && report.valid, report.vl, v, formed, hold_tx_q[o].vl
+                uc_hold[o].valid && report.valid && report.room,
+                report.vl,
+                v,
+                formed,
+                hold_tx_q[o].vl
             )) begin
           credit_d[o][v] = '0;
         end
@@ -497,9 +501,10 @@ module gd_alloc
     assign next_hold = hold_next[o];
     for (genvar v = 0; v < NUM_VLS; v++) begin : g_vl
       `GD_ASSERT(a_held_figure,
-                 (next_hold.valid && next_hold.credit && 32'(next_hold.vl) != v) |->
+                 (next_hold.valid && next_hold.credit && next_hold.room && 32'(next_hold.vl) != v) |->
                  (credit_d[o][v] == '0 ||
-                  (hold_tx_q[o].valid && hold_tx_q[o].credit && hold_tx_q[o].vl == next_hold.vl)))
+                  (hold_tx_q[o].valid && hold_tx_q[o].credit && hold_tx_q[o].room &&
+                   hold_tx_q[o].vl == next_hold.vl)))
     end
     `GD_ASSERT(a_reserved_copy_not_held, !(res.mask[o] && uc_hold[o].valid && uc_hold[o].credit))
   end

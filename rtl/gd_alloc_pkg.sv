@@ -125,18 +125,23 @@ package gd_alloc_pkg;
   } mc_res_t;
 
   // Claim of one output for an input with starving heads on it. credit makes it a credit hold
-  // on VL vl, which bars that channel to every other head.
+  // on VL vl, which bars that channel to every other head, and room has tx send the other VLs
+  // only their room. A bar without room keeps the channel while the holder's other heads are
+  // judged against tx's plain figures.
   typedef struct packed {
     logic  valid;
     port_t port;
     logic  credit;
+    logic  room;
     vl_t   vl;
   } uc_hold_t;
 
   // Report of a holder's request stage: its flagged heads for the output it holds are short of
-  // credit, or the claim is a credit hold that one of them still needs, on VL vl
+  // credit, or the claim is a credit hold that one of them still needs, on VL vl. room clear asks
+  // for the bar alone.
   typedef struct packed {
     logic valid;
+    logic room;
     vl_t  vl;
   } uc_short_t;
 

@@ -186,11 +186,13 @@ module gd_alloc_ucres
         hold_d[o] = kept[o];
         if (!fresh_q[o]) begin
           hold_d[o].credit = report.valid && (hold_q[o].credit || !blocked[o]);
+          hold_d[o].room = hold_d[o].credit && report.room;
           hold_d[o].vl = hold_d[o].credit ? report.vl : '0;
         end
       end else if (taken[o].valid) begin
         hold_d[o] = taken[o];
         hold_d[o].credit = hold_q[o].valid && hold_q[o].credit && !blocked[o];
+        hold_d[o].room = hold_d[o].credit && hold_q[o].room;
         hold_d[o].vl = hold_d[o].credit ? hold_q[o].vl : '0;
         fresh_d[o] = 1'b1;
       end
@@ -202,12 +204,13 @@ module gd_alloc_ucres
                 !blocked[o]))
     `GD_ASSERT(a_credit_from_report,
                (hold_d[o].valid && hold_q[o].valid && hold_d[o].port == hold_q[o].port &&
-                {hold_d[o].credit, hold_d[o].vl} != {hold_q[o].credit, hold_q[o].vl}) |->
+                {hold_d[o].credit, hold_d[o].room, hold_d[o].vl} !=
+                {hold_q[o].credit, hold_q[o].room, hold_q[o].vl}) |->
                (!fresh_q[o] && hold_d[o].credit == report.valid &&
-                (!hold_d[o].credit || hold_d[o].vl == report.vl)))
+                (!hold_d[o].credit || (hold_d[o].vl == report.vl && hold_d[o].room == report.room))))
     `GD_ASSERT(a_credit_carried_over,
                (hold_d[o].credit && !(hold_q[o].valid && hold_d[o].port == hold_q[o].port)) |->
-               (hold_q[o].credit && hold_d[o].vl == hold_q[o].vl))
+               (hold_q[o].credit && hold_d[o].vl == hold_q[o].vl && hold_d[o].room == hold_q[o].room))
   end
 
   // One hold per input

@@ -366,7 +366,7 @@ module gd_switch
         .issue_i     (xb_issue[p]),
         .room_o      (tx_room[p]),
         .debit_i     (debit[p]),
-        .held_i      (uc_hold[p].valid && uc_hold[p].credit),
+        .held_i      (uc_hold[p].valid && uc_hold[p].credit && uc_hold[p].room),
         .held_vl_i   (uc_hold[p].vl),
         .avail_o     (tx_avail[p]),
         .tok_req_i   (tok_req[p]),

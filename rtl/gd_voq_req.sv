@@ -184,18 +184,36 @@ module gd_voq_req
   end
 
   // Report on the output this input holds. A credit hold stays on its VL while a flagged head
-  // there is ready. Otherwise, when no flagged ready head fits and one is short, the report names
-  // the lowest output VL among the short ones.
+  // there is ready. Once that head has gone, the other VLs' figures are tx's room, not their
+  // credit, so the report keeps the bar alone until plain figures reach the judgement, which is
+  // two cycles after the room was last asked for. Then, when no flagged ready head fits and one
+  // is short, the report names the lowest output VL among the short ones.
   uc_short_t short_d;
   uc_short_t short_q;
+  logic      asked_q;
+  logic      room_now;
+  logic      room_last_q;
+  logic      room_old_q;
+  logic      plain;
+
+  always_comb begin
+    room_now = 1'b0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      room_now |= hold_mine[o] && held[o] && hold_i[o].room;
+    end
+  end
+
+  assign plain = !room_last_q && !room_old_q && !asked_q;
 
   always_comb begin
     short_d = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       logic      stays;
+      logic      left;
       logic      fits;
       uc_short_t lowest;
       stays  = 1'b0;
+      left   = 1'b0;
       fits   = 1'b0;
       lowest = '0;
       for (int v = NUM_VLS - 1; v >= 0; v--) begin
@@ -204,15 +222,18 @@ module gd_voq_req
         q = o * NUM_VLS + 32'(v);
         ready = uc_flag[q] && uc_head[q].ready && up_i[o];
         stays |= ready && held[o] && uc_head[q].outvl == hold_i[o].vl;
+        left |= ready;
         fits |= ready && uc_head[q].fit;
         if (ready && !uc_head[q].fit && (!lowest.valid || uc_head[q].outvl <= lowest.vl)) begin
-          lowest = '{valid: 1'b1, vl: uc_head[q].outvl};
+          lowest = '{valid: 1'b1, room: 1'b1, vl: uc_head[q].outvl};
         end
       end
       if (hold_mine[o]) begin
         if (stays) begin
-          short_d = '{valid: 1'b1, vl: hold_i[o].vl};
-        end else if (!fits) begin
+          short_d = '{valid: 1'b1, room: 1'b1, vl: hold_i[o].vl};
+        end else if (held[o] && left && !(plain && !room_now)) begin
+          short_d = '{valid: 1'b1, room: 1'b0, vl: hold_i[o].vl};
+        end else if (plain && !room_now && !fits) begin
           short_d = lowest;
         end
       end
@@ -326,6 +347,9 @@ module gd_voq_req
       vl_req_q    <= '0;
       uc_ready_q  <= '0;
       short_q     <= '0;
+      asked_q     <= 1'b0;
+      room_last_q <= 1'b0;
+      room_old_q  <= 1'b0;
       mc_ready_q  <= '0;
       wait_q      <= '0;
       uc_old_vl_q <= '0;
@@ -340,7 +364,10 @@ module gd_voq_req
       for (int unsigned q = 0; q < NUM_UCQ; q++) begin
         uc_ready_q[q] <= uc_head[q].ready && up_i[q/NUM_VLS];
       end
-      short_q <= short_d;
+      short_q     <= short_d;
+      asked_q     <= short_q.valid && short_q.room;
+      room_last_q <= room_now;
+      room_old_q  <= room_last_q;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         mc_ready_q[v] <= mc_head[v].ready;
       end

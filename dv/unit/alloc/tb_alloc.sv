@@ -105,7 +105,7 @@ module tb_alloc;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         bit same;
         same = env.held[o] && env.held_vl[o] == int'(claim[o].vl);
-        env.held[o] = claim[o].valid && claim[o].credit;
+        env.held[o] = claim[o].valid && claim[o].credit && claim[o].room;
         env.held_vl[o] = int'(claim[o].vl);
         env.held_age[o] = !env.held[o] ? 0 : same ? env.held_age[o] + 1 : 1;
       end

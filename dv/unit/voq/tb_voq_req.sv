@@ -120,6 +120,11 @@ module tb_voq_req;
   bit ready_prev[NUM_UCQ];
   uc_short_t short_expected;
   bit short_checked = 1'b0;
+  // The report's last two values and whether the claim asked tx for the room in the last two
+  // cycles, which tell whether the figures judged now are plain
+  uc_short_t short_prev[2] = '{default: '0};
+  bit room_prev[2] = '{default: 1'b0};
+  int unsigned short_sure = 0;
   int unsigned num_barred = 0;
   int unsigned num_short = 0;
   bit judged_prev[NUM_UCQ];
@@ -254,6 +259,9 @@ module tb_voq_req;
   // Expected registers after the coming edge, from the inputs of this cycle
   function automatic void judge();
     bit mc_settled;
+    bit this_settled;
+    bit room_now;
+    bit plain;
     mc_settled = 1'b1;
     for (int v = 0; v < NUM_VLS; v++) if (!settled(MCQ_BASE + v)) mc_settled = 1'b0;
 
@@ -351,34 +359,53 @@ module tb_voq_req;
       output_context[o] = (failures < 30) ? describe(o) : "";
     end
 
-    // Report of the holder's request stage on the output this input holds
+    // Report of the holder's request stage on the output this input holds. While the figures may
+    // still be tx's room, a credit hold whose head has gone keeps its bar alone.
     short_expected = '0;
-    short_checked = 1'b1;
+    this_settled = 1'b1;
+    room_now = 1'b0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (hold[o].valid && int'(hold[o].port) == INPUT_PORT && hold[o].credit && hold[o].room)
+        room_now = 1'b1;
+    end
+    plain = !room_prev[0] && !room_prev[1] && !(short_prev[1].valid && short_prev[1].room);
     for (int o = 0; o < NUM_PORTS; o++) begin
       bit stays;
       bit fits;
+      bit left;
       uc_short_t lowest;
       if (!(hold[o].valid && int'(hold[o].port) == INPUT_PORT)) continue;
       stays = 1'b0;
       fits = 1'b0;
+      left = 1'b0;
       lowest = '0;
       for (int v = 0; v < NUM_VLS; v++) begin
         int unsigned q;
         desc_t h;
         bit ready;
         q = o * NUM_VLS + v;
-        if (!settled(q)) short_checked = 1'b0;
+        if (!settled(q)) this_settled = 1'b0;
         if (depth_seen(q) == 0 || !starve[q] || (deq.valid && int'(deq.q) == q)) continue;
         h = entry_seen(q, 0);
         ready = up[o] && uc_ready(h, o) && !head_marked(q);
         if (!ready) continue;
+        left = 1'b1;
         if (on_held_channel(o, h.outvl)) stays = 1'b1;
         if (charge(h) <= credit_e(o, h.outvl)) fits = 1'b1;
-        else if (!lowest.valid || h.outvl < lowest.vl) lowest = '{valid: 1'b1, vl: h.outvl};
+        else if (!lowest.valid || h.outvl < lowest.vl)
+          lowest = '{valid: 1'b1, room: 1'b1, vl: h.outvl};
       end
-      if (stays) short_expected = '{valid: 1'b1, vl: hold[o].vl};
-      else if (!fits) short_expected = lowest;
+      if (stays) short_expected = '{valid: 1'b1, room: 1'b1, vl: hold[o].vl};
+      else if (hold[o].credit && left && !(plain && !room_now))
+        short_expected = '{valid: 1'b1, room: 1'b0, vl: hold[o].vl};
+      else if (plain && !room_now && !fits) short_expected = lowest;
     end
+    short_prev[1] = short_prev[0];
+    short_prev[0] = short_expected;
+    room_prev[1] = room_prev[0];
+    room_prev[0] = room_now;
+    short_sure = this_settled ? short_sure + 1 : 0;
+    short_checked = short_sure > 4;
 
     mc_checked = mc_settled;
     mc_any = 1'b0;
@@ -707,6 +734,7 @@ module tb_voq_req;
             port_t'($urandom_range(NUM_PORTS - 1, 0));
         if (group == "credit" && $urandom_range(1, 0) == 0) begin
           hold[o].credit = 1'b1;
+          hold[o].room = $urandom_range(3, 0) != 0;
           hold[o].vl = vl_t'($urandom_range(HOT_VLS - 1, 0));
         end
       end
