@@ -216,15 +216,15 @@ module gd_voq_req
       left   = 1'b0;
       fits   = 1'b0;
       lowest = '0;
-      for (int v = NUM_VLS - 1; v >= 0; v--) begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
         int unsigned q;
         logic        ready;
-        q = o * NUM_VLS + 32'(v);
+        q = o * NUM_VLS + v;
         ready = uc_flag[q] && uc_head[q].ready && up_i[o];
         stays |= ready && held[o] && uc_head[q].outvl == hold_i[o].vl;
         left |= ready;
         fits |= ready && uc_head[q].fit;
-        if (ready && !uc_head[q].fit && (!lowest.valid || uc_head[q].outvl <= lowest.vl)) begin
+        if (ready && !uc_head[q].fit && (!lowest.valid || uc_head[q].outvl < lowest.vl)) begin
           lowest = '{valid: 1'b1, room: 1'b1, vl: uc_head[q].outvl};
         end
       end
