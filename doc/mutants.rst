@@ -67,6 +67,13 @@ commit) survives its drawn test, ``alloc_small``, and every other allocator unit
 grant of another of its queues) only delays a multicast head by one cycle behind a one-cell
 unicast of its input and survived every allocator and multicast test, so the allocator case
 ``alloc_mc_after_uc`` was written from the allocator design's stage rules, and the row names it.
+When the credit hold was built, the per-output flag in ``gd_voq_req.sv`` stopped reading
+``uc_fit_q``, so the line of m39 was gone and m39 left the table (``draw.py --drop-gone``). m41
+was drawn as a data row in its place from ``gd_voq_req.sv`` with the seed
+``gaida-sw mutants draw 6``. It landed in the report's check for plain figures, which no claim of
+the main group reaches, and it survives its drawn test, ``voq_req_small``. ``voq_req_credit_small``
+kills it (7 failed checks, run by hand on a copy of the commit, not by ``make mutants``), so the
+row names that test. The rows whose text moved were given the lines where it now stands.
 
 Running
 -------
@@ -320,7 +327,8 @@ Results
 
 
 Of the 36 rows, 33 are killed, m09 is proved equivalent and m10 and m22 are waived, with the
-reasons in ``dv/mutants/equivalent.tsv``. The table gives the test each row runs now.
+reasons in ``dv/mutants/equivalent.tsv``. The table gives the test each row runs now. m39 has
+left the table since that run, and m41 has not yet been run by ``make mutants``.
 
 Survivors
 ---------
