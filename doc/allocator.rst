@@ -529,8 +529,8 @@ an output with a deep backlog serves its waiting heads almost at random. Without
 ``top_reconf_hoq_full`` dropped 196 heads as HOQ with seed 1 after the token gates opened on its
 backlog, although every one of them was eligible in every cycle of its wait. We therefore let an input whose head has waited long hold
 the head's output until the head has left. This output hold is built (``gd_alloc_ucres``). It
-takes only heads that are ready and fit, so a head that waits for credit is not helped (see What
-is left out).
+closes the output only for heads that are ready and fit. A head that waits for credit turns the
+same claim into a credit hold (see Credit hold).
 
 **Starving head.** drop flags a unicast head as starving once its HOQ timer has reached three
 quarters of the lifetime and at least two ticks (``timer >= max(2, HOQ_LIMIT - HOQ_LIMIT / 4)``, in
@@ -769,17 +769,16 @@ After the record kept each input's place until it commits (Holds and the late ch
 (hold counts not taken), ``top_perm58_full`` gives 0.9934 and ``top_perm58_net`` 0.9919,
 and ``top_uniform90_full`` accepts 1.0004 and ``top_uniform90_net`` 0.9989.
 
-What is left out
-~~~~~~~~~~~~~~~~
+Heads short of credit
+~~~~~~~~~~~~~~~~~~~~~
 
-In the RTL a flagged head that is ready but does not fit is no candidate, and nothing keeps the
-returns of its output channel for it. While one-unit heads of other inputs take each returned unit,
-it never fits and is marked at the lifetime (U2, and V3 for heads on other VLs of the output that
-share the pool). Its wait is not bounded. The credit hold below answers it. It is designed and not
-built, so V3 and V4 do not arise in this RTL, and the known issues list the open case.
+The output hold alone takes only heads that are ready and fit. A flagged head that is short of
+credit would get nothing from it, and while one-unit heads of other inputs take each returned
+unit, it would never fit and would be marked at the lifetime (U2, and V3 for heads on other VLs of
+the output that share the pool). The credit hold below answers that case.
 
-Credit hold (designed, built in part)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Credit hold
+~~~~~~~~~~~
 
 A credit hold keeps one output channel (*o*, *h*) for a flagged head H that is ready but short of
 credit. While it stands, no head but the holder's flagged ones is requested on (*o*, *h*), and a
@@ -799,9 +798,10 @@ the holder's flagged heads for *o*:
 An output therefore carries at most one claim of either kind by construction, and a credit hold
 always starts as an output hold of the same input.
 
-Two parts are built: the credit broadcast in cells (Credit loop) and tx's side of the room below
-(``gd_tx_credit``). The claim's kind in R, the report, the bar, C's zero rule and the multicast
-rules are not built, and gd_switch gives tx no held VL until they are.
+The claim's kind, ``fresh_q`` and the pick that passes over a credit holder are in
+``gd_alloc_ucres``, the report and the bar in each input's request stage (``gd_voq_req``), C's zero
+rule in ``gd_alloc``, the hold-back of a multicast candidate in ``gd_alloc_mcres`` and tx's room in
+``gd_tx_credit``. gd_switch gives each tx its output's held VL from the claim broadcast.
 
 **Room of the other VLs.** tx keeps ``out[v]`` per VL, the receiver's reserves ``res[v]`` and its
 pool, and its credit figure is::
@@ -824,8 +824,8 @@ figure cut VL *u* by ``head[h]``, so with a pool full of new packets at closed g
 of VL *u* that fits its own reserve waited on VL *h* (CH2), and a debit of VL *u* still in flight
 was taken off both terms and cancelled in the difference (CH1).
 
-tx is told the held VL of each output (``held_i`` and ``held_vl_i`` of gd_tx, from the ``credit``
-and ``vl`` of ``hold_o`` in gd_switch), and for a credit-held output it sends ``min(avail[u],
+tx is told the held VL of each output (``held_i`` and ``held_vl_i`` of gd_tx, from ``credit``,
+``room`` and ``vl`` of ``hold_o`` in gd_switch), and for a credit-held output it sends ``min(avail[u],
 room[u])`` for every VL *u* other than *h*, and ``avail[h]`` as before. ``head[u]`` is worked out
 per cycle from ``out``, ``res`` and the debits of the last two cycles on VL *u* only, so it reflects
 every debit in the same cycle as ``avail`` does, and the allocator's subtract of the debit in flight
@@ -855,8 +855,7 @@ one that leaves much, and one that leaves a few units), send a packet every eigh
 one in every cycle, and check every figure against the credit rule and the room worked out by the
 testbench, and that no debit of another VL lowers the held VL's credit. Four faults planted in a
 copy of ``gd_tx_credit`` (no room, no pool part, no window on ``spare``, no debit in the headroom)
-each failed both tests. Until the allocator forms credit holds, gd_switch gives tx no held VL, so
-at the top level only the pool part of the window is in use.
+each failed both tests.
 
 **Credit in cells.** This part is built (Credit loop). ``avail_i`` and ``credit_o`` carry cells, and
 every compare gives the same answer as it did in units. It freed one bit per VL on each of the two
@@ -870,8 +869,9 @@ in another run.
 **Figures in C.** C registers the credit as today, one figure per output and VL less the debit in
 flight, and only adds this rule. tx forms ``avail_i`` from the claim of the cycle before, which C
 keeps (``hold_tx_q``). C registers zero for VL *u* of *o* when the claim of this cycle is a credit
-hold on a VL *h* other than *u*, or the holder's report in ``short_i`` names such a VL *h*, and tx
-did not form the figure under a credit hold on that same *h*. The report is what R reads in the
+hold with ``room`` on a VL *h* other than *u*, or the holder's report in ``short_i`` names such a VL
+*h* with ``room``, and tx did not form the figure under a credit hold with ``room`` on that same
+*h*. The report is what R reads in the
 same cycle, so the second term covers the claim that E will see with this figure, and a room
 formed for another held VL is not used, because its ``spare`` may be larger. Every figure that E
 compares for another VL of a credit-held output is then tx's room or zero, from the first cycle
@@ -881,14 +881,25 @@ report which R ignores or blocks costs the other VLs one cycle.
 **Report (E).** Each request stage registers one report for the output that its input holds (an
 input holds one at most, so the report does not name the output):
 
-* ``{1, h}`` when the claim is already a credit hold on *h* and one of the input's flagged heads on
-  (*o*, *h*) is still ready;
-* otherwise ``{1, v}`` when none of its flagged ready heads for *o* fits and one is short, with *v*
-  the lowest output VL among the short ones;
-* otherwise ``{0, 0}``.
+* ``{1, room, h}`` when the claim is already a credit hold on *h* and one of the input's flagged
+  heads on (*o*, *h*) is still ready;
+* otherwise ``{1, bar, h}`` when the claim is a credit hold on *h*, the input has other flagged ready
+  heads for *o*, and the figures that E judges may still be tx's room;
+* otherwise ``{1, room, v}`` when none of its flagged ready heads for *o* fits and one is short, with
+  *v* the lowest output VL among the short ones;
+* otherwise no report.
 
 A head counts as ready here only while its output link is up. The report is registered in E beside
 the requests (``short_q``), from the same judgement, and leaves voq as ``short_o``.
+
+The second rule is there for a holder with flagged heads on several VLs. Under a credit hold on *h*
+the other VLs' figures are tx's room, which says nothing about whether the holder's own heads there
+would fit. So when H has gone, the claim keeps the bar on *h* but no longer asks tx for the room
+(``room`` clear), and E judges the other heads once its figures are plain again. That is the case
+when the claim asked for the room in neither of the last two cycles and the report of the cycle
+before did not ask for it either, which E keeps in three flops. Without this rule every further
+head of the holder waited for its own credit hold, six cycles each, and ``top_starve_cells_full``
+gave its eighth head 60 cycles after the return against a bound of 42.4.
 
 **Starving flags.** The per-output flag that voq gives R becomes "flagged and ready", without "and
 fits". A head short of credit is therefore a candidate for the claim, and a holder whose flagged
@@ -899,7 +910,8 @@ head stops fitting keeps its claim instead of losing it (the second half of U2).
 =====================  ===========================================================================
 Register               Contents
 =====================  ===========================================================================
-``hold_q[o]``          valid, holding input, ``credit`` (the claim is a credit hold) and its VL
+``hold_q[o]``          valid, holding input, ``credit`` (the claim bars a channel), ``room`` (tx
+                       sends the other VLs their room) and the VL
 ``fresh_q[o]``         the claim got a new holder in the cycle before, so the holder's report
                        does not yet reflect it
 ``count_q[o]``,        as for the output hold
@@ -913,9 +925,12 @@ without a holder picks its next candidate round robin, and each input that holds
 takes one of the outputs that picked it. An output whose pick holds an output hold elsewhere waits
 for it and keeps its pointer there, as before. An output whose pick holds a credit hold elsewhere
 does not wait, because a credit hold can last as long as the downstream takes to return a packet's
-charge. It moves its pointer past that input and picks its next candidate in the next cycle (CH4).
+charge. R leaves an input whose claim is a credit hold (in ``hold_q``) out of every other output's
+pick, so such an output picks its next candidate in the same cycle, and the input gets its turn
+there when the pointer comes round again (CH4).
 
-In every cycle R copies the holder's report into ``credit`` and the VL, with these exceptions:
+In every cycle R copies the holder's report into ``credit``, ``room`` and the VL, with these
+exceptions:
 
 * R ignores the report while ``fresh_q[o]`` is set.
 * R neither sets ``credit`` on *o* nor keeps it across a handover while *o* is in the mask of the
@@ -923,7 +938,8 @@ In every cycle R copies the holder's report into ``credit`` and the VL, with the
   candidate of the cycle can become the reservation that R writes in it, so this also covers a
   reservation and a credit hold that would start together (CH5).
 * When a credit hold ends and the same cycle hands *o* to a new holder, the new claim keeps
-  ``credit`` and *h* until the new holder's report is read, unless the rule above blocks it.
+  ``credit``, ``room`` and *h* until the new holder's report is read, unless the rule above blocks
+  it.
 
 The third rule keeps the channel barred between two credit holds. If the new holder does not need
 it, the channel stays barred for two cycles more than needed.
@@ -968,8 +984,8 @@ Cycle  Events
 =====  ============================================================================================
 f      R picks *p* for *o*. ``hold_q[o]`` = {*p*, output hold} from *f+1*.
 f+1    ``fresh_q[o]`` is set, so R ignores *p*'s report. E of *p* sees the claim, finds H short and
-       nothing of its own fitting, and registers the report {1, *h*}. *p* forms no starving request
-       for *o*, so *o* is not closed.
+       nothing of its own fitting, and registers the report {1, room, *h*}. *p* forms no starving
+       request for *o*, so *o* is not closed.
 f+2    R reads the report and writes the credit hold on *h*, in ``hold_q[o]`` from *f+3*. C sees
        the same report, and ``avail_i`` was formed under the output hold, so C registers zero for
        every other VL of *o*.
@@ -1004,12 +1020,17 @@ For a credit hold handed over from another input at *c* (the first holder's H co
 *c-1*), ``hold_q[o]`` keeps ``credit`` and *h* with the new holder from *c+1*, ``fresh_q`` is set at
 *c+1* and the new holder's report is read at *c+2*. The other inputs never see the channel open.
 
-When the holder's report moves to another VL *h'* within a claim (its H on *h* committed and a
-short head on *h'* is left), R writes the credit hold on *h'* in the cycle after it reads the
-report, and E frees (*o*, *h*) in the same cycle as it bars (*o*, *h'*). C saw the report a cycle
-earlier and registered zero for VL *h*, whose figure tx formed under the hold on *h*, and for the
-other VLs, whose room tx formed with ``spare[h]``. It does so again in the next cycle, so the other
-VLs are judged against their room under *h'* from the third cycle on (CH6).
+When H on *h* commits and the holder has a flagged head left on another VL, its report keeps the
+bar on *h* alone (``room`` clear), so (*o*, *h*) stays barred while tx sends plain figures for every
+VL of *o*. E of the holder judges its other heads against plain figures from the third cycle after
+R wrote the bar alone. Heads that fit form starving requests and close the output. If none fits,
+the report names the lowest short VL *h'* with ``room``, R writes the credit hold on *h'* in the
+next cycle, and E frees (*o*, *h*) in the same cycle as it bars (*o*, *h'*). C saw that report a
+cycle earlier and registered zero for every VL but *h'*, because tx formed those figures without
+the room under *h'*. It does so again in the next cycle, so the other VLs are judged against their
+room under *h'* from the third cycle on (CH6). While the bar stands alone, the other VLs of *o* are
+judged against plain figures, so for those few cycles a head of another input on a third VL can
+take pool units that a short head of the holder will wait for.
 
 Ports
 """""
@@ -1017,33 +1038,30 @@ Ports
 =============================  =================  ===========  ===================================
 Port                           Module             Bits         Change
 =============================  =================  ===========  ===================================
-``avail_i``                    gd_alloc           1,152        cells instead of units (built)
-``credit_o``                   gd_alloc           1,024        cells instead of units (built),
+``avail_i``                    gd_alloc           1,152        cells instead of units
+``credit_o``                   gd_alloc           1,024        cells instead of units,
                                                                zero where tx's figure was formed
                                                                under another claim
 ``credit_i``                   gd_voq_req         1,024        cells, debit taken off in cells
-                                                               (built)
-``hold_o``                     gd_alloc           80 to 144    ``uc_hold_t`` gains ``credit`` and
-                                                               ``vl``
-``hold_i``                     gd_voq_req         80 to 144    the same broadcast
+``hold_o``                     gd_alloc           80 to 160    ``uc_hold_t`` gains ``credit``,
+                                                               ``room`` and ``vl``
+``hold_i``                     gd_voq_req         80 to 160    the same broadcast
 ``held_i``, ``held_vl_i``      gd_tx              new, 4       a credit hold on its output and
-                                                               its VL, from ``hold_o`` (built,
-                                                               tied off in gd_switch)
-``short_i``                    gd_alloc           new, 64      per input, valid and VL of the
-                                                               report (``uc_short_t``)
-``short_o``                    gd_voq_req         new, 4       the report register
-``starve_i`` / ``starve_o``    both               unchanged    flagged and ready, no longer fits
+                                                               its VL, from ``hold_o``
+``short_i``                    gd_alloc           new, 80      per input, valid, ``room`` and VL
+                                                               of the report (``uc_short_t``)
+``short_o``                    gd_voq_req         new, 5       the report register
+``starve_i`` / ``starve_o``    both               unchanged    flagged and ready with the link
+                                                               up, no longer fits
 =============================  =================  ===========  ===================================
 
 ``gd_alloc_elig`` takes its credit in cells and loses its own shift. ``gd_alloc_ucres`` takes
 ``short_i``, the reservation's mask and the candidates' masks, ``gd_alloc_mcres`` takes the credit
 holds, ``gd_alloc_match`` compares only the valid bit and the holder of ``hold_i``, and gd_switch
 and the allocator's unit harness connect ``short`` and tx's held VL. tx gets its held VL from
-the ``hold_o`` broadcast, so ``gd_alloc`` needs no port for it. Its port count becomes 15,683 + 64 +
-64 = 15,811 bits against 16,000. We checked the widths by running the portlist of
-``make alloc-ports`` on a copy of rtl/ with only the port types of ``gd_alloc`` changed, outside the
-repository, which gave 15,811 with ``avail_i`` at 1,152, ``credit_o`` at 1,024, ``hold_o`` at 144
-and ``short_i`` at 64.
+the ``hold_o`` broadcast, so ``gd_alloc`` needs no port for it. ``make alloc-ports`` counts
+15,843 port bits (15,683 + 80 + 80), 157 under the limit of 16,000, which leaves room for the 16
+bits that the registered starving flags, multicast candidate and load figure will add.
 
 Multicast and other claims
 """"""""""""""""""""""""""
@@ -1073,8 +1091,8 @@ H then commits at most
 cycles after its flag, with *Q* the sum of those credit waits over the holders of *o* up to and
 including H's own, and *M* including the copies of the multicast candidates that keep the credit
 kind off *o*. With *Q* = 0, which holds while no flagged head is short of credit, W is the figure
-of the output hold (505.6 cycles in ``top_reconf_hoq_full`` at *F* = 30). That test forms no credit
-hold today, and whether it will once the credit hold is built has not been measured. Each credit
+of the output hold (505.6 cycles in ``top_reconf_hoq_full`` at *F* = 30). How many credit holds
+that test forms, and how long they last, has not been measured. Each credit
 hold in the worked example below adds about 25 cycles of *Q*.
 
 An input skipped by an output's pointer because of its credit hold elsewhere gets that output's
@@ -1090,8 +1108,8 @@ tests' receivers, with a reserve of one cell per VL, are outside that rule.
 Worked example
 """"""""""""""
 
-This is the case of ``alloc_credit_hold_*`` and ``top_credit_hold_*``, stepped through by hand and
-not run. Output 5 gets back one unit every second cycle, inputs 0 to 2 stream one-cell packets
+This is the case of ``alloc_credit_hold_*`` and ``top_credit_hold_*``, stepped through by hand.
+The runs below give the measured figures. Output 5 gets back one unit every second cycle, inputs 0 to 2 stream one-cell packets
 (2 units) to it, and input 7's 10-unit head H for it is flagged, with ``HOQ_LIMIT`` of 4 (512 cycles
 from flag to mark). The streams take every cell as soon as it shows, so ``avail_i[5][0]`` is below
 2 units when H is flagged at *f*.
@@ -1174,9 +1192,14 @@ Assertion                               Module          Checks
                                                         an output whose claim is a credit hold on
                                                         another VL *h* is zero or was formed by tx
                                                         under a credit hold on *h*.
-``a_reserved_copy_not_held``            gd_alloc        The reservation never holds a copy on a
-                                                        channel that another input's credit hold
-                                                        has barred for three cycles.
+``a_reserved_copy_not_held``            gd_alloc        The reservation and a credit hold never
+                                                        stand on one output. This is stronger than
+                                                        a copy on a channel barred for three
+                                                        cycles, and it holds because the credit
+                                                        kind is blocked on every candidate's mask.
+``a_credit_carried_over``               gd_alloc_ucres  A new holder has ``credit`` only when the
+                                                        claim before it was a credit hold on the
+                                                        same VL.
 ``a_held_debit_in_room``                gd_tx_credit    A debit on a VL *u* of an output whose
                                                         credit hold on another VL *h* has stood for
                                                         the four cycles before does not lower
@@ -1191,6 +1214,59 @@ state of the cycle, as ``a_pool_rule`` does, not from the figure tx sent. The al
 testbench checks the rule itself with its own credit model, which plays tx and knows ``head[u]``,
 ``free`` and the cap: no commit on another VL of a credit-held output may lower the held VL's
 ``avail`` once the hold has stood for four cycles.
+
+Runs
+""""
+
+The tests below run in ``make test``. The figures of the unit cases are cycles from the flag to
+the commit, and those of the top-level cases are cycles at the pins.
+
+======================================  ====================================================
+Test                                    Result
+======================================  ====================================================
+``alloc_credit_hold_full``,             pass. The 10-unit head among one-cell streams commits
+``_small``                              20 to 21 cycles after its flag (22 to 24 small),
+                                        beside a multicast (7 cycles after it showed, bound
+                                        23), a flagged head on another VL (5, bound 7) and a
+                                        second short head (20). The CH1 case commits exactly
+                                        one of the two VL 1 heads first, and the flagged head
+                                        41 cycles after its flag (39 small). Beside a credit
+                                        hold elsewhere the other inputs' flagged heads commit
+                                        within 39 cycles (bound 83, 3 and 23 small). The
+                                        multicast beside two credit holds commits 22 cycles
+                                        after it showed, between the two heads (26 small). A
+                                        credit hold that moves to a second VL lets no stream
+                                        packet in between the two heads.
+``top_credit_hold_full``, ``_small``    pass, the short head at the pins 683 cycles after its
+                                        arrival (741 small), flagged from 513, marked from
+                                        1,025
+``top_credit_hold_vl_full``,            pass, 679 cycles (739 small)
+``_small``
+``top_starve_cells_full``, ``_small``   pass, the last of eight heads 33 cycles after the
+                                        return (bound 42.4), 24 of two small (bound 31.4)
+``top_starve_cells_shared_full``,       pass, 27 cycles after the return with four stream
+``_small``                              packets between the two heads (bound 31.4)
+``voq_req_credit_full``, ``_small``     pass, 474 barred heads and 107 reports checked
+                                        (152 and 53 small)
+``top_reconf_hoq_full``                 pass, seed 1 only
+``top_uniform90_full``                  1.0004 of offered accepted, as before
+``top_perm58_full``                     0.9934 packet per port per cycle, as before (missed
+                                        target, listed known)
+``alloc_starve_full``, ``_small``       fail in the case of a head that can never fit (known
+                                        issues)
+======================================  ====================================================
+
+In the first form of the report, without the bar alone, ``top_starve_cells_full`` failed with
+its eight heads six cycles apart (the last 60 cycles after the return). On that first form, three
+planted faults, each run in a copy outside the repository, were caught by
+``alloc_credit_hold_small``: without the report in C's zero rule ``a_held_figure`` fired, without
+the candidates' masks in the credit kind the multicast came after both heads, and with tx's room
+left out of the testbench's credit model its debit check and the CH1 case failed. Two faults in
+``gd_voq_req`` (no bar on unicast heads, no short report) each failed ``voq_req_credit_small``.
+They were not planted again in the final form. The other tests of the allocator, voq and tx that
+passed before still pass at both sizes, and ``top_perm58_net`` (0.9919, listed known),
+``top_uniform90_net`` (0.9989 accepted) and ``top_latency_net`` (16 cycles at most) give their
+figures of before.
 
 Reviews and departures
 """"""""""""""""""""""
@@ -1245,8 +1321,8 @@ Case  Answer
 ====  ==========================================================================================
 U1    A hold belongs to an input and serves all its flagged heads for the output, round robin
       over its VLs, one per cycle, before the next input's turn.
-U2    Not answered in the RTL, where a hold takes only heads that fit (What is left out). The
-      credit hold, designed and not built, keeps the channel's returns for the head.
+U2    The credit hold keeps the channel's returns for a flagged head that is short of credit
+      (Credit hold).
 U3    A hold closes its output only in a round whose requests hold a starving request of the
       holder for it, so output 5 goes through the ordinary rounds during input 3's discards.
       The bound counts that time as *S*.
@@ -1256,12 +1332,9 @@ V1    As for U3. The closing follows the requests of the round itself, not a sus
       the output and one with it is always closed.
 V2    An input holds one output at most (W1), so two held outputs of one input cannot block
       each other.
-V3    Does not arise, because the credit hold is not built. The case of U2 stays open. In the
-      design the heads of other VLs get only their room, which cannot lower H's credit (Credit
-      hold).
-V4    Does not arise, because the credit hold is not built. In the design the output hold and
-      the credit hold are one claim register per output, and only another input's credit hold
-      bars a head (Credit hold).
+V3    The heads of other VLs get only their room, which cannot lower H's credit (Credit hold).
+V4    The output hold and the credit hold are one claim register per output, and only another
+      input's credit hold bars a head (Credit hold).
 W1    One hold per input, with holders picked in one separable round. A picked input that holds
       another output keeps its place, and the wait is *J* in the bound.
 W2    Only a request with ``starving`` set closes a held output.
@@ -1953,6 +2026,10 @@ These follow from the design by reasoning. The cases measured so far are under C
   that was kept out counts, so the turn itself is still short by those cycles.
 * A recorded input whose request disappears still steers the handover for one cycle, because the
   record reads the requests through its register, so the output can idle for that cycle.
+* A flagged head that can never fit, because its charge is above its channel's ``VL_CAP`` or the
+  receiver's pool, keeps its credit hold and the channel barred until drop discards it at its
+  lifetime. The output hold alone let such a channel run, and the case of ``alloc_starve_*`` that
+  expects it fails (known issues).
 * An input that loses its place to an output hold or the multicast reservation waits again until
   it is kept out on the chosen VL, so in the cycles after the claim it competes in the ordinary
   round robin.
@@ -1997,7 +2074,7 @@ plan, and what they cost:
 * ``ALLOC_ITERS`` is 2 only. The plan allows 2 to 3, but a third round would run beside two
   other allocations and need a filter against both.
 
-The credit hold, designed and built only in part, departs from the plan in these points:
+The credit hold departs from the plan in these points:
 
 * A credit hold is not a claim of its own. It is the output's one unicast claim acting for a holder
   whose flagged heads are all short, so it starts as an output hold and turns into a credit hold
@@ -2013,6 +2090,9 @@ The credit hold, designed and built only in part, departs from the plan in these
 * tx takes a debit of one VL off the figures of the others only by the units it draws from the
   pool. This is built, and it raises the figures that tx sends while debits are in its window.
 * The holder's own unflagged heads on the held channel are barred too.
+* Once the held head has gone, a holder with flagged heads on other VLs keeps the bar on the held
+  channel without the room for about three cycles, so that its other heads are judged against
+  plain figures (Report).
 * The credit kind waits for every multicast candidate and reservation on its output, and a
   multicast candidate waits for a credit hold that stands on one of its outputs.
 * An output does not wait for a picked input that holds a credit hold elsewhere, so that input
@@ -2020,4 +2100,5 @@ The credit hold, designed and built only in part, departs from the plan in these
 * A carried-over credit hold can bar the channel for two cycles for a new holder that does not
   need it.
 * Only the credit kind ends when the link goes down. The claim itself ends, as for the output hold,
-  when no flagged ready head is left.
+  when no flagged ready head is left. The per-output flag that R reads counts a head as ready only
+  while its link is up, now that it no longer needs the head to fit.

@@ -311,8 +311,8 @@ any order of service, and no reservation can prevent that drop.
    * - U2
      - medium
      - Output 5 gets back one credit unit every 2 cycles because its downstream input channel drains a backlog of its own. Inputs 0 to 2 each have a backlog of one-unit packets for output 5, and head H of input 7 needs 10 units (600 bytes). Each returned unit is taken by a one-unit head within two cycles, so the credit never reaches 10, H never fits, never becomes a candidate, and is marked at the lifetime while output 5 sends all that its credit allows. A head that does fit when R picks it can still lose the hold, because commits of other inputs in the two cycles before the hold reaches M1 take the credit and the holder releases when it no longer fits.
-     - Not answered. The credit hold that would answer it is not built, and the output hold takes only heads that fit, so a flagged head short of credit is not bounded (listed in the known issues).
-     - open; no test
+     - Built as the credit hold (allocator design, Credit hold). A flagged head that is ready but short of credit is a candidate for the claim, and the claim turns into a credit hold that keeps its channel's returns for it. The time it waits for those returns is not bounded by the allocator (known issues).
+     - alloc_credit_hold_full and alloc_credit_hold_small (the 10-unit head among one-cell streams commits 22 to 24 cycles after its flag at the small size), top_credit_hold_small and top_credit_hold_full
    * - U3
      - medium
      - Input 3 holds output 5 for head H when the link of output 9 goes down with 200 one-cell packets queued at input 3 for it. drop marks them, E gives input 3 a discard at every offer and holds back H's request, and uc_elig_q still shows H ready and fitting, so R keeps the hold. Output 5 is closed to every other input and idle for at least 200 cycles, while H's timer runs. The same happens while input 3 is the multicast holder, whose input requests only its multicast queue, so output 5 stays idle until the multicast commits.
@@ -368,13 +368,13 @@ hold was built after this review, and none of these cases has been run as a dire
    * - V3
      - medium
      - Credit of an output is one pool behind the per-VL reserves, and tx and E take every debit from every VL of the output. Output 5's downstream input has VL1 over its reserve and VL2 over its reserve, and one pool unit comes back every 2 cycles. Head H of input 7 on (5, VL1) needs 10 units and takes the credit hold of (5, VL1). Inputs 0 to 2 stream one-unit packets on (5, VL2), which the hold does not hold back, and each returned unit goes to one of them within two cycles. H never fits and is marked, as in U2. So U2 is answered only when the small heads share H's output VL.
-     - Designed, not built. A packet on another VL *u* of a credit-held output gets credit only up to its room, *u*'s headroom under its reserve plus the pool that the held VL cannot use under its VL_CAP, which tx works out and sends while it is told the held VL. Here VL 2 is over its reserve and H waits on the pool, so the VL 2 heads get no credit on output 5 and each return goes to H (allocator design, Credit hold). U2 stays open in the RTL.
-     - alloc_credit_hold_full and alloc_credit_hold_small, and top_credit_hold_vl_small and top_credit_hold_vl_full (the streams on another VL than the short head), all listed known and failing until the credit hold is built
+     - Built. A packet on another VL *u* of a credit-held output gets credit only up to its room, *u*'s headroom under its reserve plus the pool that the held VL cannot use under its VL_CAP, which tx works out and sends while it is told the held VL. Here VL 2 is over its reserve and H waits on the pool, so the VL 2 heads get no credit on output 5 and each return goes to H (allocator design, Credit hold).
+     - alloc_credit_hold_full and alloc_credit_hold_small (the case of CH1, and a check in the testbench's credit model that no debit of another VL lowers the held VL's credit once the hold has stood four cycles), top_credit_hold_vl_small and top_credit_hold_vl_full (the streams on another VL than the short head)
    * - V4
      - high
      - Input 3 holds output 5 for its flagged one-unit head G on (5, VL1), and output 5 is still busy with another input's packet. R then sets the credit hold of (5, VL1) for head H of input 7, which does not fit. From the next E, G is left out as a head on the held channel that is not the held one. uc_ready_q and uc_fit_q are the head judgement of E, and the proposal does not say that the leave-out reaches them, so R still sees G ready and fitting and keeps input 3's hold. Output 5 is then closed to every input but input 3, which requests nothing for it. The returns build up, H fits but cannot take the output hold while input 3 has one, and output 5 idles until G is marked, up to 512 cycles after its flag.
-     - Designed, not built. The output hold and the credit hold are one claim register per output, so input 7 gets its claim only after input 3's has ended. Only another input's credit hold bars a head, the holder's own flagged heads are never barred, and a barred head still shows to R as flagged and ready (allocator design, Credit hold).
-     - alloc_credit_hold_full and alloc_credit_hold_small with partner 3 (a second short head of another input takes the claim after the first), listed known and failing until the credit hold is built
+     - Built. The output hold and the credit hold are one claim register per output, so input 7 gets its claim only after input 3's has ended. Only another input's credit hold bars a head, the holder's own flagged heads are never barred, and a barred head still shows to R as flagged and ready (allocator design, Credit hold).
+     - alloc_credit_hold_full and alloc_credit_hold_small with partner 3 (a second short head of another input takes the claim after the first and commits 22 cycles after its flag at the small size), and with partner 2 (a flagged one-cell head of another input on another VL commits at once beside the claim)
 
 No fault was found in the other cases worked: back-to-back one-cell grants on the held output
 (one flagged head per cycle, and nothing left for the holder to pick in the two cycles before its
@@ -504,8 +504,8 @@ someone who had no part in it found DR16 to DR20.
    * - DR17
      - high
      - Two exclusive claims on one output (a multicast reservation and a credit hold, or a credit hold and an output hold) each bar the other's head, and the output idles until a lifetime drop.
-     - Built for the output hold and the multicast reservation, which are the claims that exist: an output carries one of them at a time and a head that meets another input's claim is not eligible there. The credit hold is designed as a kind of the output hold's claim, not built (known issues). Its credit kind is never set or carried over on an output in the mask of the reservation or of a multicast candidate, and no candidate whose mask holds a credit-held output is picked, so a reservation and a credit hold never stand on one output (allocator design, Credit hold).
-     - alloc_claims_full and alloc_claims_small (every pair of the built claims on one output, each head within its bound); alloc_credit_hold_full and alloc_credit_hold_small fail as known failures
+     - Built. An output carries one claim at a time: the output hold and the credit hold are one claim register, and a head that meets another input's claim is not eligible there. The credit kind is never set or carried over on an output in the mask of the reservation or of a multicast candidate, and no candidate whose mask holds a credit-held output is picked, so a reservation and a credit hold never stand on one output (allocator design, Credit hold).
+     - alloc_claims_full and alloc_claims_small (every pair of the output hold and the reservation on one output, each head within its bound); alloc_credit_hold_full and alloc_credit_hold_small (a multicast beside two credit holds commits ahead of the second); a_reserved_copy_not_held and a_credit_kind_valid in every simulation
    * - DR18
      - high
      - A request that names only the head's charge. Input 0's queue holds A (1 cell) then B (33 cells) with credit for 34; after A the bypass turns the request into B, whose charge the allocator never saw, so it either frees the output after one cycle (two sources, credit -1) or holds it to the tail and loses the permutation rate.
@@ -664,10 +664,10 @@ Credit hold design
 ------------------
 
 The allocator design gives a credit hold for a flagged head that is short of credit, as a kind of
-the output's one claim, designed and not built (allocator design, Credit hold). A reviewer who had
-no part in it read the requirements, the plan and that section and worked the cases below through
-its rules and formulas. Nothing was simulated. The design was revised to answer each row, and none
-of the fixes has been built or run.
+the output's one claim (allocator design, Credit hold). A reviewer who had no part in it read the
+requirements, the plan and that section, before it was built, and worked the cases below through
+its rules and formulas. Nothing was simulated in the review. The design was revised to answer each
+row, and the fixes are now built. The case of CH2 in a reconfiguration is not written as a test.
 
 .. list-table::
    :header-rows: 1
@@ -682,32 +682,32 @@ of the fixes has been built or run.
      - medium
      - Output 5 holds VL 0 for a 10-unit head H that waits on the pool, with 6 units free, and VL 1 has 2 units of reserve left (avail 6 and 8, a difference of one cell). Inputs 0 and 1 each have a one-cell VL 1 head for output 5. Input 0's head commits at 100 from VL 1's reserve, C at 101 takes its debit off both figures of the difference, where it cancels, and E at 102 takes off only the commits of 101. Input 1's head commits at 103 with both units from the pool that H waits on. This recurs after every reserve commit of another VL, and the compare assertion cannot see it because it reads the same figures.
      - No difference is taken. tx sends each other VL of a credit-held output its room, headroom under its reserve plus the pool that the held VL cannot use under its VL_CAP. A debit lowers that room only on its own VL and through the allocator's subtract of every debit in flight, so here VL 1's figure is 0 after input 0's commit. tx also takes a debit off the other VLs' figures only by the units it draws from the pool.
-     - tx's room and the pool part of its window are built and run in tx_credit_small and tx_credit_full, with a_held_debit_in_room; the claim in the allocator is not built. The case runs in alloc_credit_hold_full and alloc_credit_hold_small (credit_hold_two_vl_case), which fail as known: on this RTL both VL 1 heads commit before the flagged head
+     - tx_credit_small and tx_credit_full with a_held_debit_in_room; alloc_credit_hold_full and alloc_credit_hold_small (credit_hold_two_vl_case: exactly one of the two VL 1 heads commits before the flagged head, which commits 39 cycles after its flag at the small size), with the testbench's check on the held VL's credit at every debit
    * - CH2
      - high
      - At MTU 4096 every reserve is 66 units. Downstream of output 5, VL 0 holds 10 units at a closed gate and new VL 2 packets fill the pool at another, so a flagged 66-unit VL 0 head H takes a credit hold. An old 66-unit VL 1 head fits VL 1's empty reserve exactly but sees a difference of only 10 units and waits. If those gates wait for the token behind this old packet, nothing moves until H is discarded, so the hold makes VL 1 wait on VL 0 during a reconfiguration. With reserves below one packet the rule stops every larger packet of another VL until H commits.
      - Other VLs are judged against their room, which is their exact headroom while H waits on the pool, so the old VL 1 head fits. tx is told the held VL from the claim broadcast, and avail_i moves to cells to pay for the claim's fields (15,811 port bits, from the portlist of make alloc-ports run on a copy with only the new port types). The design states that it adds no dependency between VLs only where every reserve covers the largest packet of its VL, as the interface specification's reserve rule requires, and the known issues list the case outside it.
-     - designed, not built. top_credit_hold_vl_small and top_credit_hold_vl_full (listed known); the reconfiguration case is not written
+     - built; top_credit_hold_vl_small and top_credit_hold_vl_full (streams on VL 1 beside the short VL 0 head, which leaves 739 cycles after its arrival at the small size, before its lifetime); the reconfiguration case is not written
    * - CH3
      - medium
      - Inputs 0 to 6 keep backlogs of 66-unit VL 0 packets for output 5, which gets one unit back every second cycle, so every head is flagged before its turn and each handover carries the credit kind over. Input 7's one-cell multicast M for outputs 2 and 5, with its copy for 5 on VL 0, is not ready under the bar, never counts toward its wait threshold or takes the reservation, and is discarded at its lifetime.
      - A multicast head with a copy on a barred channel forms no request but counts toward its wait while its copies are ready and fit apart from the bar, and can become a candidate. R neither sets nor carries over the credit kind on an output in the mask of a candidate, so M takes the reservation when the credit hold it waits for ends.
-     - designed, not built; no test is written
+     - built; alloc_credit_hold_full and alloc_credit_hold_small (credit_hold_multicast_case: two 10-unit flagged heads and a one-cell multicast whose copy is on the held channel; the multicast commits 26 cycles after it showed, between the two heads, at the small size), and a_credit_kind_valid
    * - CH4
      - medium
      - Input 3 holds a credit hold on output 5 for about 132 cycles, or up to the head's lifetime if the returns stop, and also has a flagged head for output 9. Output 9's round robin stops on input 3 and waits for the whole credit hold, so the flagged heads of inputs 0 to 2 on output 9 get no hold. The bound's J and its term N (P + 4) assume holds that end within a few packets, and W was not restated.
      - An output whose picked input holds a credit hold elsewhere moves its pointer past it and picks its next candidate, so J counts output holds only. W is restated with a term Q, the credit waits of the holders ahead of H, which the allocator does not bound, and the known issues list it.
-     - designed, not built; no test is written
+     - built; alloc_credit_hold_full and alloc_credit_hold_small (credit_hold_elsewhere_case: an input holds a credit hold on one output while the other inputs' flagged heads for another output commit within 3 cycles of their flags, bound 23, at the small size), and a_no_wait_on_credit
    * - CH5
      - low
      - In one cycle R picks multicast head M, whose copy for output 5 is on VL 0, as the new reservation holder and turns input 7's claim on output 5 into a credit hold on VL 0. The rule read only the standing reservation, so both stand from the next cycle, E bars M's copy, and output 5 is closed to all but M for about three cycles in which neither M nor H can commit.
      - R blocks the credit kind on every output in the mask of each multicast candidate of the cycle, which includes the reservation it writes. The assertion a_credit_kind_valid checks against both.
-     - designed, not built; no test is written
+     - built; alloc_credit_hold_full and alloc_credit_hold_small (credit_hold_multicast_case, as for CH3), and a_credit_kind_valid and a_reserved_copy_not_held
    * - CH6
      - low
      - Holder p has short flagged heads on (5, VL 0) and (5, VL 1). When the VL 0 head commits, the credit hold moves to VL 1, and E frees VL 0 while the figures it reads still carry VL 0's raw credit, pool included, so one packet of another input on VL 0 can take pool units that the VL 1 head waits on. Nothing checks a changed hold.
-     - C registers zero for the other VLs of an output whose claim is, or by the holder's report will be, a credit hold on a VL under which tx did not form the figure. The freed VL is thus judged against zero until its room under the new held VL reaches E, and a_held_figure checks every such figure.
-     - designed, not built; no test is written
+     - C registers zero for the other VLs of an output whose claim is, or by the holder's report will be, a credit hold on a VL under which tx did not form the figure. The freed VL is thus judged against zero until its room under the new held VL reaches E, and a_held_figure checks every such figure. Once the held head has gone, the claim keeps the bar on its VL without the room until the holder's other heads are judged against plain figures, so the old VL stays barred until the next credit hold, if any, takes over.
+     - built; alloc_credit_hold_full and alloc_credit_hold_small (credit_hold_moves_case: two short heads of one holder on two VLs and a stream of another input on the first, no stream packet between the two heads), and a_held_figure. A planted fault that drops the report from the zero rule fails a_held_figure in that case; the stream count alone did not catch it
    * - CH7
      - low
      - The worked example says that 10 units need about 20 returns at one unit every second cycle. They need 10 returns, which take about 20 cycles.

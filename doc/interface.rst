@@ -392,8 +392,11 @@ reconfiguration must not turn into loss.
 A head whose timer has reached three quarters of HOQ_LIMIT (and at least 2 units) while it is
 eligible (gate open, whole-packet credit) is given its output ahead of heads that have not waited
 as long, so that it leaves before HOQ_LIMIT. This holds for HOQ_LIMIT of 4 and above
-within the bound given in the allocator design (Starvation reservation), and not for a head that
-waits for credit.
+within the bound given in the allocator design (Starvation reservation). A head that has reached
+that point with its gate open but short of credit keeps the credit that comes back on its output
+channel, and no other packet takes credit that it could use, so it leaves once the downstream has
+returned enough for its charge. The switch does not bound that wait, which is set by the
+downstream's returns.
 
 Faulty outputs
 ~~~~~~~~~~~~~~

@@ -11,29 +11,18 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
   is met at full size.
-* ``alloc_credit_hold_full`` and ``alloc_credit_hold_small``: a flagged head that is short of
-  credit is not committed within its lifetime. Output 5 gets back one unit every second cycle,
-  inputs 0 to 2 stream one-cell packets to it on the same VL, and input 7's 10-unit head for it is
-  flagged, with ``HOQ_LIMIT`` of 4 (512 cycles from flag to mark). The head still waits 570 cycles
-  after its flag when the case ends, alone, beside a multicast head for the output and beside a
-  flagged one-cell head on another VL with ample credit. Beside a second flagged 10-unit head
-  (input 6), neither commits, and the second still waits 550 cycles after its flag. A second case
-  holds VL 0 of output 5 over its one-cell reserve with 6 units of the pool free, flags input 7's
-  10-unit VL 0 head, then brings a one-cell VL 1 head at each of inputs 0 and 1 and returns no VL
-  1 unit until the flagged head has committed. Only the head that VL 1's reserve covers should
-  commit before the flagged head. Both do, the second from the pool that the flagged head waits
-  on (design review, CH1). The credit hold that would serve them is not built (see Features not
-  yet built).
-* ``top_credit_hold_small``, ``top_credit_hold_full``, ``top_credit_hold_vl_small`` and
-  ``top_credit_hold_vl_full``: a head that is short of credit is dropped at its lifetime, seen at
-  the switch's ports. Output 5's receiver advertises a reserve of one cell per VL and a pool of 32
-  cells, and frees one unit every second cycle. Inputs 0 to 2 stream one-cell packets to output 5
-  on VL 0 (VL 1 in the ``_vl`` tests), and 400 cycles later input 7 sends one 600-byte packet (10
-  units) to output 5 on VL 0, with ``HOQ_LIMIT`` of 4. The packet should leave before its
-  lifetime, with nothing lost and no drop counted. It never leaves. Port 7 counts one HOQ drop,
-  and the streams take every unit that comes back. The small build folds the ports to output 3,
-  input 2 and streams from inputs 0 and 1, with the same result. The credit hold that would serve
-  the head is not built (see Features not yet built).
+* ``alloc_starve_full`` and ``alloc_starve_small``, in the case of a flagged head short of credit:
+  input 1's flagged head for output 2 is larger than both the pool and the ``VL_CAP`` of its
+  channel, so it can never start, and input 3 streams one-cell packets to output 2 on the same VL.
+  The case expects output 2 to commit in every cycle and a one-cell flagged head of input 0 to
+  commit within the bound of one holder. With the credit hold, input 1's claim turns into a credit
+  hold that bars the channel, so output 2 idles from the bar on (193 of 193 cycles) and input 0's
+  head still waits 398 cycles after its flag when the case ends. The case was written for the
+  output hold alone, which took only heads that fit. A head that can never fit keeps its credit
+  hold until drop discards it at its lifetime (allocator design, Known weaknesses), which is what
+  the case now sees. The case and its expectation are left as they are. The two tests passed
+  before the credit hold and are not marked as known failures, so ``make test`` fails on them
+  until the case or the design is changed.
 
 Missed targets
 --------------
@@ -331,19 +320,16 @@ Open checks
 Features not yet built
 ----------------------
 
-* A starving head that is ready but short of credit is not helped by the output hold of the
-  allocator and its wait is not bounded. Output 5 gets back one credit unit every 2 cycles, inputs
-  0 to 2 stream one-unit packets to it (on the head's VL or on another VL that draws on the same
-  pool), and head H of input 7 needs 10 units. Each returned unit goes to a one-unit head, H never
-  fits, never becomes a candidate for a hold, and is dropped as HOQ at the lifetime (design review,
-  U2 and V3). The credit hold that would serve it is designed and not built (allocator design,
-  Starvation reservation, Credit hold), but for tx's part, which gd_switch does not yet drive. As
-  designed, it leaves these open:
+* The credit hold (allocator design, Credit hold) leaves these open:
 
   * The time in which a credit hold waits for its output's returns is not bounded by the
     allocator, so the bound of a flagged head carries a term *Q* for the credit holds ahead of it,
-    and whether ``top_reconf_hoq_full`` stays within 512 cycles from flag to mark once credit holds
-    form there is not known.
+    and how many credit holds ``top_reconf_hoq_full`` forms, and how long they last, has not been
+    measured.
+  * A flagged head whose charge is larger than its channel can ever hold (above ``VL_CAP`` or the
+    receiver's pool) keeps its credit hold, and the channel barred, until drop discards it at its
+    lifetime. A receiver that meets the reserve rule of the interface specification takes the
+    largest packet on its reserve alone, so this needs a receiver outside that rule.
   * Where a receiver's reserve is below the largest packet of its VL, outside the reserve rule of
     the interface specification, a packet of that VL on an output with a credit hold on another VL
     waits until the held head commits.
@@ -353,6 +339,9 @@ Features not yet built
     that far.
   * The credit kind waits for every multicast candidate and reservation on its output, so a steady
     multicast load on the output can delay it without limit.
+  * The new logic has not been synthesized. ``mc_cand_o`` of each voq, which reaches the
+    allocator without a register, now also feeds the claim registers (``hold_q`` of
+    ``u_ucres``), beside the path into ``u_mcres`` listed under the open checks.
 * The bound of the output hold (allocator design, Starvation reservation) does not limit the time
   in which a holder's input runs discards (*S*), nor, in the worst case, the time in which an
   output waits for a picked input that holds another output (*J*). Both can take a flagged head

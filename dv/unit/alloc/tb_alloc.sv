@@ -2712,8 +2712,8 @@ module tb_alloc;
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=starve_cells the starvation hold
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
-  // +CASES=between_holds and +CASES=credit_hold the two claim cases that the design is known to
-  // miss, +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
+  // +CASES=between_holds the handover between two holds, +CASES=credit_hold the credit hold,
+  // +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
   // +CASES=kept_out the handover to the inputs kept out, and +CASES=main every other case, so
   // that each group can stand as a known failure apart from the rest
   initial begin
