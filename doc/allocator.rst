@@ -1185,13 +1185,14 @@ Assertion                               Module          Checks
                                                         of a multicast candidate.
 ``a_credit_from_report``                gd_alloc_ucres  ``credit`` or its VL changes only from
                                                         the holder's report or a carry-over.
-``a_no_wait_on_credit``                 gd_alloc_ucres  An output without a holder never keeps its
-                                                        pointer on an input whose claim elsewhere
-                                                        is a credit hold.
+``a_no_wait_on_credit``                 gd_alloc_ucres  An output without a holder never picks an
+                                                        input whose claim is a credit hold.
 ``a_held_figure``                       gd_alloc        Every figure C registers for a VL *u* of
-                                                        an output whose claim is a credit hold on
-                                                        another VL *h* is zero or was formed by tx
-                                                        under a credit hold on *h*.
+                                                        an output whose claim R writes as a credit
+                                                        hold with ``room`` on another VL *h* (the
+                                                        claim E will judge it under) is zero or
+                                                        was formed by tx under a credit hold with
+                                                        ``room`` on *h*.
 ``a_reserved_copy_not_held``            gd_alloc        The reservation and a credit hold never
                                                         stand on one output. This is stronger than
                                                         a copy on a channel barred for three
