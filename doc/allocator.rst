@@ -54,6 +54,12 @@ by its own flits.
 (see Holds and the late checks). The outputs ``deq_o``, ``debit_o`` and every field of
 ``grant_o`` except ``valid`` come from registers.
 
+Every signal between voq and alloc, and from alloc to route, leaves its unit from a register. The
+starving flags and the multicast candidate are registered in voq where they are formed, and the
+load figure in alloc, so each reaches its receiver one cycle later than a combinational copy
+would. What that moves is set out under Starvation reservation, Multicast reservation (R) and
+Timing (Paths between units).
+
 A packet whose head first shows on ``head_i`` in cycle *h* is judged in E at *h*, commits in M1
 at *h+1*, is on ``grant_o`` and ``deq_o`` at *h+2* and has its first flit issued by the read
 engine at *h+3*. That is one cycle more than the one-stage RTL, which presents the grant
@@ -182,9 +188,9 @@ V                 output VL choice                                            al
 R                 reservation pick and holder, output holds                   alloc
 E                 head judgement, requests, VL requests, load flags,          voq, registered
                   multicast readiness and wait counters
-starving flags    drop's flags less the dequeued queue, with E's registered   voq, combinational
+starving flags    drop's flags less the dequeued queue, with E's registered   voq, registered
                   readiness (``uc_ready_q``, ``uc_fit_q``)
-candidate         lowest waiting multicast queue of the input                 voq, combinational
+candidate         lowest waiting multicast queue of the input                 voq, registered
 marks             drop's discard marks of the requested queues                voq, combinational
 M1, M2            the two rounds, late checks, debit, dequeue, grant          alloc
 ================  ==========================================================  =================
@@ -199,7 +205,7 @@ for the read engine keeps its descriptor after the queue has moved on. gd_switch
 alloc's grant fields into ibuf's unchanged grant port.
 
 The ports of gd_alloc at full size are below. A broadcast counts once. Every output of alloc is
-a register, except the load figure (see the departures).
+a register.
 
 =====================================  ===================================================  ======
 Group                                  Bits                                                 Total
@@ -232,13 +238,16 @@ the held queue is still ready. The other ports of alloc are the credit figures f
 (16 x 8 x 10 = 1,280), the VL arbiter's configuration (80), ``rc_i.active`` and ``rc_i.cur_bank``
 (2), ``tok_gate_i`` (128), ``room_i``, ``out_up_i``, ``tok_hold_i`` and ``done_i`` (64), and the
 clock and reset. ``make alloc-ports`` counts 15,939 port bits at full size, against 334,076 with
-``head_i``, ``next_i`` and ``third_i``. ``hol_wait`` now goes from voq to drop directly.
+``head_i``, ``next_i`` and ``third_i``. ``hol_wait`` now goes from voq to drop directly. The
+registers on the starving flags, the candidate and the load figure add no port bit, so 61 of the
+16,000 stay free.
 
-Departures from the plan, each kept so that the cycle behaviour stays as it is:
+Departures from the plan, each kept so that the cycle behaviour stays as close as it can:
 
-* The starving flags per input and output are not registered in voq. They are drop's flags with
-  the queue in ``deq_o`` taken off, ANDed with voq's registered readiness, as the output hold
-  read them before. A registered flag would move every hold decision by one cycle.
+* The starving flags per input and output are drop's flags with the queue in ``deq_i`` taken off,
+  ANDed with voq's registered readiness, and registered in voq (``starve_q``). R sees them one
+  cycle later than the combinational flags did, so a hold is taken and released on a flag one
+  cycle later (see Starvation reservation, Registered flags).
 * The discard marks of the requested queues come from drop in the cycle of the round, selected by
   voq's request registers (and a copy of the request VLs one cycle older for M2), because the late
   checks read the marks of that cycle.
@@ -247,9 +256,9 @@ Departures from the plan, each kept so that the cycle behaviour stays as it is:
   with a candidate at or past the pointer, or else the lowest input with one, which is the queue
   that the round robin over every multicast queue picked. A queue is waiting when its registered
   readiness (``mc_ready_q``) is set and its copy set is not empty, and the copy set takes
-  ``up_q``, ``cfg.faulty`` and the current bank in the cycle of the pick. R read the same copy set
-  before, so ``up_q`` changes the holder only where it did so before. The candidate is
-  combinational from voq's registers and alloc's ``deq_o``, ``up_q`` and pointer.
+  ``up_q``, ``cfg.faulty`` and the current bank of the cycle in which voq forms it. voq registers
+  the candidate (``mc_cand_q``), so R picks from a candidate one cycle old and takes the dequeue
+  and the holder's first cycle into account itself (see Multicast reservation (R)).
 * The token gates reach voq from reconf, as they reach alloc, since alloc has no register of them.
 * A multicast request carries no copy VLs. E asks for a multicast head only when every copy is
   on its output's chosen VL, so alloc restores them from ``chosen_vl_q`` one cycle old, and M2
@@ -257,8 +266,9 @@ Departures from the plan, each kept so that the cycle behaviour stays as it is:
 * ``avail_i`` is saturated in gd_switch at ``SEEN_MAX`` + 63 cells in units (10 bits). A debit
   is at most one packet, so the credit registered in C is the same.
 * The load figure that route reads is counted in alloc from voq's registered per-output flags and
-  a copy of ``up_q`` one cycle older. It is the same figure in the same cycle, but ``occupancy_o``
-  is now a count of registers instead of a register.
+  a copy of ``up_q`` one cycle older, and registered (``occupancy_q``). route therefore sees the
+  heads that E judged two cycles before, one cycle older than a count of voq's registers would
+  give (see Timing, Paths between units).
 * A unicast packet keeps the output VL read at routing, while a multicast copy reads the map when
   its packet reaches the head of its queue. The map entry of a queued packet is never written
   while reconfiguration is idle, except after BANK_SWAP with packets still queued behind disabled
@@ -424,9 +434,33 @@ R keeps one wait counter per multicast queue. A multicast head that is ready and
 output of its mask counts up, and past ``MC_WAIT_CYCLES`` (16) it becomes a candidate. One
 candidate in the whole switch, chosen round robin, becomes the holder, and its outputs are closed
 to every other request as they free. The wait counters and ``mc_ready_q`` sit beside E in each
-voq, which offers R one candidate (see Request stages at the inputs), so R's decisions are one
-cycle behind E. The holder lets go in the cycle after ``mc_ready_q`` shows it
-not ready everywhere, or after its queue commits. A new holder is chosen only when there is none.
+voq, which offers R one candidate from a register (``mc_cand_q``, see Request stages at the
+inputs), so R's decisions are two cycles behind E. The holder lets go two cycles after
+``mc_ready_q`` shows it not ready everywhere, or in the cycle after its queue commits. A new holder
+is chosen only when there is none.
+
+The candidate that R reads in cycle *c* was formed by voq in *c-1* against the dequeue, the
+reservation and the pointer of *c-1*. R makes up for the age in three places:
+
+* A candidate whose queue is named by ``deq_q`` of its input in *c* has just committed, so R
+  leaves that input out of the pick in *c*. voq would have offered its next waiting queue, which
+  is now offered one cycle later.
+* The keep bit was formed for the reservation of *c-1*. R lets the holder go when the keep bit is
+  clear or when ``deq_q`` of the holder's input names the held queue, so a commit releases the
+  holder in the same cycle as before.
+* In the first cycle of a hold the keep bit belongs to no holder yet, so R keeps the hold for
+  that cycle (``fresh_q``) unless ``deq_q`` names the held queue.
+
+The past bit needs nothing. The pointer moves only when R takes a holder, and R never takes one
+in two cycles in a row, so a candidate read without a holder was always formed against the
+pointer that R still holds.
+
+For example, input 2 has a multicast head on VL 1 (slot 17) that is ready everywhere, and its wait
+counter reaches ``MC_WAIT_CYCLES`` in cycle *w*. voq registers it as the input's candidate at the
+end of *w*, R picks it in *w+1* (it would have picked it in *w* before) and ``res_q`` holds it from
+*w+2* with the pointer on slot 18. If the head commits in M1 at *k*, R sees input 2's ``deq_q`` on
+the queue in *k+1* and ``res_q`` is clear from *k+2*, as before. If instead ``mc_ready_q`` falls
+in *r*, the keep bit is clear in *r+1* and ``res_q`` from *r+2*, one cycle later than before.
 
 The reservation ``res_q`` written by R in cycle *t-2* is used by E in *t-1* (the holder's input
 requests only its reserved queue, and V forces the holder's VL on its outputs, which E sees one
@@ -434,8 +468,10 @@ cycle later) and by M1 in *t*,
 which reads a copy delayed by one cycle so that it judges the same reservation that its requests
 were formed with. M2 of allocation *n* in *t+1* follows the reservation of M1 of allocation *n+1*,
 not the older one of its own requests, because its grants commit into the same cycle as that M1.
-A release or a new holder therefore takes effect in M1 three cycles after the readiness change,
-and a holder that stops being eligible keeps its outputs closed for at most those three cycles.
+A release after a readiness change therefore takes effect in M1 four cycles after the change
+(three before the candidate was registered), and a holder that stops being eligible keeps its
+outputs closed for at most those four cycles. A new holder reaches M1 three cycles after the
+cycle in which its wait counter shows full, one more than before.
 
 Starvation reservation
 ----------------------
@@ -459,8 +495,9 @@ clears with the timer, so it counts the same wait as the lifetime, for credit an
 never at a closed token gate. With ``HOQ_LIMIT`` = 0 no head is flagged. At ``HOQ_LIMIT`` = 4 a
 head is flagged after 513 to 768 cycles of waiting and marked no earlier than 512 cycles after its
 flag. The hold is meant to keep heads from the lifetime at ``HOQ_LIMIT`` of 4 and above. Below 4
-the flag comes at most one tick before the mark, or with it. E and R ignore the flag of the queue
-in the ``deq_o`` register, because it belongs to the head that has just left.
+the flag comes at most one tick before the mark, or with it. E ignores the flag of the queue in
+the ``deq_o`` register, because it belongs to the head that has just left. R reads the flags one
+cycle later from voq's register (see Registered flags below).
 
 **Registers.** R keeps these:
 
@@ -472,12 +509,16 @@ Register                 Contents
                          ``NUM_VLS``
 ``ptr_q[o]``             per output, round-robin pointer over the inputs
 ``in_ptr_q[i]``          per input, round-robin pointer over the outputs
+``pass_q[o]``            per output, the holder had a data commit on *o* in ``deq_q`` while
+                         another input flagged *o*
 ``uc_ready_q``,          per input and unicast queue, the head's ``ready`` and ``fit`` as judged
 ``uc_fit_q``             in E, registered in the input's voq (shared by all outputs)
+``starve_q``             per input and output, the starving flag that voq sends R
 =======================  ========================================================================
 
 **Holder.** An input is a candidate for *o* when one of its heads for *o* is flagged, ready and
-fits (``uc_ready_q`` and ``uc_fit_q``), which voq reports to R as one flag per output. An input
+fits (``uc_ready_q`` and ``uc_fit_q``), which voq reports to R as one registered flag per
+output. An input
 holds one output at most. The holder of *o* lets go
 when it has no such head left or has made ``NUM_VLS`` data commits on *o* in this hold. Outputs
 without a holder then pick in one round of a separable match. Each such output picks its next
@@ -487,6 +528,30 @@ outputs. An output whose pick holds another output, or takes another one, stays 
 in that cycle and keeps its pointer on that input, so the input keeps its place. The output runs
 the ordinary rounds meanwhile. A hold that ends on one output and its next holder are decided in
 the same cycle.
+
+**Registered flags.** voq registers the flags that it sends R (``starve_q``), so R in cycle *c*
+sees the flags that voq formed in *c-1*: drop's flags of *c-1*, less the queue in ``deq_i`` of
+*c-1*, with the readiness that E judged in *c-2*. They reflect every commit up to *c-2*, where the
+combinational flags reflected every commit up to *c-1*. The rule of row W3 of the design review
+(``starve_i`` reflects every dequeue on ``deq_o`` up to the cycle before, as ``head_i`` does)
+still holds between drop and voq, and E keeps reading drop's flags and ``deq_i`` directly, so its
+starving requests do not change. R covers the one commit that its flags cannot show from its own
+``deq_q``:
+
+* A new hold ignores an input's flag for the output of that input's unicast data commit in
+  ``deq_q``, because the flag may belong to the packet that has just left. An input with another
+  flagged head for that output is picked one cycle later.
+* The holder's flag is taken as it comes, so a holder whose last flagged head commits in M1 at
+  *c* keeps the hold in *c+1* and lets go in *c+2*, one cycle later than before. To keep an
+  unflagged packet of another input out of that cycle, R sets ``pass_q[o]`` in *c+1* when the
+  holder's commit on *o* is in ``deq_q`` (``counted``) while another input flags *o*. In *c+2*
+  both rounds then close *o* as at a handover (see Handover between holds). A holder with a
+  further flagged head keeps its turn, because its starving request still reaches the round.
+
+A hold on an output without a holder is taken one cycle after voq forms the flag, where it was
+taken in the same cycle before, so an ordinary commit on *o* can be made one cycle longer. Row
+W3 is kept in this form: no flag of a head that has left reaches a new hold, and the
+holder's own stale flag costs one cycle of hold that ``pass_q`` keeps closed.
 
 R keeps the hold while the holder's input is busy with discards, so the holder keeps its place,
 but the hold has no effect in those cycles (see V1 below).
@@ -558,11 +623,13 @@ Handover between holds
 
 R decides in one cycle that a hold ends and who holds the output next, but the rounds see the new
 holder two cycles later. Say input 1's last flagged head for output *o* commits in M1 at *c*. R
-sees the commit in *c+1* and hands *o* to input 0, E reads that hold in *c+2* and M1 closes *o* for
-input 0 in *c+3*. M1 at *c+1* is still closed by input 1's request from E at *c*, which was formed
-before the commit. M1 at *c+2* runs with input 1's hold and a request from E at *c+1* that has no
-starving bit, so without more the output would go through an ordinary round in that cycle, and
-a stream of another input would commit an unflagged packet between the two flagged heads.
+sees the commit in voq's registered flags in *c+2* and hands *o* to input 0, E reads that hold in
+*c+3* and M1 closes *o* for input 0 in *c+4*. M1 at *c+1* is still closed by input 1's request
+from E at *c*, which was formed before the commit. M1 at *c+2* and *c+3* run with input 1's hold
+and requests from E at *c+1* and *c+2* that have no starving bit, so without more the output would
+go through ordinary rounds in those cycles, and a stream of another input would commit an
+unflagged packet between the two flagged heads. ``pass_q`` closes *o* at *c+2* (see Registered
+flags), and the compares below close it from *c+3*.
 
 We therefore also close *o* in a round whenever ``hold_q[o]``, as R wrote it in the cycle before,
 is valid and differs from the hold of the round (``hold_stage_q[o]``). M2 at *t* runs requests
@@ -572,14 +639,18 @@ that E formed at *t-2*, one R hold older than its own, so M2 is also closed when
 holder of the round when its request still has ``starving`` set (a holder that let go after
 ``NUM_VLS`` commits can commit once more) and to the multicast holder's multicast. The new
 holder's request in that round was formed without its hold and cannot be told from an unflagged
-one, so *o* idles for one cycle at a handover in M1 and for two in M2.
+one, so *o* idles for two cycles at a handover in M1 and for three in M2, one more in each than
+with combinational flags.
 
-For example, input 1 holds output 5 and its last flagged one-cell head commits in M1 at 100, R
-hands 5 to input 0 at 101, and input 0 is busy on another output until about 130. M1 and M2 at 102
-are closed by the first compare. M2 at 103 runs requests from E at 101, formed with input 1's hold,
-so input 0's request has no ``starving`` bit, and the second compare keeps out an unflagged packet
-of a third input there. From 103 on M1 and from 104 on M2 are closed by input 0's hold alone, when
-its starving request reaches them, and otherwise run the ordinary rounds (*S* in the bound).
+For example, input 1 holds output 5 and its last flagged one-cell head commits in M1 at 100, and
+input 0 is busy on another output until about 130. In 101 R sees the commit in ``deq_q`` and input
+0's flag for 5, keeps input 1's hold and sets ``pass_q[5]``. In 102 voq's registered flag of input
+1 for 5 is clear and R hands 5 to input 0 (at 101 with combinational flags). M1 and M2 at 102 are
+closed by ``pass_q``, and at 103 by the first compare. M2 at 104 runs requests from E at 102,
+formed with input 1's hold, so input 0's request has no ``starving`` bit, and the second compare
+keeps out an unflagged packet of a third input there. From 104 on M1 and from 105 on M2 are closed
+by input 0's hold alone, when its starving request reaches them, and otherwise run the ordinary
+rounds (*S* in the bound).
 
 A hold taken on an output that has no holder closes it in the same way. A flag that R sees in
 cycle *f* gives a hold in *f+1*, and M1 and M2 at *f+1* are already closed, so an ordinary
@@ -606,10 +677,10 @@ on it carries only the holders' flagged heads and one copy for each multicast ho
 holds *o*, except in the cycles in which a holder forms no starving request for it. Once *o* is
 offered to a holder, the holder's input is offered within one packet of its own on another output
 and then takes *o*, because it holds no other output. Each holder commits its first head within
-*P + 4* cycles (4 from R to M1 and from the commit to the grant), and its further heads follow one
-per packet. So H commits at most
+*P + 5* cycles (4 from R to M1 and from the commit to the grant, and 1 for voq's flag register),
+and its further heads follow one per packet. So H commits at most
 
-   W = (F + 2 + M) P + N (P + 4) + S + J
+   W = (F + 2 + M) P + N (P + 5) + S + J
 
 cycles after its flag, where *F* is the number of flagged heads committed on *o* ahead of H in
 those holds (at most *N* (``NUM_VLS`` + 1), because a holder can commit once more in the cycle
@@ -626,10 +697,11 @@ holds, each at most (``NUM_VLS`` + 3) *P* + 4 cycles plus its own *S* (105.2 cyc
 waits this long, it is far past the lifetime.
 
 In ``top_reconf_hoq_full`` (unicast only, so *M* and *S* are 0) a head is marked at the earliest
-512 cycles after its flag. With *P* = 9.2, *J* = 0 and all 16 inputs holding, W is 505.6 cycles at
-*F* = 30, so the bound meets that lifetime while no head has more than 30 flagged heads ahead of it
-on its output. Where every one of the 128 queues of an output is flagged at once, W reaches about
-1,410 cycles for those packets and about 8,940 cycles at MTU 4096. The hold bounds the wait but
+512 cycles after its flag. With *P* = 9.2, *J* = 0 and all 16 inputs holding, W is 503.2 cycles at
+*F* = 28 and 512.4 at *F* = 29, so the bound meets that lifetime while no head has more than 28
+flagged heads ahead of it on its output (30 with combinational flags). Where every one of the 128
+queues of an output is flagged at once, W reaches about 1,426 cycles for those packets and about
+8,956 cycles at MTU 4096, 16 cycles more than with combinational flags. The hold bounds the wait but
 adds no bandwidth, and an output that is offered more than it carries still drops.
 
 Runs
@@ -1325,6 +1397,83 @@ Read against the RTL as built, the estimates are weakest in these places:
   ``grant_o.valid`` through the OR and the take, with both port budgets on the second path.
 * E from registers subtracts the debit from ``credit_q`` a second time ahead of the compare.
 
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+The switch-wide run of ``make synth`` (RTL of commit e30b666, nets of more than 64 pins taken as
+ideal) found three paths that leave one unit through logic fed by its inputs, where the next
+unit's input budget takes them to come from a register. We cut each at the sending unit with a
+register, as in the table. None of these has been synthesized yet.
+
+====================  =====================================  ==========  ========================
+Signal                Register                               Slack (ps)  Receiver sees
+====================  =====================================  ==========  ========================
+``starve_o`` (voq)    ``starve_q`` in ``gd_voq_req``, 16     -887.1      voq's flags of *c-1*
+                      bits per input
+``mc_cand_o`` (voq)   ``mc_cand_q`` in ``gd_voq_req``, 70    -143.7      voq's candidate of *c-1*
+                      bits per input
+``occupancy_o``       ``occupancy_q`` in ``gd_alloc``, 32    -151.6      heads judged in *c-2*
+(alloc)               bits
+====================  =====================================  ==========  ========================
+
+The slack is that of the path before the change. alloc also gains ``pass_q`` (16 bits) and
+``fresh_q`` (1 bit), and no port changes width, so ``make alloc-ports`` stays at 15,939 of the
+16,000 bits. After the change each path ends in the sending unit's register, within that unit's
+own input budget (``deq_i`` into ``starve_q`` and ``mc_cand_q``, ``wanted_i`` into
+``occupancy_q``), and starts again from a register into the receiver. The new terms in alloc read
+``deq_q``, ``hold_q`` and ``res_q``, which are alloc's own registers, beside the ports, and
+``pass_q`` takes ``starve_i`` only into a register.
+
+The starving flags and the candidate are described under Starvation reservation (Registered flags)
+and Multicast reservation (R). The load figure needs only a note here. route reads ``occupancy_o``
+in the fourth cycle after a packet's sop flit. Before, the figure of cycle *c* counted the
+request stages' flags registered at the end of *c-1* from the heads judged there. Now alloc
+registers that count at the end of *c-1*, so route in *c* sees the heads judged in *c-2*, and a
+link that goes down scores 3 one cycle later. The interface specification (Adaptive groups) says
+that the figure is registered once per cycle from the heads that the request stage judged in the
+cycle before, which the register written in *c-1* from the heads of *c-2* still reads as.
+
+For example, a unicast head of input 3 for output 7 becomes ready in E at cycle 50, and input 3
+was the only one. ``wanted_q`` shows it in 51, alloc registers a figure of 1 at the end of 51, and
+route sees 1 in 52, where it saw 1 from 51 before. A packet whose adaptive choice falls in 51 now
+sees 0 for output 7 where it saw 1, so it takes output 7 over a lower slot that scores 1, where
+it took the lower slot before.
+
+The tests below should show the change. Their bounds are those of the test lists as they stand.
+
+===================================  ==========================================================
+Test                                 What changes, and what its bound allows
+===================================  ==========================================================
+``alloc_starve_*``                   Each hold starts and ends one cycle later, so a wait grows
+                                     by up to one cycle per hold ahead of it. The testbench
+                                     bound counts *P* + 4 per holder, where the design now
+                                     needs *P* + 5, and the last run was at 387 cycles against
+                                     712.
+``alloc_starve_cells_*``             The same. The last runs gave 9 cycles against 14 and 158
+                                     against 226.
+``alloc_claims_*``                   The holds meet one cycle later on the output. Bounds come
+                                     from the same hold formula with *P* + 4.
+``alloc_between_holds_*``            The two flagged commits were 3 to 6 cycles apart and
+                                     should be 4 to 7. No unflagged commit may come between
+                                     them, which ``pass_q`` keeps. The test counts unflagged
+                                     commits from three cycles after the second flag, and a hold
+                                     taken one cycle later leaves one more cycle for an ordinary
+                                     commit before that.
+``alloc_mc_after_uc_*``              No reservation is formed, so no change is expected.
+``alloc_full``, ``alloc_small``      The reservation cases count one cycle for R to read the
+                                     readiness (bound of 25 cycles for the multicast behind its
+                                     own input's stream), and R now reads it one cycle later.
+``top_adaptive_*``                   The figures are checked only where the scoreboard knows
+                                     them (a quiet switch, no group link change within 8
+                                     cycles), where they are 0 or 3 either way.
+``top_reconf_hoq_full``              No HOQ drop. The longest flagged wait was 311 cycles
+                                     against 512 from flag to mark.
+===================================  ==========================================================
+
+Where a testbench bound follows the design's formula (*P* + 4 per holder, one cycle for R to read
+the readiness), it is tighter than the design after this change. Those bounds stay as they are
+until the lead decides on them, and a case that then fails is listed as known.
+
 Known weaknesses
 ----------------
 
@@ -1339,14 +1488,17 @@ These follow from the design by reasoning. The cases measured so far are under C
   shadow bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but
   not a multicast head or a queued unicast packet of the same channel and SL, so they can leave
   on different output VLs.
-* The discard marks into the late checks, the multicast candidates into ``res_q`` and the load
-  count into route's adaptive pick now cross from voq to alloc without a register. Their timing
-  has not been measured.
+* The discard marks into the late checks cross from voq to alloc as a select of registers by
+  registers. The starving flags, the multicast candidates and the load figure leave registers
+  (see Timing, Paths between units), but none of the three has been synthesized since.
 * The VL choice counts the two commits made beside it as one cell each after a one-cell commit,
   and none after a longer packet. A turn can therefore run one packet past its weight when an
   input commits two longer packets back to back, and end one packet short when an expected
   one-cell commit does not come.
-* A multicast holder that stops being eligible keeps its outputs closed for up to three cycles.
+* A multicast holder that stops being eligible keeps its outputs closed for up to four cycles.
+* A starving hold ends one cycle after the combinational flags would have ended it, and its output
+  idles in that cycle when another input flags it (``pass_q``), so each handover costs two idle
+  cycles in M1.
 * A request behind a one-cell commit of another queue of its input is judged with one cell taken
   off, so it can wait one cycle when the credit is within one unit of its charge.
 * ``refused_q`` takes an output from a streaming input as soon as another input waits, at the
@@ -1369,8 +1521,15 @@ plan, and what they cost:
   idle for one cycle. The one-stage RTL changes source with no idle cycle.
 * Grants reach the read engine one cycle later than in the one-stage RTL, from a pending grant
   register, so the unloaded latency is expected to rise by one cycle.
-* The multicast holder drops its reservation up to three cycles after it stops being eligible
-  everywhere, not in the same cycle, because the reservation reads registered readiness.
+* The multicast holder drops its reservation up to four cycles after it stops being eligible
+  everywhere, not in the same cycle, because the reservation reads registered readiness through
+  voq's registered candidate.
+* Every wire between voq and alloc starts and ends at a flop, as planned, but the starving flags
+  and the multicast candidate do so one cycle later than the request stage forms them. A starving
+  hold is taken and released one cycle later, the flagged wait bound grows by one cycle per
+  holder, and a multicast holder is taken one cycle later.
+* The load figure for the adaptive choice is registered in alloc, so route sees heads judged two
+  cycles before its choice.
 * The credit compare subtracts the actual charge of every commit, as planned. A request whose
   input gave the same output to another of its queues in the cycle before is granted only when
   that commit was one cell and its head fits after one more cell, and otherwise judged again in
