@@ -131,13 +131,15 @@ module gd_alloc
   // Output holds (R) for starving heads, from the flags of the request stages
   uc_hold_t [NUM_PORTS-1:0] uc_hold;
   uc_hold_t [NUM_PORTS-1:0] hold_stage_q;
+  pmask_t                   hold_pass;
 
   gd_alloc_ucres u_ucres (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .starve_i(starve_i),
       .deq_i   (deq_q),
-      .hold_o  (uc_hold)
+      .hold_o  (uc_hold),
+      .pass_o  (hold_pass)
   );
 
   assign hold_o = uc_hold;
@@ -149,6 +151,8 @@ module gd_alloc
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .mc_cand_i(mc_cand_i),
+      .deq_i    (deq_q),
+      .hold_i   (uc_hold),
       .res_o    (res),
       .res_vl_o (res_vl),
       .ptr_o    (res_ptr_o)
@@ -242,6 +246,7 @@ module gd_alloc
       .res_i         (res_stage_q),
       .hold_i        (hold_stage_q),
       .hold_next_i   (uc_hold),
+      .pass_i        (hold_pass),
       .in_offer_i    (in_offer),
       .out_offer_i   (out_offer),
       .in_late_i     (in_late),
@@ -365,8 +370,9 @@ module gd_alloc
   end
 
   // Load figure, from the request stages' registered flags and the link state of their cycle
-  pmask_t up_old_q;
-  pmask_t late_old_q;
+  pmask_t                      late_old_q;
+  logic   [NUM_PORTS-1:0][1:0] occupancy_d;
+  logic   [NUM_PORTS-1:0][1:0] occupancy_q;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
@@ -375,9 +381,11 @@ module gd_alloc
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         count += {31'd0, wanted_i[i][o]};
       end
-      occupancy_o[o] = (!up_old_q[o] || count >= 4) ? 2'd3 : (count >= 2) ? 2'd2 : 2'(count);
+      occupancy_d[o] = (!up_q[o] || count >= 4) ? 2'd3 : (count >= 2) ? 2'd2 : 2'(count);
     end
   end
+
+  assign occupancy_o = occupancy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,7 +397,7 @@ module gd_alloc
       old_out_q   <= '0;
       killed_q    <= '0;
       late_old_q  <= '0;
-      up_old_q    <= '0;
+      occupancy_q <= '0;
     end else begin
       deq_q       <= deq_d;
       debit_q     <= debit_d;
@@ -397,7 +405,7 @@ module gd_alloc
       last_one_q  <= last_one_d;
       killed_q    <= killed;
       late_old_q  <= late_old_d;
-      up_old_q    <= up_q;
+      occupancy_q <= occupancy_d;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         old_in_q[i] <= deq_q[i].valid;
       end

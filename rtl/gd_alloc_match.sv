@@ -29,6 +29,7 @@ module gd_alloc_match
     input  mc_res_t                                  res_i,
     input  uc_hold_t  [NUM_PORTS-1:0]                hold_i,
     input  uc_hold_t  [NUM_PORTS-1:0]                hold_next_i,
+    input  pmask_t                                   pass_i,
     // Hold state and live checks
     input  pmask_t                                   in_offer_i,
     input  pmask_t    [NUM_PORTS-1:0]                out_offer_i,
@@ -84,6 +85,8 @@ module gd_alloc_match
   // R has already given the output to a new holder whose requests do not reach this round yet,
   // so the output stays shut to all but the old holder's starving request. M2 runs requests one
   // cycle older than M1's, so it also waits out the cycle after the change of its own hold.
+  // pass_i shuts the output for the cycle in which R still keeps a hold on the holder's stale
+  // flag.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       closed1[o] = hold_i[o].valid && uc_req_i[hold_i[o].port][o].starving;
@@ -95,8 +98,8 @@ module gd_alloc_match
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         held[i][o]  = hold_i[o].valid && hold_i[o].port == port_t'(i);
-        shut1[i][o] = (closed1[o] || handover1[o]) && !(held[i][o] && closed1[o]);
-        shut2[i][o] = (closed2[o] || handover2[o]) && !(held[i][o] && closed2[o]);
+        shut1[i][o] = (closed1[o] || handover1[o] || pass_i[o]) && !(held[i][o] && closed1[o]);
+        shut2[i][o] = (closed2[o] || handover2[o] || pass_i[o]) && !(held[i][o] && closed2[o]);
       end
     end
   end
@@ -426,7 +429,8 @@ module gd_alloc_match
     `GD_ASSERT(a_held_output_to_holder, (taken & ~excused) == '0)
     pmask_t handed;
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_handed
-      assign handed[i] = commit_o[i].mask[o] && (from_old[i] ? handover2[o] : handover1[o]) &&
+      assign handed[i] = commit_o[i].mask[o] &&
+          (pass_i[o] || (from_old[i] ? handover2[o] : handover1[o])) &&
           !(held[i][o] && (from_old[i] ? closed2[o] : closed1[o]));
     end
     `GD_ASSERT(a_no_commit_at_handover, (handed & ~excused) == '0)

@@ -4,7 +4,10 @@
 // dequeued or the moment it is no longer ready everywhere, because a reservation kept by a gated
 // new packet could block the old packet whose departure releases the gate. The wait counters sit
 // in each input's request stage, which offers its lowest candidate at or past the pointer, or else
-// its lowest one, so the pick here is the same as over every multicast queue.
+// its lowest one, so the pick here is the same as over every multicast queue. The candidates are
+// one cycle old. When the round robin reaches one that has since left, lost its readiness or met
+// a new unicast hold, we take no holder in that cycle and keep the pointer, and the input offers
+// its next queue a cycle later.
 
 `include "gd_assert.svh"
 
@@ -15,6 +18,8 @@ module gd_alloc_mcres
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  mc_cand_t [NUM_PORTS-1:0] mc_cand_i,
+    input  deq_t     [NUM_PORTS-1:0] deq_i,
+    input  uc_hold_t [NUM_PORTS-1:0] hold_i,
     output mc_res_t                  res_o,
     output vl_t      [NUM_PORTS-1:0] res_vl_o,
     output slot_t                    ptr_o
@@ -26,31 +31,49 @@ module gd_alloc_mcres
   mc_res_t                 res_d;
   vl_t     [NUM_PORTS-1:0] res_vl_q;
   vl_t     [NUM_PORTS-1:0] res_vl_d;
+  logic                    fresh_q;
+  logic                    fresh_d;
   pmask_t                  cand;
   pmask_t                  past;
+  pmask_t                  late;
+  pmask_t                  first;
   pmask_t                  pick;
   slot_t   [NUM_PORTS-1:0] slot;
+  logic                    held_left;
 
   // Lowest input with a candidate at or past the pointer, else the lowest input with one
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      pmask_t claimed;
       cand[i] = mc_cand_i[i].valid;
       past[i] = mc_cand_i[i].valid && mc_cand_i[i].past;
       slot[i] = slot_t'(i * NUM_VLS) + slot_t'(mc_cand_i[i].vl);
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        claimed[o] = hold_i[o].valid && hold_i[o].port != port_t'(i);
+      end
+      late[i] = !mc_cand_i[i].ready || ((mc_cand_i[i].mask & claimed) != '0) ||
+          (deq_i[i].valid && deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc_cand_i[i].vl));
     end
-    pick = (past != '0) ? (past & (~past + 1'b1)) : (cand & (~cand + 1'b1));
+    first = (past != '0) ? (past & (~past + 1'b1)) : (cand & (~cand + 1'b1));
+    pick  = ((first & late) != '0) ? '0 : first;
   end
 
-  // Holder
+  // Holder. The keep bit of the first cycle was formed before the hold, so only a commit or
+  // discard of the held queue ends the hold then.
+  assign held_left = deq_i[res_q.port].valid &&
+      deq_i[res_q.port].q == qidx_t'(MCQ_BASE) + qidx_t'(res_q.vl);
+
   always_comb begin
     res_d = res_q;
     res_vl_d = res_vl_q;
     ptr_d = ptr_q;
+    fresh_d = 1'b0;
     if (res_q.valid) begin
-      if (!mc_cand_i[res_q.port].keep) begin
+      if (held_left || (!fresh_q && !mc_cand_i[res_q.port].keep)) begin
         res_d = '0;
       end
-    end else if (cand != '0) begin
+    end else if (pick != '0) begin
+      fresh_d = 1'b1;
       res_d = '0;
       res_vl_d = '0;
       ptr_d = '0;
@@ -72,10 +95,12 @@ module gd_alloc_mcres
       ptr_q <= '0;
       res_q <= '0;
       res_vl_q <= '0;
+      fresh_q <= 1'b0;
     end else begin
       ptr_q <= ptr_d;
       res_q <= res_d;
       res_vl_q <= res_vl_d;
+      fresh_q <= fresh_d;
     end
   end
 
@@ -90,9 +115,17 @@ module gd_alloc_mcres
   `GD_ASSERT(
       a_holder_in_range,
       res_q.valid |-> (32'(res_q.port) < NUM_PORTS && 32'(res_q.vl) < NUM_VLS && res_q.mask != '0))
-  `GD_ASSERT(a_holder_ready_when_taken, (!res_q.valid && res_d.valid) |-> cand[res_d.port])
-  `GD_ASSERT(a_holder_kept, (res_q.valid && mc_cand_i[res_q.port].keep) |-> (res_d == res_q))
-  `GD_ASSERT(a_holder_released, (res_q.valid && !mc_cand_i[res_q.port].keep) |-> !res_d.valid)
+  `GD_ASSERT(a_holder_ready_when_taken,
+             (!res_q.valid && res_d.valid) |-> (cand[res_d.port] && !late[res_d.port]))
+  `GD_ASSERT(
+      a_holder_kept,
+      (res_q.valid && !held_left && (fresh_q || mc_cand_i[res_q.port].keep)) |-> (res_d == res_q))
+  `GD_ASSERT(
+      a_holder_released,
+      (res_q.valid && (held_left || (!fresh_q && !mc_cand_i[res_q.port].keep))) |-> !res_d.valid)
+  `GD_ASSERT(a_late_pick_waits,
+             (!res_q.valid && (first & late) != '0) |-> (ptr_d == ptr_q && !res_d.valid))
+  `GD_ASSERT(a_fresh_after_pick, fresh_q |-> res_q.valid)
   `GD_ASSERT(a_res_ptr_in_range, 32'(ptr_q) < NUM_MCQ_ALL)
   `GD_ASSERT(a_pick_onehot, $onehot0(pick))
 

@@ -91,11 +91,13 @@ package gd_alloc_pkg;
 
   // Reservation candidate of one input: its lowest waiting queue at or past the reservation
   // pointer (past set), or else its lowest waiting queue. keep tells whether the queue that this
-  // input holds the reservation with is still ready and not dequeued.
+  // input holds the reservation with is still ready and not dequeued. ready is the candidate
+  // queue's readiness one cycle newer than the rest.
   typedef struct packed {
     logic                valid;
     logic                past;
     logic                keep;
+    logic                ready;
     vl_t                 vl;
     pmask_t              mask;
     vl_t [NUM_PORTS-1:0] outvl;

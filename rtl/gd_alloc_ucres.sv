@@ -1,7 +1,9 @@
 // Output holds for starving unicast heads. Free outputs and inputs that hold no output are
 // matched in one separable round, each output picking round robin among the inputs with a flagged
-// head for it that is ready and fits, as each input's request stage reports per output. The holder lets go when no such head is left or after
-// NUM_VLS data commits on the output, and the rounds decide from its requests whether it closes.
+// head for it that is ready and fits, as each input's request stage reports per output. The holder
+// lets go when no such head is left or after NUM_VLS data commits on the output, and the rounds
+// decide from its requests whether it closes. The flags are one cycle old, so the commit or
+// discard in deq_i is the one thing they cannot show, and we cover it here.
 
 `include "gd_assert.svh"
 
@@ -13,7 +15,8 @@ module gd_alloc_ucres
     input  logic                     rst_ni,
     input  pmask_t   [NUM_PORTS-1:0] starve_i,
     input  deq_t     [NUM_PORTS-1:0] deq_i,
-    output uc_hold_t [NUM_PORTS-1:0] hold_o
+    output uc_hold_t [NUM_PORTS-1:0] hold_o,
+    output pmask_t                   pass_o
 );
 
   localparam int unsigned COUNT_W = $clog2(NUM_VLS + 1);
@@ -30,17 +33,36 @@ module gd_alloc_ucres
   ptr_t     [NUM_PORTS-1:0] in_ptr_q;
   ptr_t     [NUM_PORTS-1:0] in_ptr_d;
 
+  pmask_t                   pass_q;
+  pmask_t                   pass_d;
+
+  // Output of each input's unicast commit or discard in deq_i
+  pmask_t   [NUM_PORTS-1:0] left_out;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      left_out[i] = '0;
+      if (deq_i[i].valid && 32'(deq_i[i].q) < NUM_UCQ) begin
+        left_out[i][32'(deq_i[i].q)/NUM_VLS] = 1'b1;
+      end
+    end
+  end
+
   // Release, and each free output's round-robin pick among its candidates
   uc_hold_t [NUM_PORTS-1:0] kept;
   pmask_t   [NUM_PORTS-1:0] cand;
+  pmask_t   [NUM_PORTS-1:0] stale;
+  pmask_t   [NUM_PORTS-1:0] first;
   pmask_t   [NUM_PORTS-1:0] pick;
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
     pmask_t next_cand;
     logic   counted;
+    logic   touched;
 
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
-      assign cand[o][i] = starve_i[i][o];
+      assign cand[o][i]  = starve_i[i][o];
+      assign stale[o][i] = left_out[i][o];
     end
 
     // Data commits of the holder on this output
@@ -50,6 +72,18 @@ module gd_alloc_ucres
         counted |= deq_i[hold_q[o].port].q == uc_queue(o, vl_t'(v));
       end
       counted &= hold_q[o].valid && deq_i[hold_q[o].port].valid && !deq_i[hold_q[o].port].discard;
+      touched = hold_q[o].valid && left_out[hold_q[o].port][o];
+    end
+
+    // The holder's flag for the head in deq_i still shows next cycle, so we shut the output for
+    // that cycle when another input waits for it, as at a handover.
+    always_comb begin
+      pmask_t others;
+      others = cand[o];
+      if (hold_q[o].valid) begin
+        others[hold_q[o].port] = 1'b0;
+      end
+      pass_d[o] = touched && others != '0;
     end
 
     always_comb begin
@@ -77,13 +111,21 @@ module gd_alloc_ucres
         .rst_ni(rst_ni),
         .req_i (next_cand),
         .ptr_i (ptr_q[o]),
-        .gnt_o (pick[o])
+        .gnt_o (first[o])
     );
+
+    // An input whose flag may belong to the head in deq_i is judged again next cycle. When the
+    // round robin reaches it first, the output waits and the pointer stays, so that input keeps
+    // its turn.
+    assign pick[o] = ((first[o] & stale[o]) != '0) ? '0 : first[o];
 
     `GD_ASSERT(a_hold_ptr_in_range, 32'(ptr_q[o]) < NUM_PORTS)
     `GD_ASSERT(a_hold_count_bound, 32'(count_q[o]) < NUM_VLS)
     `GD_ASSERT(a_hold_taken_by_candidate,
-               (hold_d[o].valid && hold_d[o] != hold_q[o]) |-> cand[o][hold_d[o].port])
+               (hold_d[o].valid && hold_d[o] != hold_q[o]) |->
+               (cand[o][hold_d[o].port] && !stale[o][hold_d[o].port]))
+    `GD_ASSERT(a_hold_waits_for_stale, ((first[o] & stale[o]) != '0) |-> (ptr_d[o] == ptr_q[o]))
+    `GD_ASSERT(a_pass_only_with_holder, pass_d[o] |-> hold_q[o].valid)
     `GD_ASSERT(a_hold_ends_without_head,
                (hold_q[o].valid && !cand[o][hold_q[o].port]) |->
                (!hold_d[o].valid || hold_d[o].port != hold_q[o].port))
@@ -159,14 +201,17 @@ module gd_alloc_ucres
       count_q  <= '0;
       ptr_q    <= '0;
       in_ptr_q <= '0;
+      pass_q   <= '0;
     end else begin
       hold_q   <= hold_d;
       count_q  <= count_d;
       ptr_q    <= ptr_d;
       in_ptr_q <= in_ptr_d;
+      pass_q   <= pass_d;
     end
   end
 
   assign hold_o = hold_q;
+  assign pass_o = pass_q;
 
 endmodule

@@ -20,6 +20,7 @@ module gd_route
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           swap_i,
     input  logic      [NUM_PORTS-1:0][1:0] occupancy_i,
+    input  pmask_t                         up_i,
     input  sl2vl_t                         sl2vl_i,
     input  tbl_req_t                       tbl_i,
     output tbl_rsp_t                       tbl_o,
@@ -39,7 +40,7 @@ module gd_route
   typedef logic [UC_IDX_W-1:0] uc_idx_t;
   typedef logic [MC_IDX_W-1:0] mc_idx_t;
   typedef logic [SWEEP_W-1:0] sweep_t;
-  typedef logic [2:0] occ_t;  // occupancy, with 4 for a group slot that is not in use
+  typedef logic [2:0] occ_t;  // occupancy, 4 for a dead link, 5 for a slot that is not in use
 
   // Register images of the table entries
   function automatic logic image_port_ok(logic [IMAGE_PORT_W-1:0] image_port);
@@ -331,9 +332,10 @@ module gd_route
   always_comb begin
     for (int k = 0; k < 4; k++) begin
       if (k <= int'(s2_entry_q.group_size_m1) && 32'(s2_entry_q.group[k]) < NUM_PORTS) begin
-        group_occ[k] = occ_t'(occupancy_i[s2_entry_q.group[k]]);
+        group_occ[k] = up_i[s2_entry_q.group[k]] ? occ_t'(occupancy_i[s2_entry_q.group[k]]) :
+            occ_t'(4);
       end else begin
-        group_occ[k] = occ_t'(4);
+        group_occ[k] = occ_t'(5);
       end
     end
   end

@@ -189,6 +189,7 @@ module gd_switch
         .rc_i       (rc_port[p]),
         .swap_i     (rc_swap),
         .occupancy_i(occupancy),
+        .up_i       (alloc_up),
         .sl2vl_i    (sl2vl),
         .tbl_i      (tbl_req),
         .tbl_o      (tbl_rsp[p]),

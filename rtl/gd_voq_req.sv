@@ -2,8 +2,9 @@
 // that alloc broadcasts, less the debit in flight, and register one request per output, the VL
 // requests for alloc's VL choice, the starving and load flags and the multicast wait counters
 // from which this input offers one reservation candidate. Everything that alloc reads comes from
-// registers here, but for the starving flags, the discard marks and the candidate, which follow
-// drop and alloc's own registers in the same cycle as they did inside alloc.
+// registers here, but for the discard marks, which follow drop in the cycle of the round. The
+// starving flags and the candidate are one cycle old when alloc reads them, and alloc makes up
+// for that from its own dequeue register.
 
 `include "gd_assert.svh"
 
@@ -136,19 +137,25 @@ module gd_voq_req
   logic   [NUM_UCQ-1:0] uc_ready_q;
   logic   [NUM_UCQ-1:0] uc_fit_q;
   pmask_t               hold_mine;
+  pmask_t               hold_other;
+  pmask_t               starve_d;
+  pmask_t               starve_q;
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_UCQ; q++) begin
       uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) == q);
     end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      hold_mine[o] = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
-      starve_o[o]  = 1'b0;
+      hold_mine[o]  = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
+      hold_other[o] = hold_i[o].valid && hold_i[o].port != port_t'(PORT_INDEX);
+      starve_d[o]   = 1'b0;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        starve_o[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];
+        starve_d[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];
       end
     end
   end
+
+  assign starve_o = starve_q;
 
   // Requests
   uc_req_t [NUM_PORTS-1:0] uc_req;
@@ -200,7 +207,8 @@ module gd_voq_req
   end
 
   // Multicast wait counters. A head whose copy set has emptied since its readiness was
-  // registered is not a candidate.
+  // registered is not a candidate, and neither is one whose copy set meets another input's
+  // unicast hold, because that claim arose first.
   typedef logic [MC_WAIT_W-1:0] wait_t;
 
   logic  [NUM_VLS-1:0] mc_ready_q;
@@ -217,32 +225,42 @@ module gd_voq_req
     assign mc_popped[v] = deq_i.valid && (deq_i.q == qidx_t'(MCQ_BASE + v));
     assign wait_d[v] = (mc_popped[v] || !mc_ready[v]) ? '0 :
         (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) ? wait_q[v] : wait_q[v] + wait_t'(1);
-    assign mc_cand[v] = mc_ready[v] && !mc_popped[v] && (wait_q[v] == wait_t'(MC_WAIT_CYCLES));
+    assign mc_cand[v] = mc_ready[v] && !mc_popped[v] && (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) &&
+        ((mc_head[v].mask & hold_other) == '0);
     assign mc_past[v] = SLOT >= 32'(res_ptr_i);
   end
 
   // Candidate for the switch-wide round robin, which takes the lowest slot at or past its pointer
   // and else the lowest slot. Slots are numbered input by input, so the lowest one of this input
   // in either group is all that alloc needs.
-  vmask_t mc_upper;
-  vmask_t mc_pick;
+  vmask_t   mc_upper;
+  vmask_t   mc_pick;
+  mc_cand_t mc_cand_d;
+  mc_cand_t mc_cand_q;
 
   always_comb begin
     mc_upper = mc_cand & mc_past;
     mc_pick = (mc_upper != '0) ? (mc_upper & (~mc_upper + 1'b1)) : (mc_cand & (~mc_cand + 1'b1));
-    mc_cand_o = '0;
-    mc_cand_o.valid = mc_cand != '0;
-    mc_cand_o.past = mc_upper != '0;
+    mc_cand_d = '0;
+    mc_cand_d.valid = mc_cand != '0;
+    mc_cand_d.past = mc_upper != '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       if (mc_pick[v]) begin
-        mc_cand_o.vl |= vl_t'(v);
-        mc_cand_o.mask |= mc_head[v].mask;
-        mc_cand_o.outvl |= mc_head[v].outvl;
+        mc_cand_d.vl |= vl_t'(v);
+        mc_cand_d.mask |= mc_head[v].mask;
+        mc_cand_d.outvl |= mc_head[v].outvl;
       end
       if (res_i.valid && res_i.port == port_t'(PORT_INDEX) && res_i.vl == vl_t'(v)) begin
-        mc_cand_o.keep = mc_ready[v] && !mc_popped[v];
+        mc_cand_d.keep = mc_ready[v] && !mc_popped[v];
       end
     end
+  end
+
+  // The ready bit is read from this cycle's registered readiness, so alloc never takes a holder
+  // whose readiness fell after its candidate was registered.
+  always_comb begin
+    mc_cand_o = mc_cand_q;
+    mc_cand_o.ready = mc_cand_q.valid && mc_ready_q[mc_cand_q.vl[VL_IDX_W-1:0]];
   end
 
   // Registers
@@ -261,6 +279,8 @@ module gd_voq_req
       mc_old_vl_q <= '0;
       wanted_q    <= '0;
       hol_wait_q  <= '0;
+      starve_q    <= '0;
+      mc_cand_q   <= '0;
     end else begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         vl_req_q[o] <= vl_req_wide[o][NUM_VLS-1:0];
@@ -277,6 +297,8 @@ module gd_voq_req
       mc_old_vl_q <= mc_req.vl;
       wanted_q    <= wanted;
       hol_wait_q  <= waiting;
+      starve_q    <= starve_d;
+      mc_cand_q   <= mc_cand_d;
     end
   end
 
@@ -296,8 +318,10 @@ module gd_voq_req
   end
 
   `GD_ASSERT(a_mc_pick_onehot, $onehot0(mc_pick))
-  `GD_ASSERT(a_mc_cand_waited, mc_cand_o.valid |-> (mc_pick & mc_cand) != '0)
+  `GD_ASSERT(a_mc_cand_waited, mc_cand_d.valid |-> (mc_pick & mc_cand) != '0)
   `GD_ASSERT(a_mc_keep_only_holder,
-             mc_cand_o.keep |-> (res_i.valid && res_i.port == port_t'(PORT_INDEX)))
+             mc_cand_d.keep |-> (res_i.valid && res_i.port == port_t'(PORT_INDEX)))
+  `GD_ASSERT(a_mc_cand_free_of_holds, mc_cand_d.valid |-> ((mc_cand_d.mask & hold_other) == '0))
+  `GD_ASSERT(a_mc_ready_only_with_cand, mc_cand_o.ready |-> mc_cand_o.valid)
 
 endmodule

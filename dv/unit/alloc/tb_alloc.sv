@@ -386,12 +386,12 @@ module tb_alloc;
   // multicast head for both. Input 0 commits to output 2 in every cycle, which voids its multicast
   // request in every first round and keeps it out of every second round, so the head can only go
   // through its reservation, after which input 0 requests nothing else. The bound adds the cycle
-  // in which the head first shows, 17 counted cycles of waiting, one for R to read the readiness
-  // that E registers, one to choose the holder, three for the reservation to reach M1, one in
+  // in which the head first shows, 17 counted cycles of waiting, two for R to read the readiness
+  // that E registers and the candidate that voq registers from it, one to choose the holder, three for the reservation to reach M1, one in
   // which the last unicast commit voids the request, one for the commit and one for the grant.
   task automatic test_multicast_behind_own_stream();
     localparam int unsigned MC_WAIT = 16;
-    localparam int unsigned BOUND = 1 + MC_WAIT + 1 + 1 + 1 + 3 + 1 + 1 + 1;
+    localparam int unsigned BOUND = 1 + MC_WAIT + 2 + 1 + 1 + 3 + 1 + 1 + 1;
     int unsigned mc_count = env.mc_grants;
     int unsigned worst = 0;
     int unsigned granted = 0;
@@ -932,12 +932,12 @@ module tb_alloc;
   function automatic longint starve_bound(int unsigned flagged_ahead, int unsigned packet,
                                           int unsigned holders, int unsigned silent,
                                           int unsigned unheld);
-    return longint'((flagged_ahead + 2) * packet + holders * (packet + 4) + silent + unheld);
+    return longint'((flagged_ahead + 2) * packet + holders * (packet + 5) + silent + unheld);
   endfunction
 
   // Longest hold of one input, which an output that picked it may wait for without a holder
   function automatic int unsigned hold_time(int unsigned packet);
-    return (NUM_VLS + 3) * packet + 4;
+    return (NUM_VLS + 3) * packet + 5;
   endfunction
 
   // Keeps queue (o, VL 0) of input i six packets deep
@@ -1362,12 +1362,12 @@ module tb_alloc;
   endfunction
 
   // Commit of a multicast head that waits on outputs busy with other inputs' packets of the given
-  // flits, counted from the first cycle the head shows. E registers its readiness, R counts
-  // MC_WAIT_CYCLES cycles and one more and picks the holder, the reservation reaches M1 two
+  // flits, counted from the first cycle the head shows. E registers its readiness, voq counts
+  // MC_WAIT_CYCLES cycles and one more and registers the candidate, R picks the holder, the reservation reaches M1 two
   // cycles later, and each output of the mask then frees within its packet in service and its
   // pending one.
   function automatic longint mc_bound(int unsigned packet);
-    return longint'(1 + MC_WAIT_CYCLES + 1 + 1 + 2 + 2 * packet);
+    return longint'(1 + MC_WAIT_CYCLES + 1 + 1 + 1 + 2 + 2 * packet);
   endfunction
 
   // A second multicast holder after the first commits in c: R sees the commit in the deq_o
@@ -1380,7 +1380,7 @@ module tb_alloc;
   // W of the starvation bound with multicast copies and without S and J
   function automatic longint hold_bound(int unsigned flagged_ahead, int unsigned copies,
                                         int unsigned packet, int unsigned holders);
-    return longint'((flagged_ahead + 2 + copies) * packet + holders * (packet + 4));
+    return longint'((flagged_ahead + 2 + copies) * packet + holders * (packet + 5));
   endfunction
 
   // Cycles from the flag to the mark of a head by the lifetime in the testbench's configuration,
@@ -1825,9 +1825,10 @@ module tb_alloc;
 
   // Input 1's flagged one-cell head for output 2 commits, and input 0's head there is flagged
   // the given number of cycles after input 1's, while input 3 streams one-cell packets to the
-  // output. A hold that ends and its next holder are decided in the same cycle, so when the
-  // second flag shows by the cycle after the first flagged commit, no unflagged packet may commit
-  // between the two flagged commits. A later flag reaches M1 at most three cycles after it shows.
+  // output. A hold that ends and its next holder are decided in the same cycle, and R reads the
+  // flags one cycle after drop raises them, so when the second flag shows by the cycle of the
+  // first flagged commit, no unflagged packet may commit between the two flagged commits. A later
+  // flag reaches M1 at most four cycles after it shows.
   task automatic between_holds_case(int unsigned offset);
     int unsigned out = 2 % NUM_PORTS;
     int unsigned head_in[2] = '{1, 0};
@@ -1871,7 +1872,7 @@ module tb_alloc;
     first_at = (at[0] < at[1]) ? at[0] : at[1];
     second_at = (at[0] < at[1]) ? at[1] : at[0];
     second_flag = (at[0] < at[1]) ? flag[1] : flag[0];
-    from = (second_flag <= first_at + 1) ? first_at + 1 : second_flag + 3;
+    from = (second_flag <= first_at) ? first_at + 1 : second_flag + 4;
     foreach (env.commit_cycle[out][k]) begin
       if (env.commit_cycle[out][k] >= from && env.commit_cycle[out][k] < second_at &&
           !env.commit_flagged[out][k]) begin

@@ -570,11 +570,20 @@ module tb_voq_req;
     else if (disc_expected.valid) num_disc_mark++;
   endfunction
 
-  // starve_o follows this cycle's flags and dequeue and the readiness registered at the last edge
+  // starve_o is registered: it shows the flags, dequeue and readiness of the cycle before, so each
+  // cycle checks the expectation formed one cycle earlier
+  bit starve_expect[NUM_PORTS];
+  bit starve_known[NUM_PORTS];
+
   function automatic void compare_starve();
     for (int o = 0; o < NUM_PORTS; o++) begin
       bit ok;
       bit expect_flag;
+      if (starve_known[o]) begin
+        if (starve_expect[o]) num_starve_flag++;
+        check(starve_out[o] === starve_expect[o], $sformatf(
+              "output %0d: starving flag %b, expected %b", o, starve_out[o], starve_expect[o]));
+      end
       ok = 1'b1;
       expect_flag = 1'b0;
       for (int v = 0; v < NUM_VLS; v++) begin
@@ -584,11 +593,8 @@ module tb_voq_req;
         if (starve[q] && !(deq.valid && int'(deq.q) == q) && ready_prev[q] && fit_prev[q])
           expect_flag = 1'b1;
       end
-      if (ok) begin
-        if (expect_flag) num_starve_flag++;
-        check(starve_out[o] === expect_flag, $sformatf(
-              "output %0d: starving flag %b, expected %b", o, starve_out[o], expect_flag));
-      end
+      starve_known[o]  = ok;
+      starve_expect[o] = expect_flag;
     end
   endfunction
 
@@ -953,6 +959,7 @@ module tb_voq_req;
     for (int c = 0; c < CELLS; c++) free_cells.push_back(cell_t'(c));
     for (int q = 0; q < NUM_Q; q++) last_enq[q] = -100;
     for (int q = 0; q < NUM_UCQ; q++) judged_prev[q] = 1'b0;
+    for (int o = 0; o < NUM_PORTS; o++) starve_known[o] = 1'b0;
     quiet_inputs();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
