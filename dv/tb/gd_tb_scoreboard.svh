@@ -217,7 +217,8 @@ class gd_scoreboard;
       int unsigned m;
       m = f.group_member(e.pkt.dst_id, g);
       if (t_link_change[m] + 8 > e.pkt.t_in) return 0;
-      figure[m] = link_up_now[m] ? 0 : 3;
+      // A dead output ranks below every live one, so it stands here one above the top figure
+      figure[m] = link_up_now[m] ? 0 : 4;
     end
     return 1;
   endfunction
