@@ -35,6 +35,8 @@ module gd_alloc_ucres
 
   pmask_t                   pass_q;
   pmask_t                   pass_d;
+  pmask_t                   skip_q;
+  pmask_t                   skip_d;
 
   // Output of each input's unicast commit or discard in deq_i
   pmask_t   [NUM_PORTS-1:0] left_out;
@@ -116,15 +118,18 @@ module gd_alloc_ucres
 
     // An input whose flag may belong to the head in deq_i is judged again next cycle. When the
     // round robin reaches it first, the output waits and the pointer stays, so that input keeps
-    // its turn.
-    assign pick[o] = ((first[o] & stale[o]) != '0) ? '0 : first[o];
+    // its turn. The output waits one cycle at most, because an input that commits on it in every
+    // cycle would otherwise keep it without a holder for as long as its stream lasts.
+    assign skip_d[o] = ((first[o] & stale[o]) != '0) && !skip_q[o];
+    assign pick[o]   = skip_d[o] ? '0 : first[o];
 
     `GD_ASSERT(a_hold_ptr_in_range, 32'(ptr_q[o]) < NUM_PORTS)
     `GD_ASSERT(a_hold_count_bound, 32'(count_q[o]) < NUM_VLS)
     `GD_ASSERT(a_hold_taken_by_candidate,
                (hold_d[o].valid && hold_d[o] != hold_q[o]) |->
-               (cand[o][hold_d[o].port] && !stale[o][hold_d[o].port]))
-    `GD_ASSERT(a_hold_waits_for_stale, ((first[o] & stale[o]) != '0) |-> (ptr_d[o] == ptr_q[o]))
+               (cand[o][hold_d[o].port] && (!stale[o][hold_d[o].port] || skip_q[o])))
+    `GD_ASSERT(a_hold_waits_for_stale, skip_d[o] |-> (ptr_d[o] == ptr_q[o]))
+    `GD_ASSERT(a_hold_waits_once, skip_q[o] |-> !skip_d[o])
     `GD_ASSERT(a_pass_only_with_holder, pass_d[o] |-> hold_q[o].valid)
     `GD_ASSERT(a_hold_ends_without_head,
                (hold_q[o].valid && !cand[o][hold_q[o].port]) |->
@@ -202,12 +207,14 @@ module gd_alloc_ucres
       ptr_q    <= '0;
       in_ptr_q <= '0;
       pass_q   <= '0;
+      skip_q   <= '0;
     end else begin
       hold_q   <= hold_d;
       count_q  <= count_d;
       ptr_q    <= ptr_d;
       in_ptr_q <= in_ptr_d;
       pass_q   <= pass_d;
+      skip_q   <= skip_d;
     end
   end
 

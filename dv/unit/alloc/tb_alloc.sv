@@ -2082,11 +2082,98 @@ module tb_alloc;
     mc_after_uc_case(1'b1, 1'b1);
   endtask
 
+  // Input 1 sends a long packet to output 1 and then flags a one-cell head for output 0, which it
+  // holds while its input is busy, so the hold pointer moves on to input 2. Inputs 2 and 3 then
+  // flag one-cell heads on VL 1 for output 0, with output VL 1, and input 2 streams one-cell
+  // packets there on VL 0 and output VL 0. Input 3 starts a long packet to output 2, so that its input is busy while its flag stands.
+  // Input 1's flagged head is then marked and leaves through the discard slot, and the offset
+  // moves the mark against the end of input 1's long packet. Once the mark has voided input 1's
+  // starving request, input 2 alone can commit on output 0, also in the cycle before the hold
+  // ends. The round robin must give the next hold to input 2, so input 3 may take it only once
+  // input 2's flagged head has left. Input 1 keeps its hold for at most two cycles after its head
+  // leaves, for the flag that R reads one cycle late.
+  int unsigned skips_seen = 0;
+
+  task automatic skip_case(int unsigned offset);
+    int unsigned out = 0;
+    int unsigned holder = 1;
+    int unsigned waiter = 2;
+    int unsigned other = 3;
+    int unsigned hold_q = out * NUM_VLS;
+    int unsigned flag_q = out * NUM_VLS + 1;
+    int unsigned waited = 0;
+    bit          held = 0;
+    bit          other_held = 0;
+    longint      left_at = -1;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    void'(env.add_unicast(holder, 1, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    step(4);
+    void'(env.add_unicast(holder, out, 0, '0, len_t'(58), 1'b0));
+    env.starve_after[holder][hold_q] = 1;
+    while (!held && waited < 40) begin
+      step(1);
+      waited++;
+      held = u_dut.hold[out].valid && int'(u_dut.hold[out].port) == holder;
+    end
+    env.check(held, $sformatf("hold skip %0d: input %0d never held output %0d", offset, holder,
+                              out));
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    for (int unsigned k = 0; k < 2; k++) begin
+      int unsigned i = (k == 0) ? waiter : other;
+      void'(env.add_unicast(i, out, 1, sl_t'(1), len_t'(58), 1'b0));
+      env.starve_after[i][flag_q] = 1;
+    end
+    waited = 0;
+    while (env.cycle + longint'(offset) + 8 < env.in_busy_until[holder] && waited < 400) begin
+      stream_to(waiter, out, 1);
+      step(1);
+      waited++;
+    end
+    void'(env.add_unicast(other, 2, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    while (env.cycle + longint'(offset) < env.in_busy_until[holder] && waited < 400) begin
+      stream_to(waiter, out, 1);
+      step(1);
+      waited++;
+    end
+    env.keep_marked[holder][hold_q] = 1'b1;
+    waited = 0;
+    while ((env.queue[waiter][flag_q].size() != 0 || env.queue[other][flag_q].size() != 0) &&
+           waited < 400) begin
+      stream_to(waiter, out, 1);
+      step(1);
+      waited++;
+      if (u_dut.u_alloc.u_ucres.skip_d[0]) skips_seen++;
+      if (env.queue[holder][hold_q].size() == 0 && left_at < 0) left_at = env.cycle;
+      if (left_at >= 0 && env.cycle > left_at + 2) begin
+        env.check(!(u_dut.hold[out].valid && int'(u_dut.hold[out].port) == holder), $sformatf(
+                  "hold skip %0d: input %0d holds output %0d in cycle %0d after its head left",
+                  offset, holder, out, env.cycle));
+      end
+      if (!other_held && u_dut.hold[out].valid && int'(u_dut.hold[out].port) == other) begin
+        other_held = 1;
+        env.check(env.queue[waiter][flag_q].size() == 0, $sformatf(
+                  "hold skip %0d: input %0d took output %0d in cycle %0d before input %0d's %s",
+                  offset, other, out, env.cycle, waiter, "flagged head left"));
+      end
+    end
+    env.check(env.queue[waiter][flag_q].size() == 0 && env.queue[other][flag_q].size() == 0,
+              $sformatf("hold skip %0d: flagged heads still queued", offset));
+    $display("alloc: hold skip, mark %0d cycles before the holder's input frees: %0d skips so far",
+             offset, skips_seen);
+    starve_off();
+    drain("hold skip", 600);
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = '0;
+  endtask
+
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=starve_cells the starvation hold
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds and +CASES=credit_hold the two claim cases that the design is known to
   // miss, +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
+  // +CASES=hold_skip the hold that must wait for an input whose flag is one commit old,
   // and +CASES=main every other case, so that each group can stand as a known failure apart
   // from the rest
   initial begin
@@ -2100,7 +2187,7 @@ module tb_alloc;
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
-        cases != "credit_hold" && cases != "mc_after_uc") begin
+        cases != "credit_hold" && cases != "mc_after_uc" && cases != "hold_skip") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -2162,6 +2249,10 @@ module tb_alloc;
       for (int unsigned partner = 0; partner <= 3; partner++) credit_hold_case(partner, 1'b1);
     end
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
+    if (cases == "all" || cases == "hold_skip") begin
+      for (int unsigned offset = 0; offset <= 8; offset++) skip_case(offset);
+      env.check(skips_seen != 0, "hold skip: no hold waited for an input with a stale flag");
+    end
     if (cases == "all" || cases == "main") test_random(4000);
 
     if (env.errors == 0) begin
