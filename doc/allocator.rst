@@ -226,28 +226,29 @@ discard requests                       16 x 9                                   
 VL requests per input and output       256 x 8                                              2,048
 starving flags per input and output    256                                                  256
 load flags per input and output        256                                                  256
-multicast candidates                   16 x 70                                              1,120
+multicast candidates                   16 x 71                                              1,136
 discard marks of the requested queues  16 x 34                                              544
 =====================================  ===================================================  ======
 
 A unicast request holds the 15 bits that E registered before, the starving bit among them, the
 cells of the head and of the entry behind it (6 each) and the banks of both. The one-cell flag
 follows from the cells. The multicast request holds valid, VL, mask, cells and bank. A multicast
-candidate holds valid, VL, mask, copy VLs, whether it lies at or past R's pointer, and whether
-the held queue is still ready. The other ports of alloc are the credit figures from tx
+candidate holds valid, VL, mask, copy VLs, whether it lies at or past R's pointer, whether
+the held queue is still ready, and whether the candidate queue is ready in the current cycle. The other ports of alloc are the credit figures from tx
 (16 x 8 x 10 = 1,280), the VL arbiter's configuration (80), ``rc_i.active`` and ``rc_i.cur_bank``
 (2), ``tok_gate_i`` (128), ``room_i``, ``out_up_i``, ``tok_hold_i`` and ``done_i`` (64), and the
-clock and reset. ``make alloc-ports`` counts 15,939 port bits at full size, against 334,076 with
+clock and reset. ``make alloc-ports`` counts 15,955 port bits at full size, against 334,076 with
 ``head_i``, ``next_i`` and ``third_i``. ``hol_wait`` now goes from voq to drop directly. The
-registers on the starving flags, the candidate and the load figure add no port bit, so 61 of the
-16,000 stay free.
+registers on the starving flags, the candidate and the load figure add no port bit. The
+candidate's ``ready`` bit adds 16, so 45 of the 16,000 stay free.
 
 Departures from the plan, each kept so that the cycle behaviour stays as close as it can:
 
 * The starving flags per input and output are drop's flags with the queue in ``deq_i`` taken off,
   ANDed with voq's registered readiness, and registered in voq (``starve_q``). R sees them one
   cycle later than the combinational flags did, so a hold is taken and released on a flag one
-  cycle later (see Starvation reservation, Registered flags).
+  cycle later, and an output can wait one cycle for an input whose flag may be stale (see
+  Starvation reservation, Registered flags).
 * The discard marks of the requested queues come from drop in the cycle of the round, selected by
   voq's request registers (and a copy of the request VLs one cycle older for M2), because the late
   checks read the marks of that cycle.
@@ -256,9 +257,11 @@ Departures from the plan, each kept so that the cycle behaviour stays as close a
   with a candidate at or past the pointer, or else the lowest input with one, which is the queue
   that the round robin over every multicast queue picked. A queue is waiting when its registered
   readiness (``mc_ready_q``) is set and its copy set is not empty, and the copy set takes
-  ``up_q``, ``cfg.faulty`` and the current bank of the cycle in which voq forms it. voq registers
-  the candidate (``mc_cand_q``), so R picks from a candidate one cycle old and takes the dequeue
-  and the holder's first cycle into account itself (see Multicast reservation (R)).
+  ``up_q``, ``cfg.faulty`` and the current bank of the cycle in which voq forms it, and a queue
+  whose copy set meets another input's unicast hold does not wait. voq registers the candidate
+  (``mc_cand_q``) and sends the candidate queue's current ``mc_ready_q`` beside it, so R picks
+  from a candidate one cycle old and takes the dequeue, the readiness, new unicast holds and the
+  holder's first cycle into account itself (see Multicast reservation (R)).
 * The token gates reach voq from reconf, as they reach alloc, since alloc has no register of them.
 * A multicast request carries no copy VLs. E asks for a multicast head only when every copy is
   on its output's chosen VL, so alloc restores them from ``chosen_vl_q`` one cycle old, and M2
@@ -266,9 +269,10 @@ Departures from the plan, each kept so that the cycle behaviour stays as close a
 * ``avail_i`` is saturated in gd_switch at ``SEEN_MAX`` + 63 cells in units (10 bits). A debit
   is at most one packet, so the credit registered in C is the same.
 * The load figure that route reads is counted in alloc from voq's registered per-output flags and
-  a copy of ``up_q`` one cycle older, and registered (``occupancy_q``). route therefore sees the
-  heads that E judged two cycles before, one cycle older than a count of voq's registers would
-  give (see Timing, Paths between units).
+  ``up_q``, and registered (``occupancy_q``). route therefore sees the heads that E judged two
+  cycles before, one cycle older than a count of voq's registers would give, and the link state
+  of two cycles before, as before. route also reads ``up_q`` (``up_o``) and ranks an output whose
+  link is down below every live one (see Timing, Paths between units).
 * A unicast packet keeps the output VL read at routing, while a multicast copy reads the map when
   its packet reaches the head of its queue. The map entry of a queued packet is never written
   while reconfiguration is idle, except after BANK_SWAP with packets still queued behind disabled
@@ -439,12 +443,23 @@ inputs), so R's decisions are two cycles behind E. The holder lets go two cycles
 ``mc_ready_q`` shows it not ready everywhere, or in the cycle after its queue commits. A new holder
 is chosen only when there is none.
 
-The candidate that R reads in cycle *c* was formed by voq in *c-1* against the dequeue, the
-reservation and the pointer of *c-1*. R makes up for the age in three places:
+An output claimed by one holder is not claimed by another until the first claim ends, and the
+claims are served in the order in which they arose, as the plan asks. A unicast hold may be taken
+on an output that a reservation already holds, and it then waits for the multicast copy. A
+multicast head whose mask meets a unicast hold of another input is not a candidate, so no
+reservation is taken over an older unicast hold. A reservation and a unicast hold that R takes in
+the same cycle on one output count as if the reservation came first.
 
-* A candidate whose queue is named by ``deq_q`` of its input in *c* has just committed, so R
-  leaves that input out of the pick in *c*. voq would have offered its next waiting queue, which
-  is now offered one cycle later.
+The candidate that R reads in cycle *c* was formed by voq in *c-1* against the dequeue, the
+readiness, the unicast holds, the reservation and the pointer of *c-1*. Beside it voq sends the
+candidate queue's ``mc_ready_q`` of *c* (``ready``), a select of its own registers. R makes up for
+the age in three places:
+
+* R first finds the input that the round robin reaches, as before. When that input's candidate
+  has since left (``deq_q`` of its input names the queue in *c*), is no longer ready, or meets a
+  unicast hold of another input in ``hold_q``, R takes no holder in *c* and keeps the pointer.
+  voq offers that input's next waiting queue in *c+1*, so the pick is still the one that the
+  round robin over every multicast queue makes, one cycle later.
 * The keep bit was formed for the reservation of *c-1*. R lets the holder go when the keep bit is
   clear or when ``deq_q`` of the holder's input names the held queue, so a commit releases the
   holder in the same cycle as before.
@@ -455,7 +470,16 @@ The past bit needs nothing. The pointer moves only when R takes a holder, and R 
 in two cycles in a row, so a candidate read without a holder was always formed against the
 pointer that R still holds.
 
-For example, input 2 has a multicast head on VL 1 (slot 17) that is ready everywhere, and its wait
+A candidate that is passed over in this way costs one cycle, and only in that case. Each of the
+three conditions clears in voq's next candidate, because a committed queue restarts its wait
+counter, a queue that is not ready is no candidate and voq sees the hold.
+
+For example, R's pointer is on slot 17 (input 2, VL 1), input 2 waits on VL 1 and VL 3 (slot 19)
+and input 5 on VL 5 (slot 45). Input 2's head on VL 1 commits in an ordinary round at *c-1*. In
+*c* input 2's candidate still names VL 1, which ``deq_q`` names too, so R takes no holder and the
+pointer stays on 17. In *c+1* input 2 offers slot 19, and R takes it.
+
+Input 2 has a multicast head on VL 1 (slot 17) that is ready everywhere, and its wait
 counter reaches ``MC_WAIT_CYCLES`` in cycle *w*. voq registers it as the input's candidate at the
 end of *w*, R picks it in *w+1* (it would have picked it in *w* before) and ``res_q`` holds it from
 *w+2* with the pointer on slot 18. If the head commits in M1 at *k*, R sees input 2's ``deq_q`` on
@@ -470,8 +494,10 @@ were formed with. M2 of allocation *n* in *t+1* follows the reservation of M1 of
 not the older one of its own requests, because its grants commit into the same cycle as that M1.
 A release after a readiness change therefore takes effect in M1 four cycles after the change
 (three before the candidate was registered), and a holder that stops being eligible keeps its
-outputs closed for at most those four cycles. A new holder reaches M1 three cycles after the
-cycle in which its wait counter shows full, one more than before.
+outputs closed for at most those four cycles. A holder whose readiness falls in the cycle before
+its pick is not taken, because R reads ``ready``, and one whose readiness falls in the cycle of
+its pick is released two cycles later, as an older holder is. A new holder reaches M1 three cycles
+after the cycle in which its wait counter shows full, one more than before.
 
 Starvation reservation
 ----------------------
@@ -509,8 +535,10 @@ Register                 Contents
                          ``NUM_VLS``
 ``ptr_q[o]``             per output, round-robin pointer over the inputs
 ``in_ptr_q[i]``          per input, round-robin pointer over the outputs
-``pass_q[o]``            per output, the holder had a data commit on *o* in ``deq_q`` while
-                         another input flagged *o*
+``pass_q[o]``            per output, the holder had a commit or discard on *o* in ``deq_q``
+                         while another input flagged *o*
+``skip_q[o]``            per output, *o* waited in the cycle before for an input whose flag may
+                         be stale
 ``uc_ready_q``,          per input and unicast queue, the head's ``ready`` and ``fit`` as judged
 ``uc_fit_q``             in E, registered in the input's voq (shared by all outputs)
 ``starve_q``             per input and output, the starving flag that voq sends R
@@ -538,20 +566,40 @@ still holds between drop and voq, and E keeps reading drop's flags and ``deq_i``
 starving requests do not change. R covers the one commit that its flags cannot show from its own
 ``deq_q``:
 
-* A new hold ignores an input's flag for the output of that input's unicast data commit in
-  ``deq_q``, because the flag may belong to the packet that has just left. An input with another
-  flagged head for that output is picked one cycle later.
+* An input whose unicast commit or discard in ``deq_q`` left a queue of output *o* has a flag
+  for *o* that may belong to the packet that has just left. R does not make it the holder of *o*
+  in that cycle. When the round robin of *o* reaches that input first, *o* takes no holder in
+  that cycle and keeps its pointer, as it does when its pick holds another output, so one cycle
+  later R judges the input on exact flags and it keeps its turn. Otherwise R picks the next
+  candidate as usual.
+* *o* waits in this way for one cycle at most (``skip_q[o]``). An input that commits on *o* in
+  every cycle, for example a stream of one-cell packets on another VL, is then picked on its flag
+  as it stands. The flag can be stale only when the input committed on *o* in both cycles, and
+  such a hold ends in the next cycle.
 * The holder's flag is taken as it comes, so a holder whose last flagged head commits in M1 at
   *c* keeps the hold in *c+1* and lets go in *c+2*, one cycle later than before. To keep an
   unflagged packet of another input out of that cycle, R sets ``pass_q[o]`` in *c+1* when the
-  holder's commit on *o* is in ``deq_q`` (``counted``) while another input flags *o*. In *c+2*
+  holder's commit or discard on *o* is in ``deq_q`` while another input flags *o*. In *c+2*
   both rounds then close *o* as at a handover (see Handover between holds). A holder with a
   further flagged head keeps its turn, because its starving request still reaches the round.
 
+For example, input 1 holds output 5, inputs 2 and 3 have flagged heads for 5 on VL 1, and
+``ptr_q[5]`` is on input 2. Input 1's last flagged head is marked and leaves through the discard
+slot, so M1 at 201 runs an ordinary round on 5, and input 2 wins it with an unflagged packet on
+VL 0. In 202 R lets input 1 go. Input 2 is the first candidate from the pointer, and its commit
+on 5 is in ``deq_q``, so 5 takes no holder and the pointer stays. In 203 R judges input 2 on its
+exact flag and gives it 5.
+
+E judges a marked head not ready (``a_ready_head_valid`` in gd_alloc_elig), and a discard commits
+at least one cycle after its mark, so the flag of a head that leaves through the discard slot is
+already clear in ``starve_q`` when the discard reaches ``deq_q``. The discard rules above change
+nothing in that case. We keep them so that R does not depend on that order.
+
 A hold on an output without a holder is taken one cycle after voq forms the flag, where it was
 taken in the same cycle before, so an ordinary commit on *o* can be made one cycle longer. Row
-W3 is kept in this form: no flag of a head that has left reaches a new hold, and the
-holder's own stale flag costs one cycle of hold that ``pass_q`` keeps closed.
+W3 is kept in this form: a flag of a head that has left reaches a new hold only after its input
+committed on *o* in two cycles in a row, and that hold ends in the next cycle. The holder's own
+stale flag costs one cycle of hold that ``pass_q`` keeps closed.
 
 R keeps the hold while the holder's input is busy with discards, so the holder keeps its place,
 but the hold has no effect in those cycles (see V1 below).
@@ -680,7 +728,7 @@ and then takes *o*, because it holds no other output. Each holder commits its fi
 *P + 5* cycles (4 from R to M1 and from the commit to the grant, and 1 for voq's flag register),
 and its further heads follow one per packet. So H commits at most
 
-   W = (F + 2 + M) P + N (P + 5) + S + J
+   W = (F + 2 + M) P + N (P + 5) + 2 S + J + 1
 
 cycles after its flag, where *F* is the number of flagged heads committed on *o* ahead of H in
 those holds (at most *N* (``NUM_VLS`` + 1), because a holder can commit once more in the cycle
@@ -689,19 +737,31 @@ starving request for *o* although its flagged head was ready and fit. *S* is not
 reservation. A run of discards on the holder's input lasts as long as its marked heads, at least
 three cycles each when they come from one queue.
 
+The last two terms are the one-cycle waits of R for an input whose flag may be stale (Registered
+flags). Such a wait needs a commit on *o* in the cycle before the pick. Inside a run of holds
+that cycle is closed by the old holder's starving request or by ``pass_q``, unless it is a cycle
+of *S*, so the waits add at most one cycle to the first hold and one to each cycle of *S*.
+
+*M* counts the reservations that *o* serves in those holds. No reservation is taken on *o* while
+another input's unicast hold is on it (Multicast reservation (R)), so a reservation can arise on
+*o* only before the first hold or in a cycle without a holder between two holds, which comes
+only after such a wait. *M* is therefore at most 1 plus the number of those waits, and at most
+*N* + 1. The cycles in which *o* waits for a picked input that holds another output are in *J*.
+
 *J* is the time in which *o* waits without a holder for a picked input that holds another output.
 The input takes the outputs that wait for it round robin, so each wait lasts at most *N* - 1 of its
-holds, each at most (``NUM_VLS`` + 3) *P* + 4 cycles plus its own *S* (105.2 cycles at 600 bytes).
+holds, each at most (``NUM_VLS`` + 3) *P* + 5 cycles plus its own *S* (106.2 cycles at 600
+bytes), because a hold now ends one cycle later on its holder's stale flag.
 *o* is not idle in that time, but its flagged heads are not helped. *J* is 0 when no candidate of
 *o* holds another output at the time of its pick, and in the worst case, where every pick of *o*
 waits this long, it is far past the lifetime.
 
 In ``top_reconf_hoq_full`` (unicast only, so *M* and *S* are 0) a head is marked at the earliest
-512 cycles after its flag. With *P* = 9.2, *J* = 0 and all 16 inputs holding, W is 503.2 cycles at
-*F* = 28 and 512.4 at *F* = 29, so the bound meets that lifetime while no head has more than 28
+512 cycles after its flag. With *P* = 9.2, *J* = 0 and all 16 inputs holding, W is 504.2 cycles at
+*F* = 28 and 513.4 at *F* = 29, so the bound meets that lifetime while no head has more than 28
 flagged heads ahead of it on its output (30 with combinational flags). Where every one of the 128
-queues of an output is flagged at once, W reaches about 1,426 cycles for those packets and about
-8,956 cycles at MTU 4096, 16 cycles more than with combinational flags. The hold bounds the wait but
+queues of an output is flagged at once, W reaches about 1,427 cycles for those packets and about
+8,957 cycles at MTU 4096, 17 cycles more than with combinational flags. The hold bounds the wait but
 adds no bandwidth, and an output that is offered more than it carries still drops.
 
 Runs
@@ -1403,7 +1463,7 @@ Paths between units
 The switch-wide run of ``make synth`` (RTL of commit e30b666, nets of more than 64 pins taken as
 ideal) found three paths that leave one unit through logic fed by its inputs, where the next
 unit's input budget takes them to come from a register. We cut each at the sending unit with a
-register, as in the table. None of these has been synthesized yet.
+register, as in the table.
 
 ====================  =====================================  ==========  ========================
 Signal                Register                               Slack (ps)  Receiver sees
@@ -1416,63 +1476,38 @@ Signal                Register                               Slack (ps)  Receive
 (alloc)               bits
 ====================  =====================================  ==========  ========================
 
-The slack is that of the path before the change. alloc also gains ``pass_q`` (16 bits) and
-``fresh_q`` (1 bit), and no port changes width, so ``make alloc-ports`` stays at 15,939 of the
-16,000 bits. After the change each path ends in the sending unit's register, within that unit's
-own input budget (``deq_i`` into ``starve_q`` and ``mc_cand_q``, ``wanted_i`` into
-``occupancy_q``), and starts again from a register into the receiver. The new terms in alloc read
-``deq_q``, ``hold_q`` and ``res_q``, which are alloc's own registers, beside the ports, and
-``pass_q`` takes ``starve_i`` only into a register.
+The slack is that of the path before the change. alloc also gains ``pass_q`` and ``skip_q`` (16
+bits each) and ``fresh_q`` (1 bit). The candidate's ``ready`` bit is a select of voq's own
+registers by registers, as the discard marks are, and adds 16 port bits (15,955 in ``make
+alloc-ports``). Each cut path now ends in the sending unit's register, within that unit's own
+input budget (``deq_i`` into ``starve_q`` and ``mc_cand_q``, ``wanted_i`` into
+``occupancy_q``), and starts again from a register into the receiver. The new terms in alloc
+read ``deq_q``, ``hold_q`` and ``res_q``, which are alloc's own registers, beside the ports.
 
 The starving flags and the candidate are described under Starvation reservation (Registered flags)
 and Multicast reservation (R). The load figure needs only a note here. route reads ``occupancy_o``
 in the fourth cycle after a packet's sop flit. Before, the figure of cycle *c* counted the
 request stages' flags registered at the end of *c-1* from the heads judged there. Now alloc
-registers that count at the end of *c-1*, so route in *c* sees the heads judged in *c-2*, and a
-link that goes down scores 3 one cycle later. The interface specification (Adaptive groups) says
-that the figure is registered once per cycle from the heads that the request stage judged in the
-cycle before, which the register written in *c-1* from the heads of *c-2* still reads as.
+registers that count at the end of *c-1*, so route in *c* sees the heads judged in *c-2*. The
+link state in the figure is ``up_q`` of *c-1*, which is ``link_up_i`` of *c-2* as before. route
+also reads ``up_o`` (``up_q`` of *c*, so ``link_up_i`` of *c-1*) and ranks a group output whose
+link is down below every live output, so a dead output never wins a tie against a live one that
+scores 3. The interface specification (Adaptive groups) states both.
 
 For example, a unicast head of input 3 for output 7 becomes ready in E at cycle 50, and input 3
 was the only one. ``wanted_q`` shows it in 51, alloc registers a figure of 1 at the end of 51, and
 route sees 1 in 52, where it saw 1 from 51 before. A packet whose adaptive choice falls in 51 now
 sees 0 for output 7 where it saw 1, so it takes output 7 over a lower slot that scores 1, where
-it took the lower slot before.
+it took the lower slot before. If output 7's link falls in 60, route leaves 7 out from 62 and its
+figure is 3 from 63.
 
-The tests below should show the change. Their bounds are those of the test lists as they stand.
-
-===================================  ==========================================================
-Test                                 What changes, and what its bound allows
-===================================  ==========================================================
-``alloc_starve_*``                   Each hold starts and ends one cycle later, so a wait grows
-                                     by up to one cycle per hold ahead of it. The testbench
-                                     bound counts *P* + 4 per holder, where the design now
-                                     needs *P* + 5, and the last run was at 387 cycles against
-                                     712.
-``alloc_starve_cells_*``             The same. The last runs gave 9 cycles against 14 and 158
-                                     against 226.
-``alloc_claims_*``                   The holds meet one cycle later on the output. Bounds come
-                                     from the same hold formula with *P* + 4.
-``alloc_between_holds_*``            The two flagged commits were 3 to 6 cycles apart and
-                                     should be 4 to 7. No unflagged commit may come between
-                                     them, which ``pass_q`` keeps. The test counts unflagged
-                                     commits from three cycles after the second flag, and a hold
-                                     taken one cycle later leaves one more cycle for an ordinary
-                                     commit before that.
-``alloc_mc_after_uc_*``              No reservation is formed, so no change is expected.
-``alloc_full``, ``alloc_small``      The reservation cases count one cycle for R to read the
-                                     readiness (bound of 25 cycles for the multicast behind its
-                                     own input's stream), and R now reads it one cycle later.
-``top_adaptive_*``                   The figures are checked only where the scoreboard knows
-                                     them (a quiet switch, no group link change within 8
-                                     cycles), where they are 0 or 3 either way.
-``top_reconf_hoq_full``              No HOQ drop. The longest flagged wait was 311 cycles
-                                     against 512 from flag to mark.
-===================================  ==========================================================
-
-Where a testbench bound follows the design's formula (*P* + 4 per holder, one cycle for R to read
-the readiness), it is tighter than the design after this change. Those bounds stay as they are
-until the lead decides on them, and a case that then fails is listed as known.
+The testbench bounds that follow the design's formulas were restated with it: *P* + 5 per holder
+and the terms 2 *S* + 1 in ``starve_bound`` and ``hold_bound`` (which has no *S*),
+(``NUM_VLS`` + 3) *P* + 5 for a hold of another output in
+``hold_time``, one more cycle for R to read the candidate in ``mc_bound`` and in the case of the
+multicast behind its own input's stream (26 cycles), and in ``alloc_between_holds_*`` a second
+flag that shows by the cycle of the first flagged commit, or a window that opens four cycles after
+a later flag.
 
 Known weaknesses
 ----------------
@@ -1499,6 +1534,13 @@ These follow from the design by reasoning. The cases measured so far are under C
 * A starving hold ends one cycle after the combinational flags would have ended it, and its output
   idles in that cycle when another input flags it (``pass_q``), so each handover costs two idle
   cycles in M1.
+* An output without a holder waits one cycle for an input whose flag may be stale. Where that
+  input committed on the output in two cycles in a row, it can take a hold whose flagged heads
+  have all left, and the output then idles for up to two cycles in M1 before R lets it go.
+* A multicast head waits for its reservation while any output of its mask is under another
+  input's unicast hold, and new holds can keep arising there while flagged heads remain. Its
+  wait is bounded by the flagged heads on its outputs, not by ``MC_WAIT_CYCLES``, and it can
+  reach the lifetime where an output is overloaded with flagged heads.
 * A request behind a one-cell commit of another queue of its input is judged with one cell taken
   off, so it can wait one cycle when the credit is within one unit of its charge.
 * ``refused_q`` takes an output from a streaming input as soon as another input waits, at the
@@ -1527,9 +1569,11 @@ plan, and what they cost:
 * Every wire between voq and alloc starts and ends at a flop, as planned, but the starving flags
   and the multicast candidate do so one cycle later than the request stage forms them. A starving
   hold is taken and released one cycle later, the flagged wait bound grows by one cycle per
-  holder, and a multicast holder is taken one cycle later.
+  holder and by the one-cycle waits for a stale flag, and a multicast holder is taken one cycle
+  later.
 * The load figure for the adaptive choice is registered in alloc, so route sees heads judged two
-  cycles before its choice.
+  cycles before its choice. route also reads alloc's registered link state and leaves an output
+  whose link is down below every live one.
 * The credit compare subtracts the actual charge of every commit, as planned. A request whose
   input gave the same output to another of its queues in the cycle before is granted only when
   that commit was one cell and its head fits after one more cell, and otherwise judged again in

@@ -10,8 +10,9 @@ H1 to H3, and a review of a proposed starvation reservation in the allocator fou
 review of the second form of that proposal, with output and credit holds, found V1 to V4, and a
 review of the output hold as built found W1 to W4. The FAULTY timing was worked out as F1 and
 F2, a review of the plan for request stages at the inputs found DR16 to DR20 and one of the split
-as built R1 to R4, and a review of the close of an
-output at a handover between two holds found K1. Each row gives the
+as built R1 to R4, a review of the close of an
+output at a handover between two holds found K1, and a review of the registers between voq, alloc
+and route found XF1 to XF7. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
@@ -600,3 +601,57 @@ multicast reservation on the same output, discards on the holder's input, a link
 heads that stop fitting, and credit within one cell of a charge. A handover closes the output for
 one cycle in M1 and two in M2, so one-cell packets see two idle cycles at a handover. The rate
 tests flag no heads and so never form a hold, which leaves that cost unmeasured (listed).
+
+Registers between voq, alloc and route
+--------------------------------------
+
+The starving flags and the multicast candidate are registered in voq and the load figure in
+alloc, so that no signal crosses voq, alloc and route through logic (allocator design, Timing,
+Paths between units). A reviewer who had no part in the change read the requirements, the plan
+and the design text and worked the cases below on paper. The rows give the design's answer as now
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - XF1
+     - high
+     - Input 1 holds output 5, inputs 2 and 3 flag 5, and ``ptr_q[5]`` is on input 2. Input 1's hold ends while input 2's unflagged commit on 5 is in ``deq_q``, so R ignores input 2's flag and gives 5 to input 3, and the pointer moves past input 2. Each skip costs input 2 up to 15 more holds, so W holds for no N.
+     - Built. When the round robin of an output reaches first an input whose commit or discard on that output is in ``deq_q``, the output takes no holder in that cycle and keeps its pointer. It waits in this way for one cycle at most (``skip_q``), because an input that streams on the output would otherwise keep it without a holder for as long as its stream lasts. W gains the terms 2 *S* + 1.
+     - alloc_hold_skip_small and alloc_hold_skip_full (a_hold_waits_for_stale and a_hold_waits_once in gd_alloc_ucres). A copy of the RTL without the wait failed alloc_hold_skip_small.
+   * - XF2
+     - medium
+     - R's multicast pointer is on slot 17. Input 2 waits on slots 17 and 19 and input 5 on slot 45. Slot 17 commits at *c-1*, R leaves input 2 out in *c* and takes slot 45, so slot 19 waits until the pointer wraps.
+     - Built. When the input that the round robin reaches first has a candidate that ``deq_q`` names, R takes no holder in that cycle and keeps the pointer. voq offers that input's next queue one cycle later.
+     - a_late_pick_waits in gd_alloc_mcres in every simulation; alloc_full and alloc_small (multicast cases). The directed case of this stimulus is not written.
+   * - XF3
+     - medium
+     - A flagged head leaves through the discard slot at *d*, and ``starve_q`` in *d+1* still shows it, so R can make its input the holder for a head that has left, or keep a holder's stale hold without ``pass_q``.
+     - Built. A discard in ``deq_q`` counts as a commit for the stale-flag rules and for ``pass_q``. The stale flag cannot arise in any case, because E judges a marked head not ready and a discard commits at least one cycle after its mark, so ``starve_q`` is clear by *d+1*. The design text now says so.
+     - a_ready_head_valid in gd_alloc_elig and a_pass_only_with_holder in gd_alloc_ucres in every simulation; alloc_hold_skip_* ends each hold on a discard and checks that the old holder lets go within two cycles of its head leaving.
+   * - XF4
+     - medium
+     - A multicast reservation takes output 5 after input 1's unicast hold on 5 arose, and later reservations can follow it, so the flagged head waits behind every one of them. The plan serves one claim per output in the order the claims arise, and *M* in W had no bound.
+     - Built to the plan's order. A multicast queue whose copy set meets another input's unicast hold is no candidate in voq, and R takes no holder when the candidate it reaches meets a hold that arose since. A reservation and a hold taken in the same cycle count as if the reservation came first. *M* is at most *N* + 1 outside *J*. The cost is listed: a multicast head waits for its reservation while its outputs carry unicast holds.
+     - a_mc_cand_free_of_holds in gd_voq_req and a_holder_ready_when_taken in gd_alloc_mcres in every simulation; alloc_claims_* and alloc_full. No directed case of a reservation meeting an older hold is written.
+   * - XF5
+     - low
+     - A candidate whose readiness fell in E at *c-1* is picked in *c*, kept in *c+1* by ``fresh_q`` and released in *c+2*, five cycles after the change where the text says four.
+     - Built. voq sends the candidate queue's current ``mc_ready_q`` beside the candidate (16 port bits, 15,955 in all), and R takes no holder on a candidate that is not ready.
+     - a_holder_ready_when_taken and a_late_pick_waits in gd_alloc_mcres in every simulation; top_mc_* and the reservation cases of alloc_full. No directed case of a readiness that falls in the cycle before the pick is written.
+   * - XF6
+     - low
+     - A group output whose link falls at *L* still scores its old figure in *L+2*, so a packet whose choice falls there takes the dead output over a live one and is dropped. The interface specification's sentence on the cycle of the figure can be read two ways.
+     - Built. route reads alloc's registered link state and ranks a dead output above every live one. The interface specification (Adaptive groups) now says that the choice in *c* sees the heads judged in *c-2*, the link state of *c-2* in the figure and that of *c-1* in the ranking.
+     - top_adaptive_* (small and net); the scoreboard ranks a dead output apart from the figures. No case changes a group link within the cycles that the scoreboard leaves open.
+   * - XF7
+     - low
+     - The *J* term and the testbench bounds still count *P* + 4 per holder and one cycle for R to read the readiness, although the design needs one more cycle in each.
+     - Built. *J* is (``NUM_VLS`` + 3) *P* + 5 (106.2 cycles at 600 bytes), and the formula-based bounds of the allocator testbench follow the restated design.
+     - alloc_starve_*, alloc_starve_cells_*, alloc_claims_*, alloc_between_holds_* and alloc_full.

@@ -301,8 +301,8 @@ output has the lowest occupancy figure, and the lowest slot among those that sha
 figure. The choice is made once per packet, in the fourth cycle after its sop flit is on
 ``rx_flit_i``, and it is never revisited.
 
-The occupancy figure of an output is registered once per cycle from the queue heads that the
-allocator's request stage judged in the cycle before.
+The choice in cycle *c* sees the occupancy figures formed from the queue heads that the
+allocator's request stage judged in cycle *c-2*.
 
 ============================================================= ======
 output state                                                  figure
@@ -317,16 +317,18 @@ A head is ready when it is a unicast packet at the head of its queue, on any VL,
 for discard and whose token gate is open (old packets are never gated). Credit is not considered.
 An input counts once however many of its queues hold such a head. Multicast heads, packets behind
 a head and packets already granted are not counted, and neither is the packet being routed. The
-link state in the figure is ``link_up_i`` of two cycles before. A slot that names a port past
-``NUM_PORTS`` ranks above every real output, so it is taken only when every slot does so, and the
-packet is then dropped as NO_ROUTE.
+link state in the figure is ``link_up_i`` of cycle *c-2*. An output whose ``link_up_i`` was low in
+cycle *c-1* ranks above every output whose link was up then, whatever the figures, so it is taken
+only when every real output of the group is down. A slot that names a port past ``NUM_PORTS``
+ranks above every real output, so it is taken only when every slot does so, and the packet is
+then dropped as NO_ROUTE.
 
 In a quiet switch, with no unicast packet queued, every output whose link is up has the figure 0,
 so the packet takes the lowest slot whose output link is up, and slot 0 when none is. For example,
 at full size a group of ports 4, 2 and 7 in slots 0 to 2 takes port 4 when idle and port 2 when one
 input holds a ready head for port 4. When instead ports 2 and 7 each have one such head and port 4
 none, it takes port 4. A port whose link is down has the same figure as a port that four inputs
-wait for, and the lower slot wins that tie. FAULTY is not part of the figure, so an idle faulty
+wait for, but the live port is taken whatever its slot, once the link state of *c-1* shows it. FAULTY is not part of the figure, so an idle faulty
 output is chosen like any other, and an old packet sent to it is then dropped as FAULTY (see
 Drops).
 

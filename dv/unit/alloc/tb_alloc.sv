@@ -932,7 +932,8 @@ module tb_alloc;
   function automatic longint starve_bound(int unsigned flagged_ahead, int unsigned packet,
                                           int unsigned holders, int unsigned silent,
                                           int unsigned unheld);
-    return longint'((flagged_ahead + 2) * packet + holders * (packet + 5) + silent + unheld);
+    return longint'((flagged_ahead + 2) * packet + holders * (packet + 5) + 2 * silent + 1 +
+                    unheld);
   endfunction
 
   // Longest hold of one input, which an output that picked it may wait for without a holder
@@ -1380,7 +1381,7 @@ module tb_alloc;
   // W of the starvation bound with multicast copies and without S and J
   function automatic longint hold_bound(int unsigned flagged_ahead, int unsigned copies,
                                         int unsigned packet, int unsigned holders);
-    return longint'((flagged_ahead + 2 + copies) * packet + holders * (packet + 5));
+    return longint'((flagged_ahead + 2 + copies) * packet + holders * (packet + 5) + 1);
   endfunction
 
   // Cycles from the flag to the mark of a head by the lifetime in the testbench's configuration,
