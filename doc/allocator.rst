@@ -1484,6 +1484,17 @@ input budget (``deq_i`` into ``starve_q`` and ``mc_cand_q``, ``wanted_i`` into
 ``occupancy_q``), and starts again from a register into the receiver. The new terms in alloc
 read ``deq_q``, ``hold_q`` and ``res_q``, which are alloc's own registers, beside the ports.
 
+``make synth`` on the RTL of commit 524991b, with two threads, times the linked switch at
+-447.9 ps with the nets of more than 64 pins between units taken as ideal (-887.1 ps before). The
+worst path now stays inside alloc, from the unicast holds (``hold_q`` of ``u_ucres``, 56 loads)
+through the handover close and the commit into ``late_old_q``. None of the endpoints of the three
+cut paths (``hold_q`` and ``ptr_q`` of ``u_ucres``, ``res_q`` and ``ptr_q`` of ``u_mcres``,
+route's ``rt_o``) and none of the new registers (``starve_q``, ``mc_cand_q``, ``occupancy_q``)
+is among the 200 worst endpoints of that run, which reach down to -333.0 ps. The run gives no
+slack for them one by one. In the same run alloc alone misses by 197.7 ps (93,733 cells), from
+``hold_stage_q`` into ``late_old_q``, and voq alone by 306.5 ps (153,475 cells), from ``deq_i``
+into ``uc_req_q``.
+
 The starving flags and the candidate are described under Starvation reservation (Registered flags)
 and Multicast reservation (R). The load figure needs only a note here. route reads ``occupancy_o``
 in the fourth cycle after a packet's sop flit. Before, the figure of cycle *c* counted the
@@ -1523,9 +1534,9 @@ These follow from the design by reasoning. The cases measured so far are under C
   shadow bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but
   not a multicast head or a queued unicast packet of the same channel and SL, so they can leave
   on different output VLs.
-* The discard marks into the late checks cross from voq to alloc as a select of registers by
-  registers. The starving flags, the multicast candidates and the load figure leave registers
-  (see Timing, Paths between units), but none of the three has been synthesized since.
+* The discard marks into the late checks and the candidate's ``ready`` bit cross from voq to
+  alloc as a select of registers by registers. The starving flags, the multicast candidates and
+  the load figure leave registers (see Timing, Paths between units).
 * The VL choice counts the two commits made beside it as one cell each after a one-cell commit,
   and none after a longer packet. A turn can therefore run one packet past its weight when an
   input commits two longer packets back to back, and end one packet short when an expected

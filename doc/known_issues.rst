@@ -61,21 +61,18 @@ Missed targets
   of port 4 in the register file (``cfg_q[204]``) into drop's marks (``mark_q``) of every input.
   One inverter in csr drives that bit into 802 pins (49 in each drop) on a net that has no buffer
   before layout, so this figure is far worse than a buffered net would give.
-* With the 2346 nets of more than 64 pins between units taken as ideal, the same run gives
-  -887.1 ps, on a path that leaves the allocator and comes back to it in one cycle. It starts at
-  the dequeue register (``deq_q``), goes through ``deq_o`` into the voq of input 14, where the
-  dequeue decode clears the starving flag of the queue that has just left and ``starve_o`` is
-  formed without a register, and ends in the allocator's unicast holds (``ptr_q`` and ``hold_q`` of
-  ``u_ucres``). voq keeps its own budget on this path, since the dequeue reaches it at 947 ps and
-  ``starve_o`` leaves at 1927 ps where its output budget allows 2174.6 ps. The allocator's input
-  budget, however, takes ``starve_i`` to arrive at 1063.4 ps, as it would from a register, so no
-  unit's budget covers the path and it must be cut in the RTL. Paths from ``deq_q`` hold 163 of the
-  200 worst endpoints of this run. The next group runs from the allocator's debit register
-  (``debit_q``) into voq's requests (``uc_req_q``), down to -503.0 ps. There the debit reaches voq
-  at 1149 ps, close to its budget of 1063.4 ps, and voq's own logic takes the rest, so that miss is
-  voq's, as in its unit run. Paths of the same kind as the first, through ``mc_cand_o`` and through
-  the allocator's load figure, are listed under the open checks. The run before the allocator was
-  pipelined gave -2928.1 ps.
+* With the 2346 nets of more than 64 pins between units taken as ideal, the run on the RTL of
+  commit e30b666 gave -887.1 ps, on a path from the allocator's dequeue register (``deq_q``)
+  through a voq's starving flags back into the allocator's unicast holds. The starving flags, the
+  multicast candidate and the load figure are now registered where they are formed (allocator
+  design, Timing, Paths between units). On the RTL of commit 524991b, with two threads, the
+  same run gives -447.9 ps (-7549.6 ps with every net as it stands, on the FAULTY path above).
+  The worst path stays inside the allocator, from the unicast holds (``hold_q`` of ``u_ucres``,
+  56 loads) through the handover close and the commit into ``late_old_q``. The next groups run
+  from the allocator's debit and dequeue registers into voq's requests (``uc_req_q``), down to
+  -368.2 ps, where voq's own logic takes most of the period, as in its unit run. None of the
+  200 worst endpoints, which reach down to -333.0 ps, lies on a cut path. The run before the
+  allocator was pipelined gave -2928.1 ps.
 * An earlier run gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
   state, which one inverter in reconf drove into 693 pins. reconf now keeps 18 copies of the bank
   register, one for the route, voq and drop of each input port and one each for alloc and csr,
@@ -84,11 +81,12 @@ Missed targets
   drop, 4 in route and 25 in voq). The bank is not among the 200 worst endpoints of the
   current run.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
-  and voq miss the clock now that the request stage runs in voq. On the RTL of commit e30b666
-  with two threads, the allocator misses by 171.2 ps with 93,122 cells on 11,916 square
-  micrometres, on a path from ``uc_req_i`` into ``late_old_q``, and voq by 213.0 ps with 153,191
-  cells on 24,795 square micrometres, from ``deq_i`` through the request stage into
-  ``uc_req_q``. Both paths start at a port whose input budget of 30% of the period assumes a late
+  and voq miss the clock now that the request stage runs in voq. On the RTL of commit 524991b
+  with two threads, the allocator misses by 197.7 ps with 93,733 cells on 11,988 square
+  micrometres, on a path from ``hold_stage_q`` into ``late_old_q``, and voq by 306.5 ps with
+  153,475 cells on 24,823 square micrometres, from ``deq_i`` through the request stage into
+  ``uc_req_q``. On the RTL of commit e30b666, before the registers on the starving flags, the
+  candidate and the load figure, they missed by 171.2 ps and 213.0 ps. Both paths start at a port whose input budget of 30% of the period assumes a late
   arrival, while the request and the dequeue come straight from a register of the other unit.
   The request stage built alone by the same rule (``gd_voq_req``) misses by 21.9 ps from
   ``debit_i`` into ``uc_req_q``, with 50,322 cells. Earlier runs on older RTL gave the allocator
@@ -181,24 +179,25 @@ Open checks
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
   two in every shipped build, and ``a_res_ptr_in_range`` in the reservation needs a multicast
   holder on the last queue of the network build.
-* The request stage in voq gives the allocator its multicast candidate and its starving flags
-  without a register, and the allocator gives route the load figure as a count of voq's wanted
-  flags, also without a register. Each unit keeps its own port budget on these paths, but the unit
-  that takes them expects them from a register, 30% of the period after the edge, so no unit's
-  budget covers the whole path. The switch-wide run of ``make synth`` on the RTL of commit e30b666,
-  with the nets of more than 64 pins between units taken as ideal, gives these worst paths:
-
-  ==================================================  ==================  ==========
-  Path                                                Units               Slack (ps)
-  ==================================================  ==================  ==========
-  ``deq_q`` through ``starve_o`` into ``u_ucres``     alloc, voq, alloc   -887.1
-  ``deq_q`` through ``mc_cand_o`` into ``u_mcres``    alloc, voq, alloc   -143.7
-  ``wanted_q`` through ``occupancy_o`` into ``rt_o``  voq, alloc, route   -151.6
-  ==================================================  ==================  ==========
-
-  The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
+* The starving flags, the multicast candidate and the load figure are now registered where they
+  are formed, and none of their paths is among the 200 worst endpoints of the switch-wide run on
+  the RTL of commit 524991b (see Missed targets). That run does not report their slack one by one,
+  so whether they meet is not shown. The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
   stage, and their worst paths into the allocator meet by 1210.7 ps or more even with every net
   timed as it stands.
+* The multicast pick on a one-cycle-old candidate (a candidate that has just committed, is no
+  longer ready or meets a new unicast hold) is checked by directed cases on the reservation alone
+  (``alloc_mcres_small``), with the candidates driven by the testbench. No allocator case builds
+  these candidates through the request stages.
+* A multicast head waits for its reservation while another input's unicast hold is on any output
+  of its mask (allocator design, Multicast reservation (R)). No test measures that wait or shows
+  it within the lifetime on an output overloaded with flagged heads.
+* An output waits at most one cycle for an input whose flag may be stale. An input that commits
+  on the output in two cycles in a row can then take a hold whose flagged heads have left, which
+  idles the output for up to two cycles in M1. No test builds that case.
+* route ranks a group output whose link is down below every live one, from the link state of the
+  cycle before. The scoreboard checks the adaptive choice only on a quiet switch with group links
+  steady for 8 cycles, so no test changes a group link within the cycles this rule covers.
 * After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
   bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but not a
   multicast head or a queued unicast packet of the same channel and SL, because a unicast packet
