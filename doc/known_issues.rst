@@ -105,7 +105,7 @@ Missed targets
   csr     305.0        registered counter events to the units-in counters
   reconf  696.1        ``start_i`` to the current epoch of the start stage
   xbar    673.0        ``issue_i`` to ``issue_o``
-  route   86.8         ``occupancy_i`` to ``rt_o``
+  route   179.3        ``up_i`` to ``rt_o``
   ======  ===========  ==================================================
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf,
