@@ -802,6 +802,33 @@ and ``top_uniform90_full`` and ``top_perm58_full`` gave the figures above. The h
 waits of the table were not taken again. The same holds after one flagged head per cycle, with
 ``top_perm58_net`` at 0.9919 and ``top_uniform90_net`` at 0.9995 accepted.
 
+With the registered flags, candidate and load figure (RTL of commit 524991b and its tests), the
+allocator, request stage and top-level runs below pass with the bounds restated above, apart from
+the listed known failures.
+
+=====================================  ========================================================
+Test                                   Result
+=====================================  ========================================================
+``top_reconf_hoq_full``, ``_s2``,      pass
+``_s3``
+``top_uniform90_full``                 0.9988 of offered accepted, as before
+``top_perm58_full``, ``_net``          0.9934 and 0.9919 packet per port per cycle, as before
+                                       (missed target, listed known)
+``top_uniform90_net``                  0.9995 accepted
+``top_latency_net``                    16 cycles at most, 16.0 on average
+``alloc_starve_full``                  pass, the backlog of packets of one to four cells at
+                                       390 cycles at most (bound 729)
+``alloc_starve_cells_full``            pass, the eight flagged heads at 10 cycles at most
+                                       (bound 16), the one-cell backlog at 159 (bound 243)
+``alloc_between_holds_full``           pass, the two flagged commits 4 to 6 cycles apart with
+                                       no unflagged commit between them
+``alloc_full``                         pass, the multicast behind its own input's stream
+                                       granted within 24 cycles (bound 26)
+``alloc_hold_skip_full``, ``_small``   pass, 7 one-cycle waits for a stale flag over the 9
+                                       offsets
+``alloc_mcres_small``                  pass, 16 checks
+=====================================  ========================================================
+
 What is left out
 ~~~~~~~~~~~~~~~~
 
