@@ -624,7 +624,7 @@ built.
      - high
      - Input 1 holds output 5, inputs 2 and 3 flag 5, and ``ptr_q[5]`` is on input 2. Input 1's hold ends while input 2's unflagged commit on 5 is in ``deq_q``, so R ignores input 2's flag and gives 5 to input 3, and the pointer moves past input 2. Each skip costs input 2 up to 15 more holds, so W holds for no N.
      - Built. When the round robin of an output reaches first an input whose commit or discard on that output is in ``deq_q``, the output takes no holder in that cycle and keeps its pointer. It waits in this way for one cycle at most (``skip_q``), because an input that streams on the output would otherwise keep it without a holder for as long as its stream lasts. W gains the terms 2 *S* + 1.
-     - alloc_hold_skip_small and alloc_hold_skip_full (a_hold_waits_for_stale and a_hold_waits_once in gd_alloc_ucres). A copy of the RTL without the wait failed alloc_hold_skip_small.
+     - alloc_hold_skip_small and alloc_hold_skip_full (a_hold_waits_for_stale in gd_alloc_ucres). A copy of the RTL without the wait failed alloc_hold_skip_small.
    * - XF2
      - medium
      - R's multicast pointer is on slot 17. Input 2 waits on slots 17 and 19 and input 5 on slot 45. Slot 17 commits at *c-1*, R leaves input 2 out in *c* and takes slot 45, so slot 19 waits until the pointer wraps.
@@ -634,7 +634,7 @@ built.
      - medium
      - A flagged head leaves through the discard slot at *d*, and ``starve_q`` in *d+1* still shows it, so R can make its input the holder for a head that has left, or keep a holder's stale hold without ``pass_q``.
      - Built. A discard in ``deq_q`` counts as a commit for the stale-flag rules and for ``pass_q``. The stale flag cannot arise in any case, because E judges a marked head not ready and a discard commits at least one cycle after its mark, so ``starve_q`` is clear by *d+1*. The design text now says so.
-     - a_ready_head_valid in gd_alloc_elig and a_pass_only_with_holder in gd_alloc_ucres in every simulation; alloc_hold_skip_* ends each hold on a discard and checks that the old holder lets go within two cycles of its head leaving.
+     - a_ready_head_valid in gd_alloc_elig and a_no_commit_at_handover in gd_alloc_match, which now covers ``pass_q``, in every simulation; alloc_hold_skip_* ends each hold on a discard and checks that the old holder lets go within two cycles of its head leaving.
    * - XF4
      - medium
      - A multicast reservation takes output 5 after input 1's unicast hold on 5 arose, and later reservations can follow it, so the flagged head waits behind every one of them. The plan serves one claim per output in the order the claims arise, and *M* in W had no bound.

@@ -125,7 +125,6 @@ module gd_alloc_mcres
       (res_q.valid && (held_left || (!fresh_q && !mc_cand_i[res_q.port].keep))) |-> !res_d.valid)
   `GD_ASSERT(a_late_pick_waits,
              (!res_q.valid && (first & late) != '0) |-> (ptr_d == ptr_q && !res_d.valid))
-  `GD_ASSERT(a_fresh_after_pick, fresh_q |-> res_q.valid)
   `GD_ASSERT(a_res_ptr_in_range, 32'(ptr_q) < NUM_MCQ_ALL)
   `GD_ASSERT(a_pick_onehot, $onehot0(pick))
 

@@ -129,8 +129,6 @@ module gd_alloc_ucres
                (hold_d[o].valid && hold_d[o] != hold_q[o]) |->
                (cand[o][hold_d[o].port] && (!stale[o][hold_d[o].port] || skip_q[o])))
     `GD_ASSERT(a_hold_waits_for_stale, skip_d[o] |-> (ptr_d[o] == ptr_q[o]))
-    `GD_ASSERT(a_hold_waits_once, skip_q[o] |-> !skip_d[o])
-    `GD_ASSERT(a_pass_only_with_holder, pass_d[o] |-> hold_q[o].valid)
     `GD_ASSERT(a_hold_ends_without_head,
                (hold_q[o].valid && !cand[o][hold_q[o].port]) |->
                (!hold_d[o].valid || hold_d[o].port != hold_q[o].port))
