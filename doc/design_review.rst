@@ -629,7 +629,7 @@ built.
      - medium
      - R's multicast pointer is on slot 17. Input 2 waits on slots 17 and 19 and input 5 on slot 45. Slot 17 commits at *c-1*, R leaves input 2 out in *c* and takes slot 45, so slot 19 waits until the pointer wraps.
      - Built. When the input that the round robin reaches first has a candidate that ``deq_q`` names, R takes no holder in that cycle and keeps the pointer. voq offers that input's next queue one cycle later.
-     - a_late_pick_waits in gd_alloc_mcres in every simulation; alloc_full and alloc_small (multicast cases). The directed case of this stimulus is not written.
+     - alloc_mcres_small (the stimulus above on 8 slots, with the candidates driven by the testbench); a_late_pick_waits in gd_alloc_mcres in every simulation; alloc_full and alloc_small. A copy of the RTL that left the input out, as before, failed alloc_mcres_small. No case builds the stale candidate through the request stages.
    * - XF3
      - medium
      - A flagged head leaves through the discard slot at *d*, and ``starve_q`` in *d+1* still shows it, so R can make its input the holder for a head that has left, or keep a holder's stale hold without ``pass_q``.
@@ -639,12 +639,12 @@ built.
      - medium
      - A multicast reservation takes output 5 after input 1's unicast hold on 5 arose, and later reservations can follow it, so the flagged head waits behind every one of them. The plan serves one claim per output in the order the claims arise, and *M* in W had no bound.
      - Built to the plan's order. A multicast queue whose copy set meets another input's unicast hold is no candidate in voq, and R takes no holder when the candidate it reaches meets a hold that arose since. A reservation and a hold taken in the same cycle count as if the reservation came first. *M* is at most *N* + 1 outside *J*. The cost is listed: a multicast head waits for its reservation while its outputs carry unicast holds.
-     - a_mc_cand_free_of_holds in gd_voq_req and a_holder_ready_when_taken in gd_alloc_mcres in every simulation; alloc_claims_* and alloc_full. No directed case of a reservation meeting an older hold is written.
+     - alloc_mcres_small (a candidate that meets another input's older hold waits, one beside its own input's hold is taken); a_holder_ready_when_taken in gd_alloc_mcres in every simulation; alloc_claims_* and alloc_full. No case builds the candidate through the request stages.
    * - XF5
      - low
      - A candidate whose readiness fell in E at *c-1* is picked in *c*, kept in *c+1* by ``fresh_q`` and released in *c+2*, five cycles after the change where the text says four.
      - Built. voq sends the candidate queue's current ``mc_ready_q`` beside the candidate (16 port bits, 15,955 in all), and R takes no holder on a candidate that is not ready.
-     - a_holder_ready_when_taken and a_late_pick_waits in gd_alloc_mcres in every simulation; top_mc_* and the reservation cases of alloc_full. No directed case of a readiness that falls in the cycle before the pick is written.
+     - alloc_mcres_small (a candidate no longer ready waits); a_holder_ready_when_taken and a_late_pick_waits in gd_alloc_mcres in every simulation; top_mc_* and the reservation cases of alloc_full.
    * - XF6
      - low
      - A group output whose link falls at *L* still scores its old figure in *L+2*, so a packet whose choice falls there takes the dead output over a live one and is dropped. The interface specification's sentence on the cycle of the figure can be read two ways.

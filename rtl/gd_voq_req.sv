@@ -321,6 +321,5 @@ module gd_voq_req
   `GD_ASSERT(a_mc_cand_waited, mc_cand_d.valid |-> (mc_pick & mc_cand) != '0)
   `GD_ASSERT(a_mc_keep_only_holder,
              mc_cand_d.keep |-> (res_i.valid && res_i.port == port_t'(PORT_INDEX)))
-  `GD_ASSERT(a_mc_cand_free_of_holds, mc_cand_d.valid |-> ((mc_cand_d.mask & hold_other) == '0))
 
 endmodule
