@@ -1536,8 +1536,8 @@ For example, a unicast head of input 3 for output 7 becomes ready in E at cycle 
 was the only one. ``wanted_q`` shows it in 51, alloc registers a figure of 1 at the end of 51, and
 route sees 1 in 52, where it saw 1 from 51 before. A packet whose adaptive choice falls in 51 now
 sees 0 for output 7 where it saw 1, so it takes output 7 over a lower slot that scores 1, where
-it took the lower slot before. If output 7's link falls in 60, route leaves 7 out from 62 and its
-figure is 3 from 63.
+it took the lower slot before. If output 7's link falls in 60, route leaves 7 out from 61 and its
+figure is 3 from 62.
 
 The testbench bounds that follow the design's formulas were restated with it: *P* + 5 per holder
 and the terms 2 *S* + 1 in ``starve_bound`` and ``hold_bound`` (which has no *S*),
