@@ -271,8 +271,8 @@ Departures from the plan, each kept so that the cycle behaviour stays as close a
 * The load figure that route reads is counted in alloc from voq's registered per-output flags and
   ``up_q``, and registered (``occupancy_q``). route therefore sees the heads that E judged two
   cycles before, one cycle older than a count of voq's registers would give, and the link state
-  of two cycles before, as before. route also reads ``up_q`` (``up_o``) and ranks an output whose
-  link is down below every live one (see Timing, Paths between units).
+  of two cycles before, as before. route also reads ``up_q`` (``up_o``) and puts an output whose
+  link is down behind every live one (see Timing, Paths between units).
 * A unicast packet keeps the output VL read at routing, while a multicast copy reads the map when
   its packet reaches the head of its queue. The map entry of a queued packet is never written
   while reconfiguration is idle, except after BANK_SWAP with packets still queued behind disabled
@@ -1528,8 +1528,8 @@ in the fourth cycle after a packet's sop flit. Before, the figure of cycle *c* c
 request stages' flags registered at the end of *c-1* from the heads judged there. Now alloc
 registers that count at the end of *c-1*, so route in *c* sees the heads judged in *c-2*. The
 link state in the figure is ``up_q`` of *c-1*, which is ``link_up_i`` of *c-2* as before. route
-also reads ``up_o`` (``up_q`` of *c*, so ``link_up_i`` of *c-1*) and ranks a group output whose
-link is down below every live output, so a dead output never wins a tie against a live one that
+also reads ``up_o`` (``up_q`` of *c*, so ``link_up_i`` of *c-1*) and puts a group output whose
+link is down behind every live output, so a dead output never wins a tie against a live one that
 scores 3. The interface specification (Adaptive groups) states both.
 
 For example, a unicast head of input 3 for output 7 becomes ready in E at cycle 50, and input 3
@@ -1610,8 +1610,8 @@ plan, and what they cost:
   holder and by the one-cycle waits for a stale flag, and a multicast holder is taken one cycle
   later.
 * The load figure for the adaptive choice is registered in alloc, so route sees heads judged two
-  cycles before its choice. route also reads alloc's registered link state and leaves an output
-  whose link is down below every live one.
+  cycles before its choice. route also reads alloc's registered link state and puts an output
+  whose link is down behind every live one.
 * The credit compare subtracts the actual charge of every commit, as planned. A request whose
   input gave the same output to another of its queues in the cycle before is granted only when
   that commit was one cell and its head fits after one more cell, and otherwise judged again in

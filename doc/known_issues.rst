@@ -195,7 +195,7 @@ Open checks
 * An output waits at most one cycle for an input whose flag may be stale. An input that commits
   on the output in two cycles in a row can then take a hold whose flagged heads have left, which
   idles the output for up to two cycles in M1. No test builds that case.
-* route ranks a group output whose link is down below every live one, from the link state of the
+* route puts a group output whose link is down behind every live one, from the link state of the
   cycle before. The scoreboard checks the adaptive choice only on a quiet switch with group links
   steady for 8 cycles, so no test changes a group link within the cycles this rule covers.
 * After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow

@@ -217,7 +217,7 @@ class gd_scoreboard;
       int unsigned m;
       m = f.group_member(e.pkt.dst_id, g);
       if (t_link_change[m] + 8 > e.pkt.t_in) return 0;
-      // A dead output ranks below every live one, so it stands here one above the top figure
+      // A dead output comes behind every live one, so it stands here one above the top figure
       figure[m] = link_up_now[m] ? 0 : 4;
     end
     return 1;
