@@ -384,6 +384,108 @@ the holder. While it is set, the output is not offered to the holder's own packe
 last packet then ends, the output goes through the ordinary round robin, whose pointer has passed
 the holder, and the other input wins it at the cost of the idle cycle of a handover.
 
+When the holder's stream runs off the output's chosen VL, the round robin alone is not enough,
+because a third input on the stream's VL can win every handover. Take inputs 0 and 1 streaming
+one-cell packets to output 5 on VL 0, and input 3 with one packet on VL 1, with weights of one
+cell. V turns to VL 1 after each VL 0 commit, but the cycles fed by that choice are the ones in
+which the stream's pending grant holds the output, so the stream commits off the chosen VL there,
+or nothing commits. V counts those cycles as VL 1 commits (see VL choice) and gives the handover
+cycle back to VL 0, where the other stream's request is on the chosen VL and beats input 3's.
+Input 3 then waits for as long as the two streams last (``alloc_vl_small``, case VL 1 beside two
+VL 0 streams).
+
+Each output therefore records the inputs kept out on its chosen VL (``waiting_q``, one bit per
+input). An input is recorded in an allocation when all of these hold:
+
+* the hold state kept out its request for the output;
+* the request was on the output's chosen VL, or was a multicast, which E only forms when every
+  copy is on its output's chosen VL;
+* its input was offered;
+* the chosen VL differs from the VL of the output's last commit.
+
+So in the example input 3 is recorded while V has chosen VL 1, and input 1, whose request is on
+VL 0, is not. Traffic on one VL never records an input, because there the chosen VL is the
+stream's own. A recorded input keeps its place until one of these happens, and its bit is cleared
+in the next cycle:
+
+* it commits to the output (the commits of other inputs leave it in place);
+* it has no request for the output on any VL, because its head was discarded, stopped fitting,
+  or left for another output;
+* the output's link is down (``out_up_i`` low);
+* R gives the output a hold or the multicast reservation (see Precedence below).
+
+A multicast is only requested while every copy is on its output's chosen VL, so an input recorded
+for its multicast drops out when V turns away. Such a head is left to the multicast reservation.
+
+While the output is held and at least one recorded input is offered, the output is offered to the
+recorded inputs alone. Otherwise the record has no effect and the handover goes through the
+ordinary round robin. The record therefore only chooses among inputs that can take the output in
+that cycle. It never keeps the output for an input that is busy on another output, or that has
+nothing left to send.
+
+With several recorded inputs they are served in turn. Say inputs 0 and 1 have backlogs of VL 0
+packets for output 5 and input 3 a backlog of VL 1 packets, with weights of one cell. While input
+3 streams, V turns to VL 0 and both 0 and 1 are recorded. Input 0 wins the handover by the
+pointer and input 1 keeps its place. While input 0 streams, V turns to VL 1 and input 3 is
+recorded beside input 1, so the next two handovers go to 1 and 3, in pointer order.
+``alloc_kept_out_small`` and ``_full`` measure at most three grants of other inputs between two
+grants of one input, against six for a VL 0 input and two for the VL 1 input by the turn rule
+(one VL 0 turn of the other input and two VL 1 turns, each of at most two packets). Without
+keeping the place, the commit of input 0 cleared input 1 with the rest, and input 1 was never
+served.
+
+**Precedence.** An output hold, the close at a handover between holds and the multicast
+reservation all go ahead of the record. R's claim on an output (``hold_o`` valid or ``res_q``
+mask set, as R writes them) clears the output's record in the next cycle, the cycle in which the
+rounds first see that claim, and no input is recorded while it lasts. The assertion
+``a_waiting_unclaimed`` in ``gd_alloc_hold`` checks that a round never sees a record beside a
+claim. An input that loses its place this way is recorded again the next time it is kept out on
+the chosen VL.
+
+**Stale flags.** R reads the starving flags one cycle old (Starvation reservation, Registered
+flags), so its hold on an output starts one cycle later after a flag and ends one cycle later
+after the holder's last flagged head has left. The record follows R's claim as R writes it and
+never reads the flags, so the rule above stands as it is, and a round still never sees a record
+beside a claim. We checked the cycles around a hold in which the two could meet:
+
+* In the cycle in which R first reads a new flag, the output has no claim yet and runs an
+  ordinary round, in which the record may steer the handover to a recorded input. This is the
+  one ordinary commit that the registered flags add before a hold, and the bound counts it
+  whoever takes it.
+* A cycle in which R waits for an input whose flag may be stale (``skip_q``) has no claim either,
+  and the record works there as usual. A recorded input that commits in it drops out of the
+  record by its commit.
+* The close on the holder's stale flag (``pass_q``) comes while R still keeps the old hold, so
+  the record is already empty when it shuts the output. ``a_pass_claimed`` in ``gd_alloc``
+  checks this.
+* After a hold, inputs are recorded again from the cycle after R writes no hold, one cycle later
+  than with combinational flags.
+
+For example, input 1's last flagged head for output 5 commits in M1 at 100 and no other input
+flags 5. R keeps the hold in 101 and 102 on the stale flag, and ``hold_q[5]`` is clear from 103.
+An input kept out on the chosen VL in 103 is recorded, and the first round that the record can
+steer is at 104, which is also the first round that no longer sees the hold.
+
+**Timing.** The record reads the requests through its register. A bit is kept in cycle *t+1*
+only when its input asked for the output in *t* (``asks`` in ``gd_alloc``, the head request of
+any VL or the multicast mask). The offers therefore depend on registers alone (the record and
+the hold state's input offers), and not on the requests of the round, so the path from
+``uc_req_i`` through round 1 into ``late_old_q`` gains nothing. The requests reach only
+``waiting_d``, which sits beside ``refused_d``. The cost is one cycle. When a recorded head
+is discarded or stops fitting, the record still holds the handover for one cycle, and the output
+can idle in that cycle (``alloc_kept_out_*``, idle at most two cycles at a handover). The
+restriction adds a 16-wide AND-OR per output ahead of the offers, from registers.
+
+We did not take two simpler rules. V could count its choices in flight only for cycles that the
+output can take, which goes to the cause, but V would then need the hold state of the two cycles
+beside it, and the turn lengths that ``alloc_vl_small`` checks were measured with the present
+count. That rule was not built for this revision. A limit on the number of handovers that the record may steer
+answers none of the cases above by itself, because the first steered handover is already the one
+that can idle the output or pass over a recorded input. ``refused_q`` is not held set by the
+record either. It is set again as soon as a recorded input's request is kept out on the chosen
+VL, and holding it set gave every holder one packet per turn, which lowered ``top_uniform90_net``
+from 0.9989 to 0.9971.
+
 The late checks kill an accept, after the round and before the commit registers, when any of
 these holds:
 
@@ -600,6 +702,8 @@ taken in the same cycle before, so an ordinary commit on *o* can be made one cyc
 W3 is kept in this form: a flag of a head that has left reaches a new hold only after its input
 committed on *o* in two cycles in a row, and that hold ends in the next cycle. The holder's own
 stale flag costs one cycle of hold that ``pass_q`` keeps closed.
+The record of inputs kept out follows R's claim, not the flags, and its cycles around a hold are
+given under Holds and the late checks (Stale flags).
 
 R keeps the hold while the holder's input is busy with discards, so the holder keeps its place,
 but the hold has no effect in those cycles (see V1 below).
@@ -801,6 +905,22 @@ After the close at a handover, ``top_reconf_hoq_full`` was run again with seeds 
 and ``top_uniform90_full`` and ``top_perm58_full`` gave the figures above. The hold counts and
 waits of the table were not taken again. The same holds after one flagged head per cycle, with
 ``top_perm58_net`` at 0.9919 and ``top_uniform90_net`` at 0.9995 accepted.
+
+Two flagged one-cell heads in one queue, for two VLs of one output, are served by the hold one at
+a time, because the second only becomes head, with a new timer, when the first has left. The
+second then competes in the ordinary rounds against the streams on the other VL, which is where
+the handover to the inputs kept out (Holds and the late checks) lets it in. With that rule,
+``top_starve_cells_shared_full`` and ``_small`` pass, the second packet leaving 25 cycles after
+the return with two stream packets between the two. Before it, the second packet waited behind 19
+and 41 stream packets. After that change ``alloc_starve_full`` and ``alloc_starve_cells_full``
+gave the figures of the table, ``top_reconf_hoq_full`` passed with seeds 1 to 3 (its hold counts
+were not taken), ``top_uniform90_net`` accepted 1.0010 and ``top_perm58_net`` gave 0.9919.
+
+After the record kept each input's place until it commits (Holds and the late checks), both
+``top_starve_cells_shared`` tests still pass with the second packet 25 cycles after the return,
+``top_starve_cells_full`` and ``_small`` pass, ``top_reconf_hoq_full`` passes with seeds 1 to 3
+(hold counts not taken), ``top_perm58_full`` gives 0.9934 and ``top_perm58_net`` 0.9919,
+and ``top_uniform90_full`` accepts 1.0004 and ``top_uniform90_net`` 0.9989.
 
 With the registered flags, candidate and load figure (RTL of commit 524991b and its tests), the
 allocator, request stage and top-level runs below pass with the bounds restated above, apart from
@@ -1209,6 +1329,26 @@ VL 1 high, limit 0, two inputs                  turns of 2 and 2 packets against
                                                 1 and 1, 400 grants
 VL 1 high, limit 2 cells, two inputs            turns of 2 and 3 packets against  as above
                                                 1 and 3, 428 grants
+one VL 1 packet of a third input beside two     4 stream grants and 8 cycles at   4 grants
+inputs streaming on VL 0, weights of one cell   most, and never granted in 400
+                                                cycles before the handover to
+                                                the inputs kept out
+backlogs of two inputs on VL 0 and one on VL    at most 3 grants of others        6 for VL 0, 2
+1, weights of one cell (SS1)                    between two of one input, 0       for VL 1
+                                                grants in 600 cycles for one
+                                                VL 0 input before the fix (small
+                                                size only)
+recorded head discarded before the handover,    idle at most 2 cycles, first      2 idle, 4 after
+with and without a link fall (SS2)              commit 2 cycles after the link    the link
+                                                comes back
+recorded MTU head short of pool credit while    idle at most 7 cycles (9 before   9 cycles
+its input reads elsewhere, 8-flit VL 0 stream   the fix, small size)
+(SS3, SS6)
+output hold or multicast reservation beside a   hold 4 cycles after the flag,     9 and 24
+recorded input (SS4, SS5)                       multicast 20 to 21 after          cycles, 3 idle
+                                                showing, idle at most 2 (3 and
+                                                19 to 20 before the registered
+                                                flags and candidate)
 ==============================================  ================================  ==============
 
 The bound of the stream case was 4 and is now 5, because Worked examples gives the waiter's grant
@@ -1346,7 +1486,55 @@ below are otherwise of the one-round build.
 Timing
 ------
 
-The pipelined ``gd_alloc`` was built once with the unit target of ``make synth``
+The current RTL, built with the unit target of ``make synth`` (``build/synth/gd_alloc/netlist.v``,
+two threads) against the SDC that counts the port delays from a 230 ps clock tree, misses by
+171.2 ps (total negative slack 24,452 ps) with 93,122 cells on 11,916 square micrometres. The
+table gives the worst endpoint of each register group. Every path but the one into the VL choice
+runs from a request of a request stage through the bypass, round 1, the late checks and the
+commit select. The worst starts at the starving bit of input 13's request for output 15.
+
+============================  ===========  ====================================
+Registers (``make synth``)    Worst slack  From
+============================  ===========  ====================================
+``late_old_q``                -171.2 ps    ``uc_req_i`` (starving bit)
+``debit_q``                   -148.5 ps    ``uc_req_i``
+``last_one_q``                -127.8 ps    ``uc_req_i``
+V, ``vl_q``                   -120.9 ps    ``vl_high_i``
+hold state, ``pend_one_q``    -119.5 ps    ``uc_req_i``
+hold state, ``refused_q``     -92.8 ps     ``pend_q`` of the hold state
+M1, ``out_ptr_q``             -88.7 ps     ``uc_req_i``
+hold state, ``pend_flits_q``  -87.0 ps     ``uc_req_i``
+============================  ===========  ====================================
+
+Synthesis estimates that the buffering and sizing of layout meet the clock with 34 ps to spare.
+The layout of this netlist is given in Gaida-SW, section Layout.
+
+We tried four rewrites of the commit that keep the ports the same cycle for cycle, each built
+the same way. None came closer than the RTL above, so none of them is in the RTL.
+
+===  ===============================================================  =========  ======  =====================
+No.  Rewrite                                                          Slack      Cells   Worst endpoint, from
+===  ===============================================================  =========  ======  =====================
+1    charge, one-cell flag and old-token check of every request       -196.4 ps  99,828  ``debit_q``, ``pend_q``
+     formed per input and output beside the rounds and selected per
+     output, and the VL arbiter's configuration registered in alloc
+2    as 1, with the charge selected per input and the configuration   -269.1 ps  98,816  ``debit_q``, ``pend_q``
+     not registered
+3    as 2, with the charge, VL and old-token flag of each output      -174.4 ps  94,579  ``refused_q``,
+     taken from the accepts ahead of the late checks, so that only                       ``uc_req_i``
+     the valid bits wait for them
+4    as 3, with the holder's starving bit read one-hot by the         -289.1 ps  95,339  ``out_ptr_q``,
+     registered holder instead of by index                                               ``uc_req_i``
+===  ===============================================================  =========  ======  =====================
+
+The endpoints that no rewrite touched moved by up to 200 ps between these runs (M1's
+``out_ptr_q`` from -88.7 ps in the current RTL to -289.1 ps in rewrite 4), so one run of a small
+rewrite says little about it. With the configuration registered (rewrite 1) the VL choice still
+missed by 148.3 ps, now from ``debit_q`` through the turn update, so that register alone does not
+close V. Every worst path runs through the front of M1 (the request, the bypass and the hold
+offers) and round 1, and that part has not been shortened.
+
+The pipelined ``gd_alloc`` was first built with the unit target of ``make synth``
 (``build/synth/gd_alloc/netlist.v``), with the credit lookup by bank and SL and the descriptor
 select beside the rounds but before the charge select of Current RTL. It misses by 383.9 ps (total
 negative slack 104,400 ps) at 268,259.8 square micrometres of cells, about twice the one-stage
@@ -1355,6 +1543,20 @@ offer of the hold state, was built again the same way and misses by 292.1 ps (to
 slack 97,280 ps) at 253,056 square micrometres and 2,046,901 cells. Its worst paths end in
 ``late_old_q``, from ``deq_q`` and from ``pend_q`` of the hold state. The table below is of the
 first build.
+
+With the record of inputs kept out (Holds and the late checks), the unit target of ``make synth``
+(``build/synth/gd_alloc/netlist.v``, two threads, the SDC with the 230 ps clock tree) misses by
+181.3 ps (total negative slack 35,545 ps) with 95,237 cells on 12,172 square micrometres. The
+worst path still runs from ``uc_req_i`` through round 1 into ``late_old_q``. The RTL without the
+record missed by 171.2 ps with 93,122 cells on the same SDC. The record's own register ends no
+path among the worst 30, but ``last_vl_q``, which takes the VL of each commit, ends paths from
+``uc_req_i`` at -164.7 ps, and a path from ``left_q`` of the hold state through the input offers
+and the restriction into ``pend_one_q`` misses by 147.0 ps. Built the same way without the input
+offers in the restriction (not in the RTL), the allocator missed by 198.4 ps from ``vl_high_i``
+into V and by 127.5 ps into ``late_old_q``, so these unit figures move by tens of picoseconds
+between small changes of the RTL.
+The allocator with both the record and the registered flags has not been synthesized, so neither
+this figure nor the one of the registered flags below is of the current RTL.
 
 The same netlist was then timed stage by stage, to the registers of each stage in turn.
 
@@ -1584,6 +1786,15 @@ These follow from the design by reasoning. The cases measured so far are under C
 * ``refused_q`` takes an output from a streaming input as soon as another input waits, at the
   cost of one idle cycle per handover. Two inputs that both stream to one output therefore share
   it with an idle cycle between their turns.
+* After a one-cell commit, V counts its two choices in flight as commits on their VLs even where
+  the output is held by the committing input's pending grant and no input that asks for the
+  chosen VL can take it. ``waiting_q`` gives such an input the next handover, but only an input
+  that was kept out counts, so the turn itself is still short by those cycles.
+* A recorded input whose request disappears still steers the handover for one cycle, because the
+  record reads the requests through its register, so the output can idle for that cycle.
+* An input that loses its place to an output hold or the multicast reservation waits again until
+  it is kept out on the chosen VL, so in the cycles after the claim it competes in the ordinary
+  round robin.
 
 Departures from the plan
 ------------------------
@@ -1619,6 +1830,11 @@ plan, and what they cost:
 * An output held by one input's stream of packets is taken from that input once another input's
   request is kept out (``refused_q``), which the plan does not need because it frees outputs in
   the cycle of ``done_i``.
+* While the stream runs off the output's chosen VL, the handover goes only to the inputs that
+  were kept out on the chosen VL and can take the output in that cycle (``waiting_q``), not
+  through the round robin of the plan, so that an input on the chosen VL is not passed over by
+  another stream at every handover. Output holds and the multicast reservation go first (see
+  Holds and the late checks).
 * A commit to an output whose link is down in that cycle is killed, because the credit seen by E
   is up to two cycles old.
 * voq shows three entries of each unicast queue instead of two, because the dequeue leaves from a
