@@ -943,10 +943,46 @@ Test                                   Result
 ``alloc_between_holds_full``           pass, the two flagged commits 4 to 6 cycles apart with
                                        no unflagged commit between them
 ``alloc_full``                         pass, the multicast behind its own input's stream
-                                       granted within 24 cycles (bound 26)
+                                       granted within 24 cycles (bound 27)
 ``alloc_hold_skip_full``, ``_small``   pass, 7 one-cycle waits for a stale flag over the 9
                                        offsets
 ``alloc_mcres_small``                  pass, 16 checks
+=====================================  ========================================================
+
+With the handover to the inputs kept out merged in beside the registered flags, candidate and load
+figure, the runs below pass, apart from the listed known failures (``alloc_credit_hold_*`` and
+``top_perm58_*``). Every other ``alloc_*`` test at both sizes, ``voq_small``, ``voq_full``, the
+``voq_req_*`` tests, ``top_smoke_small``, ``top_uc_random_small``, ``top_reconf_small``,
+``top_mc_gated_small``, ``top_mc_copy_fall_small`` and the ``top_adaptive_*`` tests of the small
+and network builds pass as well.
+
+=====================================  ========================================================
+Test                                   Result
+=====================================  ========================================================
+``top_uniform90_full``, ``_net``       1.0004 and 0.9989 of offered accepted
+``top_perm58_full``, ``_net``          0.9934 and 0.9919 packet per port per cycle (missed
+                                       target, listed known)
+``top_latency_net``                    16 cycles at most, 16.0 on average
+``top_starve_cells_shared_full``,      pass, the second packet 26 cycles after the return with
+``_small``                             two stream packets between the two (bound 31.4)
+``top_starve_cells_full``, ``_small``  pass
+``alloc_kept_out_full``, ``_small``    pass, at most 3 grants of others between two grants of
+                                       one input (bounds 6 and 2), the output hold beside a
+                                       recorded input 4 cycles after its flag (bound 9), the
+                                       reservation 20 to 21 cycles after showing (bound 24),
+                                       idle at most 2 cycles beside a claim or a discarded
+                                       head and 7 beside the head short of pool credit
+``alloc_starve_full``                  pass, the backlog at 390 cycles at most (bound 729)
+``alloc_starve_cells_full``            pass, the eight flagged heads at 10 cycles at most
+                                       (bound 16), the one-cell backlog at 159 (bound 243)
+``alloc_between_holds_full``           pass, the two flagged commits 4 to 6 cycles apart with
+                                       no unflagged commit between them
+``alloc_full``                         pass, the multicast behind its own input's stream
+                                       granted within 24 cycles (bound 27)
+``alloc_hold_skip_full``, ``_small``   pass, 7 one-cycle waits for a stale flag over the 9
+                                       offsets
+``alloc_vl_full``                      pass, the VL 1 packet beside two VL 0 streams after 4
+                                       stream grants and 8 cycles at most (bound 4 grants)
 =====================================  ========================================================
 
 What is left out
