@@ -54,6 +54,12 @@ by its own flits.
 (see Holds and the late checks). The outputs ``deq_o``, ``debit_o`` and every field of
 ``grant_o`` except ``valid`` come from registers.
 
+Every signal between voq and alloc, and from alloc to route, leaves its unit from a register. The
+starving flags and the multicast candidate are registered in voq where they are formed, and the
+load figure in alloc, so each reaches its receiver one cycle later than a combinational copy
+would. What that moves is set out under Starvation reservation, Multicast reservation (R) and
+Timing (Paths between units).
+
 A packet whose head first shows on ``head_i`` in cycle *h* is judged in E at *h*, commits in M1
 at *h+1*, is on ``grant_o`` and ``deq_o`` at *h+2* and has its first flit issued by the read
 engine at *h+3*. That is one cycle more than the one-stage RTL, which presents the grant
@@ -182,9 +188,9 @@ V                 output VL choice                                            al
 R                 reservation pick and holder, output holds                   alloc
 E                 head judgement, requests, VL requests, load flags,          voq, registered
                   multicast readiness and wait counters
-starving flags    drop's flags less the dequeued queue, with E's registered   voq, combinational
+starving flags    drop's flags less the dequeued queue, with E's registered   voq, registered
                   readiness (``uc_ready_q``, ``uc_fit_q``)
-candidate         lowest waiting multicast queue of the input                 voq, combinational
+candidate         lowest waiting multicast queue of the input                 voq, registered
 marks             drop's discard marks of the requested queues                voq, combinational
 M1, M2            the two rounds, late checks, debit, dequeue, grant          alloc
 ================  ==========================================================  =================
@@ -199,7 +205,7 @@ for the read engine keeps its descriptor after the queue has moved on. gd_switch
 alloc's grant fields into ibuf's unchanged grant port.
 
 The ports of gd_alloc at full size are below. A broadcast counts once. Every output of alloc is
-a register, except the load figure (see the departures).
+a register.
 
 =====================================  ===================================================  ======
 Group                                  Bits                                                 Total
@@ -220,25 +226,29 @@ discard requests                       16 x 9                                   
 VL requests per input and output       256 x 8                                              2,048
 starving flags per input and output    256                                                  256
 load flags per input and output        256                                                  256
-multicast candidates                   16 x 70                                              1,120
+multicast candidates                   16 x 71                                              1,136
 discard marks of the requested queues  16 x 34                                              544
 =====================================  ===================================================  ======
 
 A unicast request holds the 15 bits that E registered before, the starving bit among them, the
 cells of the head and of the entry behind it (6 each) and the banks of both. The one-cell flag
 follows from the cells. The multicast request holds valid, VL, mask, cells and bank. A multicast
-candidate holds valid, VL, mask, copy VLs, whether it lies at or past R's pointer, and whether
-the held queue is still ready. The other ports of alloc are the credit figures from tx
+candidate holds valid, VL, mask, copy VLs, whether it lies at or past R's pointer, whether
+the held queue is still ready, and whether the candidate queue is ready in the current cycle. The other ports of alloc are the credit figures from tx
 (16 x 8 x 10 = 1,280), the VL arbiter's configuration (80), ``rc_i.active`` and ``rc_i.cur_bank``
 (2), ``tok_gate_i`` (128), ``room_i``, ``out_up_i``, ``tok_hold_i`` and ``done_i`` (64), and the
-clock and reset. ``make alloc-ports`` counts 15,939 port bits at full size, against 334,076 with
-``head_i``, ``next_i`` and ``third_i``. ``hol_wait`` now goes from voq to drop directly.
+clock and reset. ``make alloc-ports`` counts 15,955 port bits at full size, against 334,076 with
+``head_i``, ``next_i`` and ``third_i``. ``hol_wait`` now goes from voq to drop directly. The
+registers on the starving flags, the candidate and the load figure add no port bit. The
+candidate's ``ready`` bit adds 16, so 45 of the 16,000 stay free.
 
-Departures from the plan, each kept so that the cycle behaviour stays as it is:
+Departures from the plan, each kept so that the cycle behaviour stays as close as it can:
 
-* The starving flags per input and output are not registered in voq. They are drop's flags with
-  the queue in ``deq_o`` taken off, ANDed with voq's registered readiness, as the output hold
-  read them before. A registered flag would move every hold decision by one cycle.
+* The starving flags per input and output are drop's flags with the queue in ``deq_i`` taken off,
+  ANDed with voq's registered readiness, and registered in voq (``starve_q``). R sees them one
+  cycle later than the combinational flags did, so a hold is taken and released on a flag one
+  cycle later, and an output can wait one cycle for an input whose flag may be stale (see
+  Starvation reservation, Registered flags).
 * The discard marks of the requested queues come from drop in the cycle of the round, selected by
   voq's request registers (and a copy of the request VLs one cycle older for M2), because the late
   checks read the marks of that cycle.
@@ -247,9 +257,11 @@ Departures from the plan, each kept so that the cycle behaviour stays as it is:
   with a candidate at or past the pointer, or else the lowest input with one, which is the queue
   that the round robin over every multicast queue picked. A queue is waiting when its registered
   readiness (``mc_ready_q``) is set and its copy set is not empty, and the copy set takes
-  ``up_q``, ``cfg.faulty`` and the current bank in the cycle of the pick. R read the same copy set
-  before, so ``up_q`` changes the holder only where it did so before. The candidate is
-  combinational from voq's registers and alloc's ``deq_o``, ``up_q`` and pointer.
+  ``up_q``, ``cfg.faulty`` and the current bank of the cycle in which voq forms it, and a queue
+  whose copy set meets another input's unicast hold does not wait. voq registers the candidate
+  (``mc_cand_q``) and sends the candidate queue's current ``mc_ready_q`` beside it, so R picks
+  from a candidate one cycle old and takes the dequeue, the readiness, new unicast holds and the
+  holder's first cycle into account itself (see Multicast reservation (R)).
 * The token gates reach voq from reconf, as they reach alloc, since alloc has no register of them.
 * A multicast request carries no copy VLs. E asks for a multicast head only when every copy is
   on its output's chosen VL, so alloc restores them from ``chosen_vl_q`` one cycle old, and M2
@@ -257,8 +269,10 @@ Departures from the plan, each kept so that the cycle behaviour stays as it is:
 * ``avail_i`` is saturated in gd_switch at ``SEEN_MAX`` + 63 cells in units (10 bits). A debit
   is at most one packet, so the credit registered in C is the same.
 * The load figure that route reads is counted in alloc from voq's registered per-output flags and
-  a copy of ``up_q`` one cycle older. It is the same figure in the same cycle, but ``occupancy_o``
-  is now a count of registers instead of a register.
+  ``up_q``, and registered (``occupancy_q``). route therefore sees the heads that E judged two
+  cycles before, one cycle older than a count of voq's registers would give, and the link state
+  of two cycles before, as before. route also reads ``up_q`` (``up_o``) and puts an output whose
+  link is down behind every live one (see Timing, Paths between units).
 * A unicast packet keeps the output VL read at routing, while a multicast copy reads the map when
   its packet reaches the head of its queue. The map entry of a queued packet is never written
   while reconfiguration is idle, except after BANK_SWAP with packets still queued behind disabled
@@ -428,6 +442,30 @@ rounds first see that claim, and no input is recorded while it lasts. The assert
 claim. An input that loses its place this way is recorded again the next time it is kept out on
 the chosen VL.
 
+**Stale flags.** R reads the starving flags one cycle old (Starvation reservation, Registered
+flags), so its hold on an output starts one cycle later after a flag and ends one cycle later
+after the holder's last flagged head has left. The record follows R's claim as R writes it and
+never reads the flags, so the rule above stands as it is, and a round still never sees a record
+beside a claim. We checked the cycles around a hold in which the two could meet:
+
+* In the cycle in which R first reads a new flag, the output has no claim yet and runs an
+  ordinary round, in which the record may steer the handover to a recorded input. This is the
+  one ordinary commit that the registered flags add before a hold, and the bound counts it
+  whoever takes it.
+* A cycle in which R waits for an input whose flag may be stale (``skip_q``) has no claim either,
+  and the record works there as usual. A recorded input that commits in it drops out of the
+  record by its commit.
+* The close on the holder's stale flag (``pass_q``) comes while R still keeps the old hold, so
+  the record is already empty when it shuts the output. ``a_pass_claimed`` in ``gd_alloc``
+  checks this.
+* After a hold, inputs are recorded again from the cycle after R writes no hold, one cycle later
+  than with combinational flags.
+
+For example, input 1's last flagged head for output 5 commits in M1 at 100 and no other input
+flags 5. R keeps the hold in 101 and 102 on the stale flag, and ``hold_q[5]`` is clear from 103.
+An input kept out on the chosen VL in 103 is recorded, and the first round that the record can
+steer is at 104, which is also the first round that no longer sees the hold.
+
 **Timing.** The record reads the requests through its register. A bit is kept in cycle *t+1*
 only when its input asked for the output in *t* (``asks`` in ``gd_alloc``, the head request of
 any VL or the multicast mask). The offers therefore depend on registers alone (the record and
@@ -502,9 +540,53 @@ R keeps one wait counter per multicast queue. A multicast head that is ready and
 output of its mask counts up, and past ``MC_WAIT_CYCLES`` (16) it becomes a candidate. One
 candidate in the whole switch, chosen round robin, becomes the holder, and its outputs are closed
 to every other request as they free. The wait counters and ``mc_ready_q`` sit beside E in each
-voq, which offers R one candidate (see Request stages at the inputs), so R's decisions are one
-cycle behind E. The holder lets go in the cycle after ``mc_ready_q`` shows it
-not ready everywhere, or after its queue commits. A new holder is chosen only when there is none.
+voq, which offers R one candidate from a register (``mc_cand_q``, see Request stages at the
+inputs), so R's decisions are two cycles behind E. The holder lets go two cycles after
+``mc_ready_q`` shows it not ready everywhere, or in the cycle after its queue commits. A new holder
+is chosen only when there is none.
+
+An output claimed by one holder is not claimed by another until the first claim ends, and the
+claims are served in the order in which they arose, as the plan asks. A unicast hold may be taken
+on an output that a reservation already holds, and it then waits for the multicast copy. A
+multicast head whose mask meets a unicast hold of another input is not a candidate, so no
+reservation is taken over an older unicast hold. A reservation and a unicast hold that R takes in
+the same cycle on one output count as if the reservation came first.
+
+The candidate that R reads in cycle *c* was formed by voq in *c-1* against the dequeue, the
+readiness, the unicast holds, the reservation and the pointer of *c-1*. Beside it voq sends the
+candidate queue's ``mc_ready_q`` of *c* (``ready``), a select of its own registers. R makes up for
+the age in three places:
+
+* R first finds the input that the round robin reaches, as before. When that input's candidate
+  has since left (``deq_q`` of its input names the queue in *c*), is no longer ready, or meets a
+  unicast hold of another input in ``hold_q``, R takes no holder in *c* and keeps the pointer.
+  voq offers that input's next waiting queue in *c+1*, so the pick is still the one that the
+  round robin over every multicast queue makes, one cycle later.
+* The keep bit was formed for the reservation of *c-1*. R lets the holder go when the keep bit is
+  clear or when ``deq_q`` of the holder's input names the held queue, so a commit releases the
+  holder in the same cycle as before.
+* In the first cycle of a hold the keep bit belongs to no holder yet, so R keeps the hold for
+  that cycle (``fresh_q``) unless ``deq_q`` names the held queue.
+
+The past bit needs nothing. The pointer moves only when R takes a holder, and R never takes one
+in two cycles in a row, so a candidate read without a holder was always formed against the
+pointer that R still holds.
+
+A candidate that is passed over in this way costs one cycle, and only in that case. Each of the
+three conditions clears in voq's next candidate, because a committed queue restarts its wait
+counter, a queue that is not ready is no candidate and voq sees the hold.
+
+For example, R's pointer is on slot 17 (input 2, VL 1), input 2 waits on VL 1 and VL 3 (slot 19)
+and input 5 on VL 5 (slot 45). Input 2's head on VL 1 commits in an ordinary round at *c-1*. In
+*c* input 2's candidate still names VL 1, which ``deq_q`` names too, so R takes no holder and the
+pointer stays on 17. In *c+1* input 2 offers slot 19, and R takes it.
+
+Input 2 has a multicast head on VL 1 (slot 17) that is ready everywhere, and its wait
+counter reaches ``MC_WAIT_CYCLES`` in cycle *w*. voq registers it as the input's candidate at the
+end of *w*, R picks it in *w+1* (it would have picked it in *w* before) and ``res_q`` holds it from
+*w+2* with the pointer on slot 18. If the head commits in M1 at *k*, R sees input 2's ``deq_q`` on
+the queue in *k+1* and ``res_q`` is clear from *k+2*, as before. If instead ``mc_ready_q`` falls
+in *r*, the keep bit is clear in *r+1* and ``res_q`` from *r+2*, one cycle later than before.
 
 The reservation ``res_q`` written by R in cycle *t-2* is used by E in *t-1* (the holder's input
 requests only its reserved queue, and V forces the holder's VL on its outputs, which E sees one
@@ -512,8 +594,12 @@ cycle later) and by M1 in *t*,
 which reads a copy delayed by one cycle so that it judges the same reservation that its requests
 were formed with. M2 of allocation *n* in *t+1* follows the reservation of M1 of allocation *n+1*,
 not the older one of its own requests, because its grants commit into the same cycle as that M1.
-A release or a new holder therefore takes effect in M1 three cycles after the readiness change,
-and a holder that stops being eligible keeps its outputs closed for at most those three cycles.
+A release after a readiness change therefore takes effect in M1 four cycles after the change
+(three before the candidate was registered), and a holder that stops being eligible keeps its
+outputs closed for at most those four cycles. A holder whose readiness falls in the cycle before
+its pick is not taken, because R reads ``ready``, and one whose readiness falls in the cycle of
+its pick is released two cycles later, as an older holder is. A new holder reaches M1 three cycles
+after the cycle in which its wait counter shows full, one more than before.
 
 Starvation reservation
 ----------------------
@@ -537,8 +623,9 @@ clears with the timer, so it counts the same wait as the lifetime, for credit an
 never at a closed token gate. With ``HOQ_LIMIT`` = 0 no head is flagged. At ``HOQ_LIMIT`` = 4 a
 head is flagged after 513 to 768 cycles of waiting and marked no earlier than 512 cycles after its
 flag. The hold is meant to keep heads from the lifetime at ``HOQ_LIMIT`` of 4 and above. Below 4
-the flag comes at most one tick before the mark, or with it. E and R ignore the flag of the queue
-in the ``deq_o`` register, because it belongs to the head that has just left.
+the flag comes at most one tick before the mark, or with it. E ignores the flag of the queue in
+the ``deq_o`` register, because it belongs to the head that has just left. R reads the flags one
+cycle later from voq's register (see Registered flags below).
 
 **Registers.** R keeps these:
 
@@ -550,12 +637,18 @@ Register                 Contents
                          ``NUM_VLS``
 ``ptr_q[o]``             per output, round-robin pointer over the inputs
 ``in_ptr_q[i]``          per input, round-robin pointer over the outputs
+``pass_q[o]``            per output, the holder had a commit or discard on *o* in ``deq_q``
+                         while another input flagged *o*
+``skip_q[o]``            per output, *o* waited in the cycle before for an input whose flag may
+                         be stale
 ``uc_ready_q``,          per input and unicast queue, the head's ``ready`` and ``fit`` as judged
 ``uc_fit_q``             in E, registered in the input's voq (shared by all outputs)
+``starve_q``             per input and output, the starving flag that voq sends R
 =======================  ========================================================================
 
 **Holder.** An input is a candidate for *o* when one of its heads for *o* is flagged, ready and
-fits (``uc_ready_q`` and ``uc_fit_q``), which voq reports to R as one flag per output. An input
+fits (``uc_ready_q`` and ``uc_fit_q``), which voq reports to R as one registered flag per
+output. An input
 holds one output at most. The holder of *o* lets go
 when it has no such head left or has made ``NUM_VLS`` data commits on *o* in this hold. Outputs
 without a holder then pick in one round of a separable match. Each such output picks its next
@@ -565,6 +658,52 @@ outputs. An output whose pick holds another output, or takes another one, stays 
 in that cycle and keeps its pointer on that input, so the input keeps its place. The output runs
 the ordinary rounds meanwhile. A hold that ends on one output and its next holder are decided in
 the same cycle.
+
+**Registered flags.** voq registers the flags that it sends R (``starve_q``), so R in cycle *c*
+sees the flags that voq formed in *c-1*: drop's flags of *c-1*, less the queue in ``deq_i`` of
+*c-1*, with the readiness that E judged in *c-2*. They reflect every commit up to *c-2*, where the
+combinational flags reflected every commit up to *c-1*. The rule of row W3 of the design review
+(``starve_i`` reflects every dequeue on ``deq_o`` up to the cycle before, as ``head_i`` does)
+still holds between drop and voq, and E keeps reading drop's flags and ``deq_i`` directly, so its
+starving requests do not change. R covers the one commit that its flags cannot show from its own
+``deq_q``:
+
+* An input whose unicast commit or discard in ``deq_q`` left a queue of output *o* has a flag
+  for *o* that may belong to the packet that has just left. R does not make it the holder of *o*
+  in that cycle. When the round robin of *o* reaches that input first, *o* takes no holder in
+  that cycle and keeps its pointer, as it does when its pick holds another output, so one cycle
+  later R judges the input on exact flags and it keeps its turn. Otherwise R picks the next
+  candidate as usual.
+* *o* waits in this way for one cycle at most (``skip_q[o]``). An input that commits on *o* in
+  every cycle, for example a stream of one-cell packets on another VL, is then picked on its flag
+  as it stands. The flag can be stale only when the input committed on *o* in both cycles, and
+  such a hold ends in the next cycle.
+* The holder's flag is taken as it comes, so a holder whose last flagged head commits in M1 at
+  *c* keeps the hold in *c+1* and lets go in *c+2*, one cycle later than before. To keep an
+  unflagged packet of another input out of that cycle, R sets ``pass_q[o]`` in *c+1* when the
+  holder's commit or discard on *o* is in ``deq_q`` while another input flags *o*. In *c+2*
+  both rounds then close *o* as at a handover (see Handover between holds). A holder with a
+  further flagged head keeps its turn, because its starving request still reaches the round.
+
+For example, input 1 holds output 5, inputs 2 and 3 have flagged heads for 5 on VL 1, and
+``ptr_q[5]`` is on input 2. Input 1's last flagged head is marked and leaves through the discard
+slot, so M1 at 201 runs an ordinary round on 5, and input 2 wins it with an unflagged packet on
+VL 0. In 202 R lets input 1 go. Input 2 is the first candidate from the pointer, and its commit
+on 5 is in ``deq_q``, so 5 takes no holder and the pointer stays. In 203 R judges input 2 on its
+exact flag and gives it 5.
+
+E judges a marked head not ready (``a_ready_head_valid`` in gd_alloc_elig), and a discard commits
+at least one cycle after its mark, so the flag of a head that leaves through the discard slot is
+already clear in ``starve_q`` when the discard reaches ``deq_q``. The discard rules above change
+nothing in that case. We keep them so that R does not depend on that order.
+
+A hold on an output without a holder is taken one cycle after voq forms the flag, where it was
+taken in the same cycle before, so an ordinary commit on *o* can be made one cycle longer. Row
+W3 is kept in this form: a flag of a head that has left reaches a new hold only after its input
+committed on *o* in two cycles in a row, and that hold ends in the next cycle. The holder's own
+stale flag costs one cycle of hold that ``pass_q`` keeps closed.
+The record of inputs kept out follows R's claim, not the flags, and its cycles around a hold are
+given under Holds and the late checks (Stale flags).
 
 R keeps the hold while the holder's input is busy with discards, so the holder keeps its place,
 but the hold has no effect in those cycles (see V1 below).
@@ -636,11 +775,13 @@ Handover between holds
 
 R decides in one cycle that a hold ends and who holds the output next, but the rounds see the new
 holder two cycles later. Say input 1's last flagged head for output *o* commits in M1 at *c*. R
-sees the commit in *c+1* and hands *o* to input 0, E reads that hold in *c+2* and M1 closes *o* for
-input 0 in *c+3*. M1 at *c+1* is still closed by input 1's request from E at *c*, which was formed
-before the commit. M1 at *c+2* runs with input 1's hold and a request from E at *c+1* that has no
-starving bit, so without more the output would go through an ordinary round in that cycle, and
-a stream of another input would commit an unflagged packet between the two flagged heads.
+sees the commit in voq's registered flags in *c+2* and hands *o* to input 0, E reads that hold in
+*c+3* and M1 closes *o* for input 0 in *c+4*. M1 at *c+1* is still closed by input 1's request
+from E at *c*, which was formed before the commit. M1 at *c+2* and *c+3* run with input 1's hold
+and requests from E at *c+1* and *c+2* that have no starving bit, so without more the output would
+go through ordinary rounds in those cycles, and a stream of another input would commit an
+unflagged packet between the two flagged heads. ``pass_q`` closes *o* at *c+2* (see Registered
+flags), and the compares below close it from *c+3*.
 
 We therefore also close *o* in a round whenever ``hold_q[o]``, as R wrote it in the cycle before,
 is valid and differs from the hold of the round (``hold_stage_q[o]``). M2 at *t* runs requests
@@ -650,14 +791,18 @@ that E formed at *t-2*, one R hold older than its own, so M2 is also closed when
 holder of the round when its request still has ``starving`` set (a holder that let go after
 ``NUM_VLS`` commits can commit once more) and to the multicast holder's multicast. The new
 holder's request in that round was formed without its hold and cannot be told from an unflagged
-one, so *o* idles for one cycle at a handover in M1 and for two in M2.
+one, so *o* idles for two cycles at a handover in M1 and for three in M2, one more in each than
+with combinational flags.
 
-For example, input 1 holds output 5 and its last flagged one-cell head commits in M1 at 100, R
-hands 5 to input 0 at 101, and input 0 is busy on another output until about 130. M1 and M2 at 102
-are closed by the first compare. M2 at 103 runs requests from E at 101, formed with input 1's hold,
-so input 0's request has no ``starving`` bit, and the second compare keeps out an unflagged packet
-of a third input there. From 103 on M1 and from 104 on M2 are closed by input 0's hold alone, when
-its starving request reaches them, and otherwise run the ordinary rounds (*S* in the bound).
+For example, input 1 holds output 5 and its last flagged one-cell head commits in M1 at 100, and
+input 0 is busy on another output until about 130. In 101 R sees the commit in ``deq_q`` and input
+0's flag for 5, keeps input 1's hold and sets ``pass_q[5]``. In 102 voq's registered flag of input
+1 for 5 is clear and R hands 5 to input 0 (at 101 with combinational flags). M1 and M2 at 102 are
+closed by ``pass_q``, and at 103 by the first compare. M2 at 104 runs requests from E at 102,
+formed with input 1's hold, so input 0's request has no ``starving`` bit, and the second compare
+keeps out an unflagged packet of a third input there. From 104 on M1 and from 105 on M2 are closed
+by input 0's hold alone, when its starving request reaches them, and otherwise run the ordinary
+rounds (*S* in the bound).
 
 A hold taken on an output that has no holder closes it in the same way. A flag that R sees in
 cycle *f* gives a hold in *f+1*, and M1 and M2 at *f+1* are already closed, so an ordinary
@@ -684,10 +829,10 @@ on it carries only the holders' flagged heads and one copy for each multicast ho
 holds *o*, except in the cycles in which a holder forms no starving request for it. Once *o* is
 offered to a holder, the holder's input is offered within one packet of its own on another output
 and then takes *o*, because it holds no other output. Each holder commits its first head within
-*P + 4* cycles (4 from R to M1 and from the commit to the grant), and its further heads follow one
-per packet. So H commits at most
+*P + 5* cycles (4 from R to M1 and from the commit to the grant, and 1 for voq's flag register),
+and its further heads follow one per packet. So H commits at most
 
-   W = (F + 2 + M) P + N (P + 4) + S + J
+   W = (F + 2 + M) P + N (P + 5) + 2 S + J + 1
 
 cycles after its flag, where *F* is the number of flagged heads committed on *o* ahead of H in
 those holds (at most *N* (``NUM_VLS`` + 1), because a holder can commit once more in the cycle
@@ -696,18 +841,31 @@ starving request for *o* although its flagged head was ready and fit. *S* is not
 reservation. A run of discards on the holder's input lasts as long as its marked heads, at least
 three cycles each when they come from one queue.
 
+The last two terms are the one-cycle waits of R for an input whose flag may be stale (Registered
+flags). Such a wait needs a commit on *o* in the cycle before the pick. Inside a run of holds
+that cycle is closed by the old holder's starving request or by ``pass_q``, unless it is a cycle
+of *S*, so the waits add at most one cycle to the first hold and one to each cycle of *S*.
+
+*M* counts the reservations that *o* serves in those holds. No reservation is taken on *o* while
+another input's unicast hold is on it (Multicast reservation (R)), so a reservation can arise on
+*o* only before the first hold or in a cycle without a holder between two holds, which comes
+only after such a wait. *M* is therefore at most 1 plus the number of those waits, and at most
+*N* + 1. The cycles in which *o* waits for a picked input that holds another output are in *J*.
+
 *J* is the time in which *o* waits without a holder for a picked input that holds another output.
 The input takes the outputs that wait for it round robin, so each wait lasts at most *N* - 1 of its
-holds, each at most (``NUM_VLS`` + 3) *P* + 4 cycles plus its own *S* (105.2 cycles at 600 bytes).
+holds, each at most (``NUM_VLS`` + 3) *P* + 5 cycles plus its own *S* (106.2 cycles at 600
+bytes), because a hold now ends one cycle later on its holder's stale flag.
 *o* is not idle in that time, but its flagged heads are not helped. *J* is 0 when no candidate of
 *o* holds another output at the time of its pick, and in the worst case, where every pick of *o*
 waits this long, it is far past the lifetime.
 
 In ``top_reconf_hoq_full`` (unicast only, so *M* and *S* are 0) a head is marked at the earliest
-512 cycles after its flag. With *P* = 9.2, *J* = 0 and all 16 inputs holding, W is 505.6 cycles at
-*F* = 30, so the bound meets that lifetime while no head has more than 30 flagged heads ahead of it
-on its output. Where every one of the 128 queues of an output is flagged at once, W reaches about
-1,410 cycles for those packets and about 8,940 cycles at MTU 4096. The hold bounds the wait but
+512 cycles after its flag. With *P* = 9.2, *J* = 0 and all 16 inputs holding, W is 504.2 cycles at
+*F* = 28 and 513.4 at *F* = 29, so the bound meets that lifetime while no head has more than 28
+flagged heads ahead of it on its output (30 with combinational flags). Where every one of the 128
+queues of an output is flagged at once, W reaches about 1,427 cycles for those packets and about
+8,957 cycles at MTU 4096, 17 cycles more than with combinational flags. The hold bounds the wait but
 adds no bandwidth, and an output that is offered more than it carries still drops.
 
 Runs
@@ -763,6 +921,69 @@ After the record kept each input's place until it commits (Holds and the late ch
 ``top_starve_cells_full`` and ``_small`` pass, ``top_reconf_hoq_full`` passes with seeds 1 to 3
 (hold counts not taken), ``top_perm58_full`` gives 0.9934 and ``top_perm58_net`` 0.9919,
 and ``top_uniform90_full`` accepts 1.0004 and ``top_uniform90_net`` 0.9989.
+
+With the registered flags, candidate and load figure (RTL of commit 524991b and its tests), the
+allocator, request stage and top-level runs below pass with the bounds restated above, apart from
+the listed known failures.
+
+=====================================  ========================================================
+Test                                   Result
+=====================================  ========================================================
+``top_reconf_hoq_full``, ``_s2``,      pass
+``_s3``
+``top_uniform90_full``                 0.9988 of offered accepted, as before
+``top_perm58_full``, ``_net``          0.9934 and 0.9919 packet per port per cycle, as before
+                                       (missed target, listed known)
+``top_uniform90_net``                  0.9995 accepted
+``top_latency_net``                    16 cycles at most, 16.0 on average
+``alloc_starve_full``                  pass, the backlog of packets of one to four cells at
+                                       390 cycles at most (bound 729)
+``alloc_starve_cells_full``            pass, the eight flagged heads at 10 cycles at most
+                                       (bound 16), the one-cell backlog at 159 (bound 243)
+``alloc_between_holds_full``           pass, the two flagged commits 4 to 6 cycles apart with
+                                       no unflagged commit between them
+``alloc_full``                         pass, the multicast behind its own input's stream
+                                       granted within 24 cycles (bound 27)
+``alloc_hold_skip_full``, ``_small``   pass, 7 one-cycle waits for a stale flag over the 9
+                                       offsets
+``alloc_mcres_small``                  pass, 16 checks
+=====================================  ========================================================
+
+With the handover to the inputs kept out merged in beside the registered flags, candidate and load
+figure, the runs below pass, apart from the listed known failures (``alloc_credit_hold_*`` and
+``top_perm58_*``). Every other ``alloc_*`` test at both sizes, ``voq_small``, ``voq_full``, the
+``voq_req_*`` tests, ``top_smoke_small``, ``top_uc_random_small``, ``top_reconf_small``,
+``top_mc_gated_small``, ``top_mc_copy_fall_small`` and the ``top_adaptive_*`` tests of the small
+and network builds pass as well.
+
+=====================================  ========================================================
+Test                                   Result
+=====================================  ========================================================
+``top_uniform90_full``, ``_net``       1.0004 and 0.9989 of offered accepted
+``top_perm58_full``, ``_net``          0.9934 and 0.9919 packet per port per cycle (missed
+                                       target, listed known)
+``top_latency_net``                    16 cycles at most, 16.0 on average
+``top_starve_cells_shared_full``,      pass, the second packet 26 cycles after the return with
+``_small``                             two stream packets between the two (bound 31.4)
+``top_starve_cells_full``, ``_small``  pass
+``alloc_kept_out_full``, ``_small``    pass, at most 3 grants of others between two grants of
+                                       one input (bounds 6 and 2), the output hold beside a
+                                       recorded input 4 cycles after its flag (bound 9), the
+                                       reservation 20 to 21 cycles after showing (bound 24),
+                                       idle at most 2 cycles beside a claim or a discarded
+                                       head and 7 beside the head short of pool credit
+``alloc_starve_full``                  pass, the backlog at 390 cycles at most (bound 729)
+``alloc_starve_cells_full``            pass, the eight flagged heads at 10 cycles at most
+                                       (bound 16), the one-cell backlog at 159 (bound 243)
+``alloc_between_holds_full``           pass, the two flagged commits 4 to 6 cycles apart with
+                                       no unflagged commit between them
+``alloc_full``                         pass, the multicast behind its own input's stream
+                                       granted within 24 cycles (bound 27)
+``alloc_hold_skip_full``, ``_small``   pass, 7 one-cycle waits for a stale flag over the 9
+                                       offsets
+``alloc_vl_full``                      pass, the VL 1 packet beside two VL 0 streams after 4
+                                       stream grants and 8 cycles at most (bound 4 grants)
+=====================================  ========================================================
 
 What is left out
 ~~~~~~~~~~~~~~~~
@@ -1159,9 +1380,11 @@ with and without a link fall (SS2)              commit 2 cycles after the link  
 recorded MTU head short of pool credit while    idle at most 7 cycles (9 before   9 cycles
 its input reads elsewhere, 8-flit VL 0 stream   the fix, small size)
 (SS3, SS6)
-output hold or multicast reservation beside a   hold 3 cycles after the flag,     7 and 23
-recorded input (SS4, SS5)                       multicast 19 to 20 after          cycles, 3 idle
-                                                showing, idle at most 2
+output hold or multicast reservation beside a   hold 4 cycles after the flag,     9 and 24
+recorded input (SS4, SS5)                       multicast 20 to 21 after          cycles, 3 idle
+                                                showing, idle at most 2 (3 and
+                                                19 to 20 before the registered
+                                                flags and candidate)
 ==============================================  ================================  ==============
 
 The bound of the stream case was 4 and is now 5, because Worked examples gives the waiter's grant
@@ -1368,6 +1591,8 @@ and the restriction into ``pend_one_q`` misses by 147.0 ps. Built the same way w
 offers in the restriction (not in the RTL), the allocator missed by 198.4 ps from ``vl_high_i``
 into V and by 127.5 ps into ``late_old_q``, so these unit figures move by tens of picoseconds
 between small changes of the RTL.
+The allocator with both the record and the registered flags has not been synthesized, so neither
+this figure nor the one of the registered flags below is of the current RTL.
 
 The same netlist was then timed stage by stage, to the registers of each stage in turn.
 
@@ -1497,6 +1722,69 @@ Read against the RTL as built, the estimates are weakest in these places:
   ``grant_o.valid`` through the OR and the take, with both port budgets on the second path.
 * E from registers subtracts the debit from ``credit_q`` a second time ahead of the compare.
 
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+The switch-wide run of ``make synth`` (RTL of commit e30b666, nets of more than 64 pins taken as
+ideal) found three paths that leave one unit through logic fed by its inputs, where the next
+unit's input budget takes them to come from a register. We cut each at the sending unit with a
+register, as in the table.
+
+====================  =====================================  ==========  ========================
+Signal                Register                               Slack (ps)  Receiver sees
+====================  =====================================  ==========  ========================
+``starve_o`` (voq)    ``starve_q`` in ``gd_voq_req``, 16     -887.1      voq's flags of *c-1*
+                      bits per input
+``mc_cand_o`` (voq)   ``mc_cand_q`` in ``gd_voq_req``, 70    -143.7      voq's candidate of *c-1*
+                      bits per input
+``occupancy_o``       ``occupancy_q`` in ``gd_alloc``, 32    -151.6      heads judged in *c-2*
+(alloc)               bits
+====================  =====================================  ==========  ========================
+
+The slack is that of the path before the change. alloc also gains ``pass_q`` and ``skip_q`` (16
+bits each) and ``fresh_q`` (1 bit). The candidate's ``ready`` bit is a select of voq's own
+registers by registers, as the discard marks are, and adds 16 port bits (15,955 in ``make
+alloc-ports``). Each cut path now ends in the sending unit's register, within that unit's own
+input budget (``deq_i`` into ``starve_q`` and ``mc_cand_q``, ``wanted_i`` into
+``occupancy_q``), and starts again from a register into the receiver. The new terms in alloc
+read ``deq_q``, ``hold_q`` and ``res_q``, which are alloc's own registers, beside the ports.
+
+``make synth`` on the RTL of commit 524991b, with two threads, times the linked switch at
+-447.9 ps with the nets of more than 64 pins between units taken as ideal (-887.1 ps before). The
+worst path now stays inside alloc, from the unicast holds (``hold_q`` of ``u_ucres``, 56 loads)
+through the handover close and the commit into ``late_old_q``. None of the endpoints of the three
+cut paths (``hold_q`` and ``ptr_q`` of ``u_ucres``, ``res_q`` and ``ptr_q`` of ``u_mcres``,
+route's ``rt_o``) and none of the new registers (``starve_q``, ``mc_cand_q``, ``occupancy_q``)
+is among the 200 worst endpoints of that run, which reach down to -333.0 ps. The run gives no
+slack for them one by one. In the same run alloc alone misses by 197.7 ps (93,733 cells), from
+``hold_stage_q`` into ``late_old_q``, and voq alone by 306.5 ps (153,475 cells), from ``deq_i``
+into ``uc_req_q``.
+
+The starving flags and the candidate are described under Starvation reservation (Registered flags)
+and Multicast reservation (R). The load figure needs only a note here. route reads ``occupancy_o``
+in the fourth cycle after a packet's sop flit. Before, the figure of cycle *c* counted the
+request stages' flags registered at the end of *c-1* from the heads judged there. Now alloc
+registers that count at the end of *c-1*, so route in *c* sees the heads judged in *c-2*. The
+link state in the figure is ``up_q`` of *c-1*, which is ``link_up_i`` of *c-2* as before. route
+also reads ``up_o`` (``up_q`` of *c*, so ``link_up_i`` of *c-1*) and puts a group output whose
+link is down behind every live output, so a dead output never wins a tie against a live one that
+scores 3. The interface specification (Adaptive groups) states both.
+
+For example, a unicast head of input 3 for output 7 becomes ready in E at cycle 50, and input 3
+was the only one. ``wanted_q`` shows it in 51, alloc registers a figure of 1 at the end of 51, and
+route sees 1 in 52, where it saw 1 from 51 before. A packet whose adaptive choice falls in 51 now
+sees 0 for output 7 where it saw 1, so it takes output 7 over a lower slot that scores 1, where
+it took the lower slot before. If output 7's link falls in 60, route leaves 7 out from 61 and its
+figure is 3 from 62.
+
+The testbench bounds that follow the design's formulas were restated with it: *P* + 5 per holder
+and the terms 2 *S* + 1 in ``starve_bound`` and ``hold_bound`` (which has no *S*),
+(``NUM_VLS`` + 3) *P* + 5 for a hold of another output in
+``hold_time``, one more cycle for R to read the candidate in ``mc_bound`` and in the case of the
+multicast behind its own input's stream (26 cycles), and in ``alloc_between_holds_*`` a second
+flag that shows by the cycle of the first flagged commit, or a window that opens four cycles after
+a later flag.
+
 Known weaknesses
 ----------------
 
@@ -1511,14 +1799,24 @@ These follow from the design by reasoning. The cases measured so far are under C
   shadow bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but
   not a multicast head or a queued unicast packet of the same channel and SL, so they can leave
   on different output VLs.
-* The discard marks into the late checks, the multicast candidates into ``res_q`` and the load
-  count into route's adaptive pick now cross from voq to alloc without a register. Their timing
-  has not been measured.
+* The discard marks into the late checks and the candidate's ``ready`` bit cross from voq to
+  alloc as a select of registers by registers. The starving flags, the multicast candidates and
+  the load figure leave registers (see Timing, Paths between units).
 * The VL choice counts the two commits made beside it as one cell each after a one-cell commit,
   and none after a longer packet. A turn can therefore run one packet past its weight when an
   input commits two longer packets back to back, and end one packet short when an expected
   one-cell commit does not come.
-* A multicast holder that stops being eligible keeps its outputs closed for up to three cycles.
+* A multicast holder that stops being eligible keeps its outputs closed for up to four cycles.
+* A starving hold ends one cycle after the combinational flags would have ended it, and its output
+  idles in that cycle when another input flags it (``pass_q``), so each handover costs two idle
+  cycles in M1.
+* An output without a holder waits one cycle for an input whose flag may be stale. Where that
+  input committed on the output in two cycles in a row, it can take a hold whose flagged heads
+  have all left, and the output then idles for up to two cycles in M1 before R lets it go.
+* A multicast head waits for its reservation while any output of its mask is under another
+  input's unicast hold, and new holds can keep arising there while flagged heads remain. Its
+  wait is bounded by the flagged heads on its outputs, not by ``MC_WAIT_CYCLES``, and it can
+  reach the lifetime where an output is overloaded with flagged heads.
 * A request behind a one-cell commit of another queue of its input is judged with one cell taken
   off, so it can wait one cycle when the credit is within one unit of its charge.
 * ``refused_q`` takes an output from a streaming input as soon as another input waits, at the
@@ -1550,8 +1848,17 @@ plan, and what they cost:
   idle for one cycle. The one-stage RTL changes source with no idle cycle.
 * Grants reach the read engine one cycle later than in the one-stage RTL, from a pending grant
   register, so the unloaded latency is expected to rise by one cycle.
-* The multicast holder drops its reservation up to three cycles after it stops being eligible
-  everywhere, not in the same cycle, because the reservation reads registered readiness.
+* The multicast holder drops its reservation up to four cycles after it stops being eligible
+  everywhere, not in the same cycle, because the reservation reads registered readiness through
+  voq's registered candidate.
+* Every wire between voq and alloc starts and ends at a flop, as planned, but the starving flags
+  and the multicast candidate do so one cycle later than the request stage forms them. A starving
+  hold is taken and released one cycle later, the flagged wait bound grows by one cycle per
+  holder and by the one-cycle waits for a stale flag, and a multicast holder is taken one cycle
+  later.
+* The load figure for the adaptive choice is registered in alloc, so route sees heads judged two
+  cycles before its choice. route also reads alloc's registered link state and puts an output
+  whose link is down behind every live one.
 * The credit compare subtracts the actual charge of every commit, as planned. A request whose
   input gave the same output to another of its queues in the cycle before is granted only when
   that commit was one cell and its head fits after one more cell, and otherwise judged again in
