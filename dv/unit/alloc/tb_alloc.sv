@@ -2210,6 +2210,136 @@ module tb_alloc;
     for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = '0;
   endtask
 
+  // Holder's count
+
+  // Input 0 takes output 2 with its longest packet, and while that packet runs, input 1 shows one
+  // flagged one-cell head for output 2 on every VL, so input 1 holds the output before it can
+  // commit there. Meanwhile input 1 commits to other outputs, one-cell unicast packets to output 0
+  // (mc clear) or multicast packets to outputs 0 and 3 (mc set). These are no data commits on
+  // output 2, so they must not end the hold. Once the hold stands, input 3's head for output 2 is
+  // flagged as well. By the holder rule input 1 keeps output 2 until its NUM_VLS flagged heads have
+  // committed there, so no other input may commit on output 2 before the last of them.
+  localparam int unsigned HOLD_COUNT_LIMIT = 600;
+
+  task automatic hold_count_case(bit mc);
+    int unsigned out = 2 % NUM_PORTS;
+    int unsigned long_in = 0;
+    int unsigned holder = 1;
+    int unsigned waiter = 3 % NUM_PORTS;
+    int unsigned side = 0;
+    pmask_t      side_mask = (pmask_t'(1) << side) | (pmask_t'(1) << (3 % NUM_PORTS));
+    int unsigned flits = int'(pkt_flits(len_t'(MAX_PKT_BYTES)));
+    longint      bound = starve_bound(NUM_VLS, flits, 2, 0, 0);
+    string       name = mc ? "hold beside multicast commits" : "hold beside unicast commits";
+    int unsigned waited = 0;
+    bit          held = 0;
+    longint      long_at;
+    longint      held_at = -1;
+    longint      first_held = -1;
+    longint      last_held = -1;
+    int unsigned held_commits = 0;
+    int unsigned side_commits = 0;
+    int unsigned others = 0;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned s = 0; s < NUM_SLS; s++) env.sl2vl[b][out][s] = vl_t'(s % NUM_VLS);
+    end
+
+    // Long packet on the output
+    void'(env.add_unicast(long_in, out, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    while (commit_of(out, long_in, 0) < 0 && waited < 40) begin
+      step(1);
+      waited++;
+    end
+    long_at = commit_of(out, long_in, 0);
+    env.check(long_at >= 0, $sformatf("%s: long packet of input %0d not committed", name,
+                                      long_in));
+
+    // Holder's flagged heads, and its traffic to other outputs
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      void'(env.add_unicast(holder, out, v, sl_t'(v), len_t'(58), 1'b0));
+      env.flag_cycle[holder][out*NUM_VLS+v] = -1;
+      env.starve_after[holder][out*NUM_VLS+v] = 1;
+    end
+    waited = 0;
+    while (!held && waited < 40) begin
+      hold_count_side(mc, holder, side, side_mask);
+      step(1);
+      waited++;
+      held = u_dut.hold[out].valid && int'(u_dut.hold[out].port) == holder;
+    end
+    held_at = env.cycle;
+    env.check(held, $sformatf("%s: input %0d never held output %0d", name, holder, out));
+
+    // Second flagged head, once the hold stands
+    void'(env.add_unicast(waiter, out, 0, '0, len_t'(58), 1'b0));
+    env.flag_cycle[waiter][out*NUM_VLS] = -1;
+    env.starve_after[waiter][out*NUM_VLS] = 1;
+    waited = 0;
+    while ((!queues_empty(holder, out * NUM_VLS, NUM_VLS) ||
+            env.queue[waiter][out*NUM_VLS].size() != 0) && waited < HOLD_COUNT_LIMIT) begin
+      hold_count_side(mc, holder, side, side_mask);
+      step(1);
+      waited++;
+    end
+    env.check(waited < HOLD_COUNT_LIMIT, $sformatf(
+              "%s: cycle watchdog, no end after %0d cycles", name, HOLD_COUNT_LIMIT));
+
+    // The holder's flagged commits on out, and every other commit there before the last of them
+    foreach (env.commit_cycle[out][k]) begin
+      if (env.commit_input[out][k] == holder && env.commit_flagged[out][k]) begin
+        held_commits++;
+        if (first_held < 0) first_held = env.commit_cycle[out][k];
+        last_held = env.commit_cycle[out][k];
+      end
+    end
+    foreach (env.commit_cycle[out][k]) begin
+      if (env.commit_input[out][k] != holder && env.commit_cycle[out][k] > long_at &&
+          env.commit_cycle[out][k] < last_held) begin
+        others++;
+      end
+    end
+    foreach (env.commit_cycle[side][k]) begin
+      if (env.commit_input[side][k] == holder && env.commit_cycle[side][k] >= held_at &&
+          env.commit_cycle[side][k] < first_held) begin
+        side_commits++;
+      end
+    end
+    void'(check_starve_waits(name, bound));
+    $write("alloc: %s: %0d commits of the holder on output %0d while it held output %0d,", name,
+           side_commits, side, out);
+    $display(" %0d flagged commits there, %0d commits of others before the last", held_commits,
+             others);
+    env.check(side_commits >= NUM_VLS, $sformatf(
+              "%s: only %0d commits of input %0d on output %0d while it held output %0d", name,
+              side_commits, holder, side, out));
+    env.check(held_commits == NUM_VLS, $sformatf(
+              "%s: %0d of %0d flagged heads of input %0d committed", name, held_commits, NUM_VLS,
+              holder));
+    env.check(commit_of(out, waiter, long_at) > last_held, $sformatf(
+              "%s: input %0d committed on output %0d in cycle %0d, the holder's last %s %0d", name,
+              waiter, out, commit_of(out, waiter, long_at), "flagged head in", last_held));
+    env.check(others == 0, $sformatf(
+              "%s: %0d commits of other inputs on output %0d before the holder's last flagged head",
+              name, others, out));
+    starve_off();
+    drain(name, 400);
+    env.sl2vl = '0;
+  endtask
+
+  function automatic void hold_count_side(bit mc, int unsigned i, int unsigned o, pmask_t mask);
+    if (!mc) begin
+      stream_to(i, o, 1);
+    end else begin
+      while (env.queue[i][MCQ_BASE].size() < 3) begin
+        void'(env.add_multicast(i, mask, 0, '0, len_t'(58), 1'b0));
+      end
+    end
+  endfunction
+
   // Handover to the inputs kept out
 
   // Ports of the cases below, with the reduced builds folded onto four ports. Inputs a and b
@@ -2518,7 +2648,8 @@ module tb_alloc;
   // +CASES=between_holds and +CASES=credit_hold the two claim cases that the design is known to
   // miss, +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
   // +CASES=hold_skip the hold that must wait for an input whose flag is one commit old,
-  // +CASES=kept_out the handover to the inputs kept out, and +CASES=main every other case, so
+  // +CASES=kept_out the handover to the inputs kept out, +CASES=hold_count the hold beside the
+  // holder's commits on other outputs, and +CASES=main every other case, so
   // that each group can stand as a known failure apart from the rest
   initial begin
     int unsigned seed;
@@ -2532,7 +2663,7 @@ module tb_alloc;
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
         cases != "credit_hold" && cases != "mc_after_uc" && cases != "hold_skip" &&
-        cases != "kept_out") begin
+        cases != "kept_out" && cases != "hold_count") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -2599,6 +2730,10 @@ module tb_alloc;
       env.check(skips_seen != 0, "hold skip: no hold waited for an input with a stale flag");
     end
     if (cases == "all" || cases == "kept_out") test_kept_out();
+    if (cases == "all" || cases == "hold_count") begin
+      hold_count_case(1'b0);
+      hold_count_case(1'b1);
+    end
     if (cases == "all" || cases == "main") test_random(4000);
 
     if (env.errors == 0) begin
