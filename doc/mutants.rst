@@ -68,6 +68,36 @@ grant of another of its queues) only delays a multicast head by one cycle behind
 unicast of its input and survived every allocator and multicast test, so the allocator case
 ``alloc_mc_after_uc`` was written from the allocator design's stage rules, and the row names it.
 
+Six more rows (m41 to m46) were drawn from the newer allocator and route files at commit 6506594
+(``draw.py --add 6 --files`` with ``gd_alloc_hold.sv``, ``gd_alloc_ucres.sv``,
+``gd_alloc_mcres.sv``, ``gd_alloc_elig.sv`` and ``gd_route.sv``, seed ``gaida-sw mutants draw
+6``). Two landed in ``gd_alloc_elig.sv``, one in ``gd_alloc_ucres.sv`` and three in route, and
+none in ``gd_alloc_hold.sv`` or ``gd_alloc_mcres.sv``. Two of them name another test than the one
+they were drawn with.
+
+m44 inverts route's compare of the current bank against the bank it saw last. Its drawn test,
+``top_uc_random_small``, never swaps the banks and passes with the mutant. ``top_reconf_small``,
+``top_held_across_swap_small`` and ``top_reconf_back_to_back_small`` swap them, and each fails
+with a unicast packet leaving on a port outside its output set, so the row names
+``top_reconf_small``.
+
+m43 sets ``counted`` to one in the unicast hold stage where the stage clears it. By the allocator
+design (Starvation reservation, Holder) the holder of an output lets go once it has made
+``NUM_VLS`` data commits on that output in its hold, so its unicast or multicast commits on other
+outputs must not count. The mutant survives ``alloc_small``, ``alloc_starve_small``,
+``alloc_starve_cells_small``, ``alloc_kept_out_small`` and ``alloc_between_holds_small``, so we
+wrote the allocator case ``alloc_hold_count`` from that rule. Input 0 keeps output 2 busy with its
+longest packet while input 1 holds the output for one flagged head on every VL. The busy output is
+not live in the rounds, so input 1 goes on committing elsewhere, one-cell unicast packets to
+output 0 in the first variant and multicast packets to outputs 0 and 3 in the second. A head of input 3 is
+flagged once the hold stands. The case checks from its own commit log that input 1's flagged
+heads all commit on output 2 before any other input does, and that input 1 really committed
+elsewhere (at least ``NUM_VLS`` times) while it held the output. With the mutant, input 3 commits
+on output 2 five cycles ahead of input 1's last flagged head in both variants. A copy of the case
+without input 1's traffic to other outputs (outside the repository) passes its order checks on
+the mutant, so it is those other commits that end the hold early. The row names
+``alloc_hold_count_small``.
+
 Running
 -------
 
@@ -91,7 +121,7 @@ time, and the 36 rows took 119 s inside ``make ci``.
 Results
 -------
 
-.. list-table:: Mutant results (``make mutants``, commit 600091e)
+.. list-table:: Mutant results (``make mutants`` at commit 600091e for m01 to m40, ``dv/mutants/run.sh`` at commit 28503d2 for m39 and m41 to m46)
    :header-rows: 1
    :widths: 5 7 34 34 20 10
 
@@ -307,8 +337,8 @@ Results
      - killed
    * - m39
      - voq
-     - ``starve_o[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];``
-     - ``starve_o[o] |= uc_flag[o*NUM_VLS+v] || uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];``
+     - ``starve_d[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];``
+     - ``starve_d[o] |= uc_flag[o*NUM_VLS+v] || uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];``
      - voq_req_small
      - killed
    * - m40
@@ -317,10 +347,47 @@ Results
      - ``out_overlap |= (commit_o[i].mask & out_committed) == '0;``
      - alloc_small
      - killed
+   * - m41
+     - alloc
+     - ``assign copies = desc.mask & out_up_i & ((desc.bank == cur_bank_i) ? ~faulty_i : '1);``
+     - ``assign copies = desc.mask & out_up_i & ((desc.bank != cur_bank_i) ? ~faulty_i : '1);``
+     - alloc_small
+     - killed
+   * - m42
+     - route
+     - ``uc_req[b] = 1'b1;``
+     - ``uc_req[b] = 1'b0;``
+     - top_uc_random_small
+     - killed
+   * - m43
+     - alloc
+     - ``counted = 1'b0;``
+     - ``counted = 1'b1;``
+     - alloc_hold_count_small
+     - killed
+   * - m44
+     - route
+     - ``assign bank_moved = (rc_i.cur_bank != bank_seen_q);``
+     - ``assign bank_moved = (rc_i.cur_bank == bank_seen_q);``
+     - top_reconf_small
+     - killed
+   * - m45
+     - alloc
+     - ``assign marked = !popped[Q] && hoq_discard_i[Q];``
+     - ``assign marked = !popped[Q] || hoq_discard_i[Q];``
+     - alloc_small
+     - killed
+   * - m46
+     - route
+     - ``flipped_q <= '0;``
+     - ``flipped_q <= '1;``
+     - top_uc_random_small
+     - killed
 
 
-Of the 36 rows, 33 are killed, m09 is proved equivalent and m10 and m22 are waived, with the
-reasons in ``dv/mutants/equivalent.tsv``. The table gives the test each row runs now.
+Of the 42 rows, 39 are killed, m09 is proved equivalent and m10 and m22 are waived, with the
+reasons in ``dv/mutants/equivalent.tsv``. The whole table has not been run by ``make mutants``
+since the six rows were added. The table gives the test each row runs now.
 
 Survivors
 ---------
@@ -479,3 +546,34 @@ m05     alloc_small               killed, the multicast behind its own input's s
                                   not granted in 400 cycles in any of 4 tries, against at
                                   most 23 cycles without the mutant (bound 26)
 ======  ========================  ======================================================
+
+At commit 28503d2 the six new rows and m39, on its new line, were each run alone with
+``dv/mutants/run.sh`` on a table of that row, and m43 and m44 were also run against the tests they
+survive or that kill them besides the one their row names. Every test passed on the unchanged
+tree first.
+
+======  ==============================  ================================================
+Row     Test                            Result
+======  ==============================  ================================================
+m39     voq_req_small                   killed, the starving flag of output 1 is set
+                                        where the request stage model has it clear
+m41     alloc_small                     killed, multicast copies are debited on outputs
+                                        outside the model's copy sets
+m42     top_uc_random_small             killed by ``a_lookup_gets_uc`` in route
+m43     alloc_hold_count_small          killed, input 3 commits on output 2 five cycles
+                                        before the holder's last flagged head, beside
+                                        unicast and beside multicast commits elsewhere
+m43     alloc_small,                    survived
+        alloc_starve_small,
+        alloc_starve_cells_small,
+        alloc_kept_out_small,
+        alloc_between_holds_small
+m44     top_reconf_small,               killed, a unicast packet leaves on a port outside
+        top_held_across_swap_small,     its output set
+        top_reconf_back_to_back_small
+m44     top_uc_random_small             survived
+m45     alloc_small                     killed, the packet of the first case is not
+                                        granted exactly once
+m46     top_uc_random_small             killed, the traffic does not drain within the
+                                        testbench's 200,000 cycles (480 packets left)
+======  ==============================  ================================================
