@@ -44,22 +44,30 @@ Missed targets
   entries, and at the small build fewer packets enter (11,741 of 12,000), because one more cycle
   of buffer residency lengthens its short credit loop.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner. On the RTL of commit e30b666 it gives -7549.7 ps, from the FAULTY bit
-  of port 4 in the register file (``cfg_q[204]``) into drop's marks (``mark_q``) of every input.
-  One inverter in csr drives that bit into 802 pins (49 in each drop) on a net that has no buffer
-  before layout, so this figure is far worse than a buffered net would give.
-* With the 2346 nets of more than 64 pins between units taken as ideal, the run on the RTL of
-  commit e30b666 gave -887.1 ps, on a path from the allocator's dequeue register (``deq_q``)
-  through a voq's starving flags back into the allocator's unicast holds. The starving flags, the
-  multicast candidate and the load figure are now registered where they are formed (allocator
-  design, Timing, Paths between units). On the RTL of commit 524991b, with two threads, the
-  same run gives -447.9 ps (-7549.6 ps with every net as it stands, on the FAULTY path above).
-  The worst path stays inside the allocator, from the unicast holds (``hold_q`` of ``u_ucres``,
-  56 loads) through the handover close and the commit into ``late_old_q``. The next groups run
-  from the allocator's debit and dequeue registers into voq's requests (``uc_req_q``), down to
-  -368.2 ps, where voq's own logic takes most of the period, as in its unit run. None of the
-  200 worst endpoints, which reach down to -333.0 ps, lies on a cut path. The run before the
-  allocator was pipelined gave -2928.1 ps.
+  switch at the slow corner. On the RTL of commit 6506594, with two threads, it gives -7549.6 ps,
+  from the FAULTY bit of port 4 in the register file (``cfg_q[204]``) into drop's marks
+  (``mark_q``) of every input. One inverter in csr drives that bit into 802 pins (49 in each drop)
+  on a net that has no buffer before layout, so this figure is far worse than a buffered net would
+  give. The run on the RTL of commit e30b666 gave -7549.7 ps on the same path.
+* With the 2479 nets of more than 64 pins between units taken as ideal, the same run gives
+  -451.1 ps. Every one of the 200 worst endpoints, down to -413.6 ps, runs from the allocator's
+  debit register (``debit_q``) into voq's requests (``uc_req_q``). There one inverter in the
+  allocator drives ``debit_o`` into 50 pins of the 16 voqs (537 ps, a net below the 64 pins that
+  the ideal copy takes), and voq's own logic takes the rest, as in its unit run. On the RTL of
+  commit e30b666 this run gave -887.1 ps, on a path from the allocator's dequeue register
+  (``deq_q``) through a voq's starving flags back into the allocator's unicast holds. The starving
+  flags, the multicast candidate and the load figure are now registered where they are formed
+  (allocator design, Timing, Paths between units), and no path of those kinds is among the 200
+  worst. The run before the allocator was pipelined gave -2928.1 ps.
+* A fan-out limit of 16 pins on every net (``set_max_fanout`` in the SDC), tried on the RTL of
+  commit e07fdec in a branch run of ``make synth``, made each unit build the buffer tree behind its
+  own inputs. It gave -2732.1 ps switch-wide, from ``debit_q`` of the allocator, whose one
+  inverter then drove 165 pins (ten in each voq), and -462.4 ps with the wide nets ideal. It also
+  made ibuf miss its own run by 67.1 ps (``packet_vl_q`` to ``room_q``, +160.1 ps without it) and
+  grew the request stage by 4.8%, so it was not kept. Closing the switch-wide figure needs a buffer
+  at each unit input, as layout puts there, or a buffer tree on each net between units with a
+  driver sized for all its readers. ``make synth`` builds neither, because synthesis keeps the
+  buffer it expects at each port out of the netlist and puts none before the pins of a box.
 * An earlier run gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
   state, which one inverter in reconf drove into 693 pins. reconf now keeps 18 copies of the bank
   register, one for the route, voq and drop of each input port and one each for alloc and csr,
@@ -68,24 +76,21 @@ Missed targets
   drop, 4 in route and 25 in voq). The bank is not among the 200 worst endpoints of the
   current run.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
-  and voq miss the clock now that the request stage runs in voq. On the RTL of commit 524991b
-  with two threads, the allocator misses by 197.7 ps with 93,733 cells on 11,988 square
-  micrometres, on a path from ``hold_stage_q`` into ``late_old_q``, and voq by 306.5 ps with
-  153,475 cells on 24,823 square micrometres, from ``deq_i`` through the request stage into
-  ``uc_req_q``. On the RTL of commit e30b666, before the registers on the starving flags, the
-  candidate and the load figure, they missed by 171.2 ps and 213.0 ps. Both paths start at a port whose input budget of 30% of the period assumes a late
-  arrival, while the request and the dequeue come straight from a register of the other unit.
-  The request stage built alone by the same rule (``gd_voq_req``) misses by 21.9 ps from
-  ``debit_i`` into ``uc_req_q``, with 50,322 cells. Earlier runs gave the allocator 335.1 ps
-  (91,710 cells, on the same RTL, with a report that gives the path the same budget, and the
-  cause of the difference was not found) and 387.9 ps, voq 438.3 ps and the request stage
-  196.0 ps. A second attempt on the allocator's own paths tried four rewrites of the commit,
-  which gave between -174.4 and -289.1 ps and were left out (allocator design, Timing). With the
-  handover to the inputs kept out and without the registered flags, the allocator's unit run of
-  ``make synth`` gave -181.3 ps with 95,237 cells on 12,172 square micrometres, from
-  ``uc_req_i`` into ``late_old_q``. The allocator with both changes has not been synthesized.
-  Before the move the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage
-  allocator by 1845.3 ps.
+  and voq miss the clock now that the request stage runs in voq. On the RTL of commit 6506594
+  with two threads, the allocator misses by 86.7 ps with 95,581 cells on 12,304 square
+  micrometres, on a path from ``uc_req_i`` into ``late_old_q``, and voq by 306.5 ps with 153,475
+  cells on 24,823 square micrometres, from ``deq_i`` through the request stage into
+  ``uc_req_q``. The request stage built alone by the same rule (``gd_voq_req``) misses by 53.3 ps
+  on the same kind of path, with 51,927 cells. Both paths start at a port whose input budget of
+  30% of the period assumes a late arrival, while the request and the dequeue come straight from
+  a register of the other unit. Earlier runs gave the allocator -171.2 ps (on e30b666),
+  -197.7 ps (with the registered flags alone), -181.3 ps (with the handover alone), -335.1 ps and
+  -387.9 ps, voq -213.0 to -438.3 ps and the request stage -21.9 to -196.0 ps. The spread between
+  runs of nearly the same RTL is as large as the changes, and its cause was not found. A second
+  attempt on the allocator's own paths tried four rewrites of the commit, which gave between
+  -174.4 and -289.1 ps against -171.2 ps and were left out (allocator design, Timing). Before the
+  move the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by
+  1845.3 ps.
 
   The other units meet, with the worst slack in the table below from the same run.
 
