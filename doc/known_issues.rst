@@ -221,8 +221,8 @@ Open checks
   the close on a stale flag, and ``top_starve_cells_shared_*`` runs the end of a hold beside the
   record, but the cost of these cycles to a recorded input is not measured.
 * The starving flags, the multicast candidate and the load figure are now registered where they
-  are formed, and none of their paths is among the 200 worst endpoints of the switch-wide run on
-  the RTL of commit 524991b (see Missed targets). That run does not report their slack one by one,
+  are formed, and none of their paths is among the 200 worst endpoints of the switch-wide runs on
+  the RTL of commits 524991b and 6506594 (see Missed targets). That run does not report their slack one by one,
   so whether they meet is not shown. The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
   stage, and their worst paths into the allocator meet by 1210.7 ps or more even with every net
   timed as it stands.
