@@ -38,25 +38,30 @@ Missed targets
   entries, and at the small build fewer packets enter (11,741 of 12,000), because one more cycle
   of buffer residency lengthens its short credit loop.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner. On the RTL of commit e30b666 it gives -7549.7 ps, from the FAULTY bit
-  of port 4 in the register file (``cfg_q[204]``) into drop's marks (``mark_q``) of every input.
-  One inverter in csr drives that bit into 802 pins (49 in each drop) on a net that has no buffer
-  before layout, so this figure is far worse than a buffered net would give.
-* With the 2346 nets of more than 64 pins between units taken as ideal, the same run gives
-  -887.1 ps, on a path that leaves the allocator and comes back to it in one cycle. It starts at
-  the dequeue register (``deq_q``), goes through ``deq_o`` into the voq of input 14, where the
-  dequeue decode clears the starving flag of the queue that has just left and ``starve_o`` is
-  formed without a register, and ends in the allocator's unicast holds (``ptr_q`` and ``hold_q`` of
-  ``u_ucres``). voq keeps its own budget on this path, since the dequeue reaches it at 947 ps and
-  ``starve_o`` leaves at 1927 ps where its output budget allows 2174.6 ps. The allocator's input
-  budget, however, takes ``starve_i`` to arrive at 1063.4 ps, as it would from a register, so no
-  unit's budget covers the path and it must be cut in the RTL. Paths from ``deq_q`` hold 163 of the
-  200 worst endpoints of this run. The next group runs from the allocator's debit register
-  (``debit_q``) into voq's requests (``uc_req_q``), down to -503.0 ps. There the debit reaches voq
-  at 1149 ps, close to its budget of 1063.4 ps, and voq's own logic takes the rest, so that miss is
-  voq's, as in its unit run. Paths of the same kind as the first, through ``mc_cand_o`` and through
-  the allocator's load figure, are listed under the open checks. The run before the allocator was
-  pipelined gave -2928.1 ps.
+  switch at the slow corner. On the RTL of commit 6506594, with two threads, it gives -7549.6 ps,
+  from the FAULTY bit of port 4 in the register file (``cfg_q[204]``) into drop's marks
+  (``mark_q``) of every input. One inverter in csr drives that bit into 802 pins (49 in each drop)
+  on a net that has no buffer before layout, so this figure is far worse than a buffered net would
+  give. The run on the RTL of commit e30b666 gave -7549.7 ps on the same path.
+* With the 2479 nets of more than 64 pins between units taken as ideal, the same run gives
+  -451.1 ps. Every one of the 200 worst endpoints, down to -413.6 ps, runs from the allocator's
+  debit register (``debit_q``) into voq's requests (``uc_req_q``). There one inverter in the
+  allocator drives ``debit_o`` into 50 pins of the 16 voqs (537 ps, a net below the 64 pins that
+  the ideal copy takes), and voq's own logic takes the rest, as in its unit run. On the RTL of
+  commit e30b666 this run gave -887.1 ps, on a path from the allocator's dequeue register
+  (``deq_q``) through a voq's starving flags back into the allocator's unicast holds. The starving
+  flags, the multicast candidate and the load figure are now registered where they are formed
+  (allocator design, Timing, Paths between units), and no path of those kinds is among the 200
+  worst. The run before the allocator was pipelined gave -2928.1 ps.
+* A fan-out limit of 16 pins on every net (``set_max_fanout`` in the SDC), tried on the RTL of
+  commit e07fdec in a branch run of ``make synth``, made each unit build the buffer tree behind its
+  own inputs. It gave -2732.1 ps switch-wide, from ``debit_q`` of the allocator, whose one
+  inverter then drove 165 pins (ten in each voq), and -462.4 ps with the wide nets ideal. It also
+  made ibuf miss its own run by 67.1 ps (``packet_vl_q`` to ``room_q``, +160.1 ps without it) and
+  grew the request stage by 4.8%, so it was not kept. Closing the switch-wide figure needs a buffer
+  at each unit input, as layout puts there, or a buffer tree on each net between units with a
+  driver sized for all its readers. ``make synth`` builds neither, because synthesis keeps the
+  buffer it expects at each port out of the netlist and puts none before the pins of a box.
 * An earlier run gave -8887.8 ps switch-wide, on the current bank of the reconfiguration
   state, which one inverter in reconf drove into 693 pins. reconf now keeps 18 copies of the bank
   register, one for the route, voq and drop of each input port and one each for alloc and csr,
@@ -65,22 +70,21 @@ Missed targets
   drop, 4 in route and 25 in voq). The bank is not among the 200 worst endpoints of the
   current run.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
-  and voq miss the clock now that the request stage runs in voq. On the RTL of commit e30b666
-  with two threads, the allocator misses by 171.2 ps with 93,122 cells on 11,916 square
-  micrometres, on a path from ``uc_req_i`` into ``late_old_q``, and voq by 213.0 ps with 153,191
-  cells on 24,795 square micrometres, from ``deq_i`` through the request stage into
-  ``uc_req_q``. Both paths start at a port whose input budget of 30% of the period assumes a late
-  arrival, while the request and the dequeue come straight from a register of the other unit.
-  The request stage built alone by the same rule (``gd_voq_req``) misses by 21.9 ps from
-  ``debit_i`` into ``uc_req_q``, with 50,322 cells. Earlier runs gave the allocator 335.1 ps
-  (91,710 cells, on the same RTL, with a report that gives the path the same budget, and the
-  cause of the difference was not found) and 387.9 ps, voq 438.3 ps and the request stage
-  196.0 ps. A second attempt on the allocator's own paths tried four rewrites of the commit,
-  which gave between -174.4 and -289.1 ps and were left out (allocator design, Timing). With the
-  handover to the inputs kept out, which came after that run, the allocator's unit run of
-  ``make synth`` gives -181.3 ps with 95,237 cells on 12,172 square micrometres, on the same path.
-  Before the move the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage
-  allocator by 1845.3 ps.
+  and voq miss the clock now that the request stage runs in voq. On the RTL of commit 6506594
+  with two threads, the allocator misses by 86.7 ps with 95,581 cells on 12,304 square
+  micrometres, on a path from ``uc_req_i`` into ``late_old_q``, and voq by 306.5 ps with 153,475
+  cells on 24,823 square micrometres, from ``deq_i`` through the request stage into
+  ``uc_req_q``. The request stage built alone by the same rule (``gd_voq_req``) misses by 53.3 ps
+  on the same kind of path, with 51,927 cells. Both paths start at a port whose input budget of
+  30% of the period assumes a late arrival, while the request and the dequeue come straight from
+  a register of the other unit. Earlier runs gave the allocator -171.2 ps (on e30b666),
+  -197.7 ps (with the registered flags alone), -181.3 ps (with the handover alone), -335.1 ps and
+  -387.9 ps, voq -213.0 to -438.3 ps and the request stage -21.9 to -196.0 ps. The spread between
+  runs of nearly the same RTL is as large as the changes, and its cause was not found. A second
+  attempt on the allocator's own paths tried four rewrites of the commit, which gave between
+  -174.4 and -289.1 ps against -171.2 ps and were left out (allocator design, Timing). Before the
+  move the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by
+  1845.3 ps.
 
   The other units meet, with the worst slack in the table below from the same run.
 
@@ -94,7 +98,7 @@ Missed targets
   csr     305.0        registered counter events to the units-in counters
   reconf  696.1        ``start_i`` to the current epoch of the start stage
   xbar    673.0        ``issue_i`` to ``issue_o``
-  route   86.8         ``occupancy_i`` to ``rt_o``
+  route   179.3        ``up_i`` to ``rt_o``
   ======  ===========  ==================================================
 
 * The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf
@@ -204,24 +208,31 @@ Open checks
   another output for flagged heads, and ``alloc_kept_out_small`` serves VL 0 beside the short
   VL 1 head in its pool case because the small build has two VLs. A recorded input whose request
   disappears still steers the handover for one cycle (allocator design, Known weaknesses).
-* The request stage in voq gives the allocator its multicast candidate and its starving flags
-  without a register, and the allocator gives route the load figure as a count of voq's wanted
-  flags, also without a register. Each unit keeps its own port budget on these paths, but the unit
-  that takes them expects them from a register, 30% of the period after the edge, so no unit's
-  budget covers the whole path. The switch-wide run of ``make synth`` on the RTL of commit e30b666,
-  with the nets of more than 64 pins between units taken as ideal, gives these worst paths:
-
-  ==================================================  ==================  ==========
-  Path                                                Units               Slack (ps)
-  ==================================================  ==================  ==========
-  ``deq_q`` through ``starve_o`` into ``u_ucres``     alloc, voq, alloc   -887.1
-  ``deq_q`` through ``mc_cand_o`` into ``u_mcres``    alloc, voq, alloc   -143.7
-  ``wanted_q`` through ``occupancy_o`` into ``rt_o``  voq, alloc, route   -151.6
-  ==================================================  ==================  ==========
-
-  The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
+* No allocator case looks at the record of inputs kept out in the cycles that the registered
+  flags add around an output hold: the ordinary round before a new hold, R's one-cycle wait for a
+  stale flag, and the end of a hold on the holder's stale flag. ``a_waiting_unclaimed`` and
+  ``a_pass_claimed`` check in every simulation that no round sees the record beside a claim or
+  the close on a stale flag, and ``top_starve_cells_shared_*`` runs the end of a hold beside the
+  record, but the cost of these cycles to a recorded input is not measured.
+* The starving flags, the multicast candidate and the load figure are now registered where they
+  are formed, and none of their paths is among the 200 worst endpoints of the switch-wide runs on
+  the RTL of commits 524991b and 6506594 (see Missed targets). That run does not report their slack one by one,
+  so whether they meet is not shown. The discard marks (``uc_mark_o`` and ``uc_old_mark_o``) now leave registers of the request
   stage, and their worst paths into the allocator meet by 1210.7 ps or more even with every net
   timed as it stands.
+* The multicast pick on a one-cycle-old candidate (a candidate that has just committed, is no
+  longer ready or meets a new unicast hold) is checked by directed cases on the reservation alone
+  (``alloc_mcres_small``), with the candidates driven by the testbench. No allocator case builds
+  these candidates through the request stages.
+* A multicast head waits for its reservation while another input's unicast hold is on any output
+  of its mask (allocator design, Multicast reservation (R)). No test measures that wait or shows
+  it within the lifetime on an output overloaded with flagged heads.
+* An output waits at most one cycle for an input whose flag may be stale. An input that commits
+  on the output in two cycles in a row can then take a hold whose flagged heads have left, which
+  idles the output for up to two cycles in M1. No test builds that case.
+* route puts a group output whose link is down behind every live one, from the link state of the
+  cycle before. The scoreboard checks the adaptive choice only on a quiet switch with group links
+  steady for 8 cycles, so no test changes a group link within the cycles this rule covers.
 * After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
   bank's SL-to-VL map reaches a multicast packet that is not yet head of its queue, but not a
   multicast head or a queued unicast packet of the same channel and SL, because a unicast packet

@@ -396,12 +396,12 @@ module tb_alloc;
   // multicast head for both. Input 0 commits to output 2 in every cycle, which voids its multicast
   // request in every first round and keeps it out of every second round, so the head can only go
   // through its reservation, after which input 0 requests nothing else. The bound adds the cycle
-  // in which the head first shows, 17 counted cycles of waiting, one for R to read the readiness
-  // that E registers, one to choose the holder, three for the reservation to reach M1, one in
+  // in which the head first shows, 17 counted cycles of waiting, two for R to read the readiness
+  // that E registers and the candidate that voq registers from it, one to choose the holder, three for the reservation to reach M1, one in
   // which the last unicast commit voids the request, one for the commit and one for the grant.
   task automatic test_multicast_behind_own_stream();
     localparam int unsigned MC_WAIT = 16;
-    localparam int unsigned BOUND = 1 + MC_WAIT + 1 + 1 + 1 + 3 + 1 + 1 + 1;
+    localparam int unsigned BOUND = 1 + MC_WAIT + 2 + 1 + 1 + 3 + 1 + 1 + 1;
     int unsigned mc_count = env.mc_grants;
     int unsigned worst = 0;
     int unsigned granted = 0;
@@ -983,12 +983,13 @@ module tb_alloc;
   function automatic longint starve_bound(int unsigned flagged_ahead, int unsigned packet,
                                           int unsigned holders, int unsigned silent,
                                           int unsigned unheld);
-    return longint'((flagged_ahead + 2) * packet + holders * (packet + 4) + silent + unheld);
+    return longint'((flagged_ahead + 2) * packet + holders * (packet + 5) + 2 * silent + 1 +
+                    unheld);
   endfunction
 
   // Longest hold of one input, which an output that picked it may wait for without a holder
   function automatic int unsigned hold_time(int unsigned packet);
-    return (NUM_VLS + 3) * packet + 4;
+    return (NUM_VLS + 3) * packet + 5;
   endfunction
 
   // Keeps queue (o, VL 0) of input i six packets deep
@@ -1413,12 +1414,12 @@ module tb_alloc;
   endfunction
 
   // Commit of a multicast head that waits on outputs busy with other inputs' packets of the given
-  // flits, counted from the first cycle the head shows. E registers its readiness, R counts
-  // MC_WAIT_CYCLES cycles and one more and picks the holder, the reservation reaches M1 two
+  // flits, counted from the first cycle the head shows. E registers its readiness, voq counts
+  // MC_WAIT_CYCLES cycles and one more and registers the candidate, R picks the holder, the reservation reaches M1 two
   // cycles later, and each output of the mask then frees within its packet in service and its
   // pending one.
   function automatic longint mc_bound(int unsigned packet);
-    return longint'(1 + MC_WAIT_CYCLES + 1 + 1 + 2 + 2 * packet);
+    return longint'(1 + MC_WAIT_CYCLES + 1 + 1 + 1 + 2 + 2 * packet);
   endfunction
 
   // A second multicast holder after the first commits in c: R sees the commit in the deq_o
@@ -1431,7 +1432,7 @@ module tb_alloc;
   // W of the starvation bound with multicast copies and without S and J
   function automatic longint hold_bound(int unsigned flagged_ahead, int unsigned copies,
                                         int unsigned packet, int unsigned holders);
-    return longint'((flagged_ahead + 2 + copies) * packet + holders * (packet + 4));
+    return longint'((flagged_ahead + 2 + copies) * packet + holders * (packet + 5) + 1);
   endfunction
 
   // Cycles from the flag to the mark of a head by the lifetime in the testbench's configuration,
@@ -1876,9 +1877,10 @@ module tb_alloc;
 
   // Input 1's flagged one-cell head for output 2 commits, and input 0's head there is flagged
   // the given number of cycles after input 1's, while input 3 streams one-cell packets to the
-  // output. A hold that ends and its next holder are decided in the same cycle, so when the
-  // second flag shows by the cycle after the first flagged commit, no unflagged packet may commit
-  // between the two flagged commits. A later flag reaches M1 at most three cycles after it shows.
+  // output. A hold that ends and its next holder are decided in the same cycle, and R reads the
+  // flags one cycle after drop raises them, so when the second flag shows by the cycle of the
+  // first flagged commit, no unflagged packet may commit between the two flagged commits. A later
+  // flag reaches M1 at most four cycles after it shows.
   task automatic between_holds_case(int unsigned offset);
     int unsigned out = 2 % NUM_PORTS;
     int unsigned head_in[2] = '{1, 0};
@@ -1922,7 +1924,7 @@ module tb_alloc;
     first_at = (at[0] < at[1]) ? at[0] : at[1];
     second_at = (at[0] < at[1]) ? at[1] : at[0];
     second_flag = (at[0] < at[1]) ? flag[1] : flag[0];
-    from = (second_flag <= first_at + 1) ? first_at + 1 : second_flag + 3;
+    from = (second_flag <= first_at) ? first_at + 1 : second_flag + 4;
     foreach (env.commit_cycle[out][k]) begin
       if (env.commit_cycle[out][k] >= from && env.commit_cycle[out][k] < second_at &&
           !env.commit_flagged[out][k]) begin
@@ -2407,6 +2409,222 @@ module tb_alloc;
     mc_after_uc_case(1'b1, 1'b1);
   endtask
 
+  // Input 1 sends a long packet to output 1 and then flags a one-cell head for output 0, which it
+  // holds while its input is busy, so the hold pointer moves on to input 2. Inputs 2 and 3 then
+  // flag one-cell heads on VL 1 for output 0, with output VL 1, and input 2 streams one-cell
+  // packets there on VL 0 and output VL 0. Input 3 starts a long packet to output 2, so that its input is busy while its flag stands.
+  // Input 1's flagged head is then marked and leaves through the discard slot, and the offset
+  // moves the mark against the end of input 1's long packet. Once the mark has voided input 1's
+  // starving request, input 2 alone can commit on output 0, also in the cycle before the hold
+  // ends. The round robin must give the next hold to input 2, so input 3 may take it only once
+  // input 2's flagged head has left. Input 1 keeps its hold for at most two cycles after its head
+  // leaves, for the flag that R reads one cycle late.
+  int unsigned skips_seen = 0;
+
+  task automatic skip_case(int unsigned offset);
+    int unsigned out = 0;
+    int unsigned holder = 1;
+    int unsigned waiter = 2;
+    int unsigned other = 3;
+    int unsigned hold_q = out * NUM_VLS;
+    int unsigned flag_q = out * NUM_VLS + 1;
+    int unsigned waited = 0;
+    bit          held = 0;
+    bit          other_held = 0;
+    longint      left_at = -1;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    void'(env.add_unicast(holder, 1, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    step(4);
+    void'(env.add_unicast(holder, out, 0, '0, len_t'(58), 1'b0));
+    env.starve_after[holder][hold_q] = 1;
+    while (!held && waited < 40) begin
+      step(1);
+      waited++;
+      held = u_dut.hold[out].valid && int'(u_dut.hold[out].port) == holder;
+    end
+    env.check(held, $sformatf("hold skip %0d: input %0d never held output %0d", offset, holder,
+                              out));
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    for (int unsigned k = 0; k < 2; k++) begin
+      int unsigned i = (k == 0) ? waiter : other;
+      void'(env.add_unicast(i, out, 1, sl_t'(1), len_t'(58), 1'b0));
+      env.starve_after[i][flag_q] = 1;
+    end
+    waited = 0;
+    while (env.cycle + longint'(offset) + 8 < env.in_busy_until[holder] && waited < 400) begin
+      stream_to(waiter, out, 1);
+      step(1);
+      waited++;
+    end
+    void'(env.add_unicast(other, 2, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    while (env.cycle + longint'(offset) < env.in_busy_until[holder] && waited < 400) begin
+      stream_to(waiter, out, 1);
+      step(1);
+      waited++;
+    end
+    env.keep_marked[holder][hold_q] = 1'b1;
+    waited = 0;
+    while ((env.queue[waiter][flag_q].size() != 0 || env.queue[other][flag_q].size() != 0) &&
+           waited < 400) begin
+      stream_to(waiter, out, 1);
+      step(1);
+      waited++;
+      if (u_dut.u_alloc.u_ucres.skip_d[0]) skips_seen++;
+      if (env.queue[holder][hold_q].size() == 0 && left_at < 0) left_at = env.cycle;
+      if (left_at >= 0 && env.cycle > left_at + 2) begin
+        env.check(!(u_dut.hold[out].valid && int'(u_dut.hold[out].port) == holder), $sformatf(
+                  "hold skip %0d: input %0d holds output %0d in cycle %0d after its head left",
+                  offset, holder, out, env.cycle));
+      end
+      if (!other_held && u_dut.hold[out].valid && int'(u_dut.hold[out].port) == other) begin
+        other_held = 1;
+        env.check(env.queue[waiter][flag_q].size() == 0, $sformatf(
+                  "hold skip %0d: input %0d took output %0d in cycle %0d before input %0d's %s",
+                  offset, other, out, env.cycle, waiter, "flagged head left"));
+      end
+    end
+    env.check(env.queue[waiter][flag_q].size() == 0 && env.queue[other][flag_q].size() == 0,
+              $sformatf("hold skip %0d: flagged heads still queued", offset));
+    $display("alloc: hold skip, mark %0d cycles before the holder's input frees: %0d skips so far",
+             offset, skips_seen);
+    starve_off();
+    drain("hold skip", 600);
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = '0;
+  endtask
+
+  // Holder's count
+
+  // Input 0 takes output 2 with its longest packet, and while that packet runs, input 1 shows one
+  // flagged one-cell head for output 2 on every VL, so input 1 holds the output before it can
+  // commit there. Meanwhile input 1 commits to other outputs, one-cell unicast packets to output 0
+  // (mc clear) or multicast packets to outputs 0 and 3 (mc set). These are no data commits on
+  // output 2, so they must not end the hold. Once the hold stands, input 3's head for output 2 is
+  // flagged as well. By the holder rule input 1 keeps output 2 until its NUM_VLS flagged heads have
+  // committed there, so no other input may commit on output 2 before the last of them.
+  localparam int unsigned HOLD_COUNT_LIMIT = 600;
+
+  task automatic hold_count_case(bit mc);
+    int unsigned out = 2 % NUM_PORTS;
+    int unsigned long_in = 0;
+    int unsigned holder = 1;
+    int unsigned waiter = 3 % NUM_PORTS;
+    int unsigned side = 0;
+    pmask_t      side_mask = (pmask_t'(1) << side) | (pmask_t'(1) << (3 % NUM_PORTS));
+    int unsigned flits = int'(pkt_flits(len_t'(MAX_PKT_BYTES)));
+    longint      bound = starve_bound(NUM_VLS, flits, 2, 0, 0);
+    string       name = mc ? "hold beside multicast commits" : "hold beside unicast commits";
+    int unsigned waited = 0;
+    bit          held = 0;
+    longint      long_at;
+    longint      held_at = -1;
+    longint      first_held = -1;
+    longint      last_held = -1;
+    int unsigned held_commits = 0;
+    int unsigned side_commits = 0;
+    int unsigned others = 0;
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned s = 0; s < NUM_SLS; s++) env.sl2vl[b][out][s] = vl_t'(s % NUM_VLS);
+    end
+
+    // Long packet on the output
+    void'(env.add_unicast(long_in, out, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
+    while (commit_of(out, long_in, 0) < 0 && waited < 40) begin
+      step(1);
+      waited++;
+    end
+    long_at = commit_of(out, long_in, 0);
+    env.check(long_at >= 0, $sformatf("%s: long packet of input %0d not committed", name,
+                                      long_in));
+
+    // Holder's flagged heads, and its traffic to other outputs
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      void'(env.add_unicast(holder, out, v, sl_t'(v), len_t'(58), 1'b0));
+      env.flag_cycle[holder][out*NUM_VLS+v] = -1;
+      env.starve_after[holder][out*NUM_VLS+v] = 1;
+    end
+    waited = 0;
+    while (!held && waited < 40) begin
+      hold_count_side(mc, holder, side, side_mask);
+      step(1);
+      waited++;
+      held = u_dut.hold[out].valid && int'(u_dut.hold[out].port) == holder;
+    end
+    held_at = env.cycle;
+    env.check(held, $sformatf("%s: input %0d never held output %0d", name, holder, out));
+
+    // Second flagged head, once the hold stands
+    void'(env.add_unicast(waiter, out, 0, '0, len_t'(58), 1'b0));
+    env.flag_cycle[waiter][out*NUM_VLS] = -1;
+    env.starve_after[waiter][out*NUM_VLS] = 1;
+    waited = 0;
+    while ((!queues_empty(holder, out * NUM_VLS, NUM_VLS) ||
+            env.queue[waiter][out*NUM_VLS].size() != 0) && waited < HOLD_COUNT_LIMIT) begin
+      hold_count_side(mc, holder, side, side_mask);
+      step(1);
+      waited++;
+    end
+    env.check(waited < HOLD_COUNT_LIMIT, $sformatf(
+              "%s: cycle watchdog, no end after %0d cycles", name, HOLD_COUNT_LIMIT));
+
+    // The holder's flagged commits on out, and every other commit there before the last of them
+    foreach (env.commit_cycle[out][k]) begin
+      if (env.commit_input[out][k] == holder && env.commit_flagged[out][k]) begin
+        held_commits++;
+        if (first_held < 0) first_held = env.commit_cycle[out][k];
+        last_held = env.commit_cycle[out][k];
+      end
+    end
+    foreach (env.commit_cycle[out][k]) begin
+      if (env.commit_input[out][k] != holder && env.commit_cycle[out][k] > long_at &&
+          env.commit_cycle[out][k] < last_held) begin
+        others++;
+      end
+    end
+    foreach (env.commit_cycle[side][k]) begin
+      if (env.commit_input[side][k] == holder && env.commit_cycle[side][k] >= held_at &&
+          env.commit_cycle[side][k] < first_held) begin
+        side_commits++;
+      end
+    end
+    void'(check_starve_waits(name, bound));
+    $write("alloc: %s: %0d commits of the holder on output %0d while it held output %0d,", name,
+           side_commits, side, out);
+    $display(" %0d flagged commits there, %0d commits of others before the last", held_commits,
+             others);
+    env.check(side_commits >= NUM_VLS, $sformatf(
+              "%s: only %0d commits of input %0d on output %0d while it held output %0d", name,
+              side_commits, holder, side, out));
+    env.check(held_commits == NUM_VLS, $sformatf(
+              "%s: %0d of %0d flagged heads of input %0d committed", name, held_commits, NUM_VLS,
+              holder));
+    env.check(commit_of(out, waiter, long_at) > last_held, $sformatf(
+              "%s: input %0d committed on output %0d in cycle %0d, the holder's last %s %0d", name,
+              waiter, out, commit_of(out, waiter, long_at), "flagged head in", last_held));
+    env.check(others == 0, $sformatf(
+              "%s: %0d commits of other inputs on output %0d before the holder's last flagged head",
+              name, others, out));
+    starve_off();
+    drain(name, 400);
+    env.sl2vl = '0;
+  endtask
+
+  function automatic void hold_count_side(bit mc, int unsigned i, int unsigned o, pmask_t mask);
+    if (!mc) begin
+      stream_to(i, o, 1);
+    end else begin
+      while (env.queue[i][MCQ_BASE].size() < 3) begin
+        void'(env.add_multicast(i, mask, 0, '0, len_t'(58), 1'b0));
+      end
+    end
+  endfunction
+
   // Handover to the inputs kept out
 
   // Ports of the cases below, with the reduced builds folded onto four ports. Inputs a and b
@@ -2714,7 +2932,9 @@ module tb_alloc;
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds the handover between two holds, +CASES=credit_hold the credit hold,
   // +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
-  // +CASES=kept_out the handover to the inputs kept out, and +CASES=main every other case, so
+  // +CASES=hold_skip the hold that must wait for an input whose flag is one commit old,
+  // +CASES=kept_out the handover to the inputs kept out, +CASES=hold_count the hold beside the
+  // holder's commits on other outputs, and +CASES=main every other case, so
   // that each group can stand as a known failure apart from the rest
   initial begin
     int unsigned seed;
@@ -2727,7 +2947,8 @@ module tb_alloc;
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
-        cases != "credit_hold" && cases != "mc_after_uc" && cases != "kept_out") begin
+        cases != "credit_hold" && cases != "mc_after_uc" && cases != "hold_skip" &&
+        cases != "kept_out" && cases != "hold_count") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -2793,7 +3014,15 @@ module tb_alloc;
       credit_hold_moves_case();
     end
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
+    if (cases == "all" || cases == "hold_skip") begin
+      for (int unsigned offset = 0; offset <= 8; offset++) skip_case(offset);
+      env.check(skips_seen != 0, "hold skip: no hold waited for an input with a stale flag");
+    end
     if (cases == "all" || cases == "kept_out") test_kept_out();
+    if (cases == "all" || cases == "hold_count") begin
+      hold_count_case(1'b0);
+      hold_count_case(1'b1);
+    end
     if (cases == "all" || cases == "main") test_random(4000);
 
     if (env.errors == 0) begin
