@@ -194,7 +194,7 @@ R                 reservation pick and holder, output holds                   al
 E                 head judgement, requests, VL requests, load flags,          voq, registered
                   multicast readiness and wait counters
 starving flags    drop's flags less the dequeued queue, with E's registered   voq, registered
-                  readiness (``uc_ready_q``, ``uc_fit_q``)
+                  readiness (``uc_ready_q``)
 candidate         lowest waiting multicast queue of the input                 voq, registered
 marks             drop's discard marks of the requested queues                voq, combinational
 M1, M2            the two rounds, late checks, debit, dequeue, grant          alloc
@@ -648,14 +648,16 @@ Register                 Contents
                          while another input flagged *o*
 ``skip_q[o]``            per output, *o* waited in the cycle before for an input whose flag may
                          be stale
-``uc_ready_q``,          per input and unicast queue, the head's ``ready`` and ``fit`` as judged
-``uc_fit_q``             in E, registered in the input's voq (shared by all outputs)
+``fresh_q[o]``           per output, the claim got a new holder in the cycle before (Credit hold)
+``uc_ready_q``           per input and unicast queue, the head's ``ready`` with its link up as
+                         judged in E, registered in the input's voq (shared by all outputs)
 ``starve_q``             per input and output, the starving flag that voq sends R
 =======================  ========================================================================
 
-**Holder.** An input is a candidate for *o* when one of its heads for *o* is flagged, ready and
-fits (``uc_ready_q`` and ``uc_fit_q``), which voq reports to R as one registered flag per
-output. An input
+**Holder.** An input is a candidate for *o* when one of its heads for *o* is flagged and ready
+with its link up (``uc_ready_q``), whether or not it fits, which voq reports to R as one
+registered flag per output. A holder whose flagged heads do not fit turns the claim into a credit
+hold (see Credit hold). An input
 holds one output at most. The holder of *o* lets go
 when it has no such head left or has made ``NUM_VLS`` data commits on *o* in this hold. Outputs
 without a holder then pick in one round of a separable match. Each such output picks its next
@@ -1224,9 +1226,12 @@ x      First cycle in which ``avail_i[o][h]``, less the debit leaving, covers H'
 x+1    E of *p* judges H ready and fitting. H is now a flagged fitting head on the held output, so
        *p* forms a starving request for *o*, and its report still names *h*.
 x+2    M1 closes *o* for *p*'s starving request and H commits once *p* and *o* are offered.
-x+3    ``deq_o`` carries H. The flag of H's queue is ignored from now, so *p*'s starving flag for
-       *o* falls (unless another flagged head of *p* is ready) and R releases the claim, which
-       the other inputs' E stops applying at *x+4*.
+x+3    ``deq_o`` carries H. voq drops the flag of H's queue from now, but R still reads the
+       flag and the report of *x+2*, so it keeps the credit hold and sets ``pass_q[o]`` if
+       another input flags *o*.
+x+4    R reads *p*'s starving flag for *o* without H and releases the claim (unless another
+       flagged head of *p* is ready). ``pass_q[o]`` closes *o* in both rounds. The other
+       inputs' E stops applying the bar at *x+5*.
 =====  ============================================================================================
 
 Before *f+3* the claim acts as an output hold whose head does not fit. The rounds treat it as no
@@ -1298,6 +1303,50 @@ becomes a candidate, and takes the reservation once that credit hold has ended, 
 credit hold on the output. It waits for H, but H waits only on its own channel's returns and never
 on the multicast, so no cycle of waits forms. The cost is that the credit kind of a short head waits
 for every multicast candidate on its output, which the bound counts in *M*.
+
+Registered flags and the credit hold
+""""""""""""""""""""""""""""""""""""
+
+The starving flags leave voq from ``starve_q`` (Starvation reservation, Registered flags) with
+the credit hold's meaning, flagged and ready with the link up, fit or not. The report leaves
+from ``short_q``, and both are formed in the same cycle from the same flags less the queue in
+``deq_i``, so R never reads a flag and a report that belong to different commits. Both are one
+cycle old when R reads them, so both miss the commit in R's own ``deq_q``, and the rules of the
+registered flags cover it for the claim of either kind.
+
+* R takes a claim one cycle after voq forms the flag, as for the output hold. The cycle table
+  above counts from *f*, the cycle in which R reads the flag, and ``fresh_q`` still keeps R from
+  reading the report until the new holder's E has seen the claim, so the credit kind starts at
+  *f+3* as before.
+* An output's round robin first passes over every input that holds a credit hold elsewhere
+  (CH4), and the wait for a stale flag (``skip_q``) applies to the input that it then reaches.
+  The output therefore never waits for a credit holder, and waits one cycle at most for an input
+  whose flag may be stale.
+* ``pass_q`` follows any commit or discard of the holder on *o* in ``deq_q`` while another input
+  flags *o*, whatever the kind. When H commits, R keeps the credit hold for one cycle more on the
+  stale flag and report, and ``pass_q`` closes *o* in that cycle, so the bar ends one cycle later
+  than with combinational flags.
+* A credit hold that ends hands its kind to the next holder only when R takes one in the same
+  cycle. When the round robin reaches an input with a stale flag first, R takes no holder in
+  that cycle, the kind is lost, and the next holder must build the credit hold again from its
+  own report.
+
+The multicast pick is made in two steps. R first passes over every candidate whose mask holds an
+output under a credit hold, the holder's own input included, as the credit hold requires, and
+the pointer can move past it. Of the candidates that remain, the first one that R reaches is
+taken unless it has left, lost its readiness or met another input's hold since voq registered
+it, in which case R takes no holder and keeps the pointer (the late pick). A credit hold thus
+never makes the reservation wait, but a plain hold that arose since the candidate was registered
+does. The credit kind is blocked by the registered candidates, which include every candidate that
+R may pick in the cycle, so a reservation and a credit hold still never stand on one output.
+
+voq offers no multicast queue whose copy set meets another input's hold, of either kind. A
+multicast head whose copy lies on another input's credit-held output is therefore no candidate
+while that claim stands, does not block the credit kind, and waits until the output has no claim
+of another input. Where the claims of other inputs follow each other on the output without a gap,
+the credit kind is handed from holder to holder and the head waits for all of them. The answer to
+CH3 therefore does not hold in this RTL, and the multicast case of ``alloc_credit_hold_*`` fails
+(Known issues). The combined rule for this case is still open.
 
 Bound with credit holds
 """""""""""""""""""""""

@@ -776,3 +776,42 @@ built.
      - The *J* term and the testbench bounds still count *P* + 4 per holder and one cycle for R to read the readiness, although the design needs one more cycle in each.
      - Built. *J* is (``NUM_VLS`` + 3) *P* + 5 (106.2 cycles at 600 bytes), and the formula-based bounds of the allocator testbench follow the restated design.
      - alloc_starve_*, alloc_starve_cells_*, alloc_claims_*, alloc_between_holds_* and alloc_full.
+
+Credit hold beside the registered flags
+---------------------------------------
+
+The credit hold (CH1 to CH7) and the registered flags (XF1 to XF7) were designed from the same
+base and merged afterwards. We worked through the rows of both sets against the merged rules
+(allocator design, Credit hold, Registered flags and the credit hold). No new review was held, and
+the rows below are the ones whose answer changes or gains a condition. Every other row stands as
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - row
+     - change
+   * - CH3
+     - Open. voq offers no multicast queue whose copy set meets another input's hold (XF4), so a
+       multicast head on a credit-held output is no candidate while the claim stands and does not
+       block the credit kind, and the next holder takes the kind over. credit_hold_multicast_case
+       fails at both sizes with the multicast behind both heads, which the known issues list.
+   * - CH4, XF1
+     - An output's round robin passes over credit holders first, and the wait for a stale flag
+       (``skip_q``) applies to the input that it then reaches. An output never waits for a credit
+       holder and waits one cycle at most for a stale flag. ``a_no_wait_on_credit`` and
+       ``a_hold_waits_for_stale`` both stand.
+   * - CH5
+     - The credit kind is blocked by the registered candidates, one cycle old, which are exactly
+       the candidates that R may pick in the cycle, so a reservation and a credit hold still never
+       start together. ``a_credit_kind_valid`` and ``a_reserved_copy_not_held`` stand.
+   * - XF3
+     - ``pass_q`` also follows the commits of a credit holder on its output. A credit holder goes
+       on committing its other VLs there, so each such commit while another input flags the output
+       costs one closed cycle, which the known issues list.
+   * - XF4
+     - R first passes over every candidate with an output under a credit hold, the holder's own
+       input included, and then applies the late pick to the candidates that remain. A credit hold
+       therefore moves the pointer past a candidate instead of holding it. alloc_mcres_small checks
+       this with a candidate on its own input's credit hold.

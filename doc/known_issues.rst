@@ -16,13 +16,34 @@ Failing tests
   channel, so it can never start, and input 3 streams one-cell packets to output 2 on the same VL.
   The case expects output 2 to commit in every cycle and a one-cell flagged head of input 0 to
   commit within the bound of one holder. With the credit hold, input 1's claim turns into a credit
-  hold that bars the channel, so output 2 idles from the bar on (193 of 193 cycles) and input 0's
-  head still waits 398 cycles after its flag when the case ends. The case was written for the
+  hold that bars the channel, so output 2 idles from the bar on (193 of 193 cycles, and 192 of 193
+  with the registered flags) and input 0's head still waits 398 cycles after its flag when the
+  case ends. The case was written for the
   output hold alone, which took only heads that fit. A head that can never fit keeps its credit
   hold until drop discards it at its lifetime (allocator design, Known weaknesses), which is what
   the case now sees. The case and its expectation are left as they are. The two tests passed
   before the credit hold and are not marked as known failures, so ``make test`` fails on them
   until the case or the design is changed.
+
+* ``alloc_credit_hold_full`` and ``alloc_credit_hold_small``, in the case of a multicast beside
+  two credit holds (design review, CH3), since the credit hold was merged with the registered
+  flags. At full size the two flagged heads commit at cycles 637 and 657 and the multicast at 662,
+  40 cycles after it showed (671 behind 641 and 661 at the small size). voq offers no multicast
+  queue whose copy set meets another input's hold, of either kind (review row XF4), so the
+  multicast is no candidate while the first credit hold stands, does not keep the credit kind off
+  the output, and the second holder takes the kind over at the handover. A change that kept
+  credit holds out of that rule in voq and let a candidate go ahead of a hold handed on from a
+  credit hold made the small test pass but not the full one, where the multicast's readiness has
+  already fallen at the handover, which with the registered flags comes one cycle later. That
+  change is not in the RTL. The tests are not marked as known failures.
+* ``top_credit_hold_vl_small``, since the same merge: ``a_credit_not_negative`` in gd_alloc and
+  ``a_debit_fits`` in gd_tx_credit fire on output 3 as the credit hold on VL 0 starts. A one-cell
+  VL 1 packet committed on requests judged against the plain figure of two cells reaches tx as a
+  debit in the first cycle in which tx sends VL 1 its room, which is zero after the VL 1 packet
+  debited one cycle earlier. The test's own checks pass. A copy of the merged RTL whose request
+  stage sends the starving flags without their register (outside the repository) passes, so the
+  one-cycle shift of the flags brings this about, but the cause has not been found. The test is
+  not marked as a known failure.
 
 Missed targets
 --------------
@@ -350,9 +371,24 @@ Features not yet built
     that far.
   * The credit kind waits for every multicast candidate and reservation on its output, so a steady
     multicast load on the output can delay it without limit.
-  * The new logic has not been synthesized. ``mc_cand_o`` of each voq, which reaches the
-    allocator without a register, now also feeds the claim registers (``hold_q`` of
-    ``u_ucres``), beside the path into ``u_mcres`` listed under the open checks.
+  * The new logic has not been synthesized. ``mc_cand_o`` of each voq now leaves from
+    ``mc_cand_q`` and also feeds the claim registers (``hold_q`` of ``u_ucres``), so the candidate
+    masks reach ``hold_q`` from a register.
+  * voq offers no multicast queue whose copy set meets another input's hold, of either kind
+    (review row XF4). A multicast head whose copy lies on an output where the claims of other
+    inputs follow each other without a gap is then never a candidate, never blocks the credit
+    kind, and waits for every holder in the chain, up to its lifetime. The failing case of
+    ``alloc_credit_hold_*`` above is a chain of two.
+  * ``pass_q`` closes an output for one cycle after each unicast commit or discard of its holder
+    on it while another input flags it, whatever the claim's kind. A credit holder goes on
+    committing its other VLs on the output in the ordinary rounds, so each of those commits costs
+    the output one cycle while another input flags it. This was found by reasoning and has not
+    been measured.
+  * When a credit hold ends and the output's round robin first reaches an input whose flag may be
+    stale, R takes no holder for one cycle (``skip_q``), so the credit kind is not handed on. The
+    channel is open from then until the next holder's own report turns its claim into a credit
+    hold again, at least four cycles, in which heads of other inputs can take returns that the
+    next holder's short head waits for. Found by reasoning, not measured.
 * The bound of the output hold (allocator design, Starvation reservation) does not limit the time
   in which a holder's input runs discards (*S*), nor, in the worst case, the time in which an
   output waits for a picked input that holds another output (*J*). Both can take a flagged head

@@ -131,7 +131,7 @@ time, and the 36 rows took 119 s inside ``make ci``.
 Results
 -------
 
-.. list-table:: Mutant results (``make mutants`` at commit 600091e for m01 to m40, ``dv/mutants/run.sh`` at commit 28503d2 for m39 and m41 to m46)
+.. list-table:: Mutant results (``make mutants`` at commit 600091e for m01 to m40, ``dv/mutants/run.sh`` at commit 28503d2 for m39 and m41 to m46, and at commit bafd96b for m47)
    :header-rows: 1
    :widths: 5 7 34 34 20 10
 
@@ -393,9 +393,15 @@ Results
      - ``flipped_q <= '1;``
      - top_uc_random_small
      - killed
+   * - m47
+     - voq
+     - ``assign plain = !room_last_q && !room_old_q && !asked_q;``
+     - ``assign plain = !room_last_q || !room_old_q && !asked_q;``
+     - voq_req_credit_small
+     - killed
 
 
-Of the 41 rows, 38 are killed, m09 is proved equivalent and m10 and m22 are waived, with the
+Of the 42 rows, 39 are killed, m09 is proved equivalent and m10 and m22 are waived, with the
 reasons in ``dv/mutants/equivalent.tsv``. The whole table has not been run by ``make mutants``
 since m41 to m47 were added. The table gives the test each row runs now.
 
@@ -586,4 +592,23 @@ m45     alloc_small                     killed, the packet of the first case is 
                                         granted exactly once
 m46     top_uc_random_small             killed, the traffic does not drain within the
                                         testbench's 200,000 cycles (480 packets left)
+======  ==============================  ================================================
+
+At commit bafd96b, the merge of the credit hold with the registered flags, the rows in the request
+stage and the unicast hold stage files that the merge resolved by hand (m05, m36, m43 and m47) were
+each run alone with ``dv/mutants/run.sh`` on a table of that row. Each baseline passed first. The
+rows in ``gd_alloc_match.sv`` and ``gd_alloc_elig.sv``, which merged without a conflict, were not
+run.
+
+======  ==============================  ================================================
+Row     Test                            Result
+======  ==============================  ================================================
+m05     alloc_small                     killed, the multicast behind its own input's
+                                        stream is not granted in 400 cycles
+m36     voq_req_small                   killed, an output's VL requests miss the
+                                        multicast copy's VL
+m43     alloc_hold_count_small          killed, input 3 commits on output 2 before the
+                                        holder's last flagged head
+m47     voq_req_credit_small            killed, the report is valid where the request
+                                        stage model has none
 ======  ==============================  ================================================
