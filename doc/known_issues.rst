@@ -37,13 +37,16 @@ Failing tests
   already fallen at the handover, which with the registered flags comes one cycle later. That
   change is not in the RTL. The tests are not marked as known failures.
 * ``top_credit_hold_vl_small``, since the same merge: ``a_credit_not_negative`` in gd_alloc and
-  ``a_debit_fits`` in gd_tx_credit fire on output 3 as the credit hold on VL 0 starts. A one-cell
-  VL 1 packet committed on requests judged against the plain figure of two cells reaches tx as a
-  debit in the first cycle in which tx sends VL 1 its room, which is zero after the VL 1 packet
-  debited one cycle earlier. The test's own checks pass. A copy of the merged RTL whose request
-  stage sends the starving flags without their register (outside the repository) passes, so the
-  one-cycle shift of the flags brings this about, but the cause has not been found. The test is
-  not marked as a known failure.
+  ``a_debit_fits`` in gd_tx_credit fire on output 3 as the credit hold on VL 0 starts. After the
+  close at the new holder, two one-cell VL 1 packets of the streams commit in M1 at *f+2* and
+  *f+3* (allocator design, Credit hold, Cycle by cycle), both on requests judged against the plain
+  figure of two cells. The second reaches tx as a debit at *f+4*, when tx already sends VL 1 its
+  room, which is zero after the first. The test's own checks pass. In a copy of the merged RTL
+  whose request stage sends the starving flags without their register (outside the repository)
+  the stream's commits fall in alternate cycles at that point and the test passes. The cycle
+  table allows two such commits, so the case looks open in the credit hold itself and is only
+  reached with the shifted flags, but this has not been confirmed. The test is not marked as a
+  known failure.
 
 Missed targets
 --------------
