@@ -1348,6 +1348,36 @@ the credit kind is handed from holder to holder and the head waits for all of th
 CH3 therefore does not hold in this RTL, and the multicast case of ``alloc_credit_hold_*`` fails
 (Known issues). The combined rule for this case is still open.
 
+On the RTL of the merge (commit bafd96b) the runs below were made with ``dv/run_tests.sh``. Every
+other ``alloc_*`` test, ``voq_small``, ``voq_full``, the ``voq_req_*`` and ``tx_*`` tests,
+``top_smoke_small``, ``top_uc_random_small``, ``top_reconf_small``, ``top_credit_hold_small``, the
+``top_starve_cells_*`` tests and the ``top_adaptive_*`` tests of the small and network builds
+pass.
+
+======================================  ====================================================
+Test                                    Result
+======================================  ====================================================
+``top_uniform90_full``, ``_net``        1.0004 and 0.9989 of offered accepted
+``top_perm58_full``, ``_net``           0.9934 and 0.9919 packet per port per cycle (missed
+                                        target, listed known)
+``top_latency_net``                     16 cycles at most, 16.0 on average
+``top_reconf_hoq_full``                 pass, seed 1
+``top_credit_hold_full``                pass, the short head at the pins 683 cycles after
+                                        its arrival
+``top_credit_hold_vl_full``             pass, 679 cycles
+``top_credit_hold_vl_small``            fail, ``a_credit_not_negative`` and ``a_debit_fits``
+                                        as the credit hold starts (Known issues)
+``top_starve_cells_full``               pass, the last of eight heads 33 cycles after the
+                                        return (bound 42.4)
+``top_starve_cells_shared_full``        pass, 28 cycles after the return with four stream
+                                        packets between the two heads (bound 31.4)
+``alloc_credit_hold_full``, ``_small``  fail, the multicast beside two credit holds commits
+                                        after both heads (Known issues)
+``alloc_starve_full``, ``_small``       fail in the case of a head that can never fit, as
+                                        before the merge (Known issues)
+``alloc_mcres_small``                   pass, 18 checks
+======================================  ====================================================
+
 Bound with credit holds
 """""""""""""""""""""""
 
