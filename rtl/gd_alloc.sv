@@ -58,23 +58,24 @@ module gd_alloc
     $error("gd_alloc runs exactly two rounds, ALLOC_ITERS is %0d", ALLOC_ITERS);
   end
 
-  deq_t     [NUM_PORTS-1:0]              deq_q;
-  debit_t   [NUM_PORTS-1:0]              debit_q;
+  deq_t     [NUM_PORTS-1:0]                deq_q;
+  debit_t   [NUM_PORTS-1:0]                debit_q;
 
   // Stage C
-  seen_t    [NUM_PORTS-1:0][NUM_VLS-1:0] credit_q;
-  seen_t    [NUM_PORTS-1:0][NUM_VLS-1:0] credit_d;
-  pmask_t                                room_q;
-  pmask_t                                up_q;
-  pmask_t                                tok_hold_q;
-  pmask_t                                out_open;
-  uc_hold_t [NUM_PORTS-1:0]              uc_hold;
-  uc_hold_t [NUM_PORTS-1:0]              hold_tx_q;
+  seen_t    [NUM_PORTS-1:0][  NUM_VLS-1:0] credit_q;
+  seen_t    [NUM_PORTS-1:0][  NUM_VLS-1:0] credit_d;
+  pmask_t                                  room_q;
+  pmask_t                                  up_q;
+  pmask_t                                  tok_hold_q;
+  pmask_t                                  out_open;
+  uc_hold_t [NUM_PORTS-1:0]                uc_hold;
+  pmask_t   [   HELD_LAG:0]                formed_q;
+  vl_t      [   HELD_LAG:0][NUM_PORTS-1:0] formed_vl_q;
 
-  // tx formed this cycle's figures under the claims of the cycle before. A figure of another VL
-  // of a credit-held output is used only where tx formed it as the room under that same held VL,
-  // and otherwise goes in as zero. The holder's report counts as well as the claim, because R
-  // reads it now and E will judge this figure under the claim that R writes from it.
+  // tx formed this cycle's figures under the claims of HELD_LAG + 1 cycles before. A figure of
+  // another VL of a credit-held output is used only where tx formed it as the room under that same
+  // held VL, and otherwise goes in as zero. The holder's report counts as well as the claim,
+  // because R reads it now and E will judge this figure under the claim that R writes from it.
   function automatic logic held_elsewhere(logic valid, vl_t held, int unsigned vl, logic formed,
                                           vl_t formed_vl);
     return valid && 32'(held) != vl && !(formed && formed_vl == held);
@@ -86,20 +87,20 @@ module gd_alloc
       logic      formed;
       logic      claimed;
       report  = short_i[uc_hold[o].port];
-      formed  = hold_tx_q[o].valid && hold_tx_q[o].credit && hold_tx_q[o].room;
+      formed  = formed_q[HELD_LAG][o];
       claimed = uc_hold[o].valid && uc_hold[o].credit && uc_hold[o].room;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         avail_t left;
         left = less_debit(avail_i[o][v], debit_q[o].valid, debit_q[o].num_units);
         credit_d[o][v] = (left > avail_t'(SEEN_MAX)) ? seen_t'(SEEN_MAX) : seen_t'(left);
         if (held_elsewhere(
-                claimed, uc_hold[o].vl, v, formed, hold_tx_q[o].vl
+                claimed, uc_hold[o].vl, v, formed, formed_vl_q[HELD_LAG][o]
             ) || held_elsewhere(
                 uc_hold[o].valid && report.valid && report.room,
                 report.vl,
                 v,
                 formed,
-                hold_tx_q[o].vl
+                formed_vl_q[HELD_LAG][o]
             )) begin
           credit_d[o][v] = '0;
         end
@@ -109,14 +110,22 @@ module gd_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q   <= '0;
-      room_q     <= '0;
-      up_q       <= '0;
-      tok_hold_q <= '0;
-      hold_tx_q  <= '0;
+      credit_q    <= '0;
+      room_q      <= '0;
+      up_q        <= '0;
+      tok_hold_q  <= '0;
+      formed_q    <= '0;
+      formed_vl_q <= '0;
     end else begin
-      credit_q   <= credit_d;
-      hold_tx_q  <= uc_hold;
+      credit_q <= credit_d;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        formed_q[0][o]    <= uc_hold[o].valid && uc_hold[o].credit && uc_hold[o].room;
+        formed_vl_q[0][o] <= uc_hold[o].vl;
+      end
+      for (int unsigned k = 1; k <= HELD_LAG; k++) begin
+        formed_q[k]    <= formed_q[k-1];
+        formed_vl_q[k] <= formed_vl_q[k-1];
+      end
       room_q     <= room_i;
       up_q       <= out_up_i;
       tok_hold_q <= tok_hold_i;
@@ -506,8 +515,7 @@ module gd_alloc
       `GD_ASSERT(a_held_figure,
                  (next_hold.valid && next_hold.credit && next_hold.room && 32'(next_hold.vl) != v) |->
                  (credit_d[o][v] == '0 ||
-                  (hold_tx_q[o].valid && hold_tx_q[o].credit && hold_tx_q[o].room &&
-                   hold_tx_q[o].vl == next_hold.vl)))
+                  (formed_q[HELD_LAG][o] && formed_vl_q[HELD_LAG][o] == next_hold.vl)))
     end
     `GD_ASSERT(a_reserved_copy_not_held, !(res.mask[o] && uc_hold[o].valid && uc_hold[o].credit))
   end

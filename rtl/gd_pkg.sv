@@ -81,6 +81,10 @@ package gd_pkg;
       (NUM_VLS * RESERVE_MTU * 4 <= BUF_UNITS * 3) ? RESERVE_MTU : RESERVE_MIN_UNITS;
   localparam int unsigned LOOP_CELLS = 188;
   localparam int unsigned VL_CAP_DEFAULT = RESERVE_DEFAULT + LOOP_CELLS * CELL_UNITS;
+  // Cycles from a credit hold in the allocator's claim to tx's figures formed under it. Requests
+  // judged before the bar commit up to two cycles after the claim turns, and their debits must
+  // still meet the plain figures.
+  localparam int unsigned HELD_LAG = 2;
 
   // Output backlog cap defaults: whichever limit is reached first
   localparam int unsigned BACKLOG_FLITS_DEFAULT = 10;

@@ -571,6 +571,24 @@ module gd_tx
 
   assign room_o = room_q;
 
+  // Credit hold, HELD_LAG cycles late
+  logic [HELD_LAG-1:0] held_q;
+  vl_t  [HELD_LAG-1:0] held_vl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q    <= '0;
+      held_vl_q <= '0;
+    end else begin
+      held_q[0]    <= held_i;
+      held_vl_q[0] <= held_vl_i;
+      for (int unsigned k = 1; k < HELD_LAG; k++) begin
+        held_q[k]    <= held_q[k-1];
+        held_vl_q[k] <= held_vl_q[k-1];
+      end
+    end
+  end
+
   // Downstream credit
   gd_tx_credit u_credit (
       .clk_i       (clk_i),
@@ -580,8 +598,8 @@ module gd_tx
       .debit_i     (debit_i),
       .credit_i    (tx_credit_i),
       .tok_take_i  (tok_load ? tok_pick : '0),
-      .held_i      (held_i),
-      .held_vl_i   (held_vl_i),
+      .held_i      (held_q[HELD_LAG-1]),
+      .held_vl_i   (held_vl_q[HELD_LAG-1]),
       .avail_o     (avail_o),
       .tok_credit_o(tok_credit)
   );

@@ -192,15 +192,14 @@ module gd_voq_req
   // Report on the output this input holds. A credit hold stays on its VL while a flagged head
   // there is ready. Once that head has gone, the other VLs' figures are tx's room, not their
   // credit, so the report keeps the bar alone until plain figures reach the judgement, which is
-  // two cycles after the room was last asked for. Then, when no flagged ready head fits and one
-  // is short, the report names the lowest output VL among the short ones.
-  uc_short_t short_d;
-  uc_short_t short_q;
-  logic      asked_q;
-  logic      room_now;
-  logic      room_last_q;
-  logic      room_old_q;
-  logic      plain;
+  // HELD_LAG + 2 cycles after the room was last asked for. Then, when no flagged ready head fits
+  // and one is short, the report names the lowest output VL among the short ones.
+  uc_short_t                short_d;
+  uc_short_t                short_q;
+  logic                     asked_q;
+  logic                     room_now;
+  logic      [HELD_LAG+1:0] room_seen_q;
+  logic                     plain;
 
   always_comb begin
     room_now = 1'b0;
@@ -209,7 +208,7 @@ module gd_voq_req
     end
   end
 
-  assign plain = !room_last_q && !room_old_q && !asked_q;
+  assign plain = room_seen_q == '0 && !asked_q;
 
   always_comb begin
     short_d = '0;
@@ -366,8 +365,7 @@ module gd_voq_req
       uc_ready_q  <= '0;
       short_q     <= '0;
       asked_q     <= 1'b0;
-      room_last_q <= 1'b0;
-      room_old_q  <= 1'b0;
+      room_seen_q <= '0;
       mc_ready_q  <= '0;
       wait_q      <= '0;
       uc_old_vl_q <= '0;
@@ -386,8 +384,7 @@ module gd_voq_req
       end
       short_q     <= short_d;
       asked_q     <= short_q.valid && short_q.room;
-      room_last_q <= room_now;
-      room_old_q  <= room_last_q;
+      room_seen_q <= {room_seen_q[HELD_LAG:0], room_now};
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         mc_ready_q[v] <= mc_head[v].ready;
       end

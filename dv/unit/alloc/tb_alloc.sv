@@ -40,6 +40,7 @@ module tb_alloc;
   logic      [NUM_PORTS-1:0][        1:0] occupancy;
   pmask_t                                 late_old;
   uc_hold_t  [NUM_PORTS-1:0]              claim;
+  uc_hold_t  [ HELD_LAG-1:0][NUM_PORTS-1:0] claim_late = '0;
 
   alloc_env                               env;
   answer_t                                answer;
@@ -102,13 +103,20 @@ module tb_alloc;
       answer.busy = busy;
       answer.hol_wait = hol_wait;
       answer.late_old = late_old;
+      // tx forms its figures under the claim of HELD_LAG cycles before
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        uc_hold_t late;
         bit same;
-        same = env.held[o] && env.held_vl[o] == int'(claim[o].vl);
-        env.held[o] = claim[o].valid && claim[o].credit && claim[o].room;
-        env.held_vl[o] = int'(claim[o].vl);
+        late = claim_late[HELD_LAG-1][o];
+        same = env.held[o] && env.held_vl[o] == int'(late.vl);
+        env.held[o] = late.valid && late.credit && late.room;
+        env.held_vl[o] = int'(late.vl);
         env.held_age[o] = !env.held[o] ? 0 : same ? env.held_age[o] + 1 : 1;
       end
+      for (int k = HELD_LAG - 1; k > 0; k--) begin
+        claim_late[k] = claim_late[k-1];
+      end
+      claim_late[0] = claim;
       env.observe(answer);
     end else if (env != null) begin
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin

@@ -120,10 +120,10 @@ module tb_voq_req;
   bit ready_prev[NUM_UCQ];
   uc_short_t short_expected;
   bit short_checked = 1'b0;
-  // The report's last two values and whether the claim asked tx for the room in the last two
-  // cycles, which tell whether the figures judged now are plain
+  // The report's last two values and whether the claim asked tx for the room in the last
+  // HELD_LAG + 2 cycles, which tell whether the figures judged now are plain
   uc_short_t short_prev[2] = '{default: '0};
-  bit room_prev[2] = '{default: 1'b0};
+  bit room_prev[HELD_LAG+2] = '{default: 1'b0};
   int unsigned short_sure = 0;
   int unsigned num_barred = 0;
   int unsigned num_short = 0;
@@ -368,7 +368,8 @@ module tb_voq_req;
       if (hold[o].valid && int'(hold[o].port) == INPUT_PORT && hold[o].credit && hold[o].room)
         room_now = 1'b1;
     end
-    plain = !room_prev[0] && !room_prev[1] && !(short_prev[1].valid && short_prev[1].room);
+    plain = !(short_prev[1].valid && short_prev[1].room);
+    foreach (room_prev[k]) plain &= !room_prev[k];
     for (int o = 0; o < NUM_PORTS; o++) begin
       bit stays;
       bit fits;
@@ -402,7 +403,7 @@ module tb_voq_req;
     end
     short_prev[1] = short_prev[0];
     short_prev[0] = short_expected;
-    room_prev[1] = room_prev[0];
+    for (int k = HELD_LAG + 1; k > 0; k--) room_prev[k] = room_prev[k-1];
     room_prev[0] = room_now;
     short_sure = this_settled ? short_sure + 1 : 0;
     short_checked = short_sure > 4;
