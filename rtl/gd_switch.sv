@@ -104,6 +104,7 @@ module gd_switch
   pmask_t tx_dead_link;
   pmask_t tx_room;
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
+  vmask_t [NUM_PORTS-1:0] tx_reach;
   debit_t [NUM_PORTS-1:0] debit;
   pmask_t late_old;
   pmask_t out_busy;
@@ -241,6 +242,7 @@ module gd_switch
         .up_i         (alloc_up),
         .chosen_vl_i  (chosen_vl),
         .hold_i       (uc_hold),
+        .reach_i      (tx_reach),
         .res_i        (mc_res),
         .res_ptr_i    (res_ptr),
         .uc_req_o     (uc_req[p]),
@@ -370,6 +372,7 @@ module gd_switch
         .held_i      (uc_hold[p].valid && uc_hold[p].credit && uc_hold[p].room),
         .held_vl_i   (uc_hold[p].vl),
         .avail_o     (tx_avail[p]),
+        .reach_o     (tx_reach[p]),
         .tok_req_i   (tok_req[p]),
         .tok_sent_o  (tok_sent[p]),
         .start_req_i (start_req[p]),

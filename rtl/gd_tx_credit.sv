@@ -5,7 +5,9 @@
 // from the pool from the others, so avail_o reflects every debit up to the previous cycle and is
 // never above the true figure. While the allocator holds a VL of this output for a head short of
 // credit, every other VL gets at most its headroom under its reserve plus the pool that the held
-// VL cannot use under the VL cap, so that no commit of theirs lowers the held VL's credit.
+// VL cannot use under the VL cap, so that no commit of theirs lowers the held VL's credit. We
+// also tell the request stages on which VLs the largest legal packet can ever fit, because a
+// credit hold elsewhere would bar its channel for a head's whole lifetime.
 
 `include "gd_assert.svh"
 
@@ -16,12 +18,14 @@ module gd_tx_credit
     input  logic                  rst_ni,
     input  logic                  link_up_i,
     input  units_t                vl_cap_i,
+    input  len_t                  mtu_i,
     input  debit_t                debit_i,
     input  credit_t               credit_i,
     input  vmask_t                tok_take_i,
     input  logic                  held_i,
     input  vl_t                   held_vl_i,
     output units_t  [NUM_VLS-1:0] avail_o,
+    output vmask_t                reach_o,
     output vmask_t                tok_credit_o
 );
 
@@ -374,6 +378,31 @@ module gd_tx_credit
   assign avail_o = avail_q;
   assign tok_credit_o = tok_credit_q;
 
+  // Reach of each VL: the cap and the pool left by the other VLs' reserves both cover the largest
+  // legal packet
+  units_t largest;
+  vmask_t reach_d;
+  vmask_t reach_q;
+
+  assign largest = pkt_units(mtu_i + len_t'(MIN_PKT_BYTES));
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      reach_d[v] = link_up_i && pool_valid_q && cap_q >= largest &&
+          widen(pool_q) - res_sum_q + widen(res_q[v]) >= widen(largest);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reach_q <= '0;
+    end else begin
+      reach_q <= reach_d;
+    end
+  end
+
+  assign reach_o = reach_q;
+
 `ifndef SYNTHESIS
   // Pool rule over the outstanding units, recomputed directly for the checks below
   sum_t   committed;
@@ -449,6 +478,15 @@ module gd_tx_credit
       a_held_debit_in_room,
       (debit_ok && held_steady && debit_i.vl != held_vl_i && pool_valid_q && settle_q == '0) |-> (held_credit(
       out_after, 32'(held_vl_i)) >= held_credit(out_before, 32'(held_vl_i))))
+  // A receiver that keeps the reserve rule gives every VL its reach
+  for (genvar v = 0; v < NUM_VLS; v++) begin : g_check_reach
+    `GD_ASSERT(a_reach_under_reserve_rule,
+               (link_up_i && pool_valid_q && cap_q >= largest && res_q[v] >= largest &&
+                res_sum_q <= widen(
+                   pool_q
+               )) |=> reach_q[v])
+  end
+
   `GD_ASSERT(a_debit_vl, debit_i.valid |-> (32'(debit_i.vl) < NUM_VLS))
   `GD_ASSERT(a_debit_fits, debit_ok |-> (debit_i.num_units <= avail_q[debit_i.vl[VL_IDX_W-1:0]]))
   `GD_ASSERT(a_debit_under_cap, debit_q.valid |-> (widen(out_q[debit_q.vl[VL_IDX_W-1:0]]) + widen(

@@ -34,6 +34,7 @@ module gd_voq_req
     input  pmask_t                                 up_i,
     input  vl_t       [NUM_PORTS-1:0]              chosen_vl_i,
     input  uc_hold_t  [NUM_PORTS-1:0]              hold_i,
+    input  vmask_t    [NUM_PORTS-1:0]              reach_i,
     // The reservation's mask is for alloc
     /* verilator lint_off UNUSEDSIGNAL */
     input  mc_res_t                                res_i,
@@ -175,8 +176,26 @@ module gd_voq_req
     end
   end
 
-  // Per-output flags for R: a flagged head that is ready with its link up, short of credit or
-  // not. They leave from a register, so R reads them one cycle old.
+  // Heads that count toward a claim: ready with the link up, and either fitting or on a channel
+  // that can hold the largest legal packet. A short head elsewhere would keep a credit hold until
+  // its lifetime ends, so it counts only while it fits, as an output hold needs.
+  logic [NUM_UCQ-1:0] uc_counts;
+
+  function automatic logic reaches(vmask_t reach, vl_t vl);
+    return 32'(vl) < NUM_VLS && reach[vl[VL_IDX_W-1:0]];
+  endfunction
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+      int unsigned o;
+      o = q / NUM_VLS;
+      uc_counts[q] = uc_head[q].ready && up_i[o] &&
+          (uc_head[q].fit || reaches(reach_i[o], uc_head[q].outvl));
+    end
+  end
+
+  // Per-output flags for R: a flagged head that counts, short of credit or not. They leave from a
+  // register, so R reads them one cycle old.
   logic   [NUM_UCQ-1:0] uc_ready_q;
   pmask_t               starve_d;
   pmask_t               starve_q;
@@ -201,6 +220,7 @@ module gd_voq_req
   logic                     room_now;
   logic      [HELD_LAG+1:0] room_seen_q;
   logic                     plain;
+  logic                     short_reach;
 
   always_comb begin
     room_now = 1'b0;
@@ -213,6 +233,7 @@ module gd_voq_req
 
   always_comb begin
     short_d = '0;
+    short_reach = 1'b1;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       logic      stays;
       logic      left;
@@ -226,7 +247,7 @@ module gd_voq_req
         int unsigned q;
         logic        ready;
         q = o * NUM_VLS + v;
-        ready = uc_flag[q] && uc_head[q].ready && up_i[o];
+        ready = uc_flag[q] && uc_counts[q];
         stays |= ready && held[o] && uc_head[q].outvl == hold_i[o].vl;
         left |= ready;
         fits |= ready && uc_head[q].fit;
@@ -241,6 +262,7 @@ module gd_voq_req
           short_d = '{valid: 1'b1, room: 1'b0, vl: hold_i[o].vl};
         end else if (plain && !room_now && !fits) begin
           short_d = lowest;
+          short_reach &= !lowest.valid || reaches(reach_i[o], lowest.vl);
         end
       end
     end
@@ -383,7 +405,7 @@ module gd_voq_req
         uc_old_vl_q[o] <= uc_req[o].vl;
       end
       for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-        uc_ready_q[q] <= uc_head[q].ready && up_i[q/NUM_VLS];
+        uc_ready_q[q] <= uc_counts[q];
       end
       short_q     <= short_d;
       asked_q     <= short_q.valid && short_q.room;
@@ -414,6 +436,9 @@ module gd_voq_req
                (popped && deq_i.discard) |-> (head_i[q].desc.discard || $past(hoq_discard_i[q])))
     `GD_ASSERT(a_data_not_marked, (popped && !deq_i.discard) |-> !$past(hoq_discard_i[q]))
   end
+
+  // A report that asks for a new credit hold names a channel with reach
+  `GD_ASSERT(a_short_has_reach, short_reach)
 
   `GD_ASSERT(a_mc_pick_onehot, $onehot0(mc_pick))
   `GD_ASSERT(a_mc_cand_clear_of_output_holds, (mc_cand_d.mask & output_held) == '0)

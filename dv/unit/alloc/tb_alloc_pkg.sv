@@ -97,6 +97,14 @@ package tb_alloc_pkg;
       return (room < plain) ? room : plain;
     endfunction
 
+    // The largest legal packet fits the cap and the pool left by the other VLs' reserves
+    // (interface specification, Drops)
+    function bit reaches(int unsigned vl, int unsigned largest);
+      int signed left = int'(pool);
+      foreach (reserve[v]) if (v != vl) left -= int'(reserve[v]);
+      return cap >= largest && left >= int'(largest);
+    endfunction
+
     // Credit of a VL by the rule, from every unit sent so far
     function int unsigned true_avail(int unsigned vl);
       int signed shared;
@@ -300,6 +308,7 @@ package tb_alloc_pkg;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     hoq;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     starve;
     units_t [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
+    vmask_t [NUM_PORTS-1:0]              reach;
     pmask_t                              room;
     pmask_t                              up;
     chmask_t                             gate;
@@ -452,6 +461,7 @@ package tb_alloc_pkg;
       sl2vl = '0;
       cfg = '0;
       cfg.vl_weight = '1;
+      cfg.mtu = len_t'(MTU_MAX);
       // Element by element, because the head arrays are too wide for one fill
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         for (int unsigned q = 0; q < NUM_Q; q++) begin
@@ -468,6 +478,7 @@ package tb_alloc_pkg;
         end
       end
       now.avail = '0;
+      now.reach = '0;
       now.done = '0;
       now.hold = '0;
       now.room = '1;
@@ -760,6 +771,8 @@ package tb_alloc_pkg;
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
           now.avail[o][v] = units_t'((held[o] && held_vl[o] != v) ?
                                      credit[o].held_figure(v, held_vl[o]) : credit[o].avail(v));
+          now.reach[o][v] = now.up[o] &&
+              credit[o].reaches(v, pkt_units(len_t'(int'(cfg.mtu) + MIN_PKT_BYTES)));
         end
       end
     endfunction

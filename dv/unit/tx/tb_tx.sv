@@ -50,6 +50,7 @@ module tb_tx;
       .held_i      (1'b0),
       .held_vl_i   ('0),
       .avail_o     (avail),
+      .reach_o     (),
       .tok_req_i   ('0),
       .tok_sent_o  (tok_sent),
       .start_req_i (1'b0),

@@ -20,6 +20,10 @@ module tb_tx_credit;
   credit_t credit;
   units_t [NUM_VLS-1:0] avail;
   vmask_t tok_credit;
+  vmask_t reach;
+  // The largest packet fits the pool left by the other reserves and the first and third caps,
+  // but not the second
+  len_t mtu = len_t'(MTU_MAX);
   units_t cap = units_t'(CAP);
   logic held = 1'b0;
   vl_t held_vl = '0;
@@ -30,12 +34,14 @@ module tb_tx_credit;
       .rst_ni      (rst_n),
       .link_up_i   (link_up),
       .vl_cap_i    (cap),
+      .mtu_i       (mtu),
       .debit_i     (debit),
       .credit_i    (credit),
       .tok_take_i  ('0),
       .held_i      (held),
       .held_vl_i   (held_vl),
       .avail_o     (avail),
+      .reach_o     (reach),
       .tok_credit_o(tok_credit)
   );
 
@@ -45,6 +51,8 @@ module tb_tx_credit;
   int unsigned pool;
   bit pool_seen;
   int unsigned checks = 0;
+  int unsigned reach_seen = 0;
+  int unsigned reach_clear_seen = 0;
   int unsigned failures = 0;
 
   function automatic void check(bit ok, string what);
@@ -108,12 +116,27 @@ module tb_tx_credit;
     endcase
   endtask
 
+  // Reach of a VL: the cap and the pool that the other reserves leave cover the largest packet
+  function automatic bit reaches(int unsigned v);
+    int left;
+    int largest;
+    largest = int'(pkt_units(mtu + len_t'(MIN_PKT_BYTES)));
+    left = int'(pool);
+    for (int unsigned u = 0; u < NUM_VLS; u++) if (u != v) left -= int'(res[u]);
+    return link_up && pool_seen && int'(cap) >= largest && left >= largest;
+  endfunction
+
   // Every VL's credit against the rule once nothing has moved for a while
   task automatic settle_and_check(string when);
     repeat (SETTLE) @(negedge clk);
-    for (int unsigned v = 0; v < NUM_VLS; v++)
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
       check(int'(avail[v]) == int'(expected(v)), $sformatf(
             "%s: vl%0d credit %0d, expected %0d", when, v, avail[v], expected(v)));
+      check(reach[v] === reaches(v), $sformatf(
+            "%s: vl%0d reach %b, expected %b", when, v, reach[v], reaches(v)));
+      if (reach[v]) reach_seen++;
+      else reach_clear_seen++;
+    end
     check(tok_credit == '1, $sformatf("%s: token credits %b", when, tok_credit));
   endtask
 
@@ -257,6 +280,8 @@ module tb_tx_credit;
     settle_and_check("second link-up, after traffic");
     held_phases("second link-up");
 
+    check(reach_seen != 0 && reach_clear_seen != 0, $sformatf(
+          "reach set in %0d and clear in %0d checks, both expected", reach_seen, reach_clear_seen));
     if (failures != 0) $fatal(1, "TEST tx_credit: FAILED (%0d of %0d checks)", failures, checks);
     $display("TEST tx_credit: PASSED (%0d checks)", checks);
     $finish;

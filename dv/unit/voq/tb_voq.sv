@@ -47,6 +47,7 @@ module tb_voq;
       .up_i         ('0),
       .chosen_vl_i  ('0),
       .hold_i       ('0),
+      .reach_i      ('1),
       .res_i        ('0),
       .res_ptr_i    ('0),
       .uc_req_o     (),

@@ -31,6 +31,7 @@ module tb_voq_req;
   pmask_t up;
   vl_t [NUM_PORTS-1:0] chosen;
   uc_hold_t [NUM_PORTS-1:0] hold;
+  vmask_t [NUM_PORTS-1:0] reach = '1;
   mc_res_t res;
   slot_t res_ptr;
 
@@ -67,6 +68,7 @@ module tb_voq_req;
       .up_i         (up),
       .chosen_vl_i  (chosen),
       .hold_i       (hold),
+      .reach_i      (reach),
       .res_i        (res),
       .res_ptr_i    (res_ptr),
       .uc_req_o     (uc_req),
@@ -189,6 +191,12 @@ module tb_voq_req;
     return (c < 0) ? 0 : c;
   endfunction
 
+  // A flagged head counts toward a claim while it fits, or short of credit on a channel that can
+  // hold the largest legal packet (interface specification, Drops)
+  function automatic bit counts(desc_t d, int unsigned o);
+    return charge(d) <= credit_e(o, d.outvl) || (int'(d.outvl) < NUM_VLS && reach[o][d.outvl]);
+  endfunction
+
   // Only a new packet, routed with the shadow bank, waits at a closed gate
   function automatic bit gate_open(int unsigned o, vl_t v, logic bank);
     return bank == rc.cur_bank || tok_gate[o*NUM_VLS+int'(v)];
@@ -273,7 +281,7 @@ module tb_voq_req;
       if (depth_seen(q) != 0) begin
         desc_t h;
         h = entry_seen(q, 0);
-        ready_prev[q] = up[o] && uc_ready(h, o) && !head_marked(q);
+        ready_prev[q] = up[o] && uc_ready(h, o) && !head_marked(q) && counts(h, o);
       end
     end
 
@@ -388,7 +396,7 @@ module tb_voq_req;
         if (!settled(q)) this_settled = 1'b0;
         if (depth_seen(q) == 0 || !starve[q] || (deq.valid && int'(deq.q) == q)) continue;
         h = entry_seen(q, 0);
-        ready = up[o] && uc_ready(h, o) && !head_marked(q);
+        ready = up[o] && uc_ready(h, o) && !head_marked(q) && counts(h, o);
         if (!ready) continue;
         left = 1'b1;
         if (on_held_channel(o, h.outvl)) stays = 1'b1;
@@ -735,6 +743,10 @@ module tb_voq_req;
       if ($urandom_range(3, 0) == 0) chosen[o] = vl_t'($urandom_range(HOT_VLS - 1, 0));
       up[o]   = $urandom_range(7, 0) != 0 || (o < HOT_PORTS && group != "link");
       hold[o] = '0;
+      // The credit group clears a reach bit now and then, as tx does toward a small receiver
+      if (group == "credit" && $urandom_range(15, 0) == 0) begin
+        reach[o] = vmask_t'($urandom);
+      end
       if ($urandom_range(3, 0) == 0) begin
         hold[o].valid = 1'b1;
         hold[o].port = ($urandom_range(1, 0) == 0) ? port_t'(INPUT_PORT) :
