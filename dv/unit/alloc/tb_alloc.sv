@@ -2142,6 +2142,58 @@ module tb_alloc;
     env.credit[out] = new(60000, 0, 60000);
   endtask
 
+  // Output out's receiver keeps one cell of reserve per VL, VL 1 is over its reserve and the pool
+  // has two cells left, so VL 1's figure is two cells, and its room under a credit hold on VL 0 is
+  // zero. Input short_in's flagged 10-unit VL 0 head is short. In the cycle its claim is taken,
+  // input s gets a one-cell VL 1 head, which its request stage judges against the plain figure
+  // before the bar. The head commits on that figure, and its debit must reach tx while tx still
+  // sends the plain figure.
+  task automatic credit_hold_start_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned short_in = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned s = 0;
+    int unsigned q = out * NUM_VLS;
+    int unsigned waited = 0;
+    longint      taken = -1;
+    longint      vl1_at;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.cfg.mtu = len_t'(MTU_MIN);
+    env.credit[out] = new((NUM_VLS + 5) * CELL_UNITS, CELL_UNITS, 60000);
+    env.credit[out].outstanding[1] = 4 * CELL_UNITS;
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[short_in][q] = 1;
+    while (taken < 0 && waited < 100) begin
+      step(1);
+      waited++;
+      if (claim[out].valid) begin
+        taken = env.cycle;
+        void'(env.add_unicast(s, out, 1, sl_t'(1), len_t'(58), 1'b0));
+      end
+    end
+    step(20);
+    vl1_at = (taken >= 0) ? commit_of(out, s, taken) : -1;
+    $display("alloc: credit hold start: the VL 1 head judged before the bar committed %0d cycles after the claim",
+             vl1_at - taken);
+    env.check(taken >= 0, "credit hold start: the short head's claim was not taken");
+    env.check(vl1_at >= 0 && vl1_at <= taken + 3, $sformatf(
+              "credit hold start: the VL 1 head committed at %0d, not on its plain figure after %0d",
+              vl1_at, taken));
+
+    env.credit[out].pool = 60000;
+    starve_off();
+    drain("credit hold start", 400);
+    env.cfg.hoq_limit = '0;
+    env.cfg.mtu = len_t'(MTU_MAX);
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
   // Input short_in holds output out for a flagged 10-unit VL 0 head that gets no credit back, so
   // the claim turns into a credit hold and stands. The same input and every other input then show
   // a flagged one-cell head for output other, which has ample credit. An output whose pick holds a
@@ -3034,6 +3086,7 @@ module tb_alloc;
       credit_hold_elsewhere_case();
       credit_hold_multicast_case();
       credit_hold_moves_case();
+      credit_hold_start_case();
     end
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
     if (cases == "all" || cases == "hold_skip") begin

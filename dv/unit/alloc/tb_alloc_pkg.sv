@@ -906,6 +906,13 @@ package tb_alloc_pkg;
               ));
         check(ans.late_old[o] == late_now[o], $sformatf(
               "output %0d late-old flag %0b", o, ans.late_old[o]));
+        // tx takes a debit only within the figure it sends in the same cycle, which under a
+        // credit hold is the room of the other VLs
+        if (due[o].valid && now.up[o]) begin
+          check(int'(due[o].num_units) <= int'(now.avail[o][due[o].vl]), $sformatf(
+                "output %0d debit of %0d units on VL %0d above tx's figure of %0d", o,
+                due[o].num_units, due[o].vl, now.avail[o][due[o].vl]));
+        end
       end
 
       if (watch_out >= 0 && ans.debit[watch_out].valid) begin
