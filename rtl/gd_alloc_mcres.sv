@@ -8,9 +8,7 @@
 // output under a credit hold is passed over until that hold ends. The candidates are one cycle
 // old. When the round robin reaches one that has since left, lost its readiness or met a new
 // unicast hold, we take no holder in that cycle and keep the pointer, and the input offers its
-// next queue a cycle later. A claim on an output that was under a credit hold in the cycle before
-// does not count as new, so a candidate passed over for the credit hold takes the reservation at
-// its end, ahead of the next holder.
+// next queue a cycle later.
 
 `include "gd_assert.svh"
 
@@ -44,9 +42,8 @@ module gd_alloc_mcres
   slot_t   [NUM_PORTS-1:0] slot;
   logic                    held_left;
 
-  // Outputs under a credit hold, now and in the cycle before
+  // Outputs under a credit hold
   pmask_t                  credit_held;
-  pmask_t                  credit_held_q;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
@@ -62,25 +59,13 @@ module gd_alloc_mcres
       past[i] = cand[i] && mc_cand_i[i].past;
       slot[i] = slot_t'(i * NUM_VLS) + slot_t'(mc_cand_i[i].vl);
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        claimed[o] = hold_i[o].valid && hold_i[o].port != port_t'(i) && !credit_held_q[o];
+        claimed[o] = hold_i[o].valid && hold_i[o].port != port_t'(i);
       end
       late[i] = !mc_cand_i[i].ready || ((mc_cand_i[i].mask & claimed) != '0) ||
           (deq_i[i].valid && deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc_cand_i[i].vl));
     end
     first = (past != '0) ? (past & (~past + 1'b1)) : (cand & (~cand + 1'b1));
     pick  = ((first & late) != '0) ? '0 : first;
-  end
-
-  // Another input's claim that a new reservation meets, which only a claim straight after a credit
-  // hold may be
-  pmask_t met;
-
-  always_comb begin
-    met = '0;
-    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      met[o] = res_d.valid && !res_q.valid && res_d.mask[o] && hold_i[o].valid &&
-          hold_i[o].port != res_d.port;
-    end
   end
 
   // Holder. The keep bit of the first cycle was formed before the hold, so only a commit or
@@ -121,13 +106,11 @@ module gd_alloc_mcres
       res_q <= '0;
       res_vl_q <= '0;
       fresh_q <= 1'b0;
-      credit_held_q <= '0;
     end else begin
       ptr_q <= ptr_d;
       res_q <= res_d;
       res_vl_q <= res_vl_d;
       fresh_q <= fresh_d;
-      credit_held_q <= credit_held;
     end
   end
 
@@ -152,7 +135,6 @@ module gd_alloc_mcres
       (res_q.valid && (held_left || (!fresh_q && !mc_cand_i[res_q.port].keep))) |-> !res_d.valid)
   `GD_ASSERT(a_late_pick_waits,
              (!res_q.valid && (first & late) != '0) |-> (ptr_d == ptr_q && !res_d.valid))
-  `GD_ASSERT(a_res_after_credit_hold, (met & ~credit_held_q) == '0)
   `GD_ASSERT(a_res_ptr_in_range, 32'(ptr_q) < NUM_MCQ_ALL)
   `GD_ASSERT(a_pick_onehot, $onehot0(pick))
 

@@ -102,7 +102,7 @@ module gd_voq_req
   // Starving flags. The flag of the queue in deq_i belongs to the head that has just left.
   logic   [NUM_UCQ-1:0] uc_flag;
   pmask_t               hold_mine;
-  pmask_t               output_held;
+  pmask_t               hold_other;
   pmask_t               held;
 
   always_comb begin
@@ -110,10 +110,9 @@ module gd_voq_req
       uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) == q);
     end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      hold_mine[o] = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
-      output_held[o] = hold_i[o].valid && hold_i[o].port != port_t'(PORT_INDEX) &&
-          !hold_i[o].credit;
-      held[o] = hold_i[o].valid && hold_i[o].credit;
+      hold_mine[o]  = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
+      hold_other[o] = hold_i[o].valid && hold_i[o].port != port_t'(PORT_INDEX);
+      held[o]       = hold_i[o].valid && hold_i[o].credit;
     end
   end
 
@@ -322,9 +321,7 @@ module gd_voq_req
 
   // Multicast wait counters. A head whose copy set has emptied since its readiness was
   // registered is not a candidate, and neither is one whose copy set meets another input's
-  // output hold, because that claim arose first. Another input's credit hold leaves the head a
-  // candidate, so that it keeps the credit kind off its outputs and takes the reservation when
-  // the credit hold ends.
+  // unicast hold, because that claim arose first.
   typedef logic [MC_WAIT_W-1:0] wait_t;
 
   logic  [NUM_VLS-1:0] mc_ready_q;
@@ -342,7 +339,7 @@ module gd_voq_req
     assign wait_d[v] = (mc_popped[v] || !mc_ready[v]) ? '0 :
         (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) ? wait_q[v] : wait_q[v] + wait_t'(1);
     assign mc_cand[v] = mc_ready[v] && !mc_popped[v] && (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) &&
-        ((mc_head[v].mask & output_held) == '0);
+        ((mc_head[v].mask & hold_other) == '0);
     assign mc_past[v] = SLOT >= 32'(res_ptr_i);
   end
 
@@ -441,7 +438,6 @@ module gd_voq_req
   `GD_ASSERT(a_short_has_reach, short_reach)
 
   `GD_ASSERT(a_mc_pick_onehot, $onehot0(mc_pick))
-  `GD_ASSERT(a_mc_cand_clear_of_output_holds, (mc_cand_d.mask & output_held) == '0)
   `GD_ASSERT(a_mc_cand_waited, mc_cand_d.valid |-> (mc_pick & mc_cand) != '0)
   `GD_ASSERT(a_mc_keep_only_holder,
              mc_cand_d.keep |-> (res_i.valid && res_i.port == port_t'(PORT_INDEX)))
