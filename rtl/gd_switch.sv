@@ -104,7 +104,7 @@ module gd_switch
   pmask_t tx_dead_link;
   pmask_t tx_room;
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
-  vmask_t [NUM_PORTS-1:0] tx_reach;
+  flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_reach;
   debit_t [NUM_PORTS-1:0] debit;
   pmask_t late_old;
   pmask_t out_busy;

@@ -14,7 +14,7 @@ module gd_tx
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
-    // Only the backlog caps, the VL cap and the MTU are used here
+    // Only the backlog caps and the VL cap are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,7 +29,7 @@ module gd_tx
     input  logic                                 held_i,
     input  vl_t                                  held_vl_i,
     output units_t    [NUM_VLS-1:0]              avail_o,
-    output vmask_t                               reach_o,
+    output flits_t    [NUM_VLS-1:0]              reach_o,
     input  vmask_t                               tok_req_i,
     output vmask_t                               tok_sent_o,
     input  logic                                 start_req_i,
@@ -596,7 +596,6 @@ module gd_tx
       .rst_ni      (rst_ni),
       .link_up_i   (link_up_i),
       .vl_cap_i    (cfg_i.vl_cap),
-      .mtu_i       (cfg_i.mtu),
       .debit_i     (debit_i),
       .credit_i    (tx_credit_i),
       .tok_take_i  (tok_load ? tok_pick : '0),

@@ -6,8 +6,8 @@
 // never above the true figure. While the allocator holds a VL of this output for a head short of
 // credit, every other VL gets at most its headroom under its reserve plus the pool that the held
 // VL cannot use under the VL cap, so that no commit of theirs lowers the held VL's credit. We
-// also tell the request stages on which VLs the largest legal packet can ever fit, because a
-// credit hold elsewhere would bar its channel for a head's whole lifetime.
+// also give the request stages each VL's reach, the most a packet can ever be charged there, so
+// that no credit hold is kept for a head that could never fit.
 
 `include "gd_assert.svh"
 
@@ -18,14 +18,13 @@ module gd_tx_credit
     input  logic                  rst_ni,
     input  logic                  link_up_i,
     input  units_t                vl_cap_i,
-    input  len_t                  mtu_i,
     input  debit_t                debit_i,
     input  credit_t               credit_i,
     input  vmask_t                tok_take_i,
     input  logic                  held_i,
     input  vl_t                   held_vl_i,
     output units_t  [NUM_VLS-1:0] avail_o,
-    output vmask_t                reach_o,
+    output flits_t  [NUM_VLS-1:0] reach_o,
     output vmask_t                tok_credit_o
 );
 
@@ -378,18 +377,26 @@ module gd_tx_credit
   assign avail_o = avail_q;
   assign tok_credit_o = tok_credit_q;
 
-  // Reach of each VL: the cap and the pool left by the other VLs' reserves both cover the largest
-  // legal packet
-  units_t largest;
-  vmask_t reach_d;
-  vmask_t reach_q;
+  // Reach of each VL in cells: the cap, and the pool less the other VLs' reserves. Above the
+  // largest packet's cells the figure saturates, which changes no compare.
+  localparam int unsigned REACH_SHIFT = $clog2(CELL_UNITS);
 
-  assign largest = pkt_units(mtu_i + len_t'(MIN_PKT_BYTES));
+  flits_t [NUM_VLS-1:0] reach_d;
+  flits_t [NUM_VLS-1:0] reach_q;
 
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      reach_d[v] = link_up_i && pool_valid_q && cap_q >= largest &&
-          widen(pool_q) - res_sum_q + widen(res_q[v]) >= widen(largest);
+      sum_t amount;
+      sum_t cells;
+      amount = clamp_zero(widen(pool_q) - res_sum_q + widen(res_q[v]));
+      if (widen(cap_q) < amount) begin
+        amount = widen(cap_q);
+      end
+      cells = amount >>> REACH_SHIFT;
+      reach_d[v] = (cells > sum_t'((1 << FLITS_W) - 1)) ? '1 : flits_t'(cells);
+      if (!link_up_i || !pool_valid_q) begin
+        reach_d[v] = '0;
+      end
     end
   end
 
@@ -478,13 +485,17 @@ module gd_tx_credit
       a_held_debit_in_room,
       (debit_ok && held_steady && debit_i.vl != held_vl_i && pool_valid_q && settle_q == '0) |-> (held_credit(
       out_after, 32'(held_vl_i)) >= held_credit(out_before, 32'(held_vl_i))))
-  // A receiver that keeps the reserve rule gives every VL its reach
+  // Every VL reaches at least its own reserve under the cap, so a receiver that keeps the reserve
+  // rule gives every VL the largest legal packet
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_check_reach
-    `GD_ASSERT(a_reach_under_reserve_rule,
-               (link_up_i && pool_valid_q && cap_q >= largest && res_q[v] >= largest &&
-                res_sum_q <= widen(
+    units_t least;
+    assign least = (res_q[v] < cap_q) ? res_q[v] : cap_q;
+    `GD_ASSERT(a_reach_covers_reserve,
+               (link_up_i && pool_valid_q && res_sum_q <= widen(
                    pool_q
-               )) |=> reach_q[v])
+               )) |=> (32'(reach_q[v]) >= (32'($past(
+                   least
+               )) >> REACH_SHIFT) || reach_q[v] == '1))
   end
 
   `GD_ASSERT(a_debit_vl, debit_i.valid |-> (32'(debit_i.vl) < NUM_VLS))

@@ -40,7 +40,7 @@ module gd_voq
     input  pmask_t                                 up_i,
     input  vl_t       [NUM_PORTS-1:0]              chosen_vl_i,
     input  uc_hold_t  [NUM_PORTS-1:0]              hold_i,
-    input  vmask_t    [NUM_PORTS-1:0]              reach_i,
+    input  flits_t    [NUM_PORTS-1:0][NUM_VLS-1:0] reach_i,
     input  mc_res_t                                res_i,
     input  slot_t                                  res_ptr_i,
     output uc_req_t   [NUM_PORTS-1:0]              uc_req_o,

@@ -34,7 +34,7 @@ module gd_voq_req
     input  pmask_t                                 up_i,
     input  vl_t       [NUM_PORTS-1:0]              chosen_vl_i,
     input  uc_hold_t  [NUM_PORTS-1:0]              hold_i,
-    input  vmask_t    [NUM_PORTS-1:0]              reach_i,
+    input  flits_t    [NUM_PORTS-1:0][NUM_VLS-1:0] reach_i,
     // The reservation's mask is for alloc
     /* verilator lint_off UNUSEDSIGNAL */
     input  mc_res_t                                res_i,
@@ -175,13 +175,14 @@ module gd_voq_req
     end
   end
 
-  // Heads that count toward a claim: ready with the link up, and either fitting or on a channel
-  // that can hold the largest legal packet. A short head elsewhere would keep a credit hold until
-  // its lifetime ends, so it counts only while it fits, as an output hold needs.
+  // Heads that count toward a claim: ready with the link up, and either fitting or short by no
+  // more than their channel can ever return (tx's reach figure). A head beyond its reach would
+  // keep a credit hold until its lifetime ends, so it counts only while it fits, as an output hold
+  // needs.
   logic [NUM_UCQ-1:0] uc_counts;
 
-  function automatic logic reaches(vmask_t reach, vl_t vl);
-    return 32'(vl) < NUM_VLS && reach[vl[VL_IDX_W-1:0]];
+  function automatic logic reaches(flits_t [NUM_VLS-1:0] reach, vl_t vl, flits_t cells);
+    return 32'(vl) < NUM_VLS && cells <= reach[vl[VL_IDX_W-1:0]];
   endfunction
 
   always_comb begin
@@ -189,7 +190,7 @@ module gd_voq_req
       int unsigned o;
       o = q / NUM_VLS;
       uc_counts[q] = uc_head[q].ready && up_i[o] &&
-          (uc_head[q].fit || reaches(reach_i[o], uc_head[q].outvl));
+          (uc_head[q].fit || reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells));
     end
   end
 
@@ -238,9 +239,11 @@ module gd_voq_req
       logic      left;
       logic      fits;
       uc_short_t lowest;
-      stays  = 1'b0;
-      left   = 1'b0;
-      fits   = 1'b0;
+      logic      in_reach;
+      in_reach = 1'b0;
+      stays = 1'b0;
+      left = 1'b0;
+      fits = 1'b0;
       lowest = '0;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         int unsigned q;
@@ -251,7 +254,8 @@ module gd_voq_req
         left |= ready;
         fits |= ready && uc_head[q].fit;
         if (ready && !uc_head[q].fit && (!lowest.valid || uc_head[q].outvl < lowest.vl)) begin
-          lowest = '{valid: 1'b1, room: 1'b1, vl: uc_head[q].outvl};
+          lowest   = '{valid: 1'b1, room: 1'b1, vl: uc_head[q].outvl};
+          in_reach = reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells);
         end
       end
       if (hold_mine[o]) begin
@@ -261,7 +265,7 @@ module gd_voq_req
           short_d = '{valid: 1'b1, room: 1'b0, vl: hold_i[o].vl};
         end else if (plain && !room_now && !fits) begin
           short_d = lowest;
-          short_reach &= !lowest.valid || reaches(reach_i[o], lowest.vl);
+          short_reach &= !lowest.valid || in_reach;
         end
       end
     end

@@ -21,7 +21,7 @@ module gd_alloc_harness
     input  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq_discard_i,
     input  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] starve_i,
     input  units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail_i,
-    input  vmask_t    [NUM_PORTS-1:0]              reach_i,
+    input  flits_t    [NUM_PORTS-1:0][NUM_VLS-1:0] reach_i,
     input  pmask_t                                 room_i,
     input  pmask_t                                 out_up_i,
     input  chmask_t                                tok_gate_i,

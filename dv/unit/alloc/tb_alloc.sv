@@ -27,7 +27,7 @@ module tb_alloc;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] starve;
   units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
-  vmask_t    [NUM_PORTS-1:0]              reach;
+  flits_t    [NUM_PORTS-1:0][NUM_VLS-1:0] reach;
   pmask_t                                 room;
   pmask_t                                 up;
   chmask_t                                gate;
@@ -1512,11 +1512,6 @@ module tb_alloc;
   // VL 0 of output o starts with no credit under a cap that VL 1 never reaches. The allocator
   // must see the empty VL before any head for it shows, because tx never takes credit back.
   localparam int unsigned VL_CAP_UNITS = 1000;
-  // A credit hold is taken only where the receiver can hold the largest legal packet, so the cases
-  // with a small receiver lower the MTU: 1024 bytes beside a pool of tens of cells, and the least
-  // MTU beside a pool of exactly one such packet (three cells at full size)
-  localparam int unsigned SMALL_MTU = 1024;
-  localparam int unsigned TINY_POOL = pkt_units(len_t'(MTU_MIN + MIN_PKT_BYTES));
 
   function automatic void vl0_starved(int unsigned o);
     env.credit[o] = new(60000, 0, VL_CAP_UNITS);
@@ -2085,7 +2080,6 @@ module tb_alloc;
     longint      waited = 0;
     int unsigned early = 0;
     quiet_knobs();
-    env.cfg.mtu = len_t'(SMALL_MTU);
     env.credit[out] = new(over + 2 * (NUM_VLS - 1) + 6, CELL_UNITS, 60000);
     env.credit[out].outstanding[0] = over;
     step(4);
@@ -2137,7 +2131,6 @@ module tb_alloc;
     starve_off();
     drain("credit hold, two VLs", 400);
     env.cfg.hoq_limit = '0;
-    env.cfg.mtu = len_t'(MTU_MAX);
     env.sl2vl = '0;
     env.credit[out] = new(60000, 0, 60000);
   endtask
@@ -2158,9 +2151,8 @@ module tb_alloc;
     longint      vl1_at;
     quiet_knobs();
     fresh_credit(60000, 0, 60000);
-    env.cfg.mtu = len_t'(MTU_MIN);
-    env.credit[out] = new((NUM_VLS + 5) * CELL_UNITS, CELL_UNITS, 60000);
-    env.credit[out].outstanding[1] = 4 * CELL_UNITS;
+    env.credit[out] = new((NUM_VLS + 1) * CELL_UNITS + 10, CELL_UNITS, 60000);
+    env.credit[out].outstanding[1] = 10;
     env.sl2vl = '0;
     for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
     step(4);
@@ -2189,7 +2181,6 @@ module tb_alloc;
     starve_off();
     drain("credit hold start", 400);
     env.cfg.hoq_limit = '0;
-    env.cfg.mtu = len_t'(MTU_MAX);
     env.sl2vl = '0;
     env.credit[out] = new(60000, 0, 60000);
   endtask
@@ -2211,8 +2202,9 @@ module tb_alloc;
     longint      worst = 0;
     quiet_knobs();
     fresh_credit(60000, 0, 60000);
-    env.cfg.mtu = len_t'(MTU_MIN);
-    env.credit[out] = new(TINY_POOL, 0, 60000);
+    // The pool holds exactly the short head, and VL 1 keeps all of it but three cells
+    env.credit[out] = new(pkt_units(len_t'(10 * CREDIT_BYTES)), 0, 60000);
+    env.credit[out].outstanding[1] = pkt_units(len_t'(10 * CREDIT_BYTES)) - 3 * CELL_UNITS;
     step(4);
     env.clear_starve_log();
     env.cfg.hoq_limit = 16'd4;
@@ -2257,7 +2249,6 @@ module tb_alloc;
     starve_off();
     drain("credit hold elsewhere", 400);
     env.cfg.hoq_limit = '0;
-    env.cfg.mtu = len_t'(MTU_MAX);
     env.credit[out]   = new(60000, 0, 60000);
   endtask
 
@@ -2348,7 +2339,6 @@ module tb_alloc;
     longint      second;
     quiet_knobs();
     fresh_credit(60000, 0, 60000);
-    env.cfg.mtu = len_t'(SMALL_MTU);
     env.credit[out] = new(24 * CELL_UNITS, CELL_UNITS, 60000);
     env.credit[out].outstanding[0] = 12 * CELL_UNITS;
     env.credit[out].outstanding[1] = 12 * CELL_UNITS;
@@ -2394,7 +2384,6 @@ module tb_alloc;
     starve_off();
     drain("credit hold moved", 400);
     env.cfg.hoq_limit = '0;
-    env.cfg.mtu = len_t'(MTU_MAX);
     env.sl2vl = '0;
     env.credit[out] = new(60000, 0, 60000);
   endtask

@@ -97,12 +97,16 @@ package tb_alloc_pkg;
       return (room < plain) ? room : plain;
     endfunction
 
-    // The largest legal packet fits the cap and the pool left by the other VLs' reserves
-    // (interface specification, Drops)
-    function bit reaches(int unsigned vl, int unsigned largest);
+    // Reach of a VL in cells: the most a packet there can ever be charged, from the cap and the
+    // pool left by the other VLs' reserves (interface specification, Drops), up to the largest
+    // figure of its width
+    function int unsigned reach_cells(int unsigned vl);
       int signed left = int'(pool);
       foreach (reserve[v]) if (v != vl) left -= int'(reserve[v]);
-      return cap >= largest && left >= int'(largest);
+      if (int'(cap) < left) left = int'(cap);
+      if (left < 0) left = 0;
+      left = left / CELL_UNITS;
+      return (left > (1 << FLITS_W) - 1) ? (1 << FLITS_W) - 1 : left;
     endfunction
 
     // Credit of a VL by the rule, from every unit sent so far
@@ -308,7 +312,7 @@ package tb_alloc_pkg;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     hoq;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     starve;
     units_t [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
-    vmask_t [NUM_PORTS-1:0]              reach;
+    flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] reach;
     pmask_t                              room;
     pmask_t                              up;
     chmask_t                             gate;
@@ -461,7 +465,6 @@ package tb_alloc_pkg;
       sl2vl = '0;
       cfg = '0;
       cfg.vl_weight = '1;
-      cfg.mtu = len_t'(MTU_MAX);
       // Element by element, because the head arrays are too wide for one fill
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         for (int unsigned q = 0; q < NUM_Q; q++) begin
@@ -771,8 +774,7 @@ package tb_alloc_pkg;
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
           now.avail[o][v] = units_t'((held[o] && held_vl[o] != v) ?
                                      credit[o].held_figure(v, held_vl[o]) : credit[o].avail(v));
-          now.reach[o][v] = now.up[o] &&
-              credit[o].reaches(v, pkt_units(len_t'(int'(cfg.mtu) + MIN_PKT_BYTES)));
+          now.reach[o][v] = now.up[o] ? flits_t'(credit[o].reach_cells(v)) : '0;
         end
       end
     endfunction

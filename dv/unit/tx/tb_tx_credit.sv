@@ -20,10 +20,7 @@ module tb_tx_credit;
   credit_t credit;
   units_t [NUM_VLS-1:0] avail;
   vmask_t tok_credit;
-  vmask_t reach;
-  // The largest packet fits the pool left by the other reserves and the first and third caps,
-  // but not the second
-  len_t mtu = len_t'(MTU_MAX);
+  flits_t [NUM_VLS-1:0] reach;
   units_t cap = units_t'(CAP);
   logic held = 1'b0;
   vl_t held_vl = '0;
@@ -34,7 +31,6 @@ module tb_tx_credit;
       .rst_ni      (rst_n),
       .link_up_i   (link_up),
       .vl_cap_i    (cap),
-      .mtu_i       (mtu),
       .debit_i     (debit),
       .credit_i    (credit),
       .tok_take_i  ('0),
@@ -116,14 +112,17 @@ module tb_tx_credit;
     endcase
   endtask
 
-  // Reach of a VL: the cap and the pool that the other reserves leave cover the largest packet
-  function automatic bit reaches(int unsigned v);
+  // Reach of a VL in cells: the cap, and the pool that the other reserves leave, up to the
+  // largest figure of its width
+  function automatic int unsigned reach_cells(int unsigned v);
     int left;
-    int largest;
-    largest = int'(pkt_units(mtu + len_t'(MIN_PKT_BYTES)));
+    if (!link_up || !pool_seen) return 0;
     left = int'(pool);
     for (int unsigned u = 0; u < NUM_VLS; u++) if (u != v) left -= int'(res[u]);
-    return link_up && pool_seen && int'(cap) >= largest && left >= largest;
+    if (int'(cap) < left) left = int'(cap);
+    if (left < 0) left = 0;
+    left = left / CELL_UNITS;
+    return (left > (1 << FLITS_W) - 1) ? (1 << FLITS_W) - 1 : left;
   endfunction
 
   // Every VL's credit against the rule once nothing has moved for a while
@@ -132,9 +131,9 @@ module tb_tx_credit;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       check(int'(avail[v]) == int'(expected(v)), $sformatf(
             "%s: vl%0d credit %0d, expected %0d", when, v, avail[v], expected(v)));
-      check(reach[v] === reaches(v), $sformatf(
-            "%s: vl%0d reach %b, expected %b", when, v, reach[v], reaches(v)));
-      if (reach[v]) reach_seen++;
+      check(int'(reach[v]) == int'(reach_cells(v)), $sformatf(
+            "%s: vl%0d reach %0d cells, expected %0d", when, v, reach[v], reach_cells(v)));
+      if (reach[v] >= pkt_flits(len_t'(MAX_PKT_BYTES))) reach_seen++;
       else reach_clear_seen++;
     end
     check(tok_credit == '1, $sformatf("%s: token credits %b", when, tok_credit));
@@ -281,7 +280,8 @@ module tb_tx_credit;
     held_phases("second link-up");
 
     check(reach_seen != 0 && reach_clear_seen != 0, $sformatf(
-          "reach set in %0d and clear in %0d checks, both expected", reach_seen, reach_clear_seen));
+          "reach of the largest packet in %0d checks and below it in %0d, both expected",
+          reach_seen, reach_clear_seen));
     if (failures != 0) $fatal(1, "TEST tx_credit: FAILED (%0d of %0d checks)", failures, checks);
     $display("TEST tx_credit: PASSED (%0d checks)", checks);
     $finish;

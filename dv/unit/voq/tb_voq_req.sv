@@ -31,7 +31,7 @@ module tb_voq_req;
   pmask_t up;
   vl_t [NUM_PORTS-1:0] chosen;
   uc_hold_t [NUM_PORTS-1:0] hold;
-  vmask_t [NUM_PORTS-1:0] reach = '1;
+  flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] reach = '1;
   mc_res_t res;
   slot_t res_ptr;
 
@@ -191,10 +191,11 @@ module tb_voq_req;
     return (c < 0) ? 0 : c;
   endfunction
 
-  // A flagged head counts toward a claim while it fits, or short of credit on a channel that can
-  // hold the largest legal packet (interface specification, Drops)
+  // A flagged head counts toward a claim while it fits, or short of credit by no more than its
+  // channel can ever hold (interface specification, Drops)
   function automatic bit counts(desc_t d, int unsigned o);
-    return charge(d) <= credit_e(o, d.outvl) || (int'(d.outvl) < NUM_VLS && reach[o][d.outvl]);
+    return charge(d) <= credit_e(o, d.outvl) ||
+        (int'(d.outvl) < NUM_VLS && pkt_flits(d.length) <= reach[o][d.outvl]);
   endfunction
 
   // Only a new packet, routed with the shadow bank, waits at a closed gate
@@ -743,9 +744,11 @@ module tb_voq_req;
       if ($urandom_range(3, 0) == 0) chosen[o] = vl_t'($urandom_range(HOT_VLS - 1, 0));
       up[o]   = $urandom_range(7, 0) != 0 || (o < HOT_PORTS && group != "link");
       hold[o] = '0;
-      // The credit group clears a reach bit now and then, as tx does toward a small receiver
+      // The credit group now and then gives an output the reach of a small receiver
       if (group == "credit" && $urandom_range(15, 0) == 0) begin
-        reach[o] = vmask_t'($urandom);
+        for (int v = 0; v < NUM_VLS; v++) begin
+          reach[o][v] = ($urandom_range(1, 0) == 0) ? '1 : flits_t'($urandom_range(12, 0));
+        end
       end
       if ($urandom_range(3, 0) == 0) begin
         hold[o].valid = 1'b1;
