@@ -2994,6 +2994,7 @@ module tb_alloc;
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds the handover between two holds, +CASES=credit_hold the credit hold,
+  // +CASES=credit_hold_mc the multicast between two credit holds of one output,
   // +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
   // +CASES=hold_skip the hold that must wait for an input whose flag is one commit old,
   // +CASES=kept_out the handover to the inputs kept out, +CASES=hold_count the hold beside the
@@ -3010,7 +3011,8 @@ module tb_alloc;
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
-        cases != "credit_hold" && cases != "mc_after_uc" && cases != "hold_skip" &&
+        cases != "credit_hold" && cases != "credit_hold_mc" && cases != "mc_after_uc" &&
+        cases != "hold_skip" &&
         cases != "kept_out" && cases != "hold_count") begin
       $error("unknown +CASES=%s", cases);
       $finish;
@@ -3073,10 +3075,10 @@ module tb_alloc;
       for (int unsigned partner = 0; partner <= 3; partner++) credit_hold_case(partner, 1'b1);
       credit_hold_two_vl_case();
       credit_hold_elsewhere_case();
-      credit_hold_multicast_case();
       credit_hold_moves_case();
       credit_hold_start_case();
     end
+    if (cases == "all" || cases == "credit_hold_mc") credit_hold_multicast_case();
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
     if (cases == "all" || cases == "hold_skip") begin
       for (int unsigned offset = 0; offset <= 8; offset++) skip_case(offset);
