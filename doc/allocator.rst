@@ -1023,10 +1023,42 @@ the holder's flagged heads for *o*:
 An output therefore carries at most one claim of either kind by construction, and a credit hold
 always starts as an output hold of the same input.
 
+**Reach.** A credit hold is worth keeping only for a head that its channel can take once the
+channel's own credit has come back. tx works out, for each VL *v* of its output, the reach figure
+
+   R[v] = min(VL_CAP, pool - sum over u != v of res[u])
+
+in cells (units over ``CELL_UNITS``, rounded down), from the reserves and pool of the receiver's
+last advertisement and the ``VL_CAP`` register, and registers it. Above the largest packet's cells
+the figure saturates, which changes no compare. It is zero while the link is down and before POOL, and it changes only
+at an advertisement, a write of ``VL_CAP`` or a link change. gd_switch gives every voq the figures
+of every output (``reach_o`` of tx, ``reach_i`` of voq), and none of them pass through alloc. In
+the request stage a flagged head that is ready but does not fit counts as short only when its own
+charge in cells is at most R of its channel. Only such a head makes the holder's report ask for a
+credit hold, keeps a standing credit hold on its VL, and shows its flag to R while it is short. A
+flagged head beyond its reach shows its flag to R only while it fits, as before the credit hold was
+built. It takes no claim of either kind, waits on the ordinary rounds and is marked at its lifetime
+if it never fits. A credit hold whose head falls beyond its reach (the receiver advertised a smaller
+pool) ends when the report stops naming it, the usual end of a credit hold.
+
+A receiver that keeps the reserve rule (interface specification, Credits) has every reserve at
+least the largest packet, so every head is within its reach there. At full size with the switch's
+own defaults R is 442 units on every VL, 376 above the largest packet. The figure matters toward a
+receiver that advertises less. For example, the receiver of output 2 advertises a pool of one
+largest packet less one cell and no reserve, with ``VL_CAP`` the same figure, input 3 streams
+one-cell packets to output 2 on VL 0, and input 1's largest head for (2, VL 0) is flagged. It is
+beyond its reach, so output 2 keeps carrying input 3's stream while input 1's head waits for its
+lifetime. A one-cell flagged head of input 0 for output 2 shows its flag while it fits, takes the
+output hold and commits within the output hold's bound (``alloc_starve_*``). A one-cell flagged
+head on a channel whose reach is below one cell would not show its flag at all while short, and
+would commit through the ordinary rounds' round robin, not within that bound. The figure is compared
+per head, so a head queued under an older, larger MTU is judged by its own charge too.
+
 The claim's kind, ``fresh_q`` and the pick that passes over a credit holder are in
 ``gd_alloc_ucres``, the report and the bar in each input's request stage (``gd_voq_req``), C's zero
-rule in ``gd_alloc``, the hold-back of a multicast candidate in ``gd_alloc_mcres`` and tx's room in
-``gd_tx_credit``. gd_switch gives each tx its output's held VL from the claim broadcast.
+rule in ``gd_alloc``, the hold-back of a multicast candidate in ``gd_alloc_mcres`` and tx's room and
+reach in ``gd_tx_credit``. gd_switch gives each tx its output's held VL from the claim broadcast, and
+every voq the reach figures of every output.
 
 **Room of the other VLs.** tx keeps ``out[v]`` per VL, the receiver's reserves ``res[v]`` and its
 pool, and its credit figure is::
@@ -1061,6 +1093,14 @@ lower it, because a debit on *h* lowers both of its terms alike and a debit on a
 because the allocator takes every debit in flight off every VL of the output and tx takes every
 debit of its window off ``spare[h]``.
 
+tx forms the room from the claim of two cycles before (``HELD_LAG``, two registers in gd_tx on
+``held_i`` and ``held_vl_i``). A request that E judged against the plain figure in the last cycle
+before the bar commits in M1 one cycle later or in M2 two cycles later, and its debit reaches tx one
+cycle after its commit. With the lag those debits still meet the plain figure they were judged
+against. Without it, tx's room met them, and the room of a VL over its reserve can be zero while its
+plain figure is two cells, so ``a_debit_fits`` and ``a_credit_not_negative`` fired in
+``top_credit_hold_vl_small`` (Cycle by cycle).
+
 For example, take the case of CH1. VL 0 is held for a 10-unit head, VL 1 has 2 units of reserve
 left (``head[1]`` = 2) and the pool is what VL 0 waits on, so ``spare[0]`` = 0 and VL 1's figure is
 2. Input 0's one-cell VL 1 head commits at 100. C at 101 takes its 2 units off VL 1's figure, which
@@ -1092,8 +1132,8 @@ change touches only stage C, so its gain on ``late_old_q`` is not explained by i
 in another run.
 
 **Figures in C.** C registers the credit as today, one figure per output and VL less the debit in
-flight, and only adds this rule. tx forms ``avail_i`` from the claim of the cycle before, which C
-keeps (``hold_tx_q``). C registers zero for VL *u* of *o* when the claim of this cycle is a credit
+flight, and only adds this rule. tx forms ``avail_i`` from the claim of ``HELD_LAG`` + 1 cycles
+before, which C keeps (``formed_q`` and ``formed_vl_q``, three deep). C registers zero for VL *u* of *o* when the claim of this cycle is a credit
 hold with ``room`` on a VL *h* other than *u*, or the holder's report in ``short_i`` names such a VL
 *h* with ``room``, and tx did not form the figure under a credit hold with ``room`` on that same
 *h*. The report is what R reads in the
@@ -1114,21 +1154,24 @@ input holds one at most, so the report does not name the output):
   *v* the lowest output VL among the short ones;
 * otherwise no report.
 
-A head counts as ready here only while its output link is up. The report is registered in E beside
-the requests (``short_q``), from the same judgement, and leaves voq as ``short_o``.
+A head counts as ready here only while its output link is up and it fits or is short within its
+reach (Reach), so the first rule keeps a credit hold only for a head that fits or can still come to
+fit. The report is registered in E beside the requests (``short_q``), from the same judgement, and
+leaves voq as ``short_o``.
 
 The second rule is there for a holder with flagged heads on several VLs. Under a credit hold on *h*
 the other VLs' figures are tx's room, which says nothing about whether the holder's own heads there
 would fit. So when H has gone, the claim keeps the bar on *h* but no longer asks tx for the room
 (``room`` clear), and E judges the other heads once its figures are plain again. That is the case
-when the claim asked for the room in neither of the last two cycles and the report of the cycle
-before did not ask for it either, which E keeps in three flops. Without this rule every further
+when the claim asked for the room in none of the last ``HELD_LAG`` + 2 cycles (four) and the report
+of the cycle before did not ask for it either, which E keeps in five flops. Without this rule every further
 head of the holder waited for its own credit hold, six cycles each, and ``top_starve_cells_full``
 gave its eighth head 60 cycles after the return against a bound of 42.4.
 
-**Starving flags.** The per-output flag that voq gives R becomes "flagged and ready", without "and
-fits". A head short of credit is therefore a candidate for the claim, and a holder whose flagged
-head stops fitting keeps its claim instead of losing it (the second half of U2).
+**Starving flags.** The per-output flag that voq gives R becomes "flagged and ready, and fitting or
+within its reach". A head short of credit within its reach is therefore a candidate for the claim,
+and a holder whose flagged head stops fitting keeps its claim instead of losing it (the second half
+of U2).
 
 **R.** R keeps the claim per output:
 
@@ -1214,13 +1257,16 @@ f+1    ``fresh_q[o]`` is set, so R ignores *p*'s report. E of *p* sees the claim
 f+2    R reads the report and writes the credit hold on *h*, in ``hold_q[o]`` from *f+3*. C sees
        the same report, and ``avail_i`` was formed under the output hold, so C registers zero for
        every other VL of *o*.
-f+3    E of every other input bars (*o*, *h*) and finds no credit on the other VLs of *o*. tx reads
-       the credit hold and forms the room figures. C registers zero once more, from a figure formed
-       under the output hold. The last requests formed without the bar (E at *f+2*) run in M1 at
-       *f+3* and in M2 at *f+4*. M2 skips an output committed in either cycle before it, so they
-       commit at most two packets on *o*, and only with credit that E at *f+2* saw.
-f+4    C registers tx's room figures for the other VLs of *o*.
-f+5    E judges the other VLs of *o* against their room.
+f+3    E of every other input bars (*o*, *h*) and finds no credit on the other VLs of *o*. tx
+       registers the credit hold, which it uses two cycles later. C registers zero once more, from
+       a figure formed under the output hold. The last requests formed without the bar (E at
+       *f+2*) run in M1 at *f+3* and in M2 at *f+4*. M2 skips an output committed in either cycle
+       before it, so they commit at most two packets on *o*, and only with credit that E at *f+2*
+       saw. Their debits reach tx at *f+4* and *f+5*, where tx still sends plain figures.
+f+4    C registers zero, from a figure formed under the output hold.
+f+5    tx forms the room figures. C registers zero once more.
+f+6    C registers tx's room figures for the other VLs of *o*.
+f+7    E judges the other VLs of *o* against their room.
 x      First cycle in which ``avail_i[o][h]``, less the debit leaving, covers H's charge. C
        registers it.
 x+1    E of *p* judges H ready and fitting. H is now a flagged fitting head on the held output, so
@@ -1236,9 +1282,19 @@ x+4    R reads *p*'s starving flag for *o* without H and releases the claim (unl
 
 Before *f+3* the claim acts as an output hold whose head does not fit. The rounds treat it as no
 claim, except for the close at a new holder (Handover between holds), which keeps *o* idle in M1 at
-*f+1* and in M2 at *f+1* and *f+2*. The other VLs of *o* get no credit in E at *f+3* and *f+4*.
+*f+1* and in M2 at *f+1* and *f+2*. The other VLs of *o* get no credit in E from *f+3* to *f+6*.
 
-Between *f+5* and *x* the returns on (*o*, *h*) and the pool build up for H. The allocator still
+The merged RTL had tx form the room at *f+3*, as the credit hold did before the flags were
+registered. In ``top_credit_hold_vl_small`` the close at the new holder idled M1 at *f+1*, and a
+stream input then committed one-cell VL 1 packets at *f+2* and *f+3* on requests judged against the
+plain figure of two cells. The second debit reached tx at *f+4*, where tx already sent VL 1 its room,
+zero after the first, so ``a_credit_not_negative`` and ``a_debit_fits`` fired. Such a pair could
+come with combinational flags too, but the streams of that test then committed in alternate cycles
+there. ``alloc_credit_hold_*`` now holds the shortest case: a one-cell VL 1 head judged against a
+plain figure of two cells in the cycle before the bar, with a room of zero, whose debit the
+testbench checks against the figure that its own credit model sends for the cycle.
+
+Between *f+7* and *x* the returns on (*o*, *h*) and the pool build up for H. The allocator still
 takes each debit in flight off every VL of *o*, H's included, for the one or two cycles until tx's
 figure holds it. While another VL of *o* commits in every cycle, H therefore needs up to two such
 debits more than its charge, and where ``avail[h]`` cannot rise that far it waits until the other
@@ -1250,13 +1306,13 @@ For a credit hold handed over from another input at *c* (the first holder's H co
 
 When H on *h* commits and the holder has a flagged head left on another VL, its report keeps the
 bar on *h* alone (``room`` clear), so (*o*, *h*) stays barred while tx sends plain figures for every
-VL of *o*. E of the holder judges its other heads against plain figures from the third cycle after
+VL of *o*. E of the holder judges its other heads against plain figures from the fifth cycle after
 R wrote the bar alone. Heads that fit form starving requests and close the output. If none fits,
 the report names the lowest short VL *h'* with ``room``, R writes the credit hold on *h'* in the
 next cycle, and E frees (*o*, *h*) in the same cycle as it bars (*o*, *h'*). C saw that report a
 cycle earlier and registered zero for every VL but *h'*, because tx formed those figures without
-the room under *h'*. It does so again in the next cycle, so the other VLs are judged against their
-room under *h'* from the third cycle on (CH6). While the bar stands alone, the other VLs of *o* are
+the room under *h'*. It does so again in the next three cycles, so the other VLs are judged against
+their room under *h'* from the fifth cycle on (CH6). While the bar stands alone, the other VLs of *o* are
 judged against plain figures, so for those few cycles a head of another input on a third VL can
 take pool units that a short head of the holder will wait for.
 
@@ -1280,14 +1336,22 @@ Port                           Module             Bits         Change
                                                                of the report (``uc_short_t``)
 ``short_o``                    gd_voq_req         new, 5       the report register
 ``starve_i`` / ``starve_o``    both               unchanged    flagged and ready with the link
-                                                               up, no longer fits
+                                                               up, fitting or within its reach
+``reach_o``                    gd_tx,             new, 48      reach figure of each VL in cells
+                               gd_tx_credit                    (``flits_t``), saturated above the
+                                                               largest packet
+``reach_i``                    gd_voq,            new, 768     the reach figures of every output,
+                               gd_voq_req                      from every tx through gd_switch
 =============================  =================  ===========  ===================================
 
 ``gd_alloc_elig`` takes its credit in cells and loses its own shift. ``gd_alloc_ucres`` takes
 ``short_i``, the reservation's mask and the candidates' masks, ``gd_alloc_mcres`` takes the credit
 holds, ``gd_alloc_match`` compares only the valid bit and the holder of ``hold_i``, and gd_switch
 and the allocator's unit harness connect ``short`` and tx's held VL. tx gets its held VL from
-the ``hold_o`` broadcast, so ``gd_alloc`` needs no port for it. ``make alloc-ports`` counts
+the ``hold_o`` broadcast, so ``gd_alloc`` needs no port for it. The reach figures run from tx to the
+voqs and do not pass through ``gd_alloc``. The allocator's unit harness drives ``reach_i`` of its
+request stages from the testbench's own credit model of each output (Reach). The bit counts of the
+table are at full size, where a figure takes 6 bits. ``make alloc-ports`` counts
 15,843 port bits (15,683 + 80 + 80), 157 under the limit of 16,000, which leaves room for the 16
 bits that the registered starving flags, multicast candidate and load figure will add.
 
@@ -1297,18 +1361,19 @@ Multicast and other claims
 The multicast reservation keeps its precedence over the unicast claim, as it has over the output
 hold. The credit kind is never set or carried over on an output in the mask of the reservation or
 of a multicast candidate, so a reservation that comes first, or together with the credit hold,
-takes the credit that it was judged with and the credit hold follows its commit. A multicast head
-that meets a credit hold already standing on one of its outputs keeps counting toward its wait,
-becomes a candidate, and takes the reservation once that credit hold has ended, ahead of the next
-credit hold on the output. It waits for H, but H waits only on its own channel's returns and never
-on the multicast, so no cycle of waits forms. The cost is that the credit kind of a short head waits
-for every multicast candidate on its output, which the bound counts in *M*.
+takes the credit that it was judged with and the credit hold follows its commit. The credit kind of
+a short head waits for every multicast candidate on its output, which the bound counts in *M*. A
+multicast head that meets a credit hold already standing on one of its outputs was meant to keep
+counting toward its wait, become a candidate and take the reservation once that credit hold has
+ended, ahead of the next credit hold on the output (CH3). Since the flags were registered it is no
+candidate while another input's claim stands on its outputs, so this does not hold in the RTL
+(Registered flags and the credit hold).
 
 Registered flags and the credit hold
 """"""""""""""""""""""""""""""""""""
 
 The starving flags leave voq from ``starve_q`` (Starvation reservation, Registered flags) with
-the credit hold's meaning, flagged and ready with the link up, fit or not. The report leaves
+the credit hold's meaning, flagged and ready with the link up, fitting or within its reach. The report leaves
 from ``short_q``, and both are formed in the same cycle from the same flags less the queue in
 ``deq_i``, so R never reads a flag and a report that belong to different commits. Both are one
 cycle old when R reads them, so both miss the commit in R's own ``deq_q``, and the rules of the
@@ -1345,8 +1410,22 @@ multicast head whose copy lies on another input's credit-held output is therefor
 while that claim stands, does not block the credit kind, and waits until the output has no claim
 of another input. Where the claims of other inputs follow each other on the output without a gap,
 the credit kind is handed from holder to holder and the head waits for all of them. The answer to
-CH3 therefore does not hold in this RTL, and the multicast case of ``alloc_credit_hold_*`` fails
-(Known issues). The combined rule for this case is still open.
+CH3 therefore does not hold in this RTL. Its case runs alone in ``alloc_credit_hold_mc_small`` and
+``_full``, listed as known failures, and the rest of ``alloc_credit_hold_*`` passes.
+
+We looked at keeping such a head a candidate beside a credit hold (the rule above would then apply to
+output holds alone) and at letting it go ahead of the claim handed on when the credit hold ends.
+The review of that change (design review, CR5 and CR6) showed that it does not give CH3 and that it
+ties outputs together, so it is not built. At the handover the new holder's claim is an output hold
+(the candidate keeps the credit kind off), which takes the head out of the candidates again, and
+the next holder's report then sets the credit kind. A candidate with a copy on another output also
+keeps the credit kind off that output, so a short head there can starve behind the streams while
+the candidate waits. In the full-size case the head also becomes a candidate only three cycles
+after the first head has committed, and it no longer fits then, because that commit took the VL's
+credit. The fix that the review proposes is a pending multicast record in R: the first candidate
+passed over for a standing credit hold is recorded, no credit kind starts or carries over on its
+outputs while it is recorded, and it is taken ahead of the pointer once no credit hold stands on its
+mask. It is not built (Known issues).
 
 On the RTL of the merge (commit bafd96b) the runs below were made with ``dv/run_tests.sh``. Every
 other ``alloc_*`` test, ``voq_small``, ``voq_full``, the ``voq_req_*`` and ``tx_*`` tests,
@@ -1509,6 +1588,13 @@ Assertion                               Module          Checks
                                                         ``avail[h]`` as worked out from tx's
                                                         ``out``, ``res`` and pool of that cycle.
 ``a_one_hold_per_input``                gd_alloc_ucres  unchanged
+``a_reach_covers_reserve``              gd_tx_credit    While the pool covers every reserve, each
+                                                        VL's reach figure is at least its own
+                                                        reserve under the cap, so a receiver that
+                                                        keeps the reserve rule gives every head
+                                                        its reach.
+``a_short_has_reach``                   gd_voq_req      A report that asks for a new credit hold
+                                                        names a head within its reach figure.
 ======================================  ==============  ===========================================
 
 The four cycles of ``a_held_debit_in_room`` run from the request stage's judgement to the debit's
@@ -1602,8 +1688,9 @@ CH1   No difference of two figures is taken. Each other VL gets tx's room, which
 CH2   Other VLs are judged against ``room[u]``, which is *u*'s exact headroom while H waits on the
       pool. The claim of no dependency needs every reserve to cover the largest packet of its VL
       (Bound with credit holds).
-CH3   A multicast head on a barred channel counts toward its wait, and its candidacy keeps the
-      credit kind off its outputs at the next handover (R, Bar).
+CH3   Not answered in the RTL. The candidate rule of the registered flags takes such a head out
+      of the candidates, and the change that kept it in was not built (Registered flags and the
+      credit hold, design review CR5 and CR6). ``alloc_credit_hold_mc_*`` is a known failure.
 CH4   An output does not wait for a picked input that holds a credit hold elsewhere, and W is
       restated with *Q* (R, Bound with credit holds).
 CH5   R blocks the credit kind on the mask of every multicast candidate of the cycle, not only the
@@ -2406,10 +2493,14 @@ These follow from the design by reasoning. The cases measured so far are under C
   that was kept out counts, so the turn itself is still short by those cycles.
 * A recorded input whose request disappears still steers the handover for one cycle, because the
   record reads the requests through its register, so the output can idle for that cycle.
-* A flagged head that can never fit, because its charge is above its channel's ``VL_CAP`` or the
-  receiver's pool, keeps its credit hold and the channel barred until drop discards it at its
-  lifetime. The output hold alone let such a channel run, and the case of ``alloc_starve_*`` that
-  expects it fails (known issues).
+* A credit hold does not make sure that H ever fits when every other VL of its output commits in
+  nearly every cycle, because the allocator takes each debit in flight off every VL of the output,
+  H's included. A head whose charge equals its reach figure then never sees its charge and keeps
+  the channel barred until its lifetime (design review CR3). Leaving the other VLs' debits off the
+  held VL's figure once the hold has stood four cycles would answer it, and is not built.
+* A holder with short flagged heads on two VLs keeps the bar on the first VL alone and then moves the
+  credit hold to the second, so a multicast candidate on that output waits through every credit
+  wait of the one claim (design review CR7).
 * An input that loses its place to an output hold or the multicast reservation waits again until
   it is kept out on the chosen VL, so in the cycles after the claim it competes in the ordinary
   round robin.
@@ -2474,13 +2565,13 @@ The credit hold departs from the plan in these points:
 * Other VLs of a credit-held output are judged against a room that tx works out, their headroom
   under their reserve plus the pool that the held VL cannot use under its ``VL_CAP``, instead of
   the plan's compare in the allocator. tx is told each output's held VL, and ``avail_i`` and
-  ``credit_o`` carry cells to pay for the claim's fields. The room reaches E two cycles after the
-  bar, and the other VLs get no credit in between.
+  ``credit_o`` carry cells to pay for the claim's fields. The room reaches E four cycles after the
+  bar, because tx takes the claim two cycles late, and the other VLs get no credit in between.
 * tx takes a debit of one VL off the figures of the others only by the units it draws from the
   pool. This is built, and it raises the figures that tx sends while debits are in its window.
 * The holder's own unflagged heads on the held channel are barred too.
 * Once the held head has gone, a holder with flagged heads on other VLs keeps the bar on the held
-  channel without the room for about three cycles, so that its other heads are judged against
+  channel without the room for about five cycles, so that its other heads are judged against
   plain figures (Report).
 * The credit kind waits for every multicast candidate and reservation on its output, and a
   multicast candidate waits for a credit hold that stands on one of its outputs.
@@ -2488,6 +2579,8 @@ The credit hold departs from the plan in these points:
   loses its turn there.
 * A carried-over credit hold can bar the channel for two cycles for a new holder that does not
   need it.
+* A short head takes a claim only within its channel's reach figure, which tx sends every voq, so
+  a head that its receiver can never take does not bar its channel.
 * Only the credit kind ends when the link goes down. The claim itself ends, as for the output hold,
   when no flagged ready head is left. The per-output flag that R reads counts a head as ready only
   while its link is up, now that it no longer needs the head to fit.

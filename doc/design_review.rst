@@ -13,7 +13,8 @@ F2, a review of the plan for request stages at the inputs found DR16 to DR20 and
 as built R1 to R4, a review of the close of an
 output at a handover between two holds found K1, one of the handover to the inputs kept out found
 SS1 to SS7, a review of the credit hold as designed found CH1 to CH7, and a review of the
-registers between voq, alloc and route found XF1 to XF7. Each row gives the
+registers between voq, alloc and route found XF1 to XF7, and a review of three changes to the
+credit hold found CR1 to CR9. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test
 named here runs in ``make test``, and a name ending in ``*`` runs at several build sizes.
 
@@ -796,7 +797,8 @@ written.
      - Open. voq offers no multicast queue whose copy set meets another input's hold (XF4), so a
        multicast head on a credit-held output is no candidate while the claim stands and does not
        block the credit kind, and the next holder takes the kind over. credit_hold_multicast_case
-       fails at both sizes with the multicast behind both heads, which the known issues list.
+       fails at both sizes with the multicast behind both heads. It runs alone as
+       alloc_credit_hold_mc_small and _full, listed as known failures (Credit hold changes, CR5).
    * - CH4, XF1
      - An output's round robin passes over credit holders first, and the wait for a stale flag
        (``skip_q``) applies to the input that it then reaches. An output never waits for a credit
@@ -815,3 +817,76 @@ written.
        input included, and then applies the late pick to the candidates that remain. A credit hold
        therefore moves the pointer past a candidate instead of holding it. alloc_mcres_small checks
        this with a candidate on its own input's credit hold.
+
+Credit hold changes
+-------------------
+
+Three changes to the merged credit hold were put to a reviewer who was given only the requirements,
+the allocator design's sections on the claims and the changes: a reach bit per output channel, so
+that a short head takes a claim only where the largest legal packet can fit (C1), a multicast head
+that stays a candidate beside a credit hold (C2), and the bar alone on the held channel once the
+held head has gone (C3). Nothing was simulated in the review. C1 was built in the per-head form of
+CR1, C2 was not built, and C3 stands as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - CR1
+     - high
+     - The bit compares the largest legal packet. The receiver of top_credit_hold_* (one cell of reserve per VL, a pool of 32 cells, 8 VLs) at MTU 4096 gives min(VL_CAP, 64 - 14) = 50 units below the 66 of the largest packet, so the bit is clear on every VL, the 10-unit head takes no claim and the streams take every returned cell until its lifetime.
+     - tx sends each VL's reach figure in cells, min(VL_CAP, pool - sum over u != v of res[u]), zero while the link is down and before POOL, and the request stage compares each short head's own charge with its channel's figure. The figures run from tx to every voq (768 bits into each at full size) and none pass through alloc (allocator design, Credit hold, Reach).
+     - built; tx_credit_small and tx_credit_full check every figure against the testbench's own and see figures both above and below the largest packet; voq_req_credit_small and _full drive figures below a head's charge; alloc_starve_* (a head above its reach among a stream) and top_credit_hold_* pass; a_reach_covers_reserve and a_short_has_reach
+   * - CR2
+     - medium
+     - With packets still queued, MTU is written from 4096 to 1024. The bit is then set toward a pool of 40 units, and a queued 4,116-byte head takes a claim and bars its channel until its mark.
+     - The per-head compare of CR1 judges the queued head by its own charge.
+     - built with CR1; no test writes MTU with packets queued
+   * - CR3
+     - high
+     - A set bit does not make sure that H ever fits. With VL_CAP at 66 units, H of 66 units takes a credit hold while VLs 1 to 7 commit two-unit packets in nearly every cycle, and the allocator takes each debit in flight off every VL, so H is judged against 62 or 64 units and never commits.
+     - Listed, not fixed (known issues). The reviewer's fix, to stop taking other VLs' debits off the held VL's figure in C and E once the hold has stood four cycles, is not built.
+     - none; no test drives other VLs in every cycle beside a head whose charge equals its reach
+   * - CR4
+     - high
+     - The report's first rule keys on "still ready", so a credit hold survives a head that has fallen beyond its reach after a smaller advertisement, and the holder's other heads are judged against the room meanwhile.
+     - The first rule reads "still ready, and fitting or short within its reach". A head beyond its reach ends the report, and with it the credit kind.
+     - built; voq_req_credit_small and _full (the reference report applies the same rule with random reach figures); no test re-advertises a smaller pool during a credit hold
+   * - CR5
+     - high
+     - C2 does not give CH3. At the handover the new holder's claim is an output hold, because the candidate keeps the credit kind off, the late pick finds that newer hold, voq takes the head out of the candidates, and the new holder's report sets the credit kind in the next cycle, so the multicast waits for every later short head.
+     - C2 is not built, and the rule on main stands: a multicast head whose copy set meets another input's hold of either kind is no candidate. The reviewer's fix is a pending multicast record in R (the first candidate passed over for a standing credit hold, no credit kind anew or carried over on its outputs, taken ahead of the pointer once no credit hold stands on its mask), which is not built.
+     - alloc_credit_hold_mc_small and _full, listed as known failures (known issues)
+   * - CR6
+     - high
+     - C2 ties two outputs through the candidate's input: a candidate passed over for a long credit hold on output 5 also keeps the credit kind off output 6, where its own input's short head then starves behind the streams until its mark.
+     - Not built with C2. The pending record of CR5 would block the credit kind only on outputs where it waits for a standing credit hold, and the remaining coupling would go into the bound.
+     - none; C2 is not built
+   * - CR7
+     - medium
+     - The bar alone keeps the credit kind standing between two credit holds of one holder on two VLs, so a multicast candidate on that output waits through up to NUM_VLS credit waits of one claim.
+     - Listed as a weakness. It arises only beside a candidate that the credit kind must wait for, which C2 would have made common.
+     - none
+   * - CR8
+     - low
+     - C2 says that R holds its pick beside a credit hold, while the allocator design says that R passes over it.
+     - The design text keeps R passing over such a candidate, as built. C2 is not built.
+     - alloc_mcres_small
+   * - CR9
+     - low
+     - C1's example says that a second input's one-cell flagged head commits within the output hold's bound. On a channel whose bit is clear it shows its flag only while it fits and commits through the ordinary rounds.
+     - The example is restated. A head that fits shows its flag and takes the output hold, and a short head beyond its reach commits through the ordinary rounds.
+     - the allocator design, Credit hold, Reach; alloc_starve_* (the one-cell flagged head within the bound of one holder)
+
+The reviewer found sound: the reach figure equals ``avail[v]`` with ``out[v]`` at zero and the
+other VLs at their reserves, a link that falls ends the report, the flag and the claim, a clear
+reach with H the only flagged head ends the claim, and the move from the bar alone to a credit hold
+on another VL. The bound W was not recomputed.
+
+The RTL that this section answers also moves tx's use of the claim two cycles later (allocator
+design, Credit hold, Cycle by cycle), which the review did not see.

@@ -398,7 +398,11 @@ within the bound given in the allocator design (Starvation reservation). A head 
 that point with its gate open but short of credit keeps the credit that comes back on its output
 channel, and no other packet takes credit that it could use, so it leaves once the downstream has
 returned enough for its charge. The switch does not bound that wait, which is set by the
-downstream's returns.
+downstream's returns. This holds only for a head whose charge is at most its channel's reach,
+``min(VL_CAP, pool - sum over u != v of res[u])`` from the receiver's last advertisement, which is
+the most the channel can ever hold once its own credit has come back. A receiver that keeps the
+reserve rule gives every head its reach. A head beyond its reach keeps no credit: it is given its
+output ahead of others only while it fits, and it is dropped as HOQ if it never fits.
 
 Faulty outputs
 ~~~~~~~~~~~~~~

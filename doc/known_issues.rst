@@ -11,42 +11,29 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
   is met at full size.
-* ``alloc_starve_full`` and ``alloc_starve_small``, in the case of a flagged head short of credit:
-  input 1's flagged head for output 2 is larger than both the pool and the ``VL_CAP`` of its
-  channel, so it can never start, and input 3 streams one-cell packets to output 2 on the same VL.
-  The case expects output 2 to commit in every cycle and a one-cell flagged head of input 0 to
-  commit within the bound of one holder. With the credit hold, input 1's claim turns into a credit
-  hold that bars the channel, so output 2 idles from the bar on (193 of 193 cycles, and 192 of 193
-  with the registered flags) and input 0's head still waits 398 cycles after its flag when the
-  case ends. The case was written for the
-  output hold alone, which took only heads that fit. A head that can never fit keeps its credit
-  hold until drop discards it at its lifetime (allocator design, Known weaknesses), which is what
-  the case now sees. The case and its expectation are left as they are. The two tests passed
-  before the credit hold and are not marked as known failures, so ``make test`` fails on them
-  until the case or the design is changed.
-
-* ``alloc_credit_hold_full`` and ``alloc_credit_hold_small``, in the case of a multicast beside
-  two credit holds (design review, CH3), since the credit hold was merged with the registered
-  flags. At full size the two flagged heads commit at cycles 637 and 657 and the multicast at 662,
-  40 cycles after it showed (671 behind 641 and 661 at the small size). voq offers no multicast
-  queue whose copy set meets another input's hold, of either kind (review row XF4), so the
-  multicast is no candidate while the first credit hold stands, does not keep the credit kind off
-  the output, and the second holder takes the kind over at the handover. A change that kept
-  credit holds out of that rule in voq and let a candidate go ahead of a hold handed on from a
-  credit hold made the small test pass but not the full one, where the multicast's readiness has
-  already fallen at the handover, which with the registered flags comes one cycle later. That
-  change is not in the RTL. The tests are not marked as known failures.
-* ``top_credit_hold_vl_small``, since the same merge: ``a_credit_not_negative`` in gd_alloc and
-  ``a_debit_fits`` in gd_tx_credit fire on output 3 as the credit hold on VL 0 starts. After the
-  close at the new holder, two one-cell VL 1 packets of the streams commit in M1 at *f+2* and
-  *f+3* (allocator design, Credit hold, Cycle by cycle), both on requests judged against the plain
-  figure of two cells. The second reaches tx as a debit at *f+4*, when tx already sends VL 1 its
-  room, which is zero after the first. The test's own checks pass. In a copy of the merged RTL
-  whose request stage sends the starving flags without their register (outside the repository)
-  the stream's commits fall in alternate cycles at that point and the test passes. The cycle
-  table allows two such commits, so the case looks open in the credit hold itself and is only
-  reached with the shifted flags, but this has not been confirmed. The test is not marked as a
-  known failure.
+* ``alloc_credit_hold_mc_full`` and ``alloc_credit_hold_mc_small``, listed as known failures: the
+  multicast between two credit holds of one output (design review, CH3 and CR5 to CR8). Output 5
+  gets one unit back every second cycle on VL 0, inputs 7 and 6 (3 and 2 at the small size) have
+  flagged 10-unit VL 0 heads for it, and once the first claim is a credit hold, input 4 (0) shows a
+  one-cell multicast for outputs 5 and 2 with its copies on VL 0. The case expects the multicast to
+  commit before the second head. Run alone, the heads commit at cycles 39 and 59 of the case and
+  the multicast at 64 (69 at the small size). voq offers no multicast
+  queue whose copy set meets another input's hold of either kind, so the multicast is no candidate
+  while the first credit hold stands, does not keep the credit kind off the output, and the second
+  holder takes the kind over at the handover. A change that kept the head a candidate beside a
+  credit hold and let it go ahead of the claim handed on (C2) passed the small case only, and the
+  review showed that it cannot give CH3 and that a candidate passed over on one output then keeps
+  the credit kind off another, where its own input's short head can starve (CR6). At full size the
+  multicast also becomes a candidate three cycles after the first head has committed, and by then
+  the commit has taken the VL 0 credit that it needs. C2 is not built. The fix the review proposes
+  is a pending multicast record in R: the first candidate passed over for a standing credit hold,
+  on whose outputs no credit kind starts or carries over, taken ahead of the pointer once no credit
+  hold stands on its mask. With C2 the credit kind could also stay between two credit holds of one
+  holder through the bar alone, so that a candidate waits through every credit wait of one claim
+  (CR7), and the texts on whether R holds or passes over such a candidate disagreed (CR8, the design
+  now says it passes over). With C2 built, the small case passed where it ran after four other
+  credit hold cases and failed with a fifth ahead of it, so that result depended on the state the
+  cases ahead left.
 
 Missed targets
 --------------
@@ -361,10 +348,15 @@ Features not yet built
     allocator, so the bound of a flagged head carries a term *Q* for the credit holds ahead of it,
     and how many credit holds ``top_reconf_hoq_full`` forms, and how long they last, has not been
     measured.
-  * A flagged head whose charge is larger than its channel can ever hold (above ``VL_CAP`` or the
-    receiver's pool) keeps its credit hold, and the channel barred, until drop discards it at its
-    lifetime. A receiver that meets the reserve rule of the interface specification takes the
-    largest packet on its reserve alone, so this needs a receiver outside that rule.
+  * A head takes a credit hold only within its channel's reach figure, but a head whose charge is
+    close to that figure can still wait for its lifetime: the allocator takes every debit in flight
+    off every VL of the output, so while the other VLs commit in nearly every cycle the held head is
+    judged against two debits less than its channel holds (design review, CR3). With ``VL_CAP``
+    at 66 units and a 66-unit head, the channel stays barred from flag to mark. The fix the review
+    proposes, leaving the other VLs' debits off the held VL's figure in C and E once the hold has
+    stood four cycles, is not built, and no test drives the case.
+  * No test writes MTU with packets queued or re-advertises a smaller pool during a credit hold
+    (design review, CR2 and CR4), which the per-head reach compare answers by reasoning.
   * Where a receiver's reserve is below the largest packet of its VL, outside the reserve rule of
     the interface specification, a packet of that VL on an output with a credit hold on another VL
     waits until the held head commits.
@@ -381,7 +373,7 @@ Features not yet built
     (review row XF4). A multicast head whose copy lies on an output where the claims of other
     inputs follow each other without a gap is then never a candidate, never blocks the credit
     kind, and waits for every holder in the chain, up to its lifetime. The failing case of
-    ``alloc_credit_hold_*`` above is a chain of two.
+    ``alloc_credit_hold_mc_*`` above is a chain of two.
   * ``pass_q`` closes an output for one cycle after each unicast commit or discard of its holder
     on it while another input flags it, whatever the claim's kind. A credit holder goes on
     committing its other VLs on the output in the ordinary rounds, so each of those commits costs
