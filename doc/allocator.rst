@@ -1457,6 +1457,50 @@ Test                                    Result
 ``alloc_mcres_small``                   pass, 18 checks
 ======================================  ====================================================
 
+With tx's two-cycle lag, the reach figure and CH3 in a test of its own (RTL of commit 3e49677),
+``make lint elab alloc-ports`` passes with 15,859 port bits on ``gd_alloc`` (the reach figures do
+not pass through it), and the runs below were made with ``dv/run_tests.sh``. Every other
+``alloc_*`` test at both sizes, ``voq_small``, ``voq_full``, the ``voq_req_*`` and ``tx_*`` tests,
+``top_smoke_small``, ``top_uc_random_small``, ``top_reconf_small``, the ``top_starve_cells_*``
+tests at both sizes and the ``top_adaptive_*`` tests of the small and network builds pass as well.
+
+======================================  ====================================================
+Test                                    Result
+======================================  ====================================================
+``top_uniform90_full``, ``_net``        1.0004 and 0.9989 of offered accepted
+``top_perm58_full``, ``_net``           0.9934 and 0.9919 packet per port per cycle (missed
+                                        target, listed known)
+``top_latency_net``                     16 cycles at most, 16.0 on average
+``top_reconf_hoq_full``                 pass, seed 1
+``top_credit_hold_full``, ``_small``    pass, the short head at the pins 683 cycles after
+                                        its arrival (743 small)
+``top_credit_hold_vl_full``,            pass, 679 cycles (741 small)
+``_small``
+``top_starve_cells_full``               pass, the last of eight heads 35 cycles after the
+                                        return (bound 42.4)
+``top_starve_cells_shared_full``        pass, 28 cycles after the return with four stream
+                                        packets between the two heads (bound 31.4)
+``alloc_credit_hold_full``, ``_small``  pass. The 10-unit head among streams commits 21 to
+                                        24 cycles after its flag (23 to 26 small), the CH1
+                                        case 41 cycles after its flag (39 small) with one VL 1
+                                        head before it, and the case of a head judged before
+                                        the bar commits on its plain figure 2 cycles after
+                                        the claim, within the figure tx sends
+``alloc_credit_hold_mc_full``,          fail, listed known: the multicast commits after both
+``_small``                              heads (CH3)
+``alloc_starve_full``, ``_small``       pass: the head beyond its reach takes no claim,
+                                        output 2 idles in none of 193 cycles, and the one-cell
+                                        flagged head commits 3 cycles after its flag (bound 9)
+``voq_req_credit_full``, ``_small``     pass, 467 barred heads and 94 reports checked (166
+                                        and 33 small), with reach figures below a head's charge
+``tx_credit_full``, ``_small``          pass, every reach figure checked against the
+                                        testbench's own, above and below the largest packet
+======================================  ====================================================
+
+The case of a head judged before the bar, with the testbench's check of each debit against its
+figure, fails on the RTL of commit 59efd93 at both sizes (run on a copy outside the repository),
+through that check and ``a_credit_not_negative``.
+
 Bound with credit holds
 """""""""""""""""""""""
 
@@ -1598,11 +1642,14 @@ Assertion                               Module          Checks
 ======================================  ==============  ===========================================
 
 The four cycles of ``a_held_debit_in_room`` run from the request stage's judgement to the debit's
-arrival in tx (E, M1 or M2, the debit register). The check works ``avail[h]`` out directly from the
+arrival in tx (E, M1 or M2, the debit register), counted on the credit hold as tx sees it, two
+cycles after the claim. The check works ``avail[h]`` out directly from the
 state of the cycle, as ``a_pool_rule`` does, not from the figure tx sent. The allocator's unit
 testbench checks the rule itself with its own credit model, which plays tx and knows ``head[u]``,
 ``free`` and the cap: no commit on another VL of a credit-held output may lower the held VL's
-``avail`` once the hold has stood for four cycles.
+``avail`` once the hold has stood for four cycles. Its model takes the claim ``HELD_LAG`` cycles
+late, as tx does, and it also checks every debit against the figure that it sends for the debit's
+cycle, which is tx's ``a_debit_fits``.
 
 Runs
 """"
