@@ -368,7 +368,9 @@ Features not yet built
     multicast load on the output can delay it without limit.
   * The new logic has not been synthesized. ``mc_cand_o`` of each voq now leaves from
     ``mc_cand_q`` and also feeds the claim registers (``hold_q`` of ``u_ucres``), so the candidate
-    masks reach ``hold_q`` from a register.
+    masks reach ``hold_q`` from a register. The reach figures (768 bits into each voq at full size,
+    from registers in tx), their compare beside each head's judgement, and tx's two lag registers
+    on the claim have not been synthesized either.
   * voq offers no multicast queue whose copy set meets another input's hold, of either kind
     (review row XF4). A multicast head whose copy lies on an output where the claims of other
     inputs follow each other without a gap is then never a candidate, never blocks the credit
