@@ -302,6 +302,18 @@ Open checks
   was lost, and checks nothing about that credit. The return is checked in
   ``top_rx_token_discard_small`` and ``top_rx_token_discard_net``.
 * The network tests check order only on deterministic VLs.
+* The ``top_stress_*`` tests bound a head's wait from above only for unicast packets whose
+  outputs return credit at once, are not hot and do not fall. Those must never be dropped at the
+  head. For a hot output, which its feeders offer 1.3 times its line rate, for a multicast head
+  and for a head that waits for credit, neither the interface specification nor the allocator's
+  bound fixes a wait without the counts of flagged heads, multicast copies and idle holds ahead of
+  it, so their head drops are only accounted for. The lifetime from below is checked at polls of
+  the HOQ counters every 512 cycles, against the lost packets that had arrived HOQ_LIMIT - 1 ticks
+  before the poll.
+* After a link fall in ``top_stress_flap_*``, a packet that left on no output and whose outputs
+  (for an adaptive packet, any member of its group) include the fallen one may have been dropped as
+  HOQ or DEAD_OUT on its input or as DEAD_LINK on the output. The input counters are then checked
+  against a range, and DEAD_LINK by the fall accounting of the other tests.
 * ``make netlist-sim`` runs ``smoke``, ``uc_random`` and ``reset_traffic`` only. The
   ``faulty_stream`` case samples the grant inside the RTL, which the netlist does not keep, so its
   netlist build fails at its start and the FAULTY bound is not checked on a netlist.
@@ -313,7 +325,8 @@ Open checks
   faulty member has the figure 0 and is taken first, and the old packets sent to it are dropped as
   FAULTY while another member could carry them. A member whose link is down has the figure 3, the
   same as a member that four inputs wait for, and the lower slot wins that tie, so the packet can be
-  dropped as DEAD_OUT beside a live member. No test makes either case.
+  dropped as DEAD_OUT beside a live member. ``top_stress_flap_*`` makes the second case under load
+  and takes such a packet as a possible DEAD_OUT, and no test makes the first.
 * BANK_SWAP is refused while a PORT_EN bit is set, but the check reads only the register. A link
   stays up for a few cycles after its bit is cleared, and packets that arrived in its last session
   can still be queued, so a swap written at once after PORT_EN is cleared can still meet them. No
