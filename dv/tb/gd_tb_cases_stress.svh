@@ -24,14 +24,12 @@
   function automatic pmask_t stress_random_ports(int unsigned count, pmask_t avoid);
     pmask_t m;
     m = '0;
-    while ($countones(m) < count && ($countones(m | avoid) < NUM_PORTS))
-      m[$urandom_range(NUM_PORTS - 1, 0)] = 1'b1;
-    return m & ~avoid;
-  endfunction
-
-  function automatic int unsigned stress_first(pmask_t m);
-    for (int p = 0; p < NUM_PORTS; p++) if (m[p]) return p;
-    return 0;
+    while ($countones(m) < count && $countones(m | avoid) < NUM_PORTS) begin
+      int unsigned p;
+      p = $urandom_range(NUM_PORTS - 1, 0);
+      if (!avoid[p]) m[p] = 1'b1;
+    end
+    return m;
   endfunction
 
   // Half of the multicast groups reach every hot output
