@@ -46,9 +46,10 @@ GD_PIN_EDGE := $(GD_PIN_EDGE_$(GD_TOP))
 GD_CORE_EDGE = $(shell echo $$(($(GD_PIN_EDGE) - 5)))
 
 # Pins on M4 to M7
-# The allocator is sized by area like most units, which gives it a die of about 214 um. Its
-# 15,939 pins would fill nine in ten of the 17,800 slots that M4 and M5 give there, so its pins
-# also go on M6 and M7, one track apart, where they fill about half.
+# The allocator is sized by area at 30% rather than 25%, to shorten the wires from its pins to
+# the logic, because its worst paths start at inputs. That gives it a die of 203.4 um. Its
+# 15,939 pins would fill 94% of the 16,950 slots that M4 and M5 give there, so its pins also go
+# on M6 and M7, one track apart, and the four layers are filled to 54%.
 ifneq ($(filter $(GD_TOP),gd_xbar gd_alloc),)
   export IO_PLACER_H = M4 M6
   export IO_PLACER_V = M5 M7
@@ -68,6 +69,9 @@ else ifeq ($(GD_TOP),gd_ibuf)
   export CORE_UTILIZATION = 20
   export CORE_ASPECT_RATIO = 1
   export MACRO_PLACEMENT_TCL = $(GD_SYN_DIR)/gd_ibuf_macros.tcl
+else ifeq ($(GD_TOP),gd_alloc)
+  export CORE_UTILIZATION = 30
+  export CORE_ASPECT_RATIO = 1
 else
   export CORE_UTILIZATION = 25
   export CORE_ASPECT_RATIO = 1
@@ -91,7 +95,9 @@ endif
 # 90.7 ps, and tx missed by 4.3 ps after detailed routing. These units repair hold to a 20 ps
 # margin and without the cap on buffers. tx still missed by 1.8 ps at BC after detailed routing
 # with 20 ps, so it takes 40.
-ifneq ($(filter $(GD_TOP),gd_rx gd_tx),)
+# The allocator's tree is deeper than the figure at WC (294 to 319 ps) but not at BC, where it
+# missed hold by 10.4 ps on credit_o without a margin, so it takes the same margin and pass.
+ifneq ($(filter $(GD_TOP),gd_rx gd_tx gd_alloc),)
   export HOLD_SLACK_MARGIN = $(if $(filter gd_tx,$(GD_TOP)),40,20)
   export POST_CTS_TCL = $(GD_SYN_DIR)/hold.tcl
 endif
