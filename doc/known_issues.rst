@@ -117,12 +117,12 @@ Missed targets
 * The port delays of the SDC count from a clock tree of 230 ps on the far side of every port
   (Gaida-SW, section Layout). The figure is one for every unit and for both corners, while the
   trees differ (177.6 to 181.3 ps in rx, 225.2 to 237.7 ps in tx, 256.8 to 259.4 ps in route,
-  371.6 to 379.6 ps in drop, 411.2 to 430.1 ps in ibuf, 433.5 to 451.5 ps in voq, 448.5 to
-  461.3 ps in the register file, 456.0 to 463.7 ps in reconf and 508.7 to 515.7 ps in the
-  crossbar, at WC) and are shorter at BC. An output must not change before 230 ps after the
-  edge at either corner, which is pessimistic at BC, and a unit whose own tree is shallower than
-  that pays for it in hold buffers on its outputs. Every unit but the allocator has now been laid
-  out with the figure (``make pnr``). Its hold cost, in buffers added by hold repair, is:
+  312.2 to 316.9 ps in the allocator, 371.6 to 379.6 ps in drop, 411.2 to 430.1 ps in ibuf, 433.5
+  to 451.5 ps in voq, 448.5 to 461.3 ps in the register file, 456.0 to 463.7 ps in reconf and
+  508.7 to 515.7 ps in the crossbar, at WC) and are shorter at BC. An output must not change
+  before 230 ps after the edge at either corner, which is pessimistic at BC, and a unit whose own
+  tree is shallower than that pays for it in hold buffers on its outputs. Every unit has now been
+  laid out with the figure (``make pnr``). Its hold cost, in buffers added by hold repair, is:
 
   ======  ==========  ============  ============
   Unit    RTL commit  Hold buffers  BC hold (ps)
@@ -136,6 +136,7 @@ Missed targets
   voq     e30b666     266           30.6
   csr     c24033b     2,268         36.8
   xbar    c24033b     3,221         16.1
+  alloc   e07fdec     2,219         3.2
   ======  ==========  ============  ============
 
   rx and tx, whose trees are the shallowest, missed hold at BC in their first runs (by 90.7 ps
@@ -187,16 +188,41 @@ Missed targets
   memory guard after placement, when other jobs filled the machine, and went on from there. With
   the request stage (RTL of commit e30b666) voq has 19,133 pins on the same die and placement,
   its cells fill 24% of the core, and it routes clean again with no violation.
-* The allocator was laid out once on the RTL of commit e30b666 (``make pnr PNR_UNITS=gd_alloc
-  PNR_CORES=2``), on a die of 220.3 um that the flow sized from its cell area, with its 15,939
-  pins on M4 to M7. It routes with no DRC violation but fails the layout check. Setup at WC misses
-  by 81.7 ps, from ``uc_req_i`` through round 1 into ``late_old_q``, and hold at BC misses by
-  10.4 ps at the output ``credit_o``, which must not change before the SDC's clock tree figure of
-  230 ps (its own tree is 294 to 319 ps deep at WC). Hold at WC (+68.6 ps) and setup at BC
-  (+660.1 ps) are met, with 1,214 hold buffers. The equivalence proof of the routed netlist did not
-  end: the machine's log shows an equivalence process ended for lack of memory while it ran, and
-  the report holds no verdict, so it counts as not passed. The run took over 3,370 s with two
-  threads on a machine loaded with other jobs. The reduced 4-port switch was not laid out.
+* The allocator fails its layout check on setup at WC, and its routed netlist has not been proved
+  equal to its RTL. On the RTL of commit e07fdec (``make pnr PNR_UNITS=gd_alloc PNR_CORES=4``) it
+  was laid out on a die of 203.4 um, sized at 30% of its cell area, with its 15,939 pins on M4 to
+  M7 and the hold settings of rx (a 20 ps margin and the uncapped pass of ``syn/hold.tcl``). Every
+  net is routed and the router leaves no DRC violation. Hold is met at WC by 64.7 ps
+  (``vl_live_q`` into ``vl_old_live_q`` of VL arbiter 2) and at BC by 3.2 ps (``credit_q`` to the
+  output ``credit_o``), and setup at BC by 726.0 ps, with 2,219 hold buffers. Setup at WC misses
+  by 143.8 ps (TNS -28,223 ps) from ``uc_req_i`` through round 1 into ``late_old_q``, the path
+  that synthesis misses by 181.3 ps on the same RTL. The path has 50 cells, which take 2,023 ps of
+  it, and its wires add 99 ps. Its endpoint is clocked at 297.0 ps, 67 ps after the SDC's clock
+  tree figure (the tree is 312.2 to 316.9 ps deep at WC at the clock tree stage), and the cells
+  alone take more than the 1,987 ps between the input's arrival and the endpoint's required time.
+  The gap therefore lies in the logic, which the repair sized and partly rebuilt without closing
+  it. The repair reported a miss over 4% of the period at the clock tree stage and after global
+  routing (122.6 and 129.7 ps), beyond which it makes no change to the clock tree and pays no more
+  area for speed.
+
+  The equivalence proof ran out of its 1,800 s budget (exit 2) with 21,165 of its 40,395 compare
+  points undecided and no difference found, so it counts as not passed. The repairs rebuilt 7,080
+  cones of logic (5,670 at the clock tree stage and 1,410 after global routing), which lengthens
+  the proof. ``make pnr`` stops at the proof's exit code, so its layout check was run on its own
+  afterwards and fails on setup at WC alone. Layout and proof took 3,139 s with four threads on a
+  machine whose load stood at 30 to 40.
+
+  The first layout, on the RTL of commit e30b666 with a die of 220.3 um (25%), no hold margin and
+  two threads, missed setup at WC by 81.7 ps and hold at BC by 10.4 ps on ``credit_o``, with 1,214
+  hold buffers, and its proof was ended for lack of memory. The 62 ps of setup lost since then is
+  not traced to one cause, because the RTL (the handover change), the die, the hold repair and the
+  threads all changed at once. A run on the same RTL and settings that also left the ports
+  unbuffered (``DONT_BUFFER_PORTS``) missed setup at WC by 224.9 ps and hold at BC by 0.3 ps, with
+  3,711 hold buffers, because every input net then carried its whole load from the SDC's driving
+  cell (``uc_req_i`` drove 12 fF with a slew of 96 ps). The ports are therefore buffered again.
+  Its proof also ran out of its budget without a verdict. Timing-driven placement was on in every
+  run, as the flow's default, and the setup repair aimed at 0 ps on all failing endpoints. The
+  reduced 4-port switch was not laid out.
 
 Open checks
 -----------
