@@ -208,9 +208,12 @@ Missed targets
   The equivalence proof ran out of its 1,800 s budget (exit 2) with 21,165 of its 40,395 compare
   points undecided and no difference found, so it counts as not passed. The repairs rebuilt 7,080
   cones of logic (5,670 at the clock tree stage and 1,410 after global routing), which lengthens
-  the proof. ``make pnr`` stops at the proof's exit code, so its layout check was run on its own
-  afterwards and fails on setup at WC alone. Layout and proof took 3,139 s with four threads on a
-  machine whose load stood at 30 to 40.
+  the proof. The same proof run alone with a budget of 3,000 s (the equivalence step of
+  ``make pnr`` with its budget raised) also ended without a verdict, with 1,716 compare points
+  undecided and 4,304 registers of the two sides left without a partner. ``make pnr`` stops at
+  the proof's exit code, so its layout check was run on its own afterwards and fails on setup at
+  WC alone.
+  Layout and proof took 3,139 s with four threads on a machine whose load stood at 30 to 40.
 
   The first layout, on the RTL of commit e30b666 with a die of 220.3 um (25%), no hold margin and
   two threads, missed setup at WC by 81.7 ps and hold at BC by 10.4 ps on ``credit_o``, with 1,214
