@@ -231,6 +231,11 @@ Missed targets
   run, as the flow's default, and the setup repair aimed at 0 ps on all failing endpoints. The
   reduced 4-port switch was not laid out.
 
+  These are the two attempts at the allocator's layout, and it stays listed as missed with its
+  best figures: setup at WC -81.7 ps (first attempt) and hold at BC +3.2 ps (second). Its RTL has
+  changed since both (the registers on the starving flags, the multicast candidate and the load
+  figure, merged in commit 9d614bc), and it has not been laid out on the current RTL.
+
 Open checks
 -----------
 
