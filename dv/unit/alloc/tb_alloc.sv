@@ -982,6 +982,17 @@ module tb_alloc;
     return (NUM_VLS + 3) * packet + 5;
   endfunction
 
+  // Full credit, no starvation flags yet, and SL s on VL s mod NUM_VLS of output o in both banks
+  function automatic void hold_case_setup(int unsigned o);
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.clear_starve_log();
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned s = 0; s < NUM_SLS; s++) env.sl2vl[b][o][s] = vl_t'(s % NUM_VLS);
+    end
+  endfunction
+
   // Keeps queue (o, VL 0) of input i six packets deep
   function automatic void stream_to(int unsigned i, int unsigned o, int unsigned flits);
     while (env.queue[i][o*NUM_VLS].size() < 6) begin
@@ -1060,13 +1071,7 @@ module tb_alloc;
     int unsigned others = 0;
     int unsigned waited = 0;
     longint      worst;
-    quiet_knobs();
-    env.knobs.return_pct = 100;
-    fresh_credit(60000, 0, 60000);
-    env.clear_starve_log();
-    for (int unsigned b = 0; b < 2; b++) begin
-      for (int unsigned s = 0; s < NUM_SLS; s++) env.sl2vl[b][out][s] = vl_t'(s % NUM_VLS);
-    end
+    hold_case_setup(out);
     for (int unsigned n = 0; n < 20; n++) begin
       stream_all_but(holder, out, 1);
       step(1);
@@ -2240,13 +2245,7 @@ module tb_alloc;
     int unsigned held_commits = 0;
     int unsigned side_commits = 0;
     int unsigned others = 0;
-    quiet_knobs();
-    env.knobs.return_pct = 100;
-    fresh_credit(60000, 0, 60000);
-    env.clear_starve_log();
-    for (int unsigned b = 0; b < 2; b++) begin
-      for (int unsigned s = 0; s < NUM_SLS; s++) env.sl2vl[b][out][s] = vl_t'(s % NUM_VLS);
-    end
+    hold_case_setup(out);
 
     // Long packet on the output
     void'(env.add_unicast(long_in, out, 0, '0, len_t'(MAX_PKT_BYTES), 1'b0));
