@@ -239,6 +239,16 @@ Missed targets
 Open checks
 -----------
 
+* drop's ``a_starve_clear_after_pop`` (a head's starving flag is clear in the cycle after it
+  leaves) is checked only in the simulator of ``make test``. In the coverage build, Verilator 5.052
+  reported it failed in four stress runs (``top_stress_hot_small``, ``top_stress_flap_small``,
+  ``top_stress_hot_net`` and ``top_stress_flap_net``), although drop clears the flag on every pop.
+  A small case of the same shape (a flag cleared after a pop, in a generate loop, with the pop
+  formed from another module's registers) fails the same way in Verilator and passes in the other
+  simulator, while the same property in one flat module passes in both. The cause in Verilator
+  was not traced further, and the assertion is left out of its builds. The coverage runs draw other
+  random values than ``make test`` (``top_stress_hot_small`` ran with a lifetime of 4 in place of
+  5 there), so those four stimuli have not been run with the assertion on.
 * Four allocator assertions have not been seen to fire on a planted fault, because no build
   reaches their fault: ``a_uc_ptr_in_range`` and ``a_mc_ptr_in_range`` in the request stage and
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of

@@ -194,7 +194,12 @@ module gd_drop
         end
       end
       `GD_ASSERT(a_starve_has_timer, starve_q[q] |-> (timer_q[q] != '0))
+      // Coverage runs in Verilator 5.052, which reports this property failed where the register
+      // meets it, as it does on a small case of the same shape (a flag cleared after a pop,
+      // inside a generate loop), so only the event simulator checks it.
+`ifndef VERILATOR
       `GD_ASSERT(a_starve_clear_after_pop, popped |=> !starve_q[q])
+`endif
     end
 
     `GD_ASSERT(a_mark_has_head, mark_q[q] |-> head_i[q].valid)
