@@ -8,9 +8,11 @@ in their test lists, so they run but do not fail the suite.
 Failing tests
 -------------
 
+* ``top_perm58_full``, ``top_perm58_net`` and ``top_perm58_small``: the permutation rate misses
+  its target at every size (see Missed targets).
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
-  credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
-  is met at full size.
+  credit loop at line rate, so 90% uniform load is not sustained there (0.8067 accepted in
+  ``make test`` on the RTL of commit 3d9befe). The target is met at full size.
 * ``alloc_credit_hold_full`` and ``alloc_credit_hold_small``: a flagged head that is short of
   credit is not committed within its lifetime. Output 5 gets back one unit every second cycle,
   inputs 0 to 2 stream one-cell packets to it on the same VL, and input 7's 10-unit head for it is
@@ -42,7 +44,9 @@ Missed targets
   0.9972 and 0.9978), which did not meet the clock. The pipelined allocator loses a cycle at the
   network build whenever a queue committed in the cycle before showed the request stage only two
   entries, and at the small build fewer packets enter (11,741 of 12,000), because one more cycle
-  of buffer residency lengthens its short credit loop.
+  of buffer residency lengthens its short credit loop. The figures above are those of
+  ``make test`` on the RTL of commit 3d9befe. No change aimed at this rate has been tried since
+  the allocator was pipelined, so the target is missed without a second attempt.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner. On the RTL of commit 6506594, with two threads, it gives -7549.6 ps,
   from the FAULTY bit of port 4 in the register file (``cfg_q[204]``) into drop's marks
@@ -293,7 +297,8 @@ Open checks
   assertions of ibuf in top-level tests, and these compare it with the held units and charges of
   ibuf itself. A copy of the RTL whose room took each return a cycle later than a sender with no
   link delay could spend it gave the same figures as the design in ``top_perm58_small`` and
-  ``top_uniform90_small`` (0.9709 and 0.7566), with no other check failed. A test that spends a
+  ``top_uniform90_small`` (0.9709 and 0.7566 on the RTL of that time, where ``make test`` on the
+  RTL of commit 3d9befe gives 0.9709 and 0.8067), with no other check failed. A test that spends a
   returned credit in the cycle it arrives, with the pool exhausted, is not written.
 * The credit check at the first flit of a data packet has not been timed across the whole switch
   since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
