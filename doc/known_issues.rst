@@ -52,7 +52,10 @@ Missed targets
   from the FAULTY bit of port 4 in the register file (``cfg_q[204]``) into drop's marks
   (``mark_q``) of every input. One inverter in csr drives that bit into 802 pins (49 in each drop)
   on a net that has no buffer before layout, so this figure is far worse than a buffered net would
-  give. The run on the RTL of commit e30b666 gave -7549.7 ps on the same path.
+  give. The run on the RTL of commit e30b666 gave -7549.7 ps on the same path. The switch-wide
+  figure has had more than two attempts: the copies of reconf's bank register, the registered
+  starving flags, candidate and load figure, and the fan-out limit that was not kept, each
+  described below.
 * With the 2479 nets of more than 64 pins between units taken as ideal, the same run gives
   -451.1 ps. Every one of the 200 worst endpoints, down to -413.6 ps, runs from the allocator's
   debit register (``debit_q``) into voq's requests (``uc_req_q``). There one inverter in the
