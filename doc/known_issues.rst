@@ -119,9 +119,10 @@ Missed targets
   crossbar and the register file on that of commit c24033b. Every one of them routes clean with no
   router DRC violation, is proved equal to its RTL and meets setup and hold at both corners. The
   allocator fails its layout check (see below). The 18 register copies of reconf's current bank
-  (``bank_q``) are still 18 flops in its routed netlist.
-* The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
-  with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
+  (``bank_q``) are still 18 flops in its routed netlist. The RTL of route and voq has changed
+  since commit e30b666 (route's link-state input and the ranking of a dead group output, the
+  registered flags and candidate of voq's request stage), and that of drop only by an assertion,
+  so the rows of route and voq are of an older RTL.
 * ibuf's worst setup path at the slow corner, on the RTL of commit e30b666, runs from ``room_i``
   to the output ``cause_o`` and meets by 453.4 ps in the layout. Hold at the fast corner is met by
   15.0 ps only, into the write data of a data bank macro.
@@ -163,8 +164,9 @@ Missed targets
   synthesis misses (-213.0 ps from ``deq_i`` into ``uc_req_q`` in the synthesis run of
   ``make pnr``). The layout gains because voq's own tree (433.5 to 451.5 ps) clocks its registers
   about 200 ps later than the 230 ps that the SDC gives the allocator's tree, from which
-  ``deq_i`` and ``debit_i`` come. The allocator has not been laid out, and if its tree is as deep
-  as voq's, the gain is gone. voq's outputs lose the same amount (``grant_desc_o`` stood at
+  ``deq_i`` and ``debit_i`` come. In the allocator's second layout its tree reaches its registers
+  at 274.6 to 338.5 ps at WC, 45 to 109 ps later than the figure, so the gain would shrink by that
+  much with the two units together. voq's outputs lose the same amount (``grant_desc_o`` stood at
   -539.1 ps before repair at the clock tree stage).
 * voq routes clean only with its macros placed by hand at one phase to the M5 track grid
   (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood. The unit has a die
