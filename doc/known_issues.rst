@@ -388,10 +388,11 @@ Open checks
   its commit, and the check would then count it as late.
 * The adaptive choice does not leave out group members that cannot carry the packet. An idle
   faulty member has the figure 0 and is taken first, and the old packets sent to it are dropped as
-  FAULTY while another member could carry them. A member whose link is down has the figure 3, the
-  same as a member that four inputs wait for, and the lower slot wins that tie, so the packet can be
-  dropped as DEAD_OUT beside a live member. ``top_stress_flap_*`` makes the second case under load
-  and takes such a packet as a possible DEAD_OUT, and no test makes the first.
+  FAULTY while another member could carry them. A member whose link was down in the cycle before
+  the choice ranks behind every live one (interface specification, Adaptive groups), but the choice
+  is never revisited, so a packet whose member falls after it can be dropped as DEAD_OUT beside a
+  live member. ``top_stress_flap_*`` makes the second case under load and takes such a packet as a
+  possible DEAD_OUT, and no test makes the first.
 * BANK_SWAP is refused while a PORT_EN bit is set, but the check reads only the register. A link
   stays up for a few cycles after its bit is cleared, and packets that arrived in its last session
   can still be queued, so a swap written at once after PORT_EN is cleared can still meet them. No
