@@ -8,9 +8,11 @@ in their test lists, so they run but do not fail the suite.
 Failing tests
 -------------
 
+* ``top_perm58_full``, ``top_perm58_net`` and ``top_perm58_small``: the permutation rate misses
+  its target at every size (see Missed targets).
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
-  credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
-  is met at full size.
+  credit loop at line rate, so 90% uniform load is not sustained there (0.8067 accepted in
+  ``make test`` on the RTL of commit 3d9befe). The target is met at full size.
 * ``alloc_credit_hold_full`` and ``alloc_credit_hold_small``: a flagged head that is short of
   credit is not committed within its lifetime. Output 5 gets back one unit every second cycle,
   inputs 0 to 2 stream one-cell packets to it on the same VL, and input 7's 10-unit head for it is
@@ -42,13 +44,18 @@ Missed targets
   0.9972 and 0.9978), which did not meet the clock. The pipelined allocator loses a cycle at the
   network build whenever a queue committed in the cycle before showed the request stage only two
   entries, and at the small build fewer packets enter (11,741 of 12,000), because one more cycle
-  of buffer residency lengthens its short credit loop.
+  of buffer residency lengthens its short credit loop. The figures above are those of
+  ``make test`` on the RTL of commit 3d9befe. No change aimed at this rate has been tried since
+  the allocator was pipelined, so the target is missed without a second attempt.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner. On the RTL of commit 6506594, with two threads, it gives -7549.6 ps,
   from the FAULTY bit of port 4 in the register file (``cfg_q[204]``) into drop's marks
   (``mark_q``) of every input. One inverter in csr drives that bit into 802 pins (49 in each drop)
   on a net that has no buffer before layout, so this figure is far worse than a buffered net would
-  give. The run on the RTL of commit e30b666 gave -7549.7 ps on the same path.
+  give. The run on the RTL of commit e30b666 gave -7549.7 ps on the same path. The switch-wide
+  figure has had more than two attempts: the copies of reconf's bank register, the registered
+  starving flags, candidate and load figure, and the fan-out limit that was not kept, each
+  described below.
 * With the 2479 nets of more than 64 pins between units taken as ideal, the same run gives
   -451.1 ps. Every one of the 200 worst endpoints, down to -413.6 ps, runs from the allocator's
   debit register (``debit_q``) into voq's requests (``uc_req_q``). There one inverter in the
@@ -112,9 +119,10 @@ Missed targets
   crossbar and the register file on that of commit c24033b. Every one of them routes clean with no
   router DRC violation, is proved equal to its RTL and meets setup and hold at both corners. The
   allocator fails its layout check (see below). The 18 register copies of reconf's current bank
-  (``bank_q``) are still 18 flops in its routed netlist.
-* The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
-  with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
+  (``bank_q``) are still 18 flops in its routed netlist. The RTL of route and voq has changed
+  since commit e30b666 (route's link-state input and the ranking of a dead group output, the
+  registered flags and candidate of voq's request stage), and that of drop only by an assertion,
+  so the rows of route and voq are of an older RTL.
 * ibuf's worst setup path at the slow corner, on the RTL of commit e30b666, runs from ``room_i``
   to the output ``cause_o`` and meets by 453.4 ps in the layout. Hold at the fast corner is met by
   15.0 ps only, into the write data of a data bank macro.
@@ -156,8 +164,9 @@ Missed targets
   synthesis misses (-213.0 ps from ``deq_i`` into ``uc_req_q`` in the synthesis run of
   ``make pnr``). The layout gains because voq's own tree (433.5 to 451.5 ps) clocks its registers
   about 200 ps later than the 230 ps that the SDC gives the allocator's tree, from which
-  ``deq_i`` and ``debit_i`` come. The allocator has not been laid out, and if its tree is as deep
-  as voq's, the gain is gone. voq's outputs lose the same amount (``grant_desc_o`` stood at
+  ``deq_i`` and ``debit_i`` come. In the allocator's second layout its tree reaches its registers
+  at 274.6 to 338.5 ps at WC, 45 to 109 ps later than the figure, so the gain would shrink by that
+  much with the two units together. voq's outputs lose the same amount (``grant_desc_o`` stood at
   -539.1 ps before repair at the clock tree stage).
 * voq routes clean only with its macros placed by hand at one phase to the M5 track grid
   (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood. The unit has a die
@@ -293,7 +302,8 @@ Open checks
   assertions of ibuf in top-level tests, and these compare it with the held units and charges of
   ibuf itself. A copy of the RTL whose room took each return a cycle later than a sender with no
   link delay could spend it gave the same figures as the design in ``top_perm58_small`` and
-  ``top_uniform90_small`` (0.9709 and 0.7566), with no other check failed. A test that spends a
+  ``top_uniform90_small`` (0.9709 and 0.7566 on the RTL of that time, where ``make test`` on the
+  RTL of commit 3d9befe gives 0.9709 and 0.8067), with no other check failed. A test that spends a
   returned credit in the cycle it arrives, with the pool exhausted, is not written.
 * The credit check at the first flit of a data packet has not been timed across the whole switch
   since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
@@ -378,10 +388,11 @@ Open checks
   its commit, and the check would then count it as late.
 * The adaptive choice does not leave out group members that cannot carry the packet. An idle
   faulty member has the figure 0 and is taken first, and the old packets sent to it are dropped as
-  FAULTY while another member could carry them. A member whose link is down has the figure 3, the
-  same as a member that four inputs wait for, and the lower slot wins that tie, so the packet can be
-  dropped as DEAD_OUT beside a live member. ``top_stress_flap_*`` makes the second case under load
-  and takes such a packet as a possible DEAD_OUT, and no test makes the first.
+  FAULTY while another member could carry them. A member whose link was down in the cycle before
+  the choice ranks behind every live one (interface specification, Adaptive groups), but the choice
+  is never revisited, so a packet whose member falls after it can be dropped as DEAD_OUT beside a
+  live member. ``top_stress_flap_*`` makes the second case under load and takes such a packet as a
+  possible DEAD_OUT, and no test makes the first.
 * BANK_SWAP is refused while a PORT_EN bit is set, but the check reads only the register. A link
   stays up for a few cycles after its bit is cleared, and packets that arrived in its last session
   can still be queued, so a swap written at once after PORT_EN is cleared can still meet them. No
