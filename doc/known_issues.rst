@@ -107,12 +107,15 @@ Missed targets
   route   179.3        ``up_i`` to ``rt_o``
   ======  ===========  ==================================================
 
-* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf
-  and voq were laid out on the RTL of commit e30b666 with the SDC's clock tree figure, and the
-  crossbar and the register file on that of commit c24033b. Every one of them routes clean with no
-  router DRC violation, is proved equal to its RTL and meets setup and hold at both corners. The
-  allocator fails its layout check (see below). The 18 register copies of reconf's current bank
-  (``bank_q``) are still 18 flops in its routed netlist.
+* The layout runs unit by unit at full size (``make pnr``). rx, drop, tx, reconf and ibuf were
+  laid out on the RTL of commit e30b666 with the SDC's clock tree figure, route and voq on that of
+  commit 3d9befe, and the crossbar and the register file on that of commit c24033b. Every one of
+  them routes clean with no router DRC violation, is proved equal to its RTL and meets setup and
+  hold at both corners. drop's RTL differs between commits e30b666 and 3d9befe only by an
+  assertion left out of Verilator's builds, and the design that synthesis elaborates from it is
+  the same at both, so it was not laid out again. The allocator fails its layout check (see
+  below). The 18 register copies of reconf's current bank (``bank_q``) are still 18 flops in its
+  routed netlist.
 * The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
   with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
 * ibuf's worst setup path at the slow corner, on the RTL of commit e30b666, runs from ``room_i``
@@ -120,9 +123,9 @@ Missed targets
   15.0 ps only, into the write data of a data bank macro.
 * The port delays of the SDC count from a clock tree of 230 ps on the far side of every port
   (Gaida-SW, section Layout). The figure is one for every unit and for both corners, while the
-  trees differ (177.6 to 181.3 ps in rx, 225.2 to 237.7 ps in tx, 256.8 to 259.4 ps in route,
-  312.2 to 316.9 ps in the allocator, 371.6 to 379.6 ps in drop, 411.2 to 430.1 ps in ibuf, 433.5
-  to 451.5 ps in voq, 448.5 to 461.3 ps in the register file, 456.0 to 463.7 ps in reconf and
+  trees differ (177.6 to 181.3 ps in rx, 185.8 to 192.4 ps in route, 225.2 to 237.7 ps in tx,
+  312.2 to 316.9 ps in the allocator, 371.6 to 379.6 ps in drop, 411.2 to 430.1 ps in ibuf, 448.5
+  to 461.3 ps in the register file, 456.0 to 463.7 ps in reconf, 481.5 to 494.9 ps in voq and
   508.7 to 515.7 ps in the crossbar, at WC) and are shorter at BC. An output must not change
   before 230 ps after the edge at either corner, which is pessimistic at BC, and a unit whose own
   tree is shallower than that pays for it in hold buffers on its outputs. Every unit has now been
@@ -133,32 +136,47 @@ Missed targets
   ======  ==========  ============  ============
   rx      e30b666     8,206         7.8
   tx      e30b666     7,664         16.4
-  route   e30b666     995           19.7
+  route   3d9befe     1,232         29.1
   reconf  e30b666     300           39.1
   drop    e30b666     316           12.3
   ibuf    e30b666     1,419         15.0
-  voq     e30b666     266           30.6
+  voq     3d9befe     690           33.9
   csr     c24033b     2,268         36.8
   xbar    c24033b     3,221         16.1
   alloc   e07fdec     2,219         3.2
   ======  ==========  ============  ============
 
-  rx and tx, whose trees are the shallowest, missed hold at BC in their first runs (by 90.7 ps
-  with 4,518 buffers and by 4.3 ps with 4,468), because rx's repairs stopped at their cap of 20%
-  of the instances and tx lost the last picoseconds in detailed routing. They now repair hold to a
-  20 ps margin with a second, uncapped pass after the clock tree (``syn/hold.tcl``). rx meets, and
-  its hold buffers nearly match its other cells in number. tx still missed by 1.8 ps on
-  ``tx_flit_o`` with that margin, since detailed routing took more than it, and meets by 16.4 ps
-  with a margin of 40 ps. The input minimum delay of 15% of the
+  rx and tx, whose trees are among the shallowest, missed hold at BC in their first runs (by
+  90.7 ps with 4,518 buffers and by 4.3 ps with 4,468), because rx's repairs stopped at their
+  cap of 20% of the instances and tx lost the last picoseconds in detailed routing. They now
+  repair hold to a 20 ps margin with a second, uncapped pass after the clock tree
+  (``syn/hold.tcl``). rx meets, and its hold buffers nearly match its other cells in number. tx
+  still missed by 1.8 ps on ``tx_flit_o`` with that margin, since detailed routing took more
+  than it, and meets by 16.4 ps with a margin of 40 ps. The input minimum delay of 15% of the
   period is now counted after the launching tree, and nothing in the launching unit's own
   constraints (an output minimum delay of 0) holds it to that.
-* voq meets setup at WC by 122.1 ps in its layout (``debit_i`` into ``uc_req_q``), though its
-  synthesis misses (-213.0 ps from ``deq_i`` into ``uc_req_q`` in the synthesis run of
-  ``make pnr``). The layout gains because voq's own tree (433.5 to 451.5 ps) clocks its registers
-  about 200 ps later than the 230 ps that the SDC gives the allocator's tree, from which
-  ``deq_i`` and ``debit_i`` come. The allocator has not been laid out, and if its tree is as deep
-  as voq's, the gain is gone. voq's outputs lose the same amount (``grant_desc_o`` stood at
-  -539.1 ps before repair at the clock tree stage).
+
+  route's tree fell from 256.8 to 259.4 ps on the RTL of commit e30b666 to 185.8 to 192.4 ps on
+  that of commit 3d9befe, with the same settings, and the cause was not traced. Its layout on
+  commit 3d9befe (``make pnr PNR_UNITS=gd_route PNR_CORES=2``) found 83 endpoints short of hold at
+  the clock tree stage and added 504 buffers there and 728 after global routing. It meets hold
+  without a margin, by 62.3 ps at WC and 29.1 ps at BC, both from ``s1_hp_q`` into ``s2_hp_q``,
+  two stages of its header pipeline. Its worst setup path at WC runs from ``up_i`` into
+  ``rt_o`` and meets by 326.4 ps. On commit e30b666, before ``up_i`` was added, the worst setup
+  slack at WC was 551.5 ps.
+* voq meets setup at WC by 120.3 ps in its layout on the RTL of commit 3d9befe
+  (``make pnr PNR_UNITS=gd_voq PNR_CORES=2``), from ``debit_i`` into ``uc_req_q``, though its
+  synthesis misses (-306.5 ps from ``deq_i`` into ``uc_req_q`` in the synthesis run of
+  ``make pnr``). The layout gains because voq's own tree (481.5 to 494.9 ps) clocks its registers
+  about 250 ps later than the 230 ps that the SDC gives the allocator's tree, from which
+  ``deq_i`` and ``debit_i`` come. The allocator's routed tree reaches its registers at 274.6 to
+  338.5 ps on the RTL of commit e07fdec, so with the two units together 45 to 109 ps of the gain
+  would be lost. voq's outputs lose the same amount (``grant_desc_o`` stood at -538.9 ps before
+  repair at the clock tree stage and at -58.8 ps after it, and the repair after global routing
+  closed it). Hold is met by 74.1 ps at WC and 33.9 ps at BC, both on a register of the queue of
+  route results that holds its own value (``rt_mem_q``). All 690 hold buffers were added after
+  global routing, for endpoints that met hold too narrowly. On the RTL of commit e30b666 the
+  layout met setup at WC by 122.1 ps with a tree of 433.5 to 451.5 ps.
 * voq routes clean only with its macros placed by hand at one phase to the M5 track grid
   (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood. The unit has a die
   of 360 um, which its 13,770 pins set on the RTL of commit 98d23fb and which its cells filled to
@@ -191,7 +209,8 @@ Missed targets
   four threads for the first run and three for the others. The third run was stopped once by a
   memory guard after placement, when other jobs filled the machine, and went on from there. With
   the request stage (RTL of commit e30b666) voq has 19,133 pins on the same die and placement,
-  its cells fill 24% of the core, and it routes clean again with no violation.
+  its cells fill 24% of the core, and it routes clean again with no violation. On the RTL of
+  commit 3d9befe, with the candidate's ready bit, it has 19,134 and still routes clean.
 * The allocator fails its layout check on setup at WC, and its routed netlist has not been proved
   equal to its RTL. On the RTL of commit e07fdec (``make pnr PNR_UNITS=gd_alloc PNR_CORES=4``) it
   was laid out on a die of 203.4 um, sized at 30% of its cell area, with its 15,939 pins on M4 to
