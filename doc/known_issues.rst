@@ -8,9 +8,11 @@ in their test lists, so they run but do not fail the suite.
 Failing tests
 -------------
 
+* ``top_perm58_full``, ``top_perm58_net`` and ``top_perm58_small``: the permutation rate misses
+  its target at every size (see Missed targets).
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
-  credit loop at line rate, so 90% uniform load is not sustained there (0.7566 accepted). The target
-  is met at full size.
+  credit loop at line rate, so 90% uniform load is not sustained there (0.8067 accepted in
+  ``make test`` on the RTL of commit 3d9befe). The target is met at full size.
 * ``alloc_credit_hold_mc_full`` and ``alloc_credit_hold_mc_small``, listed as known failures: the
   multicast between two credit holds of one output (design review, CH3 and CR5 to CR8). Output 5
   gets one unit back every second cycle on VL 0, inputs 7 and 6 (3 and 2 at the small size) have
@@ -47,13 +49,18 @@ Missed targets
   0.9972 and 0.9978), which did not meet the clock. The pipelined allocator loses a cycle at the
   network build whenever a queue committed in the cycle before showed the request stage only two
   entries, and at the small build fewer packets enter (11,741 of 12,000), because one more cycle
-  of buffer residency lengthens its short credit loop.
+  of buffer residency lengthens its short credit loop. The figures above are those of
+  ``make test`` on the RTL of commit 3d9befe. No change aimed at this rate has been tried since
+  the allocator was pipelined, so the target is missed without a second attempt.
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner. On the RTL of commit 6506594, with two threads, it gives -7549.6 ps,
   from the FAULTY bit of port 4 in the register file (``cfg_q[204]``) into drop's marks
   (``mark_q``) of every input. One inverter in csr drives that bit into 802 pins (49 in each drop)
   on a net that has no buffer before layout, so this figure is far worse than a buffered net would
-  give. The run on the RTL of commit e30b666 gave -7549.7 ps on the same path.
+  give. The run on the RTL of commit e30b666 gave -7549.7 ps on the same path. The switch-wide
+  figure has had more than two attempts: the copies of reconf's bank register, the registered
+  starving flags, candidate and load figure, and the fan-out limit that was not kept, each
+  described below.
 * With the 2479 nets of more than 64 pins between units taken as ideal, the same run gives
   -451.1 ps. Every one of the 200 worst endpoints, down to -413.6 ps, runs from the allocator's
   debit register (``debit_q``) into voq's requests (``uc_req_q``). There one inverter in the
@@ -112,57 +119,74 @@ Missed targets
   route   179.3        ``up_i`` to ``rt_o``
   ======  ===========  ==================================================
 
-* The layout runs unit by unit at full size (``make pnr``). rx, route, drop, tx, reconf, ibuf
-  and voq were laid out on the RTL of commit e30b666 with the SDC's clock tree figure, and the
-  crossbar and the register file on that of commit c24033b. Every one of them routes clean with no
-  router DRC violation, is proved equal to its RTL and meets setup and hold at both corners. The
-  allocator fails its layout check (see below). The 18 register copies of reconf's current bank
-  (``bank_q``) are still 18 flops in its routed netlist.
-* The equivalence proof of the register file's routed netlist took over 780 s on a machine loaded
-  with other jobs, when ``make pnr`` allowed it 900 s. The budget is now 1800 s.
+* The layout runs unit by unit at full size (``make pnr``). rx, drop, tx, reconf and ibuf were
+  laid out on the RTL of commit e30b666 with the SDC's clock tree figure, route and voq on that of
+  commit 3d9befe, and the crossbar and the register file on that of commit c24033b. Every one of
+  them routes clean with no router DRC violation, is proved equal to its RTL and meets setup and
+  hold at both corners. drop's RTL differs between commits e30b666 and 3d9befe only by an
+  assertion left out of Verilator's builds, and the design that synthesis elaborates from it is
+  the same at both, so it was not laid out again. The allocator fails its layout check (see
+  below). The 18 register copies of reconf's current bank (``bank_q``) are still 18 flops in its
+  routed netlist.
 * ibuf's worst setup path at the slow corner, on the RTL of commit e30b666, runs from ``room_i``
   to the output ``cause_o`` and meets by 453.4 ps in the layout. Hold at the fast corner is met by
   15.0 ps only, into the write data of a data bank macro.
 * The port delays of the SDC count from a clock tree of 230 ps on the far side of every port
   (Gaida-SW, section Layout). The figure is one for every unit and for both corners, while the
-  trees differ (177.6 to 181.3 ps in rx, 225.2 to 237.7 ps in tx, 256.8 to 259.4 ps in route,
-  371.6 to 379.6 ps in drop, 411.2 to 430.1 ps in ibuf, 433.5 to 451.5 ps in voq, 448.5 to
-  461.3 ps in the register file, 456.0 to 463.7 ps in reconf and 508.7 to 515.7 ps in the
-  crossbar, at WC) and are shorter at BC. An output must not change before 230 ps after the
-  edge at either corner, which is pessimistic at BC, and a unit whose own tree is shallower than
-  that pays for it in hold buffers on its outputs. Every unit but the allocator has now been laid
-  out with the figure (``make pnr``). Its hold cost, in buffers added by hold repair, is:
+  trees differ (177.6 to 181.3 ps in rx, 185.8 to 192.4 ps in route, 225.2 to 237.7 ps in tx,
+  312.2 to 316.9 ps in the allocator, 371.6 to 379.6 ps in drop, 411.2 to 430.1 ps in ibuf, 448.5
+  to 461.3 ps in the register file, 456.0 to 463.7 ps in reconf, 481.5 to 494.9 ps in voq and
+  508.7 to 515.7 ps in the crossbar, at WC) and are shorter at BC. An output must not change
+  before 230 ps after the edge at either corner, which is pessimistic at BC, and a unit whose own
+  tree is shallower than that pays for it in hold buffers on its outputs. Every unit has now been
+  laid out with the figure (``make pnr``). Its hold cost, in buffers added by hold repair, is:
 
   ======  ==========  ============  ============
   Unit    RTL commit  Hold buffers  BC hold (ps)
   ======  ==========  ============  ============
   rx      e30b666     8,206         7.8
   tx      e30b666     7,664         16.4
-  route   e30b666     995           19.7
+  route   3d9befe     1,232         29.1
   reconf  e30b666     300           39.1
   drop    e30b666     316           12.3
   ibuf    e30b666     1,419         15.0
-  voq     e30b666     266           30.6
+  voq     3d9befe     690           33.9
   csr     c24033b     2,268         36.8
   xbar    c24033b     3,221         16.1
+  alloc   e07fdec     2,219         3.2
   ======  ==========  ============  ============
 
-  rx and tx, whose trees are the shallowest, missed hold at BC in their first runs (by 90.7 ps
-  with 4,518 buffers and by 4.3 ps with 4,468), because rx's repairs stopped at their cap of 20%
-  of the instances and tx lost the last picoseconds in detailed routing. They now repair hold to a
-  20 ps margin with a second, uncapped pass after the clock tree (``syn/hold.tcl``). rx meets, and
-  its hold buffers nearly match its other cells in number. tx still missed by 1.8 ps on
-  ``tx_flit_o`` with that margin, since detailed routing took more than it, and meets by 16.4 ps
-  with a margin of 40 ps. The input minimum delay of 15% of the
+  rx and tx, whose trees are among the shallowest, missed hold at BC in their first runs (by
+  90.7 ps with 4,518 buffers and by 4.3 ps with 4,468), because rx's repairs stopped at their
+  cap of 20% of the instances and tx lost the last picoseconds in detailed routing. They now
+  repair hold to a 20 ps margin with a second, uncapped pass after the clock tree
+  (``syn/hold.tcl``). rx meets, and its hold buffers nearly match its other cells in number. tx
+  still missed by 1.8 ps on ``tx_flit_o`` with that margin, since detailed routing took more
+  than it, and meets by 16.4 ps with a margin of 40 ps. The input minimum delay of 15% of the
   period is now counted after the launching tree, and nothing in the launching unit's own
   constraints (an output minimum delay of 0) holds it to that.
-* voq meets setup at WC by 122.1 ps in its layout (``debit_i`` into ``uc_req_q``), though its
-  synthesis misses (-213.0 ps from ``deq_i`` into ``uc_req_q`` in the synthesis run of
-  ``make pnr``). The layout gains because voq's own tree (433.5 to 451.5 ps) clocks its registers
-  about 200 ps later than the 230 ps that the SDC gives the allocator's tree, from which
-  ``deq_i`` and ``debit_i`` come. The allocator has not been laid out, and if its tree is as deep
-  as voq's, the gain is gone. voq's outputs lose the same amount (``grant_desc_o`` stood at
-  -539.1 ps before repair at the clock tree stage).
+
+  route's tree fell from 256.8 to 259.4 ps on the RTL of commit e30b666 to 185.8 to 192.4 ps on
+  that of commit 3d9befe, with the same settings, and the cause was not traced. Its layout on
+  commit 3d9befe (``make pnr PNR_UNITS=gd_route PNR_CORES=2``) found 83 endpoints short of hold at
+  the clock tree stage and added 504 buffers there and 728 after global routing. It meets hold
+  without a margin, by 62.3 ps at WC and 29.1 ps at BC, both from ``s1_hp_q`` into ``s2_hp_q``,
+  two stages of its header pipeline. Its worst setup path at WC runs from ``up_i`` into
+  ``rt_o`` and meets by 326.4 ps. On commit e30b666, before ``up_i`` was added, the worst setup
+  slack at WC was 551.5 ps.
+* voq meets setup at WC by 120.3 ps in its layout on the RTL of commit 3d9befe
+  (``make pnr PNR_UNITS=gd_voq PNR_CORES=2``), from ``debit_i`` into ``uc_req_q``, though its
+  synthesis misses (-306.5 ps from ``deq_i`` into ``uc_req_q`` in the synthesis run of
+  ``make pnr``). The layout gains because voq's own tree (481.5 to 494.9 ps) clocks its registers
+  about 250 ps later than the 230 ps that the SDC gives the allocator's tree, from which
+  ``deq_i`` and ``debit_i`` come. The allocator's routed tree reaches its registers at 274.6 to
+  338.5 ps on the RTL of commit e07fdec, so with the two units together 45 to 109 ps of the gain
+  would be lost. voq's outputs lose the same amount (``grant_desc_o`` stood at -538.9 ps before
+  repair at the clock tree stage and at -58.8 ps after it, and the repair after global routing
+  closed it). Hold is met by 74.1 ps at WC and 33.9 ps at BC, both on a register of the queue of
+  route results that holds its own value (``rt_mem_q``). All 690 hold buffers were added after
+  global routing, for endpoints that met hold too narrowly. On the RTL of commit e30b666 the
+  layout met setup at WC by 122.1 ps with a tree of 433.5 to 451.5 ps.
 * voq routes clean only with its macros placed by hand at one phase to the M5 track grid
   (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood. The unit has a die
   of 360 um, which its 13,770 pins set on the RTL of commit 98d23fb and which its cells filled to
@@ -195,21 +219,65 @@ Missed targets
   four threads for the first run and three for the others. The third run was stopped once by a
   memory guard after placement, when other jobs filled the machine, and went on from there. With
   the request stage (RTL of commit e30b666) voq has 19,133 pins on the same die and placement,
-  its cells fill 24% of the core, and it routes clean again with no violation.
-* The allocator was laid out once on the RTL of commit e30b666 (``make pnr PNR_UNITS=gd_alloc
-  PNR_CORES=2``), on a die of 220.3 um that the flow sized from its cell area, with its 15,939
-  pins on M4 to M7. It routes with no DRC violation but fails the layout check. Setup at WC misses
-  by 81.7 ps, from ``uc_req_i`` through round 1 into ``late_old_q``, and hold at BC misses by
-  10.4 ps at the output ``credit_o``, which must not change before the SDC's clock tree figure of
-  230 ps (its own tree is 294 to 319 ps deep at WC). Hold at WC (+68.6 ps) and setup at BC
-  (+660.1 ps) are met, with 1,214 hold buffers. The equivalence proof of the routed netlist did not
-  end: the machine's log shows an equivalence process ended for lack of memory while it ran, and
-  the report holds no verdict, so it counts as not passed. The run took over 3,370 s with two
-  threads on a machine loaded with other jobs. The reduced 4-port switch was not laid out.
+  its cells fill 24% of the core, and it routes clean again with no violation. On the RTL of
+  commit 3d9befe, with the candidate's ready bit, it has 19,134 and still routes clean.
+* The allocator fails its layout check on setup at WC, and its routed netlist has not been proved
+  equal to its RTL. On the RTL of commit e07fdec (``make pnr PNR_UNITS=gd_alloc PNR_CORES=4``) it
+  was laid out on a die of 203.4 um, sized at 30% of its cell area, with its 15,939 pins on M4 to
+  M7 and the hold settings of rx (a 20 ps margin and the uncapped pass of ``syn/hold.tcl``). Every
+  net is routed and the router leaves no DRC violation. Hold is met at WC by 64.7 ps
+  (``vl_live_q`` into ``vl_old_live_q`` of VL arbiter 2) and at BC by 3.2 ps (``credit_q`` to the
+  output ``credit_o``), and setup at BC by 726.0 ps, with 2,219 hold buffers. Setup at WC misses
+  by 143.8 ps (TNS -28,223 ps) from ``uc_req_i`` through round 1 into ``late_old_q``, the path
+  that synthesis misses by 181.3 ps on the same RTL. The path has 50 cells, which take 2,023 ps of
+  it, and its wires add 99 ps. Its endpoint is clocked at 297.0 ps, 67 ps after the SDC's clock
+  tree figure (the tree is 312.2 to 316.9 ps deep at WC at the clock tree stage), and the cells
+  alone take more than the 1,987 ps between the input's arrival and the endpoint's required time.
+  The gap therefore lies in the logic, which the repair sized and partly rebuilt without closing
+  it. The repair reported a miss over 4% of the period at the clock tree stage and after global
+  routing (122.6 and 129.7 ps), beyond which it makes no change to the clock tree and pays no more
+  area for speed.
+
+  The equivalence proof ran out of its 1,800 s budget (exit 2) with 21,165 of its 40,395 compare
+  points undecided and no difference found, so it counts as not passed. The repairs rebuilt 7,080
+  cones of logic (5,670 at the clock tree stage and 1,410 after global routing), which lengthens
+  the proof. The same proof run alone with a budget of 3,000 s (the equivalence step of
+  ``make pnr`` with its budget raised) also ended without a verdict, with 1,716 compare points
+  undecided and 4,304 registers of the two sides left without a partner. ``make pnr`` stops at
+  the proof's exit code, so its layout check was run on its own afterwards and fails on setup at
+  WC alone.
+  Layout and proof took 3,139 s with four threads on a machine whose load stood at 30 to 40.
+
+  The first layout, on the RTL of commit e30b666 with a die of 220.3 um (25%), no hold margin and
+  two threads, missed setup at WC by 81.7 ps and hold at BC by 10.4 ps on ``credit_o``, with 1,214
+  hold buffers, and its proof was ended for lack of memory. The 62 ps of setup lost since then is
+  not traced to one cause, because the RTL (the handover change), the die, the hold repair and the
+  threads all changed at once. A run on the same RTL and settings that also left the ports
+  unbuffered (``DONT_BUFFER_PORTS``) missed setup at WC by 224.9 ps and hold at BC by 0.3 ps, with
+  3,711 hold buffers, because every input net then carried its whole load from the SDC's driving
+  cell (``uc_req_i`` drove 12 fF with a slew of 96 ps). The ports are therefore buffered again.
+  Its proof also ran out of its budget without a verdict. Timing-driven placement was on in every
+  run, as the flow's default, and the setup repair aimed at 0 ps on all failing endpoints. The
+  reduced 4-port switch was not laid out.
+
+  These are the two attempts at the allocator's layout, and it stays listed as missed with its
+  best figures: setup at WC -81.7 ps (first attempt) and hold at BC +3.2 ps (second). Its RTL has
+  changed since both (the registers on the starving flags, the multicast candidate and the load
+  figure, merged in commit 9d614bc), and it has not been laid out on the current RTL.
 
 Open checks
 -----------
 
+* drop's ``a_starve_clear_after_pop`` (a head's starving flag is clear in the cycle after it
+  leaves) is checked only in the simulator of ``make test``. In the coverage build, Verilator 5.052
+  reported it failed in four stress runs (``top_stress_hot_small``, ``top_stress_flap_small``,
+  ``top_stress_hot_net`` and ``top_stress_flap_net``), although drop clears the flag on every pop.
+  A small case of the same shape (a flag cleared after a pop, in a generate loop, with the pop
+  formed from another module's registers) fails the same way in Verilator and passes in the other
+  simulator, while the same property in one flat module passes in both. The cause in Verilator
+  was not traced further, and the assertion is left out of its builds. The coverage runs draw other
+  random values than ``make test`` (``top_stress_hot_small`` ran with a lifetime of 4 in place of
+  5 there), so those four stimuli have not been run with the assertion on.
 * Four allocator assertions have not been seen to fire on a planted fault, because no build
   reaches their fault: ``a_uc_ptr_in_range`` and ``a_mc_ptr_in_range`` in the request stage and
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
@@ -254,7 +322,8 @@ Open checks
   assertions of ibuf in top-level tests, and these compare it with the held units and charges of
   ibuf itself. A copy of the RTL whose room took each return a cycle later than a sender with no
   link delay could spend it gave the same figures as the design in ``top_perm58_small`` and
-  ``top_uniform90_small`` (0.9709 and 0.7566), with no other check failed. A test that spends a
+  ``top_uniform90_small`` (0.9709 and 0.7566 on the RTL of that time, where ``make test`` on the
+  RTL of commit 3d9befe gives 0.9709 and 0.8067), with no other check failed. A test that spends a
   returned credit in the cycle it arrives, with the pool exhausted, is not written.
 * The credit check at the first flit of a data packet has not been timed across the whole switch
   since its loop was cut. ibuf now gives rx the room and the spare reserve of each VL straight from
@@ -318,6 +387,18 @@ Open checks
   was lost, and checks nothing about that credit. The return is checked in
   ``top_rx_token_discard_small`` and ``top_rx_token_discard_net``.
 * The network tests check order only on deterministic VLs.
+* The ``top_stress_*`` tests bound a head's wait from above only for unicast packets whose
+  outputs return credit at once, are not hot and do not fall. Those must never be dropped at the
+  head. For a hot output, which its feeders offer 1.3 times its line rate, for a multicast head
+  and for a head that waits for credit, neither the interface specification nor the allocator's
+  bound fixes a wait without the counts of flagged heads, multicast copies and idle holds ahead of
+  it, so their head drops are only accounted for. The lifetime from below is checked at polls of
+  the HOQ counters every 512 cycles, against the lost packets that had arrived HOQ_LIMIT - 1 ticks
+  before the poll.
+* After a link fall in ``top_stress_flap_*``, a packet that left on no output and whose outputs
+  (for an adaptive packet, any member of its group) include the fallen one may have been dropped as
+  HOQ or DEAD_OUT on its input or as DEAD_LINK on the output. The input counters are then checked
+  against a range, and DEAD_LINK by the fall accounting of the other tests.
 * ``make netlist-sim`` runs ``smoke``, ``uc_random`` and ``reset_traffic`` only. The
   ``faulty_stream`` case samples the grant inside the RTL, which the netlist does not keep, so its
   netlist build fails at its start and the FAULTY bound is not checked on a netlist.
@@ -327,9 +408,11 @@ Open checks
   its commit, and the check would then count it as late.
 * The adaptive choice does not leave out group members that cannot carry the packet. An idle
   faulty member has the figure 0 and is taken first, and the old packets sent to it are dropped as
-  FAULTY while another member could carry them. A member whose link is down has the figure 3, the
-  same as a member that four inputs wait for, and the lower slot wins that tie, so the packet can be
-  dropped as DEAD_OUT beside a live member. No test makes either case.
+  FAULTY while another member could carry them. A member whose link was down in the cycle before
+  the choice ranks behind every live one (interface specification, Adaptive groups), but the choice
+  is never revisited, so a packet whose member falls after it can be dropped as DEAD_OUT beside a
+  live member. ``top_stress_flap_*`` makes the second case under load and takes such a packet as a
+  possible DEAD_OUT, and no test makes the first.
 * BANK_SWAP is refused while a PORT_EN bit is set, but the check reads only the register. A link
   stays up for a few cycles after its bit is cleared, and packets that arrived in its last session
   can still be queued, so a swap written at once after PORT_EN is cleared can still meet them. No
