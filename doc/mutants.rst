@@ -78,6 +78,16 @@ The registered flags moved m39 to ``starve_d``, the input of the new flag regist
 merged request stage that line has no fit term either, so m39 stays out of the table. The rows
 whose text moved were given the lines where it now stands.
 
+When tx came to take the credit hold two cycles late (allocator design, Credit hold, Cycle by
+cycle), the report's check for plain figures came to read a shift register of the claims instead
+of two flops, so the text of m47 was gone and the row left the table (``draw.py --drop-gone``). A
+data row was drawn in its place from ``gd_voq_req.sv`` with the seed ``gaida-sw mutants draw 7``.
+``draw.py`` numbers a new row after the highest one left, so it is m47 again. It swaps ``==`` for
+``!=`` in the match of the dequeued queue that clears a head's starving flag, and its drawn test,
+``voq_req_small``, kills it. The rows whose text the reach figure, tx's lag and the merge of the
+stress cases moved (m03, m05, m06, m10, m14, m22, m26, m30, m34 and m36) were given their new
+lines.
+
 Six more rows (m41 to m46) were drawn from the newer allocator and route files at commit 6506594
 (``draw.py --add 6 --files`` with ``gd_alloc_hold.sv``, ``gd_alloc_ucres.sv``,
 ``gd_alloc_mcres.sv``, ``gd_alloc_elig.sv`` and ``gd_route.sv``, seed ``gaida-sw mutants draw
@@ -131,7 +141,7 @@ time, and the 36 rows took 119 s inside ``make ci``.
 Results
 -------
 
-.. list-table:: Mutant results (``make mutants`` at commit 600091e for m01 to m40, ``dv/mutants/run.sh`` at commit 28503d2 for m39 and m41 to m46, and at commit bafd96b for m47)
+.. list-table:: Mutant results (``make mutants`` at commit 600091e for m01 to m40, ``dv/mutants/run.sh`` at commit 28503d2 for m39 and m41 to m46, and at commit c1cd104 for m47)
    :header-rows: 1
    :widths: 5 7 34 34 20 10
 
@@ -395,9 +405,9 @@ Results
      - killed
    * - m47
      - voq
-     - ``assign plain = !room_last_q && !room_old_q && !asked_q;``
-     - ``assign plain = !room_last_q || !room_old_q && !asked_q;``
-     - voq_req_credit_small
+     - ``uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) == q);``
+     - ``uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) != q);``
+     - voq_req_small
      - killed
 
 
@@ -611,4 +621,27 @@ m43     alloc_hold_count_small          killed, input 3 commits on output 2 befo
                                         holder's last flagged head
 m47     voq_req_credit_small            killed, the report is valid where the request
                                         stage model has none
+======  ==============================  ================================================
+
+At commit c1cd104, with tx's lag and the reach figure, the rows named above whose lines moved and
+the new m47 were each run alone with ``dv/mutants/run.sh`` on a table of that row. Each baseline
+passed first. m10 and m22 are waived in ``dv/mutants/equivalent.tsv`` and were not run, and m22's
+reason still holds, because the reach figure reads ``pool_q`` only while ``pool_valid_q`` is set.
+
+======  ==============================  ================================================
+Row     Test                            Result
+======  ==============================  ================================================
+m03     tx_credit_small                 killed by ``a_pool_rule``
+m05     alloc_small                     killed, the multicast behind its own input's
+                                        stream is not granted in 400 cycles
+m06     voq_small                       killed by ``a_we_known`` of the descriptor RAM
+m14     top_traffic_counters_small      killed, the packet and unit counters of the
+                                        outputs fall short
+m26     top_mtu_violation_small         killed, no MTU drop is counted
+m30     top_uc_random_small             killed by ``a_waddr_in_range`` of the link RAM
+m34     top_uc_random_small             killed by ``a_debited_by_vl`` in tx
+m36     voq_req_small                   killed, an output's VL requests miss the
+                                        multicast copy's VL
+m47     voq_req_small                   killed, the starving flags differ from the
+                                        request stage model's
 ======  ==============================  ================================================
