@@ -1030,8 +1030,8 @@ channel's own credit has come back. tx works out, for each VL *v* of its output,
 
 in cells (units over ``CELL_UNITS``, rounded down), from the reserves and pool of the receiver's
 last advertisement and the ``VL_CAP`` register, and registers it. Above the largest packet's cells
-the figure saturates, which changes no compare. It is zero while the link is down and before POOL, and it changes only
-at an advertisement, a write of ``VL_CAP`` or a link change. gd_switch gives every voq the figures
+the figure saturates, which changes no compare. It is zero while the link is down and before POOL,
+and it changes only at an advertisement, a write of ``VL_CAP`` or a link change. gd_switch gives every voq the figures
 of every output (``reach_o`` of tx, ``reach_i`` of voq), and none of them pass through alloc. In
 the request stage a flagged head that is ready but does not fit counts as short only when its own
 charge in cells is at most R of its channel. Only such a head makes the holder's report ask for a
@@ -1048,10 +1048,11 @@ receiver that advertises less. For example, the receiver of output 2 advertises 
 largest packet less one cell and no reserve, with ``VL_CAP`` the same figure, input 3 streams
 one-cell packets to output 2 on VL 0, and input 1's largest head for (2, VL 0) is flagged. It is
 beyond its reach, so output 2 keeps carrying input 3's stream while input 1's head waits for its
-lifetime. A one-cell flagged head of input 0 for output 2 shows its flag while it fits, takes the
-output hold and commits within the output hold's bound (``alloc_starve_*``). A one-cell flagged
-head on a channel whose reach is below one cell would not show its flag at all while short, and
-would commit through the ordinary rounds' round robin, not within that bound. The figure is compared
+lifetime. A one-cell flagged head of input 0 for output 2 is within its reach, so it takes the
+claim, an output hold while it fits and a credit hold while it is short, and in ``alloc_starve_*``
+it commits 3 cycles after its flag (bound 9). A head beyond its reach that fits now and then, by
+contrast, shows its flag only in those cycles and otherwise waits in the ordinary rounds' round
+robin, so the output hold's bound does not cover it (design review, CR9). The figure is compared
 per head, so a head queued under an older, larger MTU is judged by its own charge too.
 
 The claim's kind, ``fresh_q`` and the pick that passes over a credit holder are in

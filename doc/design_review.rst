@@ -880,8 +880,8 @@ CR1, C2 was not built, and C3 stands as built.
    * - CR9
      - low
      - C1's example says that a second input's one-cell flagged head commits within the output hold's bound. On a channel whose bit is clear it shows its flag only while it fits and commits through the ordinary rounds.
-     - The example is restated. A head that fits shows its flag and takes the output hold, and a short head beyond its reach commits through the ordinary rounds.
-     - the allocator design, Credit hold, Reach; alloc_starve_* (the one-cell flagged head within the bound of one holder)
+     - The example is restated. With the per-head figure the one-cell head is within its reach and takes the claim of either kind, and a head beyond its reach shows its flag only in the cycles in which it fits, so it commits through the ordinary rounds and the output hold's bound does not cover it.
+     - the allocator design, Credit hold, Reach; alloc_starve_* (the one-cell flagged head commits 3 cycles after its flag, bound 9)
 
 The reviewer found sound: the reach figure equals ``avail[v]`` with ``out[v]`` at zero and the
 other VLs at their reserves, a link that falls ends the report, the flag and the claim, a clear
