@@ -1502,6 +1502,13 @@ The case of a head judged before the bar, with the testbench's check of each deb
 figure, fails on the RTL of commit 59efd93 at both sizes (run on a copy outside the repository),
 through that check and ``a_credit_not_negative``.
 
+After the merge of main's stress cases (commit c47013d), ``make lint elab alloc-ports`` passes
+again with 15,859 bits, and the ``top_stress_*`` tests of the small and network builds (three
+seeds each), ``top_stress_flap_full``, every small ``alloc_*`` test, ``alloc_starve_full``,
+``alloc_starve_cells_full``, ``alloc_hold_count_full`` and ``alloc_credit_hold_full`` pass, with
+``alloc_credit_hold_mc_*`` failing as listed. The merge changed no RTL but an assertion that only
+the coverage build leaves out, so the other runs above were not repeated.
+
 Bound with credit holds
 """""""""""""""""""""""
 
