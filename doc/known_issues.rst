@@ -13,24 +13,29 @@ Failing tests
 * ``top_uniform90_small``: the small build's buffer of 64 cells of 64 bytes cannot cover a 20 m
   credit loop at line rate, so 90% uniform load is not sustained there (0.8067 accepted in
   ``make test`` on the RTL of commit 3d9befe). The target is met at full size.
-* ``alloc_credit_hold_full`` and ``alloc_credit_hold_small``: a flagged head that is short of
-  credit is not committed within its lifetime. Output 5 gets back one unit every second cycle,
-  inputs 0 to 2 stream one-cell packets to it on the same VL, and input 7's 10-unit head for it is
-  flagged, with ``HOQ_LIMIT`` of 4 (512 cycles from flag to mark). The head still waits 570 cycles
-  after its flag when the case ends, alone, beside a multicast head for the output and beside a
-  flagged one-cell head on another VL with ample credit. Beside a second flagged 10-unit head
-  (input 6), neither commits, and the second still waits 550 cycles after its flag. The credit hold
-  that would serve them is not built (see Features not yet built).
-* ``top_credit_hold_small``, ``top_credit_hold_full``, ``top_credit_hold_vl_small`` and
-  ``top_credit_hold_vl_full``: a head that is short of credit is dropped at its lifetime, seen at
-  the switch's ports. Output 5's receiver advertises a reserve of one cell per VL and a pool of 32
-  cells, and frees one unit every second cycle. Inputs 0 to 2 stream one-cell packets to output 5
-  on VL 0 (VL 1 in the ``_vl`` tests), and 400 cycles later input 7 sends one 600-byte packet (10
-  units) to output 5 on VL 0, with ``HOQ_LIMIT`` of 4. The packet should leave before its
-  lifetime, with nothing lost and no drop counted. It never leaves. Port 7 counts one HOQ drop,
-  and the streams take every unit that comes back. The small build folds the ports to output 3,
-  input 2 and streams from inputs 0 and 1, with the same result. The credit hold that would serve
-  the head is not built (see Features not yet built).
+* ``alloc_credit_hold_mc_full`` and ``alloc_credit_hold_mc_small``, listed as known failures: the
+  multicast between two credit holds of one output (design review, CH3 and CR5 to CR8). Output 5
+  gets one unit back every second cycle on VL 0, inputs 7 and 6 (3 and 2 at the small size) have
+  flagged 10-unit VL 0 heads for it, and once the first claim is a credit hold, input 4 (0) shows a
+  one-cell multicast for outputs 5 and 2 with its copies on VL 0. The case expects the multicast to
+  commit before the second head. Run alone, the heads commit at cycles 39 and 59 of the case and
+  the multicast at 64 (69 at the small size). voq offers no multicast
+  queue whose copy set meets another input's hold of either kind, so the multicast is no candidate
+  while the first credit hold stands, does not keep the credit kind off the output, and the second
+  holder takes the kind over at the handover. A change that kept the head a candidate beside a
+  credit hold and let it go ahead of the claim handed on (C2) passed the small case only, and the
+  review showed that it cannot give CH3 and that a candidate passed over on one output then keeps
+  the credit kind off another, where its own input's short head can starve (CR6). At full size the
+  multicast also becomes a candidate three cycles after the first head has committed, and by then
+  the commit has taken the VL 0 credit that it needs. C2 is not built. The fix the review proposes
+  is a pending multicast record in R: the first candidate passed over for a standing credit hold,
+  on whose outputs no credit kind starts or carries over, taken ahead of the pointer once no credit
+  hold stands on its mask. With C2 the credit kind could also stay between two credit holds of one
+  holder through the bar alone, so that a candidate waits through every credit wait of one claim
+  (CR7), and the texts on whether R holds or passes over such a candidate disagreed (CR8, the design
+  now says it passes over). With C2 built, the small case passed where it ran after four other
+  credit hold cases and failed with a fifth ahead of it, so that result depended on the state the
+  cases ahead left.
 
 Missed targets
 --------------
@@ -420,16 +425,50 @@ Open checks
 Features not yet built
 ----------------------
 
-* A starving head that is ready but short of credit is not helped by the output hold of the
-  allocator and its wait is not bounded. Output 5 gets back one credit unit every 2 cycles, inputs
-  0 to 2 stream one-unit packets to it (on the head's VL or on another VL that draws on the same
-  pool), and head H of input 7 needs 10 units. Each returned unit goes to a one-unit head, H never
-  fits, never becomes a candidate for a hold, and is dropped as HOQ at the lifetime (design review,
-  U2 and V3). The credit hold that was proposed for it is not built. The allocator design
-  (Starvation reservation, Credit hold) gives the compare that would keep other VLs within their
-  reserves, from the credit figures the allocator already has, but the claim needs at least 192
-  more port bits on ``gd_alloc`` (the hold's kind and VL per output, and a short candidate per
-  input), where ``make alloc-ports`` leaves 61 under its budget.
+* The credit hold (allocator design, Credit hold) leaves these open:
+
+  * The time in which a credit hold waits for its output's returns is not bounded by the
+    allocator, so the bound of a flagged head carries a term *Q* for the credit holds ahead of it,
+    and how many credit holds ``top_reconf_hoq_full`` forms, and how long they last, has not been
+    measured.
+  * A head takes a credit hold only within its channel's reach figure, but a head whose charge is
+    close to that figure can still wait for its lifetime: the allocator takes every debit in flight
+    off every VL of the output, so while the other VLs commit in nearly every cycle the held head is
+    judged against two debits less than its channel holds (design review, CR3). With ``VL_CAP``
+    at 66 units and a 66-unit head, the channel stays barred from flag to mark. The fix the review
+    proposes, leaving the other VLs' debits off the held VL's figure in C and E once the hold has
+    stood four cycles, is not built, and no test drives the case.
+  * No test writes MTU with packets queued or re-advertises a smaller pool during a credit hold
+    (design review, CR2 and CR4), which the per-head reach compare answers by reasoning.
+  * Where a receiver's reserve is below the largest packet of its VL, outside the reserve rule of
+    the interface specification, a packet of that VL on an output with a credit hold on another VL
+    waits until the held head commits.
+  * The allocator takes every debit in flight off every VL of the output for one or two cycles, so
+    while other VLs of a credit-held output commit in every cycle, the held head needs up to two of
+    their debits more than its charge, and waits until they pause where its credit cannot rise
+    that far.
+  * The credit kind waits for every multicast candidate and reservation on its output, so a steady
+    multicast load on the output can delay it without limit.
+  * The new logic has not been synthesized. ``mc_cand_o`` of each voq now leaves from
+    ``mc_cand_q`` and also feeds the claim registers (``hold_q`` of ``u_ucres``), so the candidate
+    masks reach ``hold_q`` from a register. The reach figures (768 bits into each voq at full size,
+    from registers in tx), their compare beside each head's judgement, and tx's two lag registers
+    on the claim have not been synthesized either.
+  * voq offers no multicast queue whose copy set meets another input's hold, of either kind
+    (review row XF4). A multicast head whose copy lies on an output where the claims of other
+    inputs follow each other without a gap is then never a candidate, never blocks the credit
+    kind, and waits for every holder in the chain, up to its lifetime. The failing case of
+    ``alloc_credit_hold_mc_*`` above is a chain of two.
+  * ``pass_q`` closes an output for one cycle after each unicast commit or discard of its holder
+    on it while another input flags it, whatever the claim's kind. A credit holder goes on
+    committing its other VLs on the output in the ordinary rounds, so each of those commits costs
+    the output one cycle while another input flags it. This was found by reasoning and has not
+    been measured.
+  * When a credit hold ends and the output's round robin first reaches an input whose flag may be
+    stale, R takes no holder for one cycle (``skip_q``), so the credit kind is not handed on. The
+    channel is open from then until the next holder's own report turns its claim into a credit
+    hold again, at least four cycles, in which heads of other inputs can take returns that the
+    next holder's short head waits for. Found by reasoning, not measured.
 * The bound of the output hold (allocator design, Starvation reservation) does not limit the time
   in which a holder's input runs discards (*S*), nor, in the worst case, the time in which an
   output waits for a picked input that holds another output (*J*). Both can take a flagged head

@@ -67,6 +67,26 @@ commit) survives its drawn test, ``alloc_small``, and every other allocator unit
 grant of another of its queues) only delays a multicast head by one cycle behind a one-cell
 unicast of its input and survived every allocator and multicast test, so the allocator case
 ``alloc_mc_after_uc`` was written from the allocator design's stage rules, and the row names it.
+When the credit hold was built, the per-output flag in ``gd_voq_req.sv`` stopped reading
+``uc_fit_q``, so the line of m39 was gone and m39 left the table (``draw.py --drop-gone``). A data
+row was drawn in its place from ``gd_voq_req.sv`` with the seed ``gaida-sw mutants draw 6``. It
+landed in the report's check for plain figures, which no claim of the main group reaches, and it
+survives its drawn test, ``voq_req_small``. ``voq_req_credit_small`` kills it (7 failed checks,
+run by hand on a copy of the commit, not by ``make mutants``), so the row names that test. It was
+drawn as m41 beside the six rows below, which took the same numbers, so it is m47 in the table.
+The registered flags moved m39 to ``starve_d``, the input of the new flag register, but in the
+merged request stage that line has no fit term either, so m39 stays out of the table. The rows
+whose text moved were given the lines where it now stands.
+
+When tx came to take the credit hold two cycles late (allocator design, Credit hold, Cycle by
+cycle), the report's check for plain figures came to read a shift register of the claims instead
+of two flops, so the text of m47 was gone and the row left the table (``draw.py --drop-gone``). A
+data row was drawn in its place from ``gd_voq_req.sv`` with the seed ``gaida-sw mutants draw 7``.
+``draw.py`` numbers a new row after the highest one left, so it is m47 again. It swaps ``==`` for
+``!=`` in the match of the dequeued queue that clears a head's starving flag, and its drawn test,
+``voq_req_small``, kills it. The rows whose text the reach figure, tx's lag and the merge of the
+stress cases moved (m03, m05, m06, m10, m14, m22, m26, m30, m34 and m36) were given their new
+lines.
 
 Six more rows (m41 to m46) were drawn from the newer allocator and route files at commit 6506594
 (``draw.py --add 6 --files`` with ``gd_alloc_hold.sv``, ``gd_alloc_ucres.sv``,
@@ -121,7 +141,7 @@ time, and the 36 rows took 119 s inside ``make ci``.
 Results
 -------
 
-.. list-table:: Mutant results (``make mutants`` at commit 600091e for m01 to m40, ``dv/mutants/run.sh`` at commit 28503d2 for m39 and m41 to m46)
+.. list-table:: Mutant results (``make mutants`` at commit 600091e for m01 to m40, ``dv/mutants/run.sh`` at commit 28503d2 for m39 and m41 to m46, and at commit c1cd104 for m47)
    :header-rows: 1
    :widths: 5 7 34 34 20 10
 
@@ -383,11 +403,17 @@ Results
      - ``flipped_q <= '1;``
      - top_uc_random_small
      - killed
+   * - m47
+     - voq
+     - ``uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) == q);``
+     - ``uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) != q);``
+     - voq_req_small
+     - killed
 
 
 Of the 42 rows, 39 are killed, m09 is proved equivalent and m10 and m22 are waived, with the
 reasons in ``dv/mutants/equivalent.tsv``. The whole table has not been run by ``make mutants``
-since the six rows were added. The table gives the test each row runs now.
+since m41 to m47 were added. The table gives the test each row runs now.
 
 Survivors
 ---------
@@ -576,4 +602,46 @@ m45     alloc_small                     killed, the packet of the first case is 
                                         granted exactly once
 m46     top_uc_random_small             killed, the traffic does not drain within the
                                         testbench's 200,000 cycles (480 packets left)
+======  ==============================  ================================================
+
+At commit bafd96b, the merge of the credit hold with the registered flags, the rows in the request
+stage and the unicast hold stage files that the merge resolved by hand (m05, m36, m43 and m47) were
+each run alone with ``dv/mutants/run.sh`` on a table of that row. Each baseline passed first. The
+rows in ``gd_alloc_match.sv`` and ``gd_alloc_elig.sv``, which merged without a conflict, were not
+run.
+
+======  ==============================  ================================================
+Row     Test                            Result
+======  ==============================  ================================================
+m05     alloc_small                     killed, the multicast behind its own input's
+                                        stream is not granted in 400 cycles
+m36     voq_req_small                   killed, an output's VL requests miss the
+                                        multicast copy's VL
+m43     alloc_hold_count_small          killed, input 3 commits on output 2 before the
+                                        holder's last flagged head
+m47     voq_req_credit_small            killed, the report is valid where the request
+                                        stage model has none
+======  ==============================  ================================================
+
+At commit c1cd104, with tx's lag and the reach figure, the rows named above whose lines moved and
+the new m47 were each run alone with ``dv/mutants/run.sh`` on a table of that row. Each baseline
+passed first. m10 and m22 are waived in ``dv/mutants/equivalent.tsv`` and were not run, and m22's
+reason still holds, because the reach figure reads ``pool_q`` only while ``pool_valid_q`` is set.
+
+======  ==============================  ================================================
+Row     Test                            Result
+======  ==============================  ================================================
+m03     tx_credit_small                 killed by ``a_pool_rule``
+m05     alloc_small                     killed, the multicast behind its own input's
+                                        stream is not granted in 400 cycles
+m06     voq_small                       killed by ``a_we_known`` of the descriptor RAM
+m14     top_traffic_counters_small      killed, the packet and unit counters of the
+                                        outputs fall short
+m26     top_mtu_violation_small         killed, no MTU drop is counted
+m30     top_uc_random_small             killed by ``a_waddr_in_range`` of the link RAM
+m34     top_uc_random_small             killed by ``a_debited_by_vl`` in tx
+m36     voq_req_small                   killed, an output's VL requests miss the
+                                        multicast copy's VL
+m47     voq_req_small                   killed, the starving flags differ from the
+                                        request stage model's
 ======  ==============================  ================================================

@@ -40,17 +40,16 @@ module gd_alloc_elig
 
   typedef logic [NUM_Q-1:0] qmask_t;
 
-  // Every charge is whole cells, so credit is compared in cells. A head takes at most
-  // 2^FLITS_W - 1 cells and a head with its next entry twice that, so credit past those figures
-  // is folded into one flag ahead of the lookups, which keeps them narrow.
-  localparam int unsigned CELL_SHIFT = $clog2(CELL_UNITS);
-  localparam int unsigned CELLS_W = SEEN_W - CELL_SHIFT;
+  // A head takes at most 2^FLITS_W - 1 cells and a head with its next entry twice that, so
+  // credit past those figures is folded into one flag ahead of the lookups, which keeps them
+  // narrow.
+  localparam int unsigned CELLS_W = SEEN_W;
   localparam int unsigned PAIR_FLITS_W = FLITS_W + 1;
   localparam int unsigned HEAD_W = (CELLS_W > FLITS_W) ? FLITS_W : CELLS_W;
   localparam int unsigned PAIR_W = (CELLS_W > PAIR_FLITS_W) ? PAIR_FLITS_W : CELLS_W;
 
   if ((1 << CELL_SHIFT) != CELL_UNITS) begin : g_cell_units
-    $error("gd_alloc_elig compares in cells, CELL_UNITS must be a power of two");
+    $error("credit is broadcast in cells, CELL_UNITS must be a power of two");
   end
 
   typedef logic [CELLS_W-1:0] cells_t;
@@ -59,14 +58,12 @@ module gd_alloc_elig
   // What a lookup by output VL returns
   typedef struct packed {
     logic              open;
-    vl_t               outvl;
     logic              big;
     logic [HEAD_W-1:0] cells;
   } head_look_t;
 
   typedef struct packed {
     logic              open;
-    vl_t               outvl;
     logic              big;
     logic [PAIR_W-1:0] cells;
   } pair_look_t;
@@ -83,13 +80,11 @@ module gd_alloc_elig
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       for (int unsigned u = 0; u < VL_SPAN; u++) begin
         cells_t cells;
-        cells = cells_t'(credit_i[o][u] >> CELL_SHIFT);
+        cells = cells_t'(credit_i[o][u]);
         head_vl_table[o][u].open = gate_i[o][u];
-        head_vl_table[o][u].outvl = vl_t'(u);
         head_vl_table[o][u].big = (cells >> HEAD_W) != '0;
         head_vl_table[o][u].cells = cells[HEAD_W-1:0];
         pair_vl_table[o][u].open = gate_i[o][u];
-        pair_vl_table[o][u].outvl = vl_t'(u);
         pair_vl_table[o][u].big = (cells >> PAIR_W) != '0;
         pair_vl_table[o][u].cells = cells[PAIR_W-1:0];
       end
@@ -130,9 +125,10 @@ module gd_alloc_elig
   endfunction
 
   // Head alone, or the next entry behind the head's charge
-  function automatic uc_eval_t judge_head(flits_t flits, logic valid, logic bank, head_look_t look);
+  function automatic uc_eval_t judge_head(flits_t flits, logic valid, logic bank, vl_t outvl,
+                                          head_look_t look);
     uc_eval_t result;
-    result.outvl = look.outvl;
+    result.outvl = outvl;
     result.cells = flits;
     result.bank = bank;
     result.ready = valid && look.open;
@@ -142,9 +138,9 @@ module gd_alloc_elig
   endfunction
 
   function automatic uc_eval_t judge_pair(pair_flits_t flits, flits_t cells, logic valid,
-                                          logic bank, pair_look_t look);
+                                          logic bank, vl_t outvl, pair_look_t look);
     uc_eval_t result;
-    result.outvl = look.outvl;
+    result.outvl = outvl;
     result.cells = cells;
     result.bank = bank;
     result.ready = valid && look.open;
@@ -189,6 +185,7 @@ module gd_alloc_elig
           head_flits,
           head.valid && !marked && !head.desc.discard,
           head.desc.bank,
+          head.desc.outvl,
           head_vl_lookup(
               head_vl_table[o], head.desc.outvl, head.desc.bank == cur_bank_i)
       );
@@ -197,6 +194,7 @@ module gd_alloc_elig
           next_flits,
           next.valid && !next.desc.discard,
           next.desc.bank,
+          next.desc.outvl,
           pair_vl_lookup(
               pair_vl_table[o], next.desc.outvl, next.desc.bank == cur_bank_i)
       );
@@ -234,6 +232,7 @@ module gd_alloc_elig
           flits,
           1'b1,
           desc.bank,
+          copy_vl_i[v][o],
           head_vl_lookup(
               head_vl_table[o], copy_vl_i[v][o], desc.bank == cur_bank_i)
       );

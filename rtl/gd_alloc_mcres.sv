@@ -4,10 +4,11 @@
 // dequeued or the moment it is no longer ready everywhere, because a reservation kept by a gated
 // new packet could block the old packet whose departure releases the gate. The wait counters sit
 // in each input's request stage, which offers its lowest candidate at or past the pointer, or else
-// its lowest one, so the pick here is the same as over every multicast queue. The candidates are
-// one cycle old. When the round robin reaches one that has since left, lost its readiness or met
-// a new unicast hold, we take no holder in that cycle and keep the pointer, and the input offers
-// its next queue a cycle later.
+// its lowest one, so the pick here is the same as over every multicast queue. A candidate with an
+// output under a credit hold is passed over until that hold ends. The candidates are one cycle
+// old. When the round robin reaches one that has since left, lost its readiness or met a new
+// unicast hold, we take no holder in that cycle and keep the pointer, and the input offers its
+// next queue a cycle later.
 
 `include "gd_assert.svh"
 
@@ -41,12 +42,21 @@ module gd_alloc_mcres
   slot_t   [NUM_PORTS-1:0] slot;
   logic                    held_left;
 
+  // Outputs under a credit hold
+  pmask_t                  credit_held;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      credit_held[o] = hold_i[o].valid && hold_i[o].credit;
+    end
+  end
+
   // Lowest input with a candidate at or past the pointer, else the lowest input with one
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       pmask_t claimed;
-      cand[i] = mc_cand_i[i].valid;
-      past[i] = mc_cand_i[i].valid && mc_cand_i[i].past;
+      cand[i] = mc_cand_i[i].valid && (mc_cand_i[i].mask & credit_held) == '0;
+      past[i] = cand[i] && mc_cand_i[i].past;
       slot[i] = slot_t'(i * NUM_VLS) + slot_t'(mc_cand_i[i].vl);
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         claimed[o] = hold_i[o].valid && hold_i[o].port != port_t'(i);

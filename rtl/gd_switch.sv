@@ -104,6 +104,7 @@ module gd_switch
   pmask_t tx_dead_link;
   pmask_t tx_room;
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
+  flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_reach;
   debit_t [NUM_PORTS-1:0] debit;
   pmask_t late_old;
   pmask_t out_busy;
@@ -116,6 +117,7 @@ module gd_switch
   disc_req_t [NUM_PORTS-1:0] disc_req;
   vmask_t [NUM_PORTS-1:0][NUM_PORTS-1:0] vl_req;
   pmask_t [NUM_PORTS-1:0] req_starve;
+  uc_short_t [NUM_PORTS-1:0] req_short;
   mc_cand_t [NUM_PORTS-1:0] mc_cand;
   pmask_t [NUM_PORTS-1:0] uc_mark;
   pmask_t [NUM_PORTS-1:0] uc_old_mark;
@@ -240,6 +242,7 @@ module gd_switch
         .up_i         (alloc_up),
         .chosen_vl_i  (chosen_vl),
         .hold_i       (uc_hold),
+        .reach_i      (tx_reach),
         .res_i        (mc_res),
         .res_ptr_i    (res_ptr),
         .uc_req_o     (uc_req[p]),
@@ -247,6 +250,7 @@ module gd_switch
         .disc_req_o   (disc_req[p]),
         .vl_req_o     (vl_req[p]),
         .starve_o     (req_starve[p]),
+        .short_o      (req_short[p]),
         .mc_cand_o    (mc_cand[p]),
         .uc_mark_o    (uc_mark[p]),
         .uc_old_mark_o(uc_old_mark[p]),
@@ -321,6 +325,7 @@ module gd_switch
       .disc_req_i   (disc_req),
       .vl_req_i     (vl_req),
       .starve_i     (req_starve),
+      .short_i      (req_short),
       .mc_cand_i    (mc_cand),
       .uc_mark_i    (uc_mark),
       .uc_old_mark_i(uc_old_mark),
@@ -364,7 +369,10 @@ module gd_switch
         .issue_i     (xb_issue[p]),
         .room_o      (tx_room[p]),
         .debit_i     (debit[p]),
+        .held_i      (uc_hold[p].valid && uc_hold[p].credit && uc_hold[p].room),
+        .held_vl_i   (uc_hold[p].vl),
         .avail_o     (tx_avail[p]),
+        .reach_o     (tx_reach[p]),
         .tok_req_i   (tok_req[p]),
         .tok_sent_o  (tok_sent[p]),
         .start_req_i (start_req[p]),

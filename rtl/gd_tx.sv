@@ -26,7 +26,10 @@ module gd_tx
     input  xb_issue_t                            issue_i,
     output logic                                 room_o,
     input  debit_t                               debit_i,
+    input  logic                                 held_i,
+    input  vl_t                                  held_vl_i,
     output units_t    [NUM_VLS-1:0]              avail_o,
+    output flits_t    [NUM_VLS-1:0]              reach_o,
     input  vmask_t                               tok_req_i,
     output vmask_t                               tok_sent_o,
     input  logic                                 start_req_i,
@@ -569,6 +572,24 @@ module gd_tx
 
   assign room_o = room_q;
 
+  // Credit hold, HELD_LAG cycles late
+  logic [HELD_LAG-1:0] held_q;
+  vl_t  [HELD_LAG-1:0] held_vl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q    <= '0;
+      held_vl_q <= '0;
+    end else begin
+      held_q[0]    <= held_i;
+      held_vl_q[0] <= held_vl_i;
+      for (int unsigned k = 1; k < HELD_LAG; k++) begin
+        held_q[k]    <= held_q[k-1];
+        held_vl_q[k] <= held_vl_q[k-1];
+      end
+    end
+  end
+
   // Downstream credit
   gd_tx_credit u_credit (
       .clk_i       (clk_i),
@@ -578,7 +599,10 @@ module gd_tx
       .debit_i     (debit_i),
       .credit_i    (tx_credit_i),
       .tok_take_i  (tok_load ? tok_pick : '0),
+      .held_i      (held_q[HELD_LAG-1]),
+      .held_vl_i   (held_vl_q[HELD_LAG-1]),
       .avail_o     (avail_o),
+      .reach_o     (reach_o),
       .tok_credit_o(tok_credit)
   );
 

@@ -34,6 +34,7 @@ module gd_voq_req
     input  pmask_t                                 up_i,
     input  vl_t       [NUM_PORTS-1:0]              chosen_vl_i,
     input  uc_hold_t  [NUM_PORTS-1:0]              hold_i,
+    input  flits_t    [NUM_PORTS-1:0][NUM_VLS-1:0] reach_i,
     // The reservation's mask is for alloc
     /* verilator lint_off UNUSEDSIGNAL */
     input  mc_res_t                                res_i,
@@ -44,6 +45,7 @@ module gd_voq_req
     output disc_req_t                              disc_req_o,
     output vmask_t    [NUM_PORTS-1:0]              vl_req_o,
     output pmask_t                                 starve_o,
+    output uc_short_t                              short_o,
     output mc_cand_t                               mc_cand_o,
     output pmask_t                                 uc_mark_o,
     output pmask_t                                 uc_old_mark_o,
@@ -64,7 +66,7 @@ module gd_voq_req
       tok_gate_wide[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         credit_e[o][v] =
-            seen_t'(less_debit(units_t'(credit_i[o][v]), debit_i[o].valid, debit_i[o].num_units));
+            seen_t'(less_debit(avail_t'(credit_i[o][v]), debit_i[o].valid, debit_i[o].num_units));
       end
     end
   end
@@ -97,9 +99,28 @@ module gd_voq_req
       .wait_o       (waiting)
   );
 
-  // Requests and VL requests leave out a unicast entry whose output link is down. The load flags,
-  // the starving flags and the head-of-queue timer still see the head as waiting, so a head
-  // behind a dead link ages out as before.
+  // Starving flags. The flag of the queue in deq_i belongs to the head that has just left.
+  logic   [NUM_UCQ-1:0] uc_flag;
+  pmask_t               hold_mine;
+  pmask_t               hold_other;
+  pmask_t               held;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+      uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) == q);
+    end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      hold_mine[o]  = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
+      hold_other[o] = hold_i[o].valid && hold_i[o].port != port_t'(PORT_INDEX);
+      held[o]       = hold_i[o].valid && hold_i[o].credit;
+    end
+  end
+
+  // Requests and VL requests leave out a unicast entry whose output link is down, and an entry
+  // on a channel that a credit hold bars: every entry of other inputs there, and the holder's own
+  // entries there but its flagged heads. The load flags, the starving flags and the head-of-queue
+  // timer still see the head as waiting, so a head behind a dead link ages out as before and a
+  // barred flagged head is a candidate for the claim once the credit hold ends.
   uc_eval_t [NUM_UCQ-1:0] uc_head_up;
   uc_eval_t [NUM_UCQ-1:0] uc_next_up;
 
@@ -107,8 +128,30 @@ module gd_voq_req
     uc_head_up = uc_head;
     uc_next_up = uc_next;
     for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-      uc_head_up[q].ready = uc_head[q].ready && up_i[q/NUM_VLS];
-      uc_next_up[q].ready = uc_next[q].ready && up_i[q/NUM_VLS];
+      int unsigned o;
+      logic head_barred;
+      logic next_barred;
+      o = q / NUM_VLS;
+      head_barred = held[o] && uc_head[q].outvl == hold_i[o].vl && !(hold_mine[o] && uc_flag[q]);
+      next_barred = held[o] && uc_next[q].outvl == hold_i[o].vl;
+      uc_head_up[q].ready = uc_head[q].ready && up_i[o] && !head_barred;
+      uc_next_up[q].ready = uc_next[q].ready && up_i[o] && !next_barred;
+    end
+  end
+
+  // A multicast head with a copy on a barred channel forms no request, but its wait counter runs
+  // on its readiness apart from the bar, so that it can take the reservation once the credit hold
+  // ends
+  mc_eval_t [NUM_VLS-1:0] mc_head_open;
+
+  always_comb begin
+    mc_head_open = mc_head;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        if (mc_head[v].mask[o] && held[o] && mc_head[v].outvl[o] == hold_i[o].vl) begin
+          mc_head_open[v].ready = 1'b0;
+        end
+      end
     end
   end
 
@@ -124,7 +167,7 @@ module gd_voq_req
         if (uc_head_up[o*NUM_VLS+v].ready && uc_head_up[o*NUM_VLS+v].fit) begin
           vl_req_wide[o][uc_head_up[o*NUM_VLS+v].outvl] = 1'b1;
         end
-        if (mc_head[v].ready && mc_head[v].mask[o]) begin
+        if (mc_head_open[v].ready && mc_head[v].mask[o]) begin
           vl_req_wide[o][mc_head[v].outvl[o]] = 1'b1;
         end
         wanted[o] |= uc_head[o*NUM_VLS+v].ready;
@@ -132,29 +175,103 @@ module gd_voq_req
     end
   end
 
-  // Starving flags. The flag of the queue in deq_i belongs to the head that has just left.
-  logic   [NUM_UCQ-1:0] uc_flag;
+  // Heads that count toward a claim: ready with the link up, and either fitting or short by no
+  // more than their channel can ever return (tx's reach figure). A head beyond its reach would
+  // keep a credit hold until its lifetime ends, so it counts only while it fits, as an output hold
+  // needs.
+  logic [NUM_UCQ-1:0] uc_counts;
+
+  function automatic logic reaches(flits_t [NUM_VLS-1:0] reach, vl_t vl, flits_t cells);
+    return 32'(vl) < NUM_VLS && cells <= reach[vl[VL_IDX_W-1:0]];
+  endfunction
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+      int unsigned o;
+      o = q / NUM_VLS;
+      uc_counts[q] = uc_head[q].ready && up_i[o] &&
+          (uc_head[q].fit || reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells));
+    end
+  end
+
+  // Per-output flags for R: a flagged head that counts, short of credit or not. They leave from a
+  // register, so R reads them one cycle old.
   logic   [NUM_UCQ-1:0] uc_ready_q;
-  logic   [NUM_UCQ-1:0] uc_fit_q;
-  pmask_t               hold_mine;
-  pmask_t               hold_other;
   pmask_t               starve_d;
   pmask_t               starve_q;
 
   always_comb begin
-    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-      uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) == q);
-    end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      hold_mine[o]  = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
-      hold_other[o] = hold_i[o].valid && hold_i[o].port != port_t'(PORT_INDEX);
-      starve_d[o]   = 1'b0;
+      starve_d[o] = 1'b0;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        starve_d[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v] && uc_fit_q[o*NUM_VLS+v];
+        starve_d[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v];
       end
     end
   end
 
+  // Report on the output this input holds. A credit hold stays on its VL while a flagged head
+  // there is ready. Once that head has gone, the other VLs' figures are tx's room, not their
+  // credit, so the report keeps the bar alone until plain figures reach the judgement, which is
+  // HELD_LAG + 2 cycles after the room was last asked for. Then, when no flagged ready head fits
+  // and one is short, the report names the lowest output VL among the short ones.
+  uc_short_t                short_d;
+  uc_short_t                short_q;
+  logic                     asked_q;
+  logic                     room_now;
+  logic      [HELD_LAG+1:0] room_seen_q;
+  logic                     plain;
+  logic                     short_reach;
+
+  always_comb begin
+    room_now = 1'b0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      room_now |= hold_mine[o] && held[o] && hold_i[o].room;
+    end
+  end
+
+  assign plain = room_seen_q == '0 && !asked_q;
+
+  always_comb begin
+    short_d = '0;
+    short_reach = 1'b1;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      logic      stays;
+      logic      left;
+      logic      fits;
+      uc_short_t lowest;
+      logic      in_reach;
+      in_reach = 1'b0;
+      stays = 1'b0;
+      left = 1'b0;
+      fits = 1'b0;
+      lowest = '0;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        int unsigned q;
+        logic        ready;
+        q = o * NUM_VLS + v;
+        ready = uc_flag[q] && uc_counts[q];
+        stays |= ready && held[o] && uc_head[q].outvl == hold_i[o].vl;
+        left |= ready;
+        fits |= ready && uc_head[q].fit;
+        if (ready && !uc_head[q].fit && (!lowest.valid || uc_head[q].outvl < lowest.vl)) begin
+          lowest   = '{valid: 1'b1, room: 1'b1, vl: uc_head[q].outvl};
+          in_reach = reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells);
+        end
+      end
+      if (hold_mine[o]) begin
+        if (stays) begin
+          short_d = '{valid: 1'b1, room: 1'b1, vl: hold_i[o].vl};
+        end else if (held[o] && left && !(plain && !room_now)) begin
+          short_d = '{valid: 1'b1, room: 1'b0, vl: hold_i[o].vl};
+        end else if (plain && !room_now && !fits) begin
+          short_d = lowest;
+          short_reach &= !lowest.valid || in_reach;
+        end
+      end
+    end
+  end
+
+  assign short_o  = short_q;
   assign starve_o = starve_q;
 
   // Requests
@@ -169,7 +286,7 @@ module gd_voq_req
       .rst_ni     (rst_ni),
       .uc_head_i  (uc_head_up),
       .uc_next_i  (uc_next_up),
-      .mc_head_i  (mc_head),
+      .mc_head_i  (mc_head_open),
       .disc_i     (disc),
       .chosen_vl_i(chosen_vl_i),
       .starve_i   (uc_flag),
@@ -272,7 +389,9 @@ module gd_voq_req
     if (!rst_ni) begin
       vl_req_q    <= '0;
       uc_ready_q  <= '0;
-      uc_fit_q    <= '0;
+      short_q     <= '0;
+      asked_q     <= 1'b0;
+      room_seen_q <= '0;
       mc_ready_q  <= '0;
       wait_q      <= '0;
       uc_old_vl_q <= '0;
@@ -287,9 +406,11 @@ module gd_voq_req
         uc_old_vl_q[o] <= uc_req[o].vl;
       end
       for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-        uc_ready_q[q] <= uc_head[q].ready;
-        uc_fit_q[q]   <= uc_head[q].fit;
+        uc_ready_q[q] <= uc_counts[q];
       end
+      short_q     <= short_d;
+      asked_q     <= short_q.valid && short_q.room;
+      room_seen_q <= {room_seen_q[HELD_LAG:0], room_now};
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         mc_ready_q[v] <= mc_head[v].ready;
       end
@@ -316,6 +437,9 @@ module gd_voq_req
                (popped && deq_i.discard) |-> (head_i[q].desc.discard || $past(hoq_discard_i[q])))
     `GD_ASSERT(a_data_not_marked, (popped && !deq_i.discard) |-> !$past(hoq_discard_i[q]))
   end
+
+  // A report that asks for a new credit hold names a channel with reach
+  `GD_ASSERT(a_short_has_reach, short_reach)
 
   `GD_ASSERT(a_mc_pick_onehot, $onehot0(mc_pick))
   `GD_ASSERT(a_mc_cand_waited, mc_cand_d.valid |-> (mc_pick & mc_cand) != '0)

@@ -5,6 +5,7 @@ module tb_alloc;
 
   import gd_pkg::*;
   import tb_alloc_pkg::*;
+  import gd_alloc_pkg::uc_hold_t;
 
   localparam int unsigned MAX_CYCLES = 60000;
   localparam int unsigned RATE_WARMUP = 20;
@@ -26,6 +27,7 @@ module tb_alloc;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] starve;
   units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
+  flits_t    [NUM_PORTS-1:0][NUM_VLS-1:0] reach;
   pmask_t                                 room;
   pmask_t                                 up;
   chmask_t                                gate;
@@ -38,6 +40,8 @@ module tb_alloc;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hol_wait;
   logic      [NUM_PORTS-1:0][        1:0] occupancy;
   pmask_t                                 late_old;
+  uc_hold_t  [NUM_PORTS-1:0]              claim;
+  uc_hold_t  [ HELD_LAG-1:0][NUM_PORTS-1:0] claim_late = '0;
 
   alloc_env                               env;
   answer_t                                answer;
@@ -54,6 +58,7 @@ module tb_alloc;
       .hoq_discard_i(hoq),
       .starve_i     (starve),
       .avail_i      (avail),
+      .reach_i      (reach),
       .room_i       (room),
       .out_up_i     (up),
       .tok_gate_i   (gate),
@@ -65,7 +70,8 @@ module tb_alloc;
       .busy_o       (busy),
       .hol_wait_o   (hol_wait),
       .occupancy_o  (occupancy),
-      .late_old_o   (late_old)
+      .late_old_o   (late_old),
+      .hold_o       (claim)
   );
 
   always #5 clk = ~clk;
@@ -84,6 +90,7 @@ module tb_alloc;
     hoq <= env.now.hoq;
     starve <= env.now.starve;
     avail <= env.now.avail;
+    reach <= env.now.reach;
     room <= env.now.room;
     up <= env.now.up;
     gate <= env.now.gate;
@@ -99,6 +106,20 @@ module tb_alloc;
       answer.busy = busy;
       answer.hol_wait = hol_wait;
       answer.late_old = late_old;
+      // tx forms its figures under the claim of HELD_LAG cycles before
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        uc_hold_t late;
+        bit same;
+        late = claim_late[HELD_LAG-1][o];
+        same = env.held[o] && env.held_vl[o] == int'(late.vl);
+        env.held[o] = late.valid && late.credit && late.room;
+        env.held_vl[o] = int'(late.vl);
+        env.held_age[o] = !env.held[o] ? 0 : same ? env.held_age[o] + 1 : 1;
+      end
+      for (int k = HELD_LAG - 1; k > 0; k--) begin
+        claim_late[k] = claim_late[k-1];
+      end
+      claim_late[0] = claim;
       env.observe(answer);
     end else if (env != null) begin
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
@@ -1976,8 +1997,9 @@ module tb_alloc;
     partner_q = (partner == 1) ? MCQ_BASE + 1 : (partner == 2) ? q + 1 : q;
     void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
     env.starve_after[short_in][q] = 1;
+    // The partner shows 20 cycles in, and the case runs until it has left as well
     while ((env.queue[short_in][q].size() != 0 ||
-            (partner == 3 && env.queue[partner_in][partner_q].size() != 0)) &&
+            (partner != 0 && (waited <= 20 || env.queue[partner_in][partner_q].size() != 0))) &&
            waited < lifetime + 60) begin
       for (int unsigned i = 0; i < streams; i++) stream_to(i, out, 1);
       if (partner != 0 && waited == 20) begin
@@ -2040,6 +2062,332 @@ module tb_alloc;
     env.credit[out].cap = 60000;
     starve_off();
     drain("credit hold", 400);
+    env.cfg.hoq_limit = '0;
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
+  // Output 5 has VL 0 over its one-cell reserve with 6 units of the pool free and VL 1's reserve
+  // untouched, and input 7's flagged 10-unit head on VL 0 waits on the pool. Once it is flagged,
+  // inputs 0 and 1 each bring a one-cell VL 1 head, and no VL 1 unit comes back until the flagged
+  // head has committed. While it waits, VL 1 may take only its own reserve, so one of the two
+  // commits before the flagged head and the other after it.
+  task automatic credit_hold_two_vl_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned short_in = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned q = out * NUM_VLS;
+    int unsigned over = 40;
+    longint      lifetime;
+    longint      flag;
+    longint      shown;
+    longint      short_at;
+    longint      vl1_at[2];
+    longint      waited = 0;
+    int unsigned early = 0;
+    quiet_knobs();
+    env.credit[out] = new(over + 2 * (NUM_VLS - 1) + 6, CELL_UNITS, 60000);
+    env.credit[out].outstanding[0] = over;
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = flag_lifetime();
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[short_in][q] = 1;
+    while (!env.starving[short_in][q] && waited < 100) begin
+      step(1);
+      waited++;
+    end
+    flag = env.flag_cycle[short_in][q];
+    step(10);
+    for (int unsigned i = 0; i < 2; i++) begin
+      void'(env.add_unicast(i, out, 1, sl_t'(1), len_t'(58), 1'b0));
+    end
+    shown = env.cycle;
+    step(20);
+    waited = 0;
+    while (env.queue[short_in][q].size() != 0 && waited < lifetime + 60) begin
+      step(1);
+      waited++;
+      if (env.cycle % 2 == 0) env.credit[out].give_back(0, 1);
+    end
+    short_at = commit_of(out, short_in, flag);
+    env.credit[out].give_back(0, over);
+    env.credit[out].give_back(1, 2 * CELL_UNITS);
+    step(40);
+    env.credit[out].give_back(1, 2 * CELL_UNITS);
+    for (int unsigned i = 0; i < 2; i++) begin
+      vl1_at[i] = commit_of(out, i, shown);
+      if (vl1_at[i] >= 0 && (short_at < 0 || vl1_at[i] < short_at)) early++;
+    end
+    $display("alloc: flagged head on the pool beside two one-cell heads on another VL: %s %0d cycles after its flag, %0d of the two before it",
+             (short_at >= 0) ? "committed" : "not committed",
+             (short_at >= 0) ? short_at - flag : env.cycle - flag, early);
+    env.check(short_at >= 0 && short_at - flag <= lifetime, $sformatf(
+              "credit hold, two VLs: flagged head not committed within its lifetime %0d",
+              lifetime));
+    env.check(early == 1, $sformatf(
+              "credit hold, two VLs: %0d one-cell heads of VL 1 committed while the flagged head waited on the pool, expected exactly the one that its reserve covers",
+              early));
+    env.check(vl1_at[0] >= 0 && vl1_at[1] >= 0,
+              "credit hold, two VLs: a one-cell VL 1 head never committed");
+
+    starve_off();
+    drain("credit hold, two VLs", 400);
+    env.cfg.hoq_limit = '0;
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
+  // Output out's receiver keeps one cell of reserve per VL, VL 1 is over its reserve and the pool
+  // has two cells left, so VL 1's figure is two cells, and its room under a credit hold on VL 0 is
+  // zero. Input short_in's flagged 10-unit VL 0 head is short. In the cycle its claim is taken,
+  // input s gets a one-cell VL 1 head, which its request stage judges against the plain figure
+  // before the bar. The head commits on that figure, and its debit must reach tx while tx still
+  // sends the plain figure.
+  task automatic credit_hold_start_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned short_in = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned s = 0;
+    int unsigned q = out * NUM_VLS;
+    int unsigned waited = 0;
+    longint      taken = -1;
+    longint      vl1_at;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.credit[out] = new((NUM_VLS + 1) * CELL_UNITS + 10, CELL_UNITS, 60000);
+    env.credit[out].outstanding[1] = 10;
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[short_in][q] = 1;
+    while (taken < 0 && waited < 100) begin
+      step(1);
+      waited++;
+      if (claim[out].valid) begin
+        taken = env.cycle;
+        void'(env.add_unicast(s, out, 1, sl_t'(1), len_t'(58), 1'b0));
+      end
+    end
+    step(20);
+    vl1_at = (taken >= 0) ? commit_of(out, s, taken) : -1;
+    $display("alloc: credit hold start: the VL 1 head judged before the bar committed %0d cycles after the claim",
+             vl1_at - taken);
+    env.check(taken >= 0, "credit hold start: the short head's claim was not taken");
+    env.check(vl1_at >= 0 && vl1_at <= taken + 3, $sformatf(
+              "credit hold start: the VL 1 head committed at %0d, not on its plain figure after %0d",
+              vl1_at, taken));
+
+    env.credit[out].pool = 60000;
+    starve_off();
+    drain("credit hold start", 400);
+    env.cfg.hoq_limit = '0;
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
+  // Input short_in holds output out for a flagged 10-unit VL 0 head that gets no credit back, so
+  // the claim turns into a credit hold and stands. The same input and every other input then show
+  // a flagged one-cell head for output other, which has ample credit. An output whose pick holds a
+  // credit hold elsewhere must not wait for it, so the other inputs' heads commit within the bound
+  // of their own holds, with one packet ahead of each (design review, CH4).
+  task automatic credit_hold_elsewhere_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned other = (NUM_PORTS >= 8) ? 9 : (out + 1) % NUM_PORTS;
+    int unsigned short_in = (NUM_PORTS >= 8) ? 3 : NUM_PORTS - 1;
+    int unsigned q = out * NUM_VLS;
+    int unsigned oq = other * NUM_VLS;
+    int unsigned waited = 0;
+    int unsigned late = 0;
+    longint      bound = hold_bound(1, 0, 1, NUM_PORTS);
+    longint      worst = 0;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    // The pool holds exactly the short head, and VL 1 keeps all of it but three cells
+    env.credit[out] = new(pkt_units(len_t'(10 * CREDIT_BYTES)), 0, 60000);
+    env.credit[out].outstanding[1] = pkt_units(len_t'(10 * CREDIT_BYTES)) - 3 * CELL_UNITS;
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[short_in][q] = 1;
+    while (!(claim[out].valid && claim[out].credit) && waited < 60) begin
+      step(1);
+      waited++;
+    end
+    env.check(claim[out].valid && claim[out].credit && int'(claim[out].port) == short_in,
+              "credit hold elsewhere: the short head's claim did not become a credit hold");
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (i == out) continue;
+      void'(env.add_unicast(i, other, 0, '0, len_t'(58), 1'b0));
+      env.starve_after[i][oq] = 1;
+    end
+    waited = 0;
+    while (waited < 200) begin
+      step(1);
+      waited++;
+    end
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      longint at;
+      if (i == out || i == short_in) continue;
+      at = commit_of(other, i, env.flag_cycle[i][oq]);
+      if (at < 0 || at - env.flag_cycle[i][oq] > bound) late++;
+      if (at >= 0 && at - env.flag_cycle[i][oq] > worst) worst = at - env.flag_cycle[i][oq];
+    end
+    $display(
+        "alloc: flagged heads beside an input with a credit hold elsewhere: worst %0d cycles after the flag, bound %0d, %0d late",
+        worst, bound, late);
+    env.check(late == 0, $sformatf(
+              "credit hold elsewhere: %0d flagged heads for output %0d not committed within %0d",
+              late,
+              other,
+              bound
+              ));
+    env.check(env.queue[short_in][q].size() != 0,
+              "credit hold elsewhere: the short head left without credit");
+
+    env.credit[out].pool = 60000;
+    starve_off();
+    drain("credit hold elsewhere", 400);
+    env.cfg.hoq_limit = '0;
+    env.credit[out]   = new(60000, 0, 60000);
+  endtask
+
+  // Output out gets one unit back every second cycle on VL 0, which is at its cap. Inputs a and b
+  // each have a flagged 10-unit VL 0 head for it, and once a's claim is a credit hold, input m
+  // shows a one-cell multicast for out and other whose copies are on VL 0. The multicast has
+  // waited its 16 cycles by the time a's head commits, so it takes the reservation ahead of b's
+  // credit hold, and it must commit before b's head (design review, CH3 and CH5).
+  task automatic credit_hold_multicast_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned other = 2 % NUM_PORTS;
+    int unsigned a = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned b = (NUM_PORTS >= 8) ? 6 : 2;
+    int unsigned m = (NUM_PORTS >= 8) ? 4 : 0;
+    int unsigned q = out * NUM_VLS;
+    int unsigned waited = 0;
+    longint      lifetime;
+    longint      shown = -1;
+    longint      a_at;
+    longint      b_at;
+    longint      m_at;
+    pmask_t      mask;
+    if (NUM_PORTS < 8) other = 3;
+    mask = (pmask_t'(1) << out) | (pmask_t'(1) << other);
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    vl0_starved(out);
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = flag_lifetime();
+    void'(env.add_unicast(a, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    void'(env.add_unicast(b, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[a][q] = 1;
+    env.starve_after[b][q] = 1;
+    while ((env.queue[a][q].size() != 0 || env.queue[b][q].size() != 0 ||
+            shown < 0 || env.queue[m][MCQ_BASE].size() != 0) && waited < lifetime + 60) begin
+      if (shown < 0 && claim[out].valid && claim[out].credit) begin
+        void'(env.add_multicast(m, mask, 0, '0, len_t'(58), 1'b0));
+        shown = env.cycle + 1;
+      end
+      step(1);
+      waited++;
+      if (env.cycle % 2 == 0) env.credit[out].give_back(0, 1);
+    end
+    a_at = commit_of(out, a, 0);
+    b_at = commit_of(out, b, 0);
+    m_at = (shown >= 0) ? commit_of(out, m, shown) : -1;
+    $display(
+        "alloc: multicast beside two credit holds: heads committed %0d and %0d cycles after the first flag, multicast %0d cycles after it showed",
+        a_at - env.flag_cycle[a][q], b_at - env.flag_cycle[a][q], m_at - shown);
+    env.check(shown >= 0 && m_at >= 0 && m_at - shown <= lifetime,
+              "credit hold and multicast: the multicast was not committed within its lifetime");
+    env.check(
+        a_at >= 0 && b_at >= 0 && a_at - env.flag_cycle[a][q] <= lifetime &&
+              b_at - env.flag_cycle[b][q] <= lifetime,
+        "credit hold and multicast: a flagged head was not committed within its lifetime");
+    env.check(m_at >= 0 && b_at >= 0 && (a_at < b_at ? m_at < b_at : m_at < a_at), $sformatf(
+              "credit hold and multicast: multicast at %0d behind both flagged heads (%0d, %0d)",
+              m_at,
+              a_at,
+              b_at
+              ));
+
+    env.credit[out].give_back(0, VL_CAP_UNITS);
+    env.credit[out].cap = 60000;
+    starve_off();
+    drain("credit hold and multicast", 400);
+    env.cfg.hoq_limit = '0;
+    env.credit[out]   = new(60000, 0, 60000);
+  endtask
+
+  // Input p has flagged 10-unit heads for output out on VL 0 and VL 1, both short of the pool,
+  // and input s streams one-cell VL 0 packets there. The pool gets two units back every second
+  // cycle and nothing comes back on either VL's reserve, which the streams and the heads have
+  // used up. When p's first head commits, the credit hold moves to the other VL. From then on
+  // every unit that comes back belongs to p's second head, so no stream packet may commit until
+  // it has, which the credit model checks through its free pool (design review, CH6).
+  task automatic credit_hold_moves_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned p = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned s = 0;
+    int unsigned q = out * NUM_VLS;
+    int unsigned waited = 0;
+    int unsigned between = 0;
+    longint      lifetime;
+    longint      first;
+    longint      second;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.credit[out] = new(24 * CELL_UNITS, CELL_UNITS, 60000);
+    env.credit[out].outstanding[0] = 12 * CELL_UNITS;
+    env.credit[out].outstanding[1] = 12 * CELL_UNITS;
+    env.sl2vl = '0;
+    for (int unsigned k = 0; k < 2; k++) env.sl2vl[k][out][1] = vl_t'(1);
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = flag_lifetime();
+    void'(env.add_unicast(p, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    void'(env.add_unicast(p, out, 1, sl_t'(1), len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[p][q]   = 1;
+    env.starve_after[p][q+1] = 1;
+    while ((env.queue[p][q].size() != 0 || env.queue[p][q+1].size() != 0) &&
+           waited < lifetime + 60) begin
+      stream_to(s, out, 1);
+      step(1);
+      waited++;
+      if (env.cycle % 2 == 0) begin
+        if (env.credit[out].outstanding[0] > CELL_UNITS) env.credit[out].give_back(0, 2);
+        else env.credit[out].give_back(1, 2);
+      end
+    end
+    first  = commit_of(out, p, 0);
+    second = commit_of(out, p, first + 1);
+    foreach (env.commit_cycle[out][n]) begin
+      if (env.commit_input[out][n] == s && env.commit_cycle[out][n] > first &&
+          (second < 0 || env.commit_cycle[out][n] < second))
+        between++;
+    end
+    $display(
+        "alloc: credit hold moved to a second VL: heads committed %0d and %0d cycles after their flags, %0d stream packets between them",
+        first - env.flag_cycle[p][q], second - env.flag_cycle[p][q+1], between);
+    env.check(first >= 0 && second >= 0 && second - env.flag_cycle[p][q+1] <= lifetime,
+              "credit hold moved: a flagged head was not committed within its lifetime");
+    env.check(between == 0, $sformatf(
+              "credit hold moved: %0d stream packets took pool units that the second head waited on",
+              between
+              ));
+
+    env.credit[out].give_back(0, 60000);
+    env.credit[out].give_back(1, 60000);
+    starve_off();
+    drain("credit hold moved", 400);
     env.cfg.hoq_limit = '0;
     env.sl2vl = '0;
     env.credit[out] = new(60000, 0, 60000);
@@ -2644,8 +2992,9 @@ module tb_alloc;
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=starve_cells the starvation hold
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
-  // +CASES=between_holds and +CASES=credit_hold the two claim cases that the design is known to
-  // miss, +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
+  // +CASES=between_holds the handover between two holds, +CASES=credit_hold the credit hold,
+  // +CASES=credit_hold_mc the multicast between two credit holds of one output,
+  // +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
   // +CASES=hold_skip the hold that must wait for an input whose flag is one commit old,
   // +CASES=kept_out the handover to the inputs kept out, +CASES=hold_count the hold beside the
   // holder's commits on other outputs, and +CASES=main every other case, so
@@ -2661,7 +3010,8 @@ module tb_alloc;
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
-        cases != "credit_hold" && cases != "mc_after_uc" && cases != "hold_skip" &&
+        cases != "credit_hold" && cases != "credit_hold_mc" && cases != "mc_after_uc" &&
+        cases != "hold_skip" &&
         cases != "kept_out" && cases != "hold_count") begin
       $error("unknown +CASES=%s", cases);
       $finish;
@@ -2722,7 +3072,12 @@ module tb_alloc;
     end
     if (cases == "all" || cases == "credit_hold") begin
       for (int unsigned partner = 0; partner <= 3; partner++) credit_hold_case(partner, 1'b1);
+      credit_hold_two_vl_case();
+      credit_hold_elsewhere_case();
+      credit_hold_moves_case();
+      credit_hold_start_case();
     end
+    if (cases == "all" || cases == "credit_hold_mc") credit_hold_multicast_case();
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
     if (cases == "all" || cases == "hold_skip") begin
       for (int unsigned offset = 0; offset <= 8; offset++) skip_case(offset);

@@ -46,6 +46,15 @@ module tb_alloc_mcres;
     return c;
   endfunction
 
+  function automatic uc_hold_t claim(int unsigned port, bit credit = 1'b0);
+    uc_hold_t h = '0;
+    h.valid  = 1'b1;
+    h.port   = port_t'(port);
+    h.credit = credit;
+    h.room   = credit;
+    return h;
+  endfunction
+
   function automatic deq_t popped(int unsigned vl);
     deq_t d = '0;
     d.valid = 1'b1;
@@ -120,14 +129,30 @@ module tb_alloc_mcres;
     expect_holder("candidate no longer ready", 0, 0, 0, 4);
     quiet();
     cand[2] = offer(0, pmask_t'(8), 1'b1);
-    hold[3] = '{valid: 1'b1, port: port_t'(0)};
+    hold[3] = claim(0);
     cycle();
     expect_holder("candidate meets an older unicast hold", 0, 0, 0, 4);
-    hold[3] = '{valid: 1'b1, port: port_t'(2)};
+    hold[3] = claim(2);
     cycle();
     expect_holder("candidate beside its own input's hold", 1, 2, 0, 5);
     quiet();
     deq[2] = popped(0);
+    cycle();
+    quiet();
+    cycle();
+  endtask
+
+  // Input 2 offers slot 5, at the pointer, on output 3, which it holds itself as a credit hold,
+  // and input 3 offers slot 6. A candidate on a credit-held output is passed over rather than
+  // waited for, whoever holds it, so input 3 takes the reservation and the pointer moves past it.
+  task automatic beside_credit_hold();
+    cand[2] = offer(1, pmask_t'(8), 1'b1);
+    cand[3] = offer(0, pmask_t'(2), 1'b1);
+    hold[3] = claim(2, 1'b1);
+    cycle();
+    expect_holder("candidate on its own input's credit hold", 1, 3, 0, 7);
+    quiet();
+    deq[3] = popped(0);
     cycle();
     quiet();
     cycle();
@@ -142,6 +167,7 @@ module tb_alloc_mcres;
     take_and_release();
     stale_candidate();
     not_ready_and_claimed();
+    beside_credit_hold();
     if (errors == 0) $display("mcres: %0d checks passed", checks);
     else $display("mcres: FAILED, %0d of %0d checks", errors, checks);
     $finish;

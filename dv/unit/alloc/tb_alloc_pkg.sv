@@ -75,6 +75,51 @@ package tb_alloc_pkg;
       return (shared < 0) ? 0 : shared;
     endfunction
 
+    // Figure tx sends for VL u while the output's claim is a credit hold on VL h: at most the
+    // headroom under u's reserve plus the pool that h cannot use under the cap (allocator design,
+    // Credit hold)
+    function int unsigned held_figure(int unsigned u, int unsigned h);
+      int signed sum = 0;
+      int signed head_u;
+      int signed head_h;
+      int signed spare;
+      int unsigned room;
+      int unsigned plain;
+      foreach (outstanding[v]) sum += int'(max2(visible(v), reserve[v]));
+      head_u = int'(reserve[u]) - int'(visible(u));
+      head_h = int'(reserve[h]) - int'(visible(h));
+      if (head_u < 0) head_u = 0;
+      if (head_h < 0) head_h = 0;
+      spare = int'(pool) - sum + head_h - (int'(cap) - int'(visible(h)));
+      if (spare < 0) spare = 0;
+      room  = unsigned'(head_u + spare);
+      plain = avail(u);
+      return (room < plain) ? room : plain;
+    endfunction
+
+    // Reach of a VL in cells: the most a packet there can ever be charged, from the cap and the
+    // pool left by the other VLs' reserves (interface specification, Drops), up to the largest
+    // figure of its width
+    function int unsigned reach_cells(int unsigned vl);
+      int signed left = int'(pool);
+      foreach (reserve[v]) if (v != vl) left -= int'(reserve[v]);
+      if (int'(cap) < left) left = int'(cap);
+      if (left < 0) left = 0;
+      left = left / CELL_UNITS;
+      return (left > (1 << FLITS_W) - 1) ? (1 << FLITS_W) - 1 : left;
+    endfunction
+
+    // Credit of a VL by the rule, from every unit sent so far
+    function int unsigned true_avail(int unsigned vl);
+      int signed shared;
+      int signed capped;
+      shared = int'(pool) - int'(committed()) + int'(max2(outstanding[vl], reserve[vl])) -
+          int'(outstanding[vl]);
+      capped = int'(cap) - int'(outstanding[vl]);
+      if (capped < shared) shared = capped;
+      return (shared < 0) ? 0 : shared;
+    endfunction
+
     // True when a packet of this charge may start on the VL
     function bit fits(int unsigned vl, int unsigned charge);
       int unsigned sum = 0;
@@ -267,6 +312,7 @@ package tb_alloc_pkg;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     hoq;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     starve;
     units_t [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
+    flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] reach;
     pmask_t                              room;
     pmask_t                              up;
     chmask_t                             gate;
@@ -288,6 +334,10 @@ package tb_alloc_pkg;
   class alloc_env;
     alloc_knobs  knobs;
     credit_model credit          [NUM_PORTS];
+    // Credit hold per output as tx reads it from the claim broadcast
+    bit          held            [NUM_PORTS];
+    int unsigned held_vl         [NUM_PORTS];
+    int unsigned held_age        [NUM_PORTS];
     sl2vl_t      sl2vl;
     cfg_t        cfg;
 
@@ -382,6 +432,11 @@ package tb_alloc_pkg;
       knobs = new();
       cycle = 0;
       foreach (credit[o]) credit[o] = new(1024, 0, 1024);
+      foreach (held[o]) begin
+        held[o] = 1'b0;
+        held_vl[o] = 0;
+        held_age[o] = 0;
+      end
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         for (int unsigned c = 0; c < CELLS; c++) free_cells[i].push_back(c);
         in_busy_until[i] = -1;
@@ -426,6 +481,7 @@ package tb_alloc_pkg;
         end
       end
       now.avail = '0;
+      now.reach = '0;
       now.done = '0;
       now.hold = '0;
       now.room = '1;
@@ -626,7 +682,17 @@ package tb_alloc_pkg;
         end
         pop_valid[i] = 0;
         if (trickle[i] != 0) credit[i].give_back(0, trickle[i]);
-        if (debit_valid[i]) credit[i].debit(debit_vl[i], debit_units[i]);
+        // Once a credit hold has stood for the four cycles from judgement to debit, no debit on
+        // another VL of its output may lower the held VL's credit
+        if (debit_valid[i] && held[i] && held_age[i] >= 4 && debit_vl[i] != held_vl[i]) begin
+          int unsigned held_before = credit[i].true_avail(held_vl[i]);
+          credit[i].debit(debit_vl[i], debit_units[i]);
+          check(credit[i].true_avail(held_vl[i]) >= held_before, $sformatf(
+                "output %0d: a debit of %0d units on VL %0d took credit from VL %0d under its credit hold",
+                i, debit_units[i], debit_vl[i], held_vl[i]));
+        end else if (debit_valid[i]) begin
+          credit[i].debit(debit_vl[i], debit_units[i]);
+        end
         credit[i].reveal();
         debit_valid[i] = 0;
       end
@@ -706,7 +772,9 @@ package tb_alloc_pkg;
       end
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
-          now.avail[o][v] = units_t'(credit[o].avail(v));
+          now.avail[o][v] = units_t'((held[o] && held_vl[o] != v) ?
+                                     credit[o].held_figure(v, held_vl[o]) : credit[o].avail(v));
+          now.reach[o][v] = now.up[o] ? flits_t'(credit[o].reach_cells(v)) : '0;
         end
       end
     endfunction
@@ -840,6 +908,13 @@ package tb_alloc_pkg;
               ));
         check(ans.late_old[o] == late_now[o], $sformatf(
               "output %0d late-old flag %0b", o, ans.late_old[o]));
+        // tx takes a debit only within the figure it sends in the same cycle, which under a
+        // credit hold is the room of the other VLs
+        if (due[o].valid && now.up[o]) begin
+          check(int'(due[o].num_units) <= int'(now.avail[o][due[o].vl]), $sformatf(
+                "output %0d debit of %0d units on VL %0d above tx's figure of %0d", o,
+                due[o].num_units, due[o].vl, now.avail[o][due[o].vl]));
+        end
       end
 
       if (watch_out >= 0 && ans.debit[watch_out].valid) begin

@@ -31,6 +31,7 @@ module tb_voq_req;
   pmask_t up;
   vl_t [NUM_PORTS-1:0] chosen;
   uc_hold_t [NUM_PORTS-1:0] hold;
+  flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] reach = '1;
   mc_res_t res;
   slot_t res_ptr;
 
@@ -40,6 +41,7 @@ module tb_voq_req;
   disc_req_t disc_req;
   vmask_t [NUM_PORTS-1:0] vl_req;
   pmask_t starve_out;
+  uc_short_t short_out;
   desc_t grant_desc;
 
   gd_voq #(
@@ -66,6 +68,7 @@ module tb_voq_req;
       .up_i         (up),
       .chosen_vl_i  (chosen),
       .hold_i       (hold),
+      .reach_i      (reach),
       .res_i        (res),
       .res_ptr_i    (res_ptr),
       .uc_req_o     (uc_req),
@@ -73,6 +76,7 @@ module tb_voq_req;
       .disc_req_o   (disc_req),
       .vl_req_o     (vl_req),
       .starve_o     (starve_out),
+      .short_o      (short_out),
       .mc_cand_o    (),
       .uc_mark_o    (),
       .uc_old_mark_o(),
@@ -116,7 +120,15 @@ module tb_voq_req;
   bit disc_checked;
   disc_req_t disc_expected;
   bit ready_prev[NUM_UCQ];
-  bit fit_prev[NUM_UCQ];
+  uc_short_t short_expected;
+  bit short_checked = 1'b0;
+  // The report's last two values and whether the claim asked tx for the room in the last
+  // HELD_LAG + 2 cycles, which tell whether the figures judged now are plain
+  uc_short_t short_prev[2] = '{default: '0};
+  bit room_prev[HELD_LAG+2] = '{default: 1'b0};
+  int unsigned short_sure = 0;
+  int unsigned num_barred = 0;
+  int unsigned num_short = 0;
   bit judged_prev[NUM_UCQ];
   desc_t held_desc;
   bit held_valid = 1'b0;
@@ -171,11 +183,19 @@ module tb_voq_req;
     return int'(pkt_units(d.length));
   endfunction
 
+  // The broadcast credit is in cells, and the debit in units
   function automatic int unsigned credit_e(int unsigned o, vl_t v);
     int c;
-    c = int'(credit[o][v]);
+    c = int'(credit[o][v]) * CELL_UNITS;
     if (debit[o].valid) c -= int'(debit[o].num_units);
     return (c < 0) ? 0 : c;
+  endfunction
+
+  // A flagged head counts toward a claim while it fits, or short of credit by no more than its
+  // channel can ever hold (interface specification, Drops)
+  function automatic bit counts(desc_t d, int unsigned o);
+    return charge(d) <= credit_e(o, d.outvl) ||
+        (int'(d.outvl) < NUM_VLS && pkt_flits(d.length) <= reach[o][d.outvl]);
   endfunction
 
   // Only a new packet, routed with the shadow bank, waits at a closed gate
@@ -218,6 +238,12 @@ module tb_voq_req;
     return h.mask & up & ((h.bank == rc.cur_bank) ? ~cfg.faulty : '1);
   endfunction
 
+  // A credit hold bars its channel to every entry but the holder's flagged heads (allocator
+  // design, Credit hold)
+  function automatic bit on_held_channel(int o, vl_t outvl);
+    return hold[o].valid && hold[o].credit && outvl == hold[o].vl;
+  endfunction
+
   function automatic bit mc_eligible(int unsigned v);
     int unsigned q;
     desc_t h;
@@ -233,6 +259,7 @@ module tb_voq_req;
         if (!gate_open(o, cv, h.bank)) return 1'b0;
         if (charge(h) > credit_e(o, cv)) return 1'b0;
         if (cv != chosen[o]) return 1'b0;
+        if (on_held_channel(o, cv)) return 1'b0;
       end
     end
     return 1'b1;
@@ -241,6 +268,9 @@ module tb_voq_req;
   // Expected registers after the coming edge, from the inputs of this cycle
   function automatic void judge();
     bit mc_settled;
+    bit this_settled;
+    bit room_now;
+    bit plain;
     mc_settled = 1'b1;
     for (int v = 0; v < NUM_VLS; v++) if (!settled(MCQ_BASE + v)) mc_settled = 1'b0;
 
@@ -249,12 +279,10 @@ module tb_voq_req;
       o = q / NUM_VLS;
       judged_prev[q] = settled(q);
       ready_prev[q] = 1'b0;
-      fit_prev[q] = 1'b0;
       if (depth_seen(q) != 0) begin
         desc_t h;
         h = entry_seen(q, 0);
-        ready_prev[q] = uc_ready(h, o) && !head_marked(q);
-        fit_prev[q] = charge(h) <= credit_e(o, h.outvl);
+        ready_prev[q] = up[o] && uc_ready(h, o) && !head_marked(q) && counts(h, o);
       end
     end
 
@@ -293,6 +321,10 @@ module tb_voq_req;
           e.head_of[v] = h;
           eligible[v] = up[o] && uc_ready(h, o) && !head_marked(q) &&
               charge(h) <= credit_e(o, h.outvl);
+          if (on_held_channel(o, h.outvl) && !(e.held && starve[q] && !e.bypass[v])) begin
+            if (eligible[v] && e.checked) num_barred++;
+            eligible[v] = 1'b0;
+          end
           if (!up[o] && e.checked) num_link_down++;
           e.fit_after[v] = charge(h) + CELL_UNITS <= credit_e(o, h.outvl);
           if (depth_seen(q) > 1) begin
@@ -300,7 +332,7 @@ module tb_voq_req;
             n = entry_seen(q, 1);
             e.next_of[v] = n;
             e.next_ok[v] = !e.held && up[o] && uc_ready(n, o) &&
-                charge(h) + charge(n) <= credit_e(o, n.outvl);
+                charge(h) + charge(n) <= credit_e(o, n.outvl) && !on_held_channel(o, n.outvl);
           end
         end
         if (eligible[v]) begin
@@ -335,6 +367,55 @@ module tb_voq_req;
       uc_expected[o] = e;
       output_context[o] = (failures < 30) ? describe(o) : "";
     end
+
+    // Report of the holder's request stage on the output this input holds. While the figures may
+    // still be tx's room, a credit hold whose head has gone keeps its bar alone.
+    short_expected = '0;
+    this_settled = 1'b1;
+    room_now = 1'b0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (hold[o].valid && int'(hold[o].port) == INPUT_PORT && hold[o].credit && hold[o].room)
+        room_now = 1'b1;
+    end
+    plain = !(short_prev[1].valid && short_prev[1].room);
+    foreach (room_prev[k]) plain &= !room_prev[k];
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      bit stays;
+      bit fits;
+      bit left;
+      uc_short_t lowest;
+      if (!(hold[o].valid && int'(hold[o].port) == INPUT_PORT)) continue;
+      stays = 1'b0;
+      fits = 1'b0;
+      left = 1'b0;
+      lowest = '0;
+      for (int v = 0; v < NUM_VLS; v++) begin
+        int unsigned q;
+        desc_t h;
+        bit ready;
+        q = o * NUM_VLS + v;
+        if (!settled(q)) this_settled = 1'b0;
+        if (depth_seen(q) == 0 || !starve[q] || (deq.valid && int'(deq.q) == q)) continue;
+        h = entry_seen(q, 0);
+        ready = up[o] && uc_ready(h, o) && !head_marked(q) && counts(h, o);
+        if (!ready) continue;
+        left = 1'b1;
+        if (on_held_channel(o, h.outvl)) stays = 1'b1;
+        if (charge(h) <= credit_e(o, h.outvl)) fits = 1'b1;
+        else if (!lowest.valid || h.outvl < lowest.vl)
+          lowest = '{valid: 1'b1, room: 1'b1, vl: h.outvl};
+      end
+      if (stays) short_expected = '{valid: 1'b1, room: 1'b1, vl: hold[o].vl};
+      else if (hold[o].credit && left && !(plain && !room_now))
+        short_expected = '{valid: 1'b1, room: 1'b0, vl: hold[o].vl};
+      else if (plain && !room_now && !fits) short_expected = lowest;
+    end
+    short_prev[1] = short_prev[0];
+    short_prev[0] = short_expected;
+    for (int k = HELD_LAG + 1; k > 0; k--) room_prev[k] = room_prev[k-1];
+    room_prev[0] = room_now;
+    short_sure = this_settled ? short_sure + 1 : 0;
+    short_checked = short_sure > 4;
 
     mc_checked = mc_settled;
     mc_any = 1'b0;
@@ -570,8 +651,9 @@ module tb_voq_req;
     else if (disc_expected.valid) num_disc_mark++;
   endfunction
 
-  // starve_o is registered: it shows the flags, dequeue and readiness of the cycle before, so each
-  // cycle checks the expectation formed one cycle earlier
+  // starve_o is registered: it shows the flags, dequeue and readiness of the cycle before, with
+  // the link up and whether or not the head fits (allocator design, Credit hold), so each cycle
+  // checks the expectation formed one cycle earlier
   bit starve_expect[NUM_PORTS];
   bit starve_known[NUM_PORTS];
 
@@ -590,8 +672,7 @@ module tb_voq_req;
         int unsigned q;
         q = o * NUM_VLS + v;
         if (!judged_prev[q]) ok = 1'b0;
-        if (starve[q] && !(deq.valid && int'(deq.q) == q) && ready_prev[q] && fit_prev[q])
-          expect_flag = 1'b1;
+        if (starve[q] && !(deq.valid && int'(deq.q) == q) && ready_prev[q]) expect_flag = 1'b1;
       end
       starve_known[o]  = ok;
       starve_expect[o] = expect_flag;
@@ -647,7 +728,7 @@ module tb_voq_req;
     ))
       0: return SEEN_MAX;
       1: return 0;
-      default: return $urandom_range(30 * CELL_UNITS, 0);
+      default: return $urandom_range(30, 0);
     endcase
   endfunction
 
@@ -663,10 +744,21 @@ module tb_voq_req;
       if ($urandom_range(3, 0) == 0) chosen[o] = vl_t'($urandom_range(HOT_VLS - 1, 0));
       up[o]   = $urandom_range(7, 0) != 0 || (o < HOT_PORTS && group != "link");
       hold[o] = '0;
+      // The credit group now and then gives an output the reach of a small receiver
+      if (group == "credit" && $urandom_range(15, 0) == 0) begin
+        for (int v = 0; v < NUM_VLS; v++) begin
+          reach[o][v] = ($urandom_range(1, 0) == 0) ? '1 : flits_t'($urandom_range(12, 0));
+        end
+      end
       if ($urandom_range(3, 0) == 0) begin
         hold[o].valid = 1'b1;
         hold[o].port = ($urandom_range(1, 0) == 0) ? port_t'(INPUT_PORT) :
             port_t'($urandom_range(NUM_PORTS - 1, 0));
+        if (group == "credit" && $urandom_range(1, 0) == 0) begin
+          hold[o].credit = 1'b1;
+          hold[o].room = $urandom_range(3, 0) != 0;
+          hold[o].vl = vl_t'($urandom_range(HOT_VLS - 1, 0));
+        end
       end
     end
     for (int c = 0; c < NUM_CH; c++) tok_gate[c] = $urandom_range(7, 0) != 0;
@@ -676,7 +768,9 @@ module tb_voq_req;
       int unsigned o;
       o = q / NUM_VLS;
       starve[q] = $urandom_range(3, 0) == 0;
-      if (group != "hold" && hold[o].valid && int'(hold[o].port) == INPUT_PORT) starve[q] = 1'b0;
+      if (group != "hold" && group != "credit" && hold[o].valid &&
+          int'(hold[o].port) == INPUT_PORT)
+        starve[q] = 1'b0;
     end
     if (deq_last.valid) marks[deq_last.q] = 1'b0;
     if (discard_phase)
@@ -764,6 +858,11 @@ module tb_voq_req;
 
     compare_heads();
     compare_starve();
+    if (short_checked) begin
+      if (short_expected.valid) num_short++;
+      check(short_out === short_expected, $sformatf(
+            "report %p, expected %p", short_out, short_expected));
+    end
     if (deq.valid) begin
       held_desc  = model[deq.q][0];
       held_valid = 1'b1;
@@ -914,8 +1013,8 @@ module tb_voq_req;
     step();
     step();
     step_begin();
-    credit[o][0] = seen_t'(12 * CELL_UNITS);
-    credit[o][1%NUM_VLS] = seen_t'(12 * CELL_UNITS);
+    credit[o][0] = seen_t'(12);
+    credit[o][1%NUM_VLS] = seen_t'(12);
     pop(q);
     step_end();
     pop(q);
@@ -940,7 +1039,8 @@ module tb_voq_req;
 
   initial begin
     void'($value$plusargs("GROUP=%s", group));
-    if (group != "main" && group != "hold" && group != "link") $fatal(1, "unknown group %s", group);
+    if (group != "main" && group != "hold" && group != "link" && group != "credit")
+      $fatal(1, "unknown group %s", group);
     rst_n = 1'b0;
     cfg = '0;
     cfg.active_vls = 4'(NUM_VLS);
@@ -964,8 +1064,7 @@ module tb_voq_req;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int q = 0; q < NUM_UCQ; q++) begin
-      ready_prev[q] = 1'b0;
-      fit_prev[q] = 1'b0;
+      ready_prev[q]  = 1'b0;
       judged_prev[q] = 1'b1;
     end
 
@@ -999,8 +1098,11 @@ module tb_voq_req;
     check(num_bypass_next >= 10, $sformatf(
           "only %0d bypass requests with a next entry", num_bypass_next));
     check(num_next >= 100, $sformatf("only %0d next entries checked", num_next));
-    if (group == "hold")
+    if (group == "hold" || group == "credit")
       check(num_starving >= 20, $sformatf("only %0d starving requests", num_starving));
+    if (group == "credit")
+      check(num_barred >= 20 && num_short >= 20, $sformatf(
+            "only %0d barred heads and %0d reports", num_barred, num_short));
     check(num_held_plain >= 20, $sformatf(
           "only %0d requests on held outputs without a flag", num_held_plain));
     if (group == "link")
@@ -1017,10 +1119,10 @@ module tb_voq_req;
     if (failures != 0)
       $fatal(1, "TEST voq_req %s: FAILED (%0d of %0d checks)", group, failures, checks);
     $display(
-        "TEST voq_req %s: PASSED (%0d checks: %0d unicast, %0d empty, %0d next, %0d bypass, %0d bypass with next, %0d starving, %0d held plain, %0d multicast, %0d+%0d discard, %0d starving flags, %0d waiting grants)",
+        "TEST voq_req %s: PASSED (%0d checks: %0d unicast, %0d empty, %0d next, %0d bypass, %0d bypass with next, %0d starving, %0d held plain, %0d multicast, %0d+%0d discard, %0d starving flags, %0d waiting grants, %0d barred heads, %0d reports)",
         group, checks, num_uc_head, num_uc_none, num_next, num_bypass, num_bypass_next,
         num_starving, num_held_plain, num_mc, num_disc_queue, num_disc_mark, num_starve_flag,
-        num_grant_wait);
+        num_grant_wait, num_barred, num_short);
     $finish;
   end
 
