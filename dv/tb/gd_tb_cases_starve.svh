@@ -31,14 +31,16 @@
   // Start with output o's receiver advertising its own reserve and pool. Destination 0 leaves on
   // o. SL s goes out on VL s there, the VL it arrives on, or with shared set on VL s / NUM_VLS,
   // so that SLs 0 and NUM_VLS arrive on VL 0 and leave on VLs 0 and 1.
+  // A group mask other than zero replaces multicast group 0.
   task automatic start_advertised(int unsigned o, int unsigned reserve, int unsigned pool,
-                                  bit shared = 0);
+                                  bit shared = 0, pmask_t group0 = '0);
     gd_route_fn f;
     env.model.active_vls = NUM_VLS;
     env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
     f = env.model.fns[0];
     f.uc_valid[0] = 1'b1;
     f.uc_port[0] = o;
+    if (group0 != '0) f.mc_mask[0] = group0;
     for (int s = 0; s < NUM_SLS; s++) f.sl2vl[o][s] = (shared ? s / NUM_VLS : s) % NUM_VLS;
     reset_dut();
     env.fw.wait_init();

@@ -888,6 +888,7 @@ module tb_top;
   `include "gd_tb_cases_rx.svh"
   `include "gd_tb_cases_credit.svh"
   `include "gd_tb_cases_starve.svh"
+  `include "gd_tb_cases_hold.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -940,6 +941,7 @@ module tb_top;
         if (!found) rx_cases(test_name, found);
         if (!found) credit_cases(test_name, found);
         if (!found) starve_cases(test_name, found);
+        if (!found) hold_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase
