@@ -60,14 +60,9 @@ Failing tests
   to output 5 is barred by a credit hold, with a second flagged head waiting for the same channel.
   The test expects the multicast to leave between the two heads (design review, CH3). voq
   offers no multicast queue whose copy set meets another input's hold (allocator design,
-  Registered flags and the credit hold), so at the small size it leaves after both heads, and at full size it has not left 1,012 cycles after the
-  returns restart, because the streams take every returned cell. Both heads leave before their
-  lifetime.
-* ``top_credit_hold_pair_vl_small``: two flagged heads on VLs 0 and 1 of output 3 among a VL 0
-  stream. ``a_credit_not_negative`` in gd_alloc and ``a_debit_fits`` in gd_tx_credit fire on
-  output 3 near the heads' departures, as in ``top_credit_hold_vl_small``. Every check of the
-  testbench passes, so the runner counts it as a failure even though it is marked known. The
-  full-size test passes.
+  Registered flags and the credit hold), so at the small size it leaves after both heads, and at
+  full size it has not left 1,012 cycles after the returns restart, because the streams take
+  every returned cell. Both heads leave before their lifetime.
 
 Missed targets
 --------------
