@@ -89,10 +89,11 @@
   // Reach
 
   // Output o's receiver reserves nothing and advertises a pool of one cell less than the largest
-  // legal packet, so no channel of o can ever hold it. Input h's head H of that size is flagged
-  // and never fits. The streams must go on at the receiver's return rate while H waits, and H
-  // is dropped as HOQ at its lifetime, its charge coming back to h then.
-  task automatic test_hold_reach();
+  // legal packet, or with by_cap it advertises a reserve of one cell and a pool of 32 cells and
+  // VL_CAP is set one cell below that packet, so no channel of o can ever hold it. Input h's head
+  // H of that size is flagged and never fits. The streams must go on at the receiver's return
+  // rate while H waits, and H is dropped as HOQ at its lifetime, its charge coming back to h then.
+  task automatic test_hold_reach(bit by_cap);
     string name;
     int unsigned o;
     int unsigned h;
@@ -109,12 +110,18 @@
     longint start_count;
     longint carried;
     real least;
-    name = "credit_hold_reach";
+    name = by_cap ? "credit_hold_reach_cap" : "credit_hold_reach";
     hold_ports(o, heads, streams, mc_source);
     if (streams.size() < 3) streams.push_back(heads[1]);
     h = heads[0];
     largest = units_of(HOLD_MTU + MIN_PKT_BYTES);
-    start_advertised(o, 0, largest - CELL_UNITS);
+    if (by_cap) begin
+      start_advertised(o, CELL_UNITS, 32 * CELL_UNITS);
+      env.fw.write(REG_VL_CAP, largest - CELL_UNITS);
+      foreach (env.links[p]) env.links[p].switch_vl_cap = largest - CELL_UNITS;
+    end else begin
+      start_advertised(o, 0, largest - CELL_UNITS);
+    end
     gd_log::check(env.model.mtu == HOLD_MTU, $sformatf("%s: MTU %0d, the case assumes %0d", name,
                                                        env.model.mtu, HOLD_MTU));
     dst = dst_to(0, o);
@@ -324,13 +331,20 @@
 
   // Link fall under a hold
 
-  // Input h's flagged 10-unit head H holds (o, VL 0) while o's receiver returns nothing. Then
-  // o's link falls for 300 cycles with the streams still coming, and comes back. H was never
-  // granted, so it loses its only output and is counted once as DEAD_OUT on h. Every stream
-  // packet for o either leaves whole or is counted once, as DEAD_OUT on its input or DEAD_LINK
-  // on o, and no other counter moves. After the fall the streams run at the receiver's return
-  // rate again, and every credit counter stays in range throughout.
-  task automatic test_hold_fall();
+  // Input h's flagged 10-unit head H holds (o, VL 0) while o's receiver returns nothing. Then o's
+  // link falls for 300 cycles with the streams still coming, and comes back.
+  //
+  // Without granted, the receiver frees units for 10 cycles before the fall, half of H's charge,
+  // so H is never granted. It loses its only output and is counted once as DEAD_OUT on h.
+  //
+  // With granted, the receiver stops taking flits after one and then returns every unit it owes,
+  // so H is granted and shows at the pins, and the fall cuts it off there. It is then counted as
+  // DEAD_LINK on o and not on h, along with every stream packet granted after it.
+  //
+  // Either way, every packet of h and the streams either leaves whole or is counted once, as
+  // DEAD_OUT on its input or DEAD_LINK on o, and no other counter moves. After the fall the
+  // streams run at the receiver's return rate again, and every credit counter stays in range.
+  task automatic test_hold_fall(bit granted);
     string name;
     int unsigned o;
     int unsigned h;
@@ -346,7 +360,7 @@
     longint carried;
     real least;
     logic [31:0] count[NUM_PORTS][NUM_CAUSES];
-    name = "credit_hold_fall";
+    name = granted ? "credit_hold_fall_granted" : "credit_hold_fall";
     hold_ports(o, heads, streams, mc_source);
     if (streams.size() < 3) streams.push_back(heads[1]);
     h = heads[0];
@@ -369,8 +383,32 @@
       stream_until(streams, dst, sl, -1, 1);
       credit_sane(name, o);
     end
-    gd_log::check(got_ports(k) == '0, $sformatf("%s: %s left before the fall", name,
-                                                k.describe()));
+    gd_log::check(got_ports(k) == '0 && shown_at(o, k) < 0, $sformatf(
+                  "%s: %s left while its receiver returned nothing", name, k.describe()));
+
+    if (granted) begin
+      // One flit a day from here on
+      env.links[o].recv_rate = 1;
+      env.links[o].return_every = 0;
+      for (int n = 0; n < 200 && shown_at(o, k) < 0; n++) begin
+        stream_until(streams, dst, sl, -1, 1);
+        credit_sane(name, o);
+      end
+      gd_log::check(shown_at(o, k) >= 0, $sformatf(
+                    "%s: %s not at the pins of port %0d 200 cycles after its charge came back",
+                    name, k.describe(), o));
+      stream_until(streams, dst, sl, -1, 20);
+      $display("%s: %s at the pins of port %0d %0d cycles after its arrival, the link falls %0d cycles later",
+               name, k.describe(), o, shown_at(o, k) - k.t_in, env.now - shown_at(o, k));
+    end else begin
+      env.links[o].return_every = 2;
+      for (int n = 0; n < 10; n++) begin
+        stream_until(streams, dst, sl, -1, 1);
+        credit_sane(name, o);
+      end
+      gd_log::check(shown_at(o, k) < 0, $sformatf("%s: %s granted before the fall", name,
+                                                  k.describe()));
+    end
 
     // Fall and return
     env.links[o].enable = 0;
@@ -381,6 +419,7 @@
       credit_sane(name, o);
     end
     gd_log::check(!env.links[o].link_up, $sformatf("%s: port %0d link did not fall", name, o));
+    env.links[o].recv_rate = link_rate_fixed(100);
     env.links[o].return_every = 2;
     env.links[o].enable = 1;
     for (int n = 0; n < 2000 && !(env.links[o].link_up && env.links[o].mirror_have_pool); n++) begin
@@ -418,30 +457,33 @@
     // Counters
     read_all_causes(count);
     begin
+      int unsigned senders[$];
       longint lost;
       longint counted;
+      senders = streams;
+      senders.push_back(h);
       lost = 0;
       foreach (env.sb.expected[key]) begin
         gd_expect e;
         e = env.sb.expected[key];
-        if (listed(e.pkt.port, streams) && e.pkt.is_data() && !e.got_ports[o] && !e.left_ports[o])
+        if (listed(e.pkt.port, senders) && e.pkt.is_data() && !e.got_ports[o] && !e.left_ports[o])
           lost++;
       end
       counted = count[o][CAUSE_DEAD_LINK];
-      foreach (streams[i]) counted += count[streams[i]][CAUSE_DEAD_OUT];
-      $display("%s: %s counted %0d DEAD_OUT on port %0d; %0d stream packets lost, %0d DEAD_OUT on the streams' inputs, %0d DEAD_LINK on port %0d",
-               name, k.describe(), count[h][CAUSE_DEAD_OUT], h, lost,
+      foreach (senders[i]) counted += count[senders[i]][CAUSE_DEAD_OUT];
+      $display("%s: %s counted %0d DEAD_OUT on port %0d; %0d packets of port %0d and the streams lost, %0d DEAD_OUT on their inputs, %0d DEAD_LINK on port %0d",
+               name, k.describe(), count[h][CAUSE_DEAD_OUT], h, lost, h,
                counted - count[o][CAUSE_DEAD_LINK], count[o][CAUSE_DEAD_LINK], o);
-      gd_log::check(count[h][CAUSE_DEAD_OUT] == 1, $sformatf(
-                    "%s: port %0d DEAD_OUT count %0d for the held head, expected 1", name, h,
-                    count[h][CAUSE_DEAD_OUT]));
+      gd_log::check(count[h][CAUSE_DEAD_OUT] == (granted ? 0 : 1), $sformatf(
+                    "%s: port %0d DEAD_OUT count %0d for the held head, expected %0d", name, h,
+                    count[h][CAUSE_DEAD_OUT], granted ? 0 : 1));
       gd_log::check(lost == counted, $sformatf(
-                    "%s: %0d stream packets lost, %0d counted as DEAD_OUT or DEAD_LINK", name, lost,
+                    "%s: %0d packets lost, %0d counted as DEAD_OUT or DEAD_LINK", name, lost,
                     counted));
       for (int p = 0; p < NUM_PORTS; p++)
         for (int c = 0; c < NUM_CAUSES; c++) begin
           bit free;
-          free = (c == int'(CAUSE_DEAD_OUT) && (p == int'(h) || listed(p, streams))) ||
+          free = (c == int'(CAUSE_DEAD_OUT) && listed(p, senders)) ||
               (c == int'(CAUSE_DEAD_LINK) && p == int'(o));
           if (!free) begin
             cause_e which;
@@ -456,11 +498,13 @@
   task automatic hold_cases(string name, output bit found);
     found = 1;
     case (name)
-      "credit_hold_reach": test_hold_reach();
+      "credit_hold_reach": test_hold_reach(0);
+      "credit_hold_reach_cap": test_hold_reach(1);
       "credit_hold_pair": test_hold_pair(0);
       "credit_hold_pair_vl": test_hold_pair(1);
       "credit_hold_mc": test_hold_mc();
-      "credit_hold_fall": test_hold_fall();
+      "credit_hold_fall": test_hold_fall(0);
+      "credit_hold_fall_granted": test_hold_fall(1);
       default: found = 0;
     endcase
   endtask
