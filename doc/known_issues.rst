@@ -49,7 +49,9 @@ Failing tests
   known failure.
 * ``top_credit_hold_reach_small`` and ``top_credit_hold_reach_full``: output 5's receiver
   advertises a pool of one cell less than the largest packet at MTU 1024 and no reserve, and input
-  7's flagged head of 1,044 bytes can never fit. The test expects the head to take no claim, since
+  7's flagged head of 1,044 bytes can never fit. ``top_credit_hold_reach_cap_small`` and
+  ``top_credit_hold_reach_cap_full`` fail in the same way with a pool of 32 cells and VL_CAP one
+  cell below the largest packet instead. The test expects the head to take no claim, since
   its channel cannot hold the largest packet, so that the one-cell streams of inputs 0 to 2 go on
   at three quarters of the receiver's return rate or better while it waits. The RTL has no reach
   bit yet, the head's credit hold bars the channel, and no stream packet leaves in the 237 cycles
