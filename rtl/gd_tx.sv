@@ -29,6 +29,7 @@ module gd_tx
     input  logic                                 held_i,
     input  vl_t                                  held_vl_i,
     output units_t    [NUM_VLS-1:0]              avail_o,
+    output flits_t    [NUM_VLS-1:0]              reach_o,
     input  vmask_t                               tok_req_i,
     output vmask_t                               tok_sent_o,
     input  logic                                 start_req_i,
@@ -601,6 +602,7 @@ module gd_tx
       .held_i      (held_q[HELD_LAG-1]),
       .held_vl_i   (held_vl_q[HELD_LAG-1]),
       .avail_o     (avail_o),
+      .reach_o     (reach_o),
       .tok_credit_o(tok_credit)
   );
 

@@ -34,6 +34,7 @@ module gd_voq_req
     input  pmask_t                                 up_i,
     input  vl_t       [NUM_PORTS-1:0]              chosen_vl_i,
     input  uc_hold_t  [NUM_PORTS-1:0]              hold_i,
+    input  flits_t    [NUM_PORTS-1:0][NUM_VLS-1:0] reach_i,
     // The reservation's mask is for alloc
     /* verilator lint_off UNUSEDSIGNAL */
     input  mc_res_t                                res_i,
@@ -174,8 +175,27 @@ module gd_voq_req
     end
   end
 
-  // Per-output flags for R: a flagged head that is ready with its link up, short of credit or
-  // not. They leave from a register, so R reads them one cycle old.
+  // Heads that count toward a claim: ready with the link up, and either fitting or short by no
+  // more than their channel can ever return (tx's reach figure). A head beyond its reach would
+  // keep a credit hold until its lifetime ends, so it counts only while it fits, as an output hold
+  // needs.
+  logic [NUM_UCQ-1:0] uc_counts;
+
+  function automatic logic reaches(flits_t [NUM_VLS-1:0] reach, vl_t vl, flits_t cells);
+    return 32'(vl) < NUM_VLS && cells <= reach[vl[VL_IDX_W-1:0]];
+  endfunction
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+      int unsigned o;
+      o = q / NUM_VLS;
+      uc_counts[q] = uc_head[q].ready && up_i[o] &&
+          (uc_head[q].fit || reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells));
+    end
+  end
+
+  // Per-output flags for R: a flagged head that counts, short of credit or not. They leave from a
+  // register, so R reads them one cycle old.
   logic   [NUM_UCQ-1:0] uc_ready_q;
   pmask_t               starve_d;
   pmask_t               starve_q;
@@ -200,6 +220,7 @@ module gd_voq_req
   logic                     room_now;
   logic      [HELD_LAG+1:0] room_seen_q;
   logic                     plain;
+  logic                     short_reach;
 
   always_comb begin
     room_now = 1'b0;
@@ -212,25 +233,29 @@ module gd_voq_req
 
   always_comb begin
     short_d = '0;
+    short_reach = 1'b1;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       logic      stays;
       logic      left;
       logic      fits;
       uc_short_t lowest;
-      stays  = 1'b0;
-      left   = 1'b0;
-      fits   = 1'b0;
+      logic      in_reach;
+      in_reach = 1'b0;
+      stays = 1'b0;
+      left = 1'b0;
+      fits = 1'b0;
       lowest = '0;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         int unsigned q;
         logic        ready;
         q = o * NUM_VLS + v;
-        ready = uc_flag[q] && uc_head[q].ready && up_i[o];
+        ready = uc_flag[q] && uc_counts[q];
         stays |= ready && held[o] && uc_head[q].outvl == hold_i[o].vl;
         left |= ready;
         fits |= ready && uc_head[q].fit;
         if (ready && !uc_head[q].fit && (!lowest.valid || uc_head[q].outvl < lowest.vl)) begin
-          lowest = '{valid: 1'b1, room: 1'b1, vl: uc_head[q].outvl};
+          lowest   = '{valid: 1'b1, room: 1'b1, vl: uc_head[q].outvl};
+          in_reach = reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells);
         end
       end
       if (hold_mine[o]) begin
@@ -240,6 +265,7 @@ module gd_voq_req
           short_d = '{valid: 1'b1, room: 1'b0, vl: hold_i[o].vl};
         end else if (plain && !room_now && !fits) begin
           short_d = lowest;
+          short_reach &= !lowest.valid || in_reach;
         end
       end
     end
@@ -380,7 +406,7 @@ module gd_voq_req
         uc_old_vl_q[o] <= uc_req[o].vl;
       end
       for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-        uc_ready_q[q] <= uc_head[q].ready && up_i[q/NUM_VLS];
+        uc_ready_q[q] <= uc_counts[q];
       end
       short_q     <= short_d;
       asked_q     <= short_q.valid && short_q.room;
@@ -411,6 +437,9 @@ module gd_voq_req
                (popped && deq_i.discard) |-> (head_i[q].desc.discard || $past(hoq_discard_i[q])))
     `GD_ASSERT(a_data_not_marked, (popped && !deq_i.discard) |-> !$past(hoq_discard_i[q]))
   end
+
+  // A report that asks for a new credit hold names a channel with reach
+  `GD_ASSERT(a_short_has_reach, short_reach)
 
   `GD_ASSERT(a_mc_pick_onehot, $onehot0(mc_pick))
   `GD_ASSERT(a_mc_cand_waited, mc_cand_d.valid |-> (mc_pick & mc_cand) != '0)

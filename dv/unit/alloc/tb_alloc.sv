@@ -27,6 +27,7 @@ module tb_alloc;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] starve;
   units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
+  flits_t    [NUM_PORTS-1:0][NUM_VLS-1:0] reach;
   pmask_t                                 room;
   pmask_t                                 up;
   chmask_t                                gate;
@@ -57,6 +58,7 @@ module tb_alloc;
       .hoq_discard_i(hoq),
       .starve_i     (starve),
       .avail_i      (avail),
+      .reach_i      (reach),
       .room_i       (room),
       .out_up_i     (up),
       .tok_gate_i   (gate),
@@ -88,6 +90,7 @@ module tb_alloc;
     hoq <= env.now.hoq;
     starve <= env.now.starve;
     avail <= env.now.avail;
+    reach <= env.now.reach;
     room <= env.now.room;
     up <= env.now.up;
     gate <= env.now.gate;
@@ -2132,6 +2135,56 @@ module tb_alloc;
     env.credit[out] = new(60000, 0, 60000);
   endtask
 
+  // Output out's receiver keeps one cell of reserve per VL, VL 1 is over its reserve and the pool
+  // has two cells left, so VL 1's figure is two cells, and its room under a credit hold on VL 0 is
+  // zero. Input short_in's flagged 10-unit VL 0 head is short. In the cycle its claim is taken,
+  // input s gets a one-cell VL 1 head, which its request stage judges against the plain figure
+  // before the bar. The head commits on that figure, and its debit must reach tx while tx still
+  // sends the plain figure.
+  task automatic credit_hold_start_case();
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned short_in = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned s = 0;
+    int unsigned q = out * NUM_VLS;
+    int unsigned waited = 0;
+    longint      taken = -1;
+    longint      vl1_at;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.credit[out] = new((NUM_VLS + 1) * CELL_UNITS + 10, CELL_UNITS, 60000);
+    env.credit[out].outstanding[1] = 10;
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) env.sl2vl[b][out][1] = vl_t'(1);
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    void'(env.add_unicast(short_in, out, 0, '0, len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[short_in][q] = 1;
+    while (taken < 0 && waited < 100) begin
+      step(1);
+      waited++;
+      if (claim[out].valid) begin
+        taken = env.cycle;
+        void'(env.add_unicast(s, out, 1, sl_t'(1), len_t'(58), 1'b0));
+      end
+    end
+    step(20);
+    vl1_at = (taken >= 0) ? commit_of(out, s, taken) : -1;
+    $display("alloc: credit hold start: the VL 1 head judged before the bar committed %0d cycles after the claim",
+             vl1_at - taken);
+    env.check(taken >= 0, "credit hold start: the short head's claim was not taken");
+    env.check(vl1_at >= 0 && vl1_at <= taken + 3, $sformatf(
+              "credit hold start: the VL 1 head committed at %0d, not on its plain figure after %0d",
+              vl1_at, taken));
+
+    env.credit[out].pool = 60000;
+    starve_off();
+    drain("credit hold start", 400);
+    env.cfg.hoq_limit = '0;
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
   // Input short_in holds output out for a flagged 10-unit VL 0 head that gets no credit back, so
   // the claim turns into a credit hold and stands. The same input and every other input then show
   // a flagged one-cell head for output other, which has ample credit. An output whose pick holds a
@@ -2149,7 +2202,9 @@ module tb_alloc;
     longint      worst = 0;
     quiet_knobs();
     fresh_credit(60000, 0, 60000);
-    env.credit[out] = new(3 * CELL_UNITS, 0, 60000);
+    // The pool holds exactly the short head, and VL 1 keeps all of it but three cells
+    env.credit[out] = new(pkt_units(len_t'(10 * CREDIT_BYTES)), 0, 60000);
+    env.credit[out].outstanding[1] = pkt_units(len_t'(10 * CREDIT_BYTES)) - 3 * CELL_UNITS;
     step(4);
     env.clear_starve_log();
     env.cfg.hoq_limit = 16'd4;
@@ -2939,6 +2994,7 @@ module tb_alloc;
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds the handover between two holds, +CASES=credit_hold the credit hold,
+  // +CASES=credit_hold_mc the multicast between two credit holds of one output,
   // +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
   // +CASES=hold_skip the hold that must wait for an input whose flag is one commit old,
   // +CASES=kept_out the handover to the inputs kept out, +CASES=hold_count the hold beside the
@@ -2955,7 +3011,8 @@ module tb_alloc;
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
-        cases != "credit_hold" && cases != "mc_after_uc" && cases != "hold_skip" &&
+        cases != "credit_hold" && cases != "credit_hold_mc" && cases != "mc_after_uc" &&
+        cases != "hold_skip" &&
         cases != "kept_out" && cases != "hold_count") begin
       $error("unknown +CASES=%s", cases);
       $finish;
@@ -3018,9 +3075,10 @@ module tb_alloc;
       for (int unsigned partner = 0; partner <= 3; partner++) credit_hold_case(partner, 1'b1);
       credit_hold_two_vl_case();
       credit_hold_elsewhere_case();
-      credit_hold_multicast_case();
       credit_hold_moves_case();
+      credit_hold_start_case();
     end
+    if (cases == "all" || cases == "credit_hold_mc") credit_hold_multicast_case();
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
     if (cases == "all" || cases == "hold_skip") begin
       for (int unsigned offset = 0; offset <= 8; offset++) skip_case(offset);

@@ -97,6 +97,18 @@ package tb_alloc_pkg;
       return (room < plain) ? room : plain;
     endfunction
 
+    // Reach of a VL in cells: the most a packet there can ever be charged, from the cap and the
+    // pool left by the other VLs' reserves (interface specification, Drops), up to the largest
+    // figure of its width
+    function int unsigned reach_cells(int unsigned vl);
+      int signed left = int'(pool);
+      foreach (reserve[v]) if (v != vl) left -= int'(reserve[v]);
+      if (int'(cap) < left) left = int'(cap);
+      if (left < 0) left = 0;
+      left = left / CELL_UNITS;
+      return (left > (1 << FLITS_W) - 1) ? (1 << FLITS_W) - 1 : left;
+    endfunction
+
     // Credit of a VL by the rule, from every unit sent so far
     function int unsigned true_avail(int unsigned vl);
       int signed shared;
@@ -300,6 +312,7 @@ package tb_alloc_pkg;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     hoq;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     starve;
     units_t [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
+    flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] reach;
     pmask_t                              room;
     pmask_t                              up;
     chmask_t                             gate;
@@ -468,6 +481,7 @@ package tb_alloc_pkg;
         end
       end
       now.avail = '0;
+      now.reach = '0;
       now.done = '0;
       now.hold = '0;
       now.room = '1;
@@ -760,6 +774,7 @@ package tb_alloc_pkg;
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
           now.avail[o][v] = units_t'((held[o] && held_vl[o] != v) ?
                                      credit[o].held_figure(v, held_vl[o]) : credit[o].avail(v));
+          now.reach[o][v] = now.up[o] ? flits_t'(credit[o].reach_cells(v)) : '0;
         end
       end
     endfunction
@@ -893,6 +908,13 @@ package tb_alloc_pkg;
               ));
         check(ans.late_old[o] == late_now[o], $sformatf(
               "output %0d late-old flag %0b", o, ans.late_old[o]));
+        // tx takes a debit only within the figure it sends in the same cycle, which under a
+        // credit hold is the room of the other VLs
+        if (due[o].valid && now.up[o]) begin
+          check(int'(due[o].num_units) <= int'(now.avail[o][due[o].vl]), $sformatf(
+                "output %0d debit of %0d units on VL %0d above tx's figure of %0d", o,
+                due[o].num_units, due[o].vl, now.avail[o][due[o].vl]));
+        end
       end
 
       if (watch_out >= 0 && ans.debit[watch_out].valid) begin

@@ -20,6 +20,7 @@ module tb_tx_credit;
   credit_t credit;
   units_t [NUM_VLS-1:0] avail;
   vmask_t tok_credit;
+  flits_t [NUM_VLS-1:0] reach;
   units_t cap = units_t'(CAP);
   logic held = 1'b0;
   vl_t held_vl = '0;
@@ -36,6 +37,7 @@ module tb_tx_credit;
       .held_i      (held),
       .held_vl_i   (held_vl),
       .avail_o     (avail),
+      .reach_o     (reach),
       .tok_credit_o(tok_credit)
   );
 
@@ -45,6 +47,8 @@ module tb_tx_credit;
   int unsigned pool;
   bit pool_seen;
   int unsigned checks = 0;
+  int unsigned reach_seen = 0;
+  int unsigned reach_clear_seen = 0;
   int unsigned failures = 0;
 
   function automatic void check(bit ok, string what);
@@ -108,12 +112,30 @@ module tb_tx_credit;
     endcase
   endtask
 
+  // Reach of a VL in cells: the cap, and the pool that the other reserves leave, up to the
+  // largest figure of its width
+  function automatic int unsigned reach_cells(int unsigned v);
+    int left;
+    if (!link_up || !pool_seen) return 0;
+    left = int'(pool);
+    for (int unsigned u = 0; u < NUM_VLS; u++) if (u != v) left -= int'(res[u]);
+    if (int'(cap) < left) left = int'(cap);
+    if (left < 0) left = 0;
+    left = left / CELL_UNITS;
+    return (left > (1 << FLITS_W) - 1) ? (1 << FLITS_W) - 1 : left;
+  endfunction
+
   // Every VL's credit against the rule once nothing has moved for a while
   task automatic settle_and_check(string when);
     repeat (SETTLE) @(negedge clk);
-    for (int unsigned v = 0; v < NUM_VLS; v++)
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
       check(int'(avail[v]) == int'(expected(v)), $sformatf(
             "%s: vl%0d credit %0d, expected %0d", when, v, avail[v], expected(v)));
+      check(int'(reach[v]) == int'(reach_cells(v)), $sformatf(
+            "%s: vl%0d reach %0d cells, expected %0d", when, v, reach[v], reach_cells(v)));
+      if (reach[v] >= pkt_flits(len_t'(MAX_PKT_BYTES))) reach_seen++;
+      else reach_clear_seen++;
+    end
     check(tok_credit == '1, $sformatf("%s: token credits %b", when, tok_credit));
   endtask
 
@@ -257,6 +279,9 @@ module tb_tx_credit;
     settle_and_check("second link-up, after traffic");
     held_phases("second link-up");
 
+    check(reach_seen != 0 && reach_clear_seen != 0, $sformatf(
+          "reach of the largest packet in %0d checks and below it in %0d, both expected",
+          reach_seen, reach_clear_seen));
     if (failures != 0) $fatal(1, "TEST tx_credit: FAILED (%0d of %0d checks)", failures, checks);
     $display("TEST tx_credit: PASSED (%0d checks)", checks);
     $finish;
