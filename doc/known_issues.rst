@@ -47,17 +47,6 @@ Failing tests
   table allows two such commits, so the case looks open in the credit hold itself and is only
   reached with the shifted flags, but this has not been confirmed. The test is not marked as a
   known failure.
-* ``top_credit_hold_reach_small`` and ``top_credit_hold_reach_full``: output 5's receiver
-  advertises a pool of one cell less than the largest packet at MTU 1024 and no reserve, and input
-  7's flagged head of 1,044 bytes can never fit. ``top_credit_hold_reach_cap_small`` and
-  ``top_credit_hold_reach_cap_full`` fail in the same way with a pool of 32 cells and VL_CAP one
-  cell below the largest packet instead. The test expects the head to take no claim, since
-  its channel cannot hold the largest packet, so that the one-cell streams of inputs 0 to 2 go on
-  at three quarters of the receiver's return rate or better while it waits. The RTL has no reach
-  bit yet, the head's credit hold bars the channel, and no stream packet leaves in the 237 cycles
-  from the head's latest flag to its earliest mark (at least 44.4 wanted at full size, 88.9 at the
-  small size, where 60 and 119 leave without the head). The head is dropped as HOQ at its lifetime
-  as expected.
 * ``top_credit_hold_mc_small`` and ``top_credit_hold_mc_full``: a one-cell multicast whose copy
   to output 5 is barred by a credit hold, with a second flagged head waiting for the same channel.
   The test expects the multicast to leave between the two heads (design review, CH3). voq
