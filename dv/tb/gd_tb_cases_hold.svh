@@ -180,6 +180,46 @@
     check_causes(CAUSE_HOQ, want);
   endtask
 
+  // The receiver of the reach case, with input h's flagged head of 10 units, which the pool of
+  // one cell less than the largest packet can hold. The interface specification gives such a
+  // head the credit that comes back, so it must leave before its lifetime among the streams.
+  task automatic test_hold_reach_fit();
+    string name;
+    int unsigned o;
+    int unsigned heads[$];
+    int unsigned streams[$];
+    int unsigned mc_source;
+    int dst;
+    int sl;
+    gd_packet k;
+    name = "credit_hold_reach_fit";
+    hold_ports(o, heads, streams, mc_source);
+    if (streams.size() < 3) streams.push_back(heads[1]);
+    start_advertised(o, 0, units_of(HOLD_MTU + MIN_PKT_BYTES) - CELL_UNITS);
+    dst = dst_to(0, o);
+    sl = sl_to(0, o, 0);
+    gd_log::check(dst >= 0 && sl >= 0, $sformatf("%s: no destination or SL to port %0d vl0",
+                                                 name, o));
+    if (dst < 0 || sl < 0) return;
+    gd_log::check(units_of(HOLD_HEAD_BYTES) <= env.links[o].adv_pool, $sformatf(
+                  "%s: a head of %0d units cannot fit the pool of %0d", name,
+                  units_of(HOLD_HEAD_BYTES), env.links[o].adv_pool));
+    env.links[o].recv_rate = link_rate_fixed(100);
+    env.links[o].return_every = 2;
+    stream_until(streams, dst, sl, -1, 400);
+
+    k = directed(heads[0], HOLD_HEAD_BYTES, dst, sl);
+    env.links[heads[0]].push(k);
+    for (int n = 0; n < MARK_EARLIEST + HOQ_TICK + 500 && !got_ports(k)[o]; n++)
+      stream_until(streams, dst, sl, -1, 1);
+    left_in_time(name, o, k);
+
+    env.links[o].return_every = 0;
+    drain(8000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
   // Two holders
 
   // Inputs a and b each hold a flagged 10-unit head for output o among streams that take every
@@ -500,6 +540,7 @@
     case (name)
       "credit_hold_reach": test_hold_reach(0);
       "credit_hold_reach_cap": test_hold_reach(1);
+      "credit_hold_reach_fit": test_hold_reach_fit();
       "credit_hold_pair": test_hold_pair(0);
       "credit_hold_pair_vl": test_hold_pair(1);
       "credit_hold_mc": test_hold_mc();
