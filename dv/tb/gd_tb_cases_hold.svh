@@ -29,13 +29,6 @@
       if (p != o && !listed(p, heads) && !listed(p, streams)) mc_source = p;
   endfunction
 
-  function automatic int unsigned held_units(int unsigned o);
-    int unsigned sum;
-    sum = 0;
-    foreach (env.links[o].mirror_out[v]) sum += env.links[o].mirror_out[v];
-    return sum;
-  endfunction
-
   // No sender's count of outstanding units below zero, and output o's outstanding units within
   // what its receiver advertised
   function automatic void credit_sane(string name, int unsigned o);
