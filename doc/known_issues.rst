@@ -36,6 +36,16 @@ Failing tests
   now says it passes over). With C2 built, the small case passed where it ran after four other
   credit hold cases and failed with a fifth ahead of it, so that result depended on the state the
   cases ahead left.
+* ``top_credit_hold_mc_small`` and ``top_credit_hold_mc_full``, listed as known failures: the
+  same multicast at the top. Output 5's receiver gives one unit back every fourth cycle, inputs 7
+  and 3 (2 and 1 at the small size) have flagged 10-unit VL 0 heads for it, and returns stop from
+  before the earliest flag until both heads are flagged, so that one of them holds the channel.
+  A one-cell multicast from input 4 (0) for outputs 5 and 6 (3 and 2), with its copy to output 5
+  on VL 0, then arrives, and returns start again 30 cycles later. The test expects the multicast to
+  leave between the two heads. At the small size it leaves after both (cycle 2279, the heads at
+  2223 and 2263), and at full size it has not left 1,012 cycles after the returns start again,
+  because the streams take every returned cell once both heads have gone. Both heads leave before
+  their lifetime at both sizes.
 
 Missed targets
 --------------

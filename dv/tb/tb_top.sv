@@ -889,6 +889,7 @@ module tb_top;
   `include "gd_tb_cases_credit.svh"
   `include "gd_tb_cases_starve.svh"
   `include "gd_tb_cases_stress.svh"
+  `include "gd_tb_cases_hold.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -942,6 +943,7 @@ module tb_top;
         if (!found) credit_cases(test_name, found);
         if (!found) starve_cases(test_name, found);
         if (!found) stress_cases(test_name, found);
+        if (!found) hold_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase
