@@ -30,6 +30,7 @@ TIMING_SCRIPTS := tools/timing.tcl tools/common.tcl
 
 # Reader of the timing reports: the switch-wide folder first, whose negative slack fails
 TIMING_CHECK = python3 tools/check_timing.py
+BUDGET_CHECK = python3 tools/check_budgets.py
 
 # Layout: the stock OpenROAD flow on the router, in folder $(1), from netlist $(2) of module $(3)
 PNR_CORES ?= 4
