@@ -136,7 +136,9 @@ net8:
 
 # Full-size synthesis, unit by unit and then the top with the units as black boxes. The unit
 # netlists are then linked under the top netlist and timed as one switch, and the check fails
-# on that run's negative setup slack or on any report it cannot read.
+# on that run's negative setup slack or on any report it cannot read. The request stage is also
+# synthesized alone, so that the allocator's port bits and the cells of sixteen request stages
+# and the allocator are checked against their budgets.
 SYNTH_UNITS := gd_rx gd_route gd_drop gd_voq gd_ibuf gd_alloc gd_xbar gd_tx gd_reconf gd_csr
 SYNTH_THREADS ?= 4
 SYNTH_DIR := $(BUILD)/synth
@@ -144,7 +146,9 @@ SYNTH_INPUTS := $(RTL_SV) rtl/gd_assert.svh syn/gd_switch.sdc syn/gd_switch_macr
 SYNTH_NETLISTS := $(SYNTH_DIR)/gd_switch_top/netlist.v \
   $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)
 
-synth: $(SYNTH_DIR)/switch/wns.rpt
+synth: $(SYNTH_DIR)/switch/wns.rpt $(SYNTH_DIR)/gd_voq_req/netlist.v
+	$(BUDGET_CHECK) --alloc $(SYNTH_DIR)/gd_alloc --stage $(SYNTH_DIR)/gd_voq_req --inputs 16 \
+	  --port-budget 16000 --cell-budget 1000000
 	$(TIMING_CHECK) $(addprefix $(SYNTH_DIR)/,switch switch/ideal_broadcast $(SYNTH_UNITS) gd_switch_top)
 
 $(SYNTH_DIR)/%/netlist.v: $(SYNTH_INPUTS)
