@@ -101,7 +101,6 @@ module gd_tx_credit
   units_t [HIST_LEN-1:0] hist_q;
   units_t [HIST_LEN-1:0] hist_pool_q;
   vl_t [HIST_LEN-1:0] hist_vl_q;
-  sum_t window_q;
   sum_t window_pool_q;
   sum_t [NUM_VLS-1:0] window_own_q;
   units_t debit_pool_q;
@@ -154,11 +153,19 @@ module gd_tx_credit
     end
   end
 
+  // Pool part of the debit of the cycle before
+  units_t debit_pool_last;
+
+  assign debit_pool_last = debit_q.valid ? debit_pool_q : '0;
+
+  // A debit lowers the spare pool only by the part of it that the pool pays. The part under its
+  // own reserve is already off head_now, and taking it off twice would lower another VL's room by
+  // more than the debit, below the figure the allocator judged against.
+  sum_t pool_taken;
+
   assign held = held_i & (32'(held_vl_i) < NUM_VLS);
-  // A debit on the held VL lowers both terms of the spare pool alike, but it is taken off whole
-  assign spare_now = clamp_zero(
-      spare_q[held_vl_i[VL_IDX_W-1:0]] - window_q - widen(debit_last) - widen(debit_now)
-  );
+  assign pool_taken = window_pool_q + widen(debit_pool_last) + widen(debit_pool_now);
+  assign spare_now = clamp_zero(spare_q[held_vl_i[VL_IDX_W-1:0]] - pool_taken);
 
   always_comb begin
     tok_back = '0;
@@ -319,17 +326,12 @@ module gd_tx_credit
 
   // Debit window and output. The window holds the debits of the cycles between the state the
   // exact figure was computed from and the previous cycle.
-  units_t debit_pool_last;
-
-  assign debit_pool_last = debit_q.valid ? debit_pool_q : '0;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       debit_pool_q  <= '0;
       hist_q        <= '0;
       hist_pool_q   <= '0;
       hist_vl_q     <= '0;
-      window_q      <= '0;
       window_pool_q <= '0;
       window_own_q  <= '0;
       avail_q       <= '0;
@@ -343,7 +345,6 @@ module gd_tx_credit
         hist_pool_q[k] <= hist_pool_q[k-1];
         hist_vl_q[k]   <= hist_vl_q[k-1];
       end
-      window_q <= window_q + widen(debit_last) - widen(hist_q[HIST_LEN-1]);
       window_pool_q <= window_pool_q + widen(debit_pool_last) - widen(hist_pool_q[HIST_LEN-1]);
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         sum_t own;
