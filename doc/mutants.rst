@@ -118,6 +118,12 @@ without input 1's traffic to other outputs (outside the repository) passes its o
 the mutant, so it is those other commits that end the hold early. The row names
 ``alloc_hold_count_small``.
 
+Six rows (m48 to m53) were drawn from the files of the credit hold at commit aaf780e (``draw.py
+--add 6 --files`` with ``gd_alloc_ucres.sv``, ``gd_voq_req.sv``, ``gd_tx_credit.sv``,
+``gd_alloc.sv`` and ``gd_alloc_mcres.sv``, seed ``gaida-sw mutants draw 8``). Two landed in
+``gd_voq_req.sv``, two in ``gd_tx_credit.sv`` and one each in ``gd_alloc_ucres.sv`` and
+``gd_alloc_mcres.sv``. The table was committed with them before any of the six was run.
+
 Running
 -------
 
