@@ -158,6 +158,32 @@ module tb_alloc_mcres;
     cycle();
   endtask
 
+  // Input 0 takes slot 0 below the pointer while input 2 waits on slot 5. The hold outlives its
+  // first cycle on a set keep bit, and a clear keep bit after that releases it with no commit.
+  // Input 2 is taken only in the cycle after, since a new holder is chosen only when there is none.
+  task automatic release_on_clear_keep();
+    cand[0] = offer(0, pmask_t'(3), 1'b0);
+    cycle();
+    expect_holder("pick below the pointer", 1, 0, 0, 1);
+    cand[0].keep = 1'b1;
+    cand[2] = offer(1, pmask_t'(4), 1'b1);
+    cycle();
+    expect_holder("first cycle with a waiting candidate", 1, 0, 0, 1);
+    cycle();
+    expect_holder("kept on a set keep bit", 1, 0, 0, 1);
+    cand[0].keep = 1'b0;
+    cycle();
+    expect_holder("release on a clear keep bit", 0, 0, 0, 1);
+    cand[0] = '0;
+    cycle();
+    expect_holder("next holder after the release", 1, 2, 1, 6);
+    quiet();
+    deq[2] = popped(1);
+    cycle();
+    quiet();
+    cycle();
+  endtask
+
   initial begin
     quiet();
     repeat (3) @(posedge clk);
@@ -168,6 +194,7 @@ module tb_alloc_mcres;
     stale_candidate();
     not_ready_and_claimed();
     beside_credit_hold();
+    release_on_clear_keep();
     if (errors == 0) $display("mcres: %0d checks passed", checks);
     else $display("mcres: FAILED, %0d of %0d checks", errors, checks);
     $finish;
