@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # Sequential equivalence of one mutant row against the committed RTL, by a SymbiYosys miter
-# usage: dv/mutants/equiv.sh ID MODULE [FLIST]
+# usage: [ENGINE=pdr|dprove] dv/mutants/equiv.sh ID MODULE [FLIST]
 set -euo pipefail
 
 id=$1
 module=$2
 flist=${3:-rtl/gd_switch_small.f}
 : "${BUILD:=build/mutants}"
+: "${ENGINE:=pdr}"
 TABLE=${TABLE:-dv/mutants/mutants.tsv}
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
@@ -53,8 +54,18 @@ design -stash $1
 EOF
 }
 
+# dprove reads the same miter model, which a one-step BMC run builds
+case $ENGINE in
+  pdr) header='[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n' ;;
+  dprove) header='[options]\nmode bmc\ndepth 1\n\n[engines]\nabc bmc3\n\n[script]\n' ;;
+  *)
+    echo "unknown engine $ENGINE" >&2
+    exit 1
+    ;;
+esac
+
 {
-  printf '[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n'
+  printf '%b' "$header"
   read_one gold
   read_one gate
   printf 'design -copy-from gold -as gold gold\n'
@@ -67,5 +78,18 @@ EOF
 cd "$dir"
 TMPDIR=/tmp sby -f miter.sby >sby.log 2>&1 || true
 verdict=$(grep -oE 'DONE \((PASS|FAIL|ERROR|UNKNOWN|TIMEOUT)' sby.log | tail -1 | cut -d'(' -f2)
-echo "$id $module: ${verdict:-no verdict}, log in $dir/sby.log"
+
+# Signal correspondence with k-step induction over the whole miter, from the same start state
+if [[ $ENGINE == dprove && $verdict == PASS ]]; then
+  TMPDIR=/tmp yosys-abc -c "read_aiger miter/model/design_aiger.aig; fold; strash; dprove -v" \
+    >dprove.log 2>&1 || true
+  if grep -q 'Networks are equivalent' dprove.log; then
+    verdict=PASS
+  elif grep -qi 'Networks are NOT EQUIVALENT' dprove.log; then
+    verdict=FAIL
+  else
+    verdict=UNKNOWN
+  fi
+fi
+echo "$id $module ($ENGINE): ${verdict:-no verdict}, logs in $dir"
 [[ $verdict == PASS ]]
