@@ -122,7 +122,46 @@ Six rows (m48 to m53) were drawn from the files of the credit hold at commit aaf
 --add 6 --files`` with ``gd_alloc_ucres.sv``, ``gd_voq_req.sv``, ``gd_tx_credit.sv``,
 ``gd_alloc.sv`` and ``gd_alloc_mcres.sv``, seed ``gaida-sw mutants draw 8``). Two landed in
 ``gd_voq_req.sv``, two in ``gd_tx_credit.sv`` and one each in ``gd_alloc_ucres.sv`` and
-``gd_alloc_mcres.sv``. The table was committed with them before any of the six was run.
+``gd_alloc_mcres.sv``. The table was committed with them before any of the six was run. Five
+are killed, two of them by another test than the drawn one and one by a new case, and one is
+proved equivalent.
+
+m50 (voq, the report's test for a standing credit hold inverted) and m53 (tx, a debit's own part
+taken into the window with the wrong sign) are killed by their drawn tests. ``voq_req_small``
+fails on the reports, and in ``top_uc_random_small`` tx sends packets without credit and
+``a_pool_rule`` fires.
+
+m52 (voq, the bar of a next entry inverted) survives ``voq_req_small``, whose main group sets no
+credit hold. ``voq_req_credit_small`` kills it with next entries requested on the barred channel
+and withheld on the other VLs of the held output, so the row names that test.
+
+m48 (alloc, the holder's commit count decremented) survives ``alloc_small``. At the small build
+the count is two bits wide and goes from 0 to 3 instead of 1, and the holder still lets go at its
+second commit (``NUM_VLS`` is 2), so the release does not change and only ``a_hold_count_bound``
+can see the fault. ``alloc_credit_hold_small``, ``top_credit_hold_small`` and
+``top_credit_hold_vl_small`` fail on that assertion, and the row names the first. At full size the
+holder lets go after two commits instead of eight. We ran a copy with the mutant and without the
+assertion (outside the repository) to see whether the tests' own checks notice that.
+``alloc_hold_count_full`` did, with input 3 committing on output 2 seven cycles before the
+holder's last flagged head, while ``alloc_credit_hold_full``, ``alloc_starve_full`` and the small
+``credit_hold`` case passed.
+
+m51 (alloc, ``fresh_d`` set in every cycle) keeps a multicast reservation until its queue commits,
+however long its head stays not ready. It survived ``alloc_small``, the five credit hold tests,
+``alloc_mcres_small``, ``alloc_mc_after_uc_small``, ``top_mc_copy_fall_small``,
+``top_mc_copy_fall_net``, ``top_mc_gated_small`` and ``top_mc_gated_net``. The reservation test
+checked that a clear keep bit is ignored in the first cycle of a hold, but never that it releases
+the holder after that cycle (allocator design, Multicast reservation (R)). We added that case to
+``alloc_mcres_small``. Input 0 takes slot 0 while input 2 waits on slot 5, the hold stays on a set
+keep bit, and a clear keep bit in its third cycle must release it with no commit, after which
+input 2 is taken. The mutant fails three of its checks, so the row names ``alloc_mcres_small``.
+
+m49 (tx, ``head_c_q`` reset to all ones) survives its drawn test and the five credit hold tests.
+``head_c_q`` is loaded in every cycle out of reset and read only by ``pool_room_q``, which reaches
+``spare_q`` and ``exact_q`` only while ``pool_valid_q`` is set. That bit cannot be set before the
+second cycle after reset, because ``credit_q`` comes out of reset clear, and by then both copies
+hold the same value. ``dv/mutants/equiv.sh`` proves this with its ``dprove`` engine (see
+Survivors), so the row is listed as proved in ``dv/mutants/equivalent.tsv``.
 
 Running
 -------
@@ -147,7 +186,7 @@ time, and the 36 rows took 119 s inside ``make ci``.
 Results
 -------
 
-.. list-table:: Mutant results (``make mutants`` at commit 600091e for m01 to m40, ``dv/mutants/run.sh`` at commit 28503d2 for m39 and m41 to m46, and at commit c1cd104 for m47)
+.. list-table:: Mutant results (``make mutants`` at commit 600091e for m01 to m40, ``dv/mutants/run.sh`` at commit 28503d2 for m39 and m41 to m46, at commit c1cd104 for m47, and at commit 546beb5 for m48 to m53)
    :header-rows: 1
    :widths: 5 7 34 34 20 10
 
@@ -415,11 +454,47 @@ Results
      - ``uc_flag[q] = starve_i[q] && !(deq_i.valid && 32'(deq_i.q) != q);``
      - voq_req_small
      - killed
+   * - m48
+     - alloc
+     - ``count_d[o] = counted ? count_q[o] + count_t'(1) : count_q[o];``
+     - ``count_d[o] = counted ? count_q[o] - count_t'(1) : count_q[o];``
+     - alloc_credit_hold_small
+     - killed
+   * - m49
+     - tx
+     - ``head_c_q    <= '0;``
+     - ``head_c_q    <= '1;``
+     - top_uc_random_small
+     - proved
+   * - m50
+     - voq
+     - ``if (stays) begin``
+     - ``if (!(stays)) begin``
+     - voq_req_small
+     - killed
+   * - m51
+     - alloc
+     - ``fresh_d = 1'b0;``
+     - ``fresh_d = 1'b1;``
+     - alloc_mcres_small
+     - killed
+   * - m52
+     - voq
+     - ``next_barred = held[o] && uc_next[q].outvl == hold_i[o].vl;``
+     - ``next_barred = held[o] && uc_next[q].outvl != hold_i[o].vl;``
+     - voq_req_credit_small
+     - killed
+   * - m53
+     - tx
+     - ``own = own + widen(debit_last) - widen(debit_pool_last);``
+     - ``own = own - widen(debit_last) - widen(debit_pool_last);``
+     - top_uc_random_small
+     - killed
 
 
-Of the 42 rows, 39 are killed, m09 is proved equivalent and m10 and m22 are waived, with the
-reasons in ``dv/mutants/equivalent.tsv``. The whole table has not been run by ``make mutants``
-since m41 to m47 were added. The table gives the test each row runs now.
+Of the 48 rows, 44 are killed, m09 and m49 are proved equivalent and m10 and m22 are waived, with
+the reasons in ``dv/mutants/equivalent.tsv``. The whole table has not been run by ``make mutants``
+since m41 to m53 were added. The table gives the test each row runs now.
 
 Survivors
 ---------
@@ -479,6 +554,15 @@ copies, which is narrower than "any common start value", so a pass is a proof fo
 As a check of the method, m23 (rx) and m07 (reconf, a reset value) both fail it with a
 counterexample, as their tests do. For m09 it passes. For m22 and m03 on ``gd_tx_credit`` the
 engine had not decided after 15 minutes, which leaves both rows unproved.
+
+With ``ENGINE=dprove`` the script builds the same miter and hands it to ABC's ``dprove``, which
+merges matching registers by k-step induction before it searches for a proof. It passes only on
+"Networks are equivalent", and an undecided run counts as a failure. As a check of this engine,
+m07 and m23 fail it and m09 passes, as with ``abc pdr``, and m53, a killed row in
+``gd_tx_credit``, fails it too. It proved m49 at the small build in 40 s, where ``abc pdr`` had
+not decided after 15 minutes. For m22 and m03 it was undecided too, after 188
+s and 114 s. The equivalence checker of the flow was not run on m49, because it gave no answer on
+m03 in the same module.
 
 Current state
 -------------
