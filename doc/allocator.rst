@@ -158,6 +158,32 @@ forms no such request for a queue committed in the cycle before it, and M1 voids
 was committed in the cycle before M1, so a multicast or discard queue is granted at most every
 third cycle.
 
+The pick among the queues of one input for one output is round robin, from a pointer that moves
+past the queue committed in the cycle before, over the heads on the output's chosen VL, or over
+every ready head when none is on it. One more rule keeps a stream of one-cell packets going when
+an input spreads it over several VLs of one output, as under permutation traffic. If M1 takes the
+queue of the request that it holds now, E's next request for that queue needs the entry behind
+the one taken, and M1 finds none when voq showed E too few entries. E checks that from voq's
+flops. The entry needed is the third where E's request of the cycle before was for the same queue
+(M1 may then take it twice in a row), and the second otherwise. A queue that does not show it is
+*shallow* for that cycle, and E then
+
+* starts the round robin just past the shallow queue, so it is picked only when no other queue of
+  the input has a ready head for the output, and
+* leaves the chosen VL for every ready head when the shallow queue has the only ready head on it.
+
+M1 grants the other queue behind the one-cell commit when its head fits after one more cell (see
+Credit loop), where without the rule the output idled for a cycle. Every input of the rule is a
+flop (the valid bits of the second and third entries in voq, the registered request and the one
+before it, 4 bits per output kept in ``prev_head_q`` and ``prev_vl_q``), so it adds nothing to
+the path from ``deq_i`` into the requests but one input to the gate that drops the shallow queue
+from the chosen VL's heads.
+
+For example, input 2 sends one-cell packets to output 5 on VLs 0 and 3, and output 5 has chosen
+VL 0. The requests in M1 in cycles 39 and 40 are both for the VL 0 queue, which shows two entries
+in voq's flops in cycle 40. If M1 takes the queue in both cycles, nothing is left for 41. E in
+cycle 40 therefore asks for the VL 3 queue, and M1 grants it in 41 behind the commit of 40.
+
 E also registers the VL request vector of each output for V and the readiness of every multicast
 head (``mc_ready_q``, ready and fitting on every output of its mask) for R. Both leave E from
 registers and go no further in that cycle.
@@ -2559,6 +2585,12 @@ These follow from the design by reasoning. The cases measured so far are under C
 * An input that loses its place to an output hold or the multicast reservation waits again until
   it is kept out on the chosen VL, so in the cycles after the claim it competes in the ordinary
   round robin.
+* E calls a queue shallow from its own requests, not from the commits. Where M1 did not take the
+  queue in the cycle before, a queue that needed only its second entry can be passed over for one
+  cycle, and a queue that M2 took there is not seen as shallow, so the output can still idle for
+  a cycle.
+* Where M1 does not take the shallow queue after all, its VL loses the cycle that went to another
+  VL of the input.
 
 Departures from the plan
 ------------------------
@@ -2608,6 +2640,10 @@ plan, and what they cost:
 * ``busy_o`` marks the outputs held by a pending or in-service packet, all from registers.
 * ``ALLOC_ITERS`` is 2 only. The plan allows 2 to 3, but a third round would run beside two
   other allocations and need a filter against both.
+* A request stage asks for a head off its output's chosen VL when the only ready head on the
+  chosen VL is in a shallow queue (see Eligibility and requests (E)), while the plan runs every
+  round within the chosen VL. Where M1 commits the shallow queue, the chosen VL could not have used
+  that cycle.
 
 The credit hold departs from the plan in these points:
 
