@@ -164,16 +164,17 @@ every ready head when none is on it. One more rule keeps a stream of one-cell pa
 an input spreads it over several VLs of one output, as under permutation traffic. If M1 takes the
 queue of the request that it holds now, E's next request for that queue needs the entry behind
 the one taken, and M1 finds none when voq showed E too few entries. E checks that from voq's
-flops. The entry needed is the third where E's request of the cycle before was for the same queue
-(M1 may then take it twice in a row), and the second otherwise. A queue that does not show it is
-*shallow* for that cycle, and E then
+flops. The entry needed is the third where M1 also held a request for that queue in the cycle
+before (M1 may then take it twice in a row), and the second otherwise. A queue that does not show
+it is *shallow* for that cycle, and E then
 
 * starts the round robin just past the shallow queue, so it is picked only when no other queue of
   the input has a ready head for the output, and
 * leaves the chosen VL for every ready head when the shallow queue has the only ready head on it.
 
-M1 grants the other queue behind the one-cell commit when its head fits after one more cell (see
-Credit loop), where without the rule the output idled for a cycle. Every input of the rule is a
+Behind a one-cell commit of the shallow queue, M1 grants the other queue when its head fits after
+one more cell (see Credit loop), where without the rule the output idled for a cycle. Behind a
+longer packet the request is void as before, while the output carries that packet. Every input of the rule is a
 flop (the valid bits of the second and third entries in voq, the registered request and the one
 before it, 4 bits per output kept in ``prev_head_q`` and ``prev_vl_q``), so it adds nothing to
 the path from ``deq_i`` into the requests but one input to the gate that drops the shallow queue
@@ -2243,6 +2244,66 @@ found a queue committed in the cycle before with no next entry judged, because E
 two entries in that queue. A queue that runs that shallow loses one cycle each time it is
 refilled. Only the late check on ``done_i`` killed accepts at the small size (about 2% of them),
 and none at the network size.
+
+The second attempt at the permutation rate is the shallow-queue rule of E (see Eligibility and
+requests (E)). A probe bound to E and M1 (outside the repository) took every output cycle of the
+window without a commit in either round and recorded what stopped the grant: no request, a
+request for a queue committed in the cycle before with no next entry judged, credit (a head short
+in E or the bypass behind another queue's commit), a late check, or anything else. The table gives
+the packets the outputs carried in the window (``top_perm58_*``) and the probe's idle cycles.
+Only the two kinds in the table were ever seen, and every idle cycle of the second kind had
+another queue of the same input with a ready head that fit in E.
+
+=======  ===========================  ==========================  ======================
+Build    Without the rule             Round robin part alone      With the rule
+=======  ===========================  ==========================  ======================
+full     47,682 of 48,000 (0.9934),   not run                     48,000 (1.0000), none
+         319 idle, all with no next                               idle
+         entry
+network  14,879 of 15,000 (0.9919),   14,966 (0.9977), 33 idle,   15,000 (1.0000), none
+         120 idle, all with no next   all with no next entry      idle
+         entry
+small    11,651 of 12,000 (0.9709),   11,945 (0.9954), 55 idle,   12,000 (1.0000), none
+         349 idle, 83 with no next    all with no next entry      idle
+         entry and 266 late checks
+         on ``done_i``
+=======  ===========================  ==========================  ======================
+
+With the round robin part alone, the shallow queue held the only ready head on the output's chosen
+VL in every remaining idle cycle, which is why the rule also leaves the chosen VL there. At the
+small build 11,741 packets entered the window without the rule and all 12,000 with it, and no late
+check killed an accept. The probe did not look at the ingress side, so how the idle output cycles
+held back the small build's ingress credit loop is not settled.
+
+Every term of the rule is a flop, and the path from ``deq_i`` into the requests keeps its gates
+but for one input to the gate that drops the shallow queue from the chosen VL's heads. voq built
+alone with the recipe of the unit target of ``make synth`` (``build/synth/gd_voq/netlist.v``, two
+threads) misses by 448.3 ps without the rule and by 307.2 ps with it, both into ``short_q`` of the
+request stage (from ``debit_i`` and from ``deq_i``). Its worst path from ``deq_i`` into
+``uc_req_q`` has -288.5 ps and -192.0 ps, and -198.1 ps with the round robin part alone. The
+spread is that of the synthesis runs, so these figures show no path made longer but claim no gain.
+The rule adds 64 flops per input at full size.
+
+The tests below were run by name on the RTL with the rule (``make test`` list, two jobs).
+
+====================================  ====================================  ====================
+Test                                  Result                                Target
+====================================  ====================================  ====================
+``top_perm58_full``, ``_net``,        1.0000 packet per port per cycle at   1 packet per port
+``_small``                            every size, pass                      per cycle
+``top_uniform90_full``                0.9995 of offered accepted, no drops  at least 0.99, no
+                                                                            drops
+``top_uniform90_net``                 1.0015 of offered accepted            as above
+``top_latency_net``                   16 cycles                             at most 20 cycles
+``top_vl_arb_full``, ``_net``,        every share within 0.006 of the rule  within 0.03
+``_small``                            at full size and 0.002 at the others
+``top_smoke_small``,                  pass                                  pass
+``top_uc_random_small``,
+``top_reconf_small``
+every ``alloc_*``, ``voq_*`` and      pass, but ``alloc_credit_hold_mc_*``  pass
+``voq_req_*`` test                    (listed known, the same check fails
+                                      as without the rule)
+====================================  ====================================  ====================
 
 voq keeps the first three entries of every queue in flops and shows the third on ``third_i``,
 refilled from the descriptor array in the cycle after a pop, as the second entry was before. The
