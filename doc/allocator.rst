@@ -160,30 +160,7 @@ third cycle.
 
 The pick among the queues of one input for one output is round robin, from a pointer that moves
 past the queue committed in the cycle before, over the heads on the output's chosen VL, or over
-every ready head when none is on it. One more rule keeps a stream of one-cell packets going when
-an input spreads it over several VLs of one output, as under permutation traffic. If M1 takes the
-queue of the request that it holds now, E's next request for that queue needs the entry behind
-the one taken, and M1 finds none when voq showed E too few entries. E checks that from voq's
-flops. The entry needed is the third where M1 also held a request for that queue in the cycle
-before (M1 may then take it twice in a row), and the second otherwise. A queue that does not show
-it is *shallow* for that cycle, and E then
-
-* starts the round robin just past the shallow queue, so it is picked only when no other queue of
-  the input has a ready head for the output, and
-* leaves the chosen VL for every ready head when the shallow queue has the only ready head on it.
-
-Behind a one-cell commit of the shallow queue, M1 grants the other queue when its head fits after
-one more cell (see Credit loop), where without the rule the output idled for a cycle. Behind a
-longer packet the request is void as before, while the output carries that packet. Every input of the rule is a
-flop (the valid bits of the second and third entries in voq, the registered request and the one
-before it, 4 bits per output kept in ``prev_head_q`` and ``prev_vl_q``), so it adds nothing to
-the path from ``deq_i`` into the requests but one input to the gate that drops the shallow queue
-from the chosen VL's heads.
-
-For example, input 2 sends one-cell packets to output 5 on VLs 0 and 3, and output 5 has chosen
-VL 0. The requests in M1 in cycles 39 and 40 are both for the VL 0 queue, which shows two entries
-in voq's flops in cycle 40. If M1 takes the queue in both cycles, nothing is left for 41. E in
-cycle 40 therefore asks for the VL 3 queue, and M1 grants it in 41 behind the commit of 40.
+every ready head when none is on it.
 
 E also registers the VL request vector of each output for V and the readiness of every multicast
 head (``mc_ready_q``, ready and fitting on every output of its mask) for R. Both leave E from
@@ -2245,8 +2222,33 @@ two entries in that queue. A queue that runs that shallow loses one cycle each t
 refilled. Only the late check on ``done_i`` killed accepts at the small size (about 2% of them),
 and none at the network size.
 
-The second attempt at the permutation rate is the shallow-queue rule of E (see Eligibility and
-requests (E)). A probe bound to E and M1 (outside the repository) took every output cycle of the
+The second attempt at the permutation rate was a shallow-queue rule in E's pick, built and
+measured on a branch and not taken into the RTL (see below for why). The rule keeps a stream of one-cell packets going when
+an input spreads it over several VLs of one output, as under permutation traffic. If M1 takes the
+queue of the request that it holds now, E's next request for that queue needs the entry behind
+the one taken, and M1 finds none when voq showed E too few entries. E checks that from voq's
+flops. The entry needed is the third where M1 also held a request for that queue in the cycle
+before (M1 may then take it twice in a row), and the second otherwise. A queue that does not show
+it is *shallow* for that cycle, and E then
+
+* starts the round robin just past the shallow queue, so it is picked only when no other queue of
+  the input has a ready head for the output, and
+* leaves the chosen VL for every ready head when the shallow queue has the only ready head on it.
+
+Behind a one-cell commit of the shallow queue, M1 grants the other queue when its head fits after
+one more cell (see Credit loop), where without the rule the output idled for a cycle. Behind a
+longer packet the request is void as before, while the output carries that packet. Every input of the rule is a
+flop (the valid bits of the second and third entries in voq, the registered request and the one
+before it, 4 bits per output kept in ``prev_head_q`` and ``prev_vl_q``), so it adds nothing to
+the path from ``deq_i`` into the requests but one input to the gate that drops the shallow queue
+from the chosen VL's heads.
+
+For example, input 2 sends one-cell packets to output 5 on VLs 0 and 3, and output 5 has chosen
+VL 0. The requests in M1 in cycles 39 and 40 are both for the VL 0 queue, which shows two entries
+in voq's flops in cycle 40. If M1 takes the queue in both cycles, nothing is left for 41. E in
+cycle 40 therefore asks for the VL 3 queue, and M1 grants it in 41 behind the commit of 40.
+
+A probe bound to E and M1 (outside the repository) took every output cycle of the
 window without a commit in either round and recorded what stopped the grant: no request, a
 request for a queue committed in the cycle before with no next entry judged, credit (a head short
 in E or the bypass behind another queue's commit), a late check, or anything else. The table gives
@@ -2304,6 +2306,36 @@ every ``alloc_*``, ``voq_*`` and      pass, but ``alloc_credit_hold_mc_*``  pass
 ``voq_req_*`` test                    (listed known, the same check fails
                                       as without the rule)
 ====================================  ====================================  ====================
+
+The rule has these weaknesses of its own:
+
+* E calls a queue shallow from its own requests, not from the commits. Where M1 did not take the
+  queue in the cycle before, a queue that needed only its second entry can be passed over for one
+  cycle, and a queue that M2 took there is not seen as shallow, so the output can still idle for
+  a cycle.
+* Where M1 does not take the shallow queue after all, its VL loses the cycle that went to another
+  VL of the input.
+* It departs from the plan, which runs every round within the chosen VL, because a request stage
+  asks for a head off its output's chosen VL when the only ready head on the chosen VL is in a
+  shallow queue.
+
+With the rule, ``top_stress_flap_full`` first failed on a figure of tx, which under a credit hold
+took a debit of another VL off both that VL's headroom and the held VL's spare pool. tx now takes
+only the pool part off the spare pool (Credit hold, Room of the other VLs), and with that the test
+passes with the rule as well.
+
+The rule stays out of the RTL because a review of it, by a reviewer given only the requirements
+and these sections, found that it can starve a queue. Input 2 has one packet Q on VL 0 for output
+5, which has chosen VL 0, and a backlog of 2-cell packets R on VL 3 for the same output. E asks
+for Q in the cycle after R's commit, M1 voids it because the output still carries R, and E then
+calls Q shallow and, Q being the only head on VL 0, asks for R off the chosen VL, which M1 grants
+once the output is free. The pattern repeats while R has packets, so Q waits until its lifetime,
+and the starvation hold does not help because it keeps choosing VL 0 while R is the held input's
+only request when the output frees (design review, PR1, high). The same phase can lock another
+input out of an output that a third input fills with 2-cell packets (PR2, medium). The fix the
+review proposes is to call a queue shallow only when M1 can take it (the output not held for a
+longer packet and the input's commit of the cycle before not a multi-cell packet of another
+queue, both from registers), and never to pass over a flagged queue. It has not been built.
 
 voq keeps the first three entries of every queue in flops and shows the third on ``third_i``,
 refilled from the descriptor array in the cycle after a pop, as the second entry was before. The
@@ -2646,12 +2678,6 @@ These follow from the design by reasoning. The cases measured so far are under C
 * An input that loses its place to an output hold or the multicast reservation waits again until
   it is kept out on the chosen VL, so in the cycles after the claim it competes in the ordinary
   round robin.
-* E calls a queue shallow from its own requests, not from the commits. Where M1 did not take the
-  queue in the cycle before, a queue that needed only its second entry can be passed over for one
-  cycle, and a queue that M2 took there is not seen as shallow, so the output can still idle for
-  a cycle.
-* Where M1 does not take the shallow queue after all, its VL loses the cycle that went to another
-  VL of the input.
 
 Departures from the plan
 ------------------------
@@ -2701,10 +2727,6 @@ plan, and what they cost:
 * ``busy_o`` marks the outputs held by a pending or in-service packet, all from registers.
 * ``ALLOC_ITERS`` is 2 only. The plan allows 2 to 3, but a third round would run beside two
   other allocations and need a filter against both.
-* A request stage asks for a head off its output's chosen VL when the only ready head on the
-  chosen VL is in a shallow queue (see Eligibility and requests (E)), while the plan runs every
-  round within the chosen VL. Where M1 commits the shallow queue, the chosen VL could not have used
-  that cycle.
 
 The credit hold departs from the plan in these points:
 

@@ -890,3 +890,37 @@ on another VL. The bound W was not recomputed.
 
 The RTL that this section answers also moves tx's use of the claim two cycles later (allocator
 design, Credit hold, Cycle by cycle), which the review did not see.
+
+Shallow-queue rule
+------------------
+
+A rule that makes the request stage pass over a queue that M1 may empty, and ask for a head off the
+output's chosen VL where that queue holds the only ready head on it, was built on a branch as the
+second attempt at the permutation rate (allocator design, Current RTL). It was reviewed after its
+RTL by a reviewer given only the requirements and the allocator design's sections on the credit
+loop, eligibility, the request stages, the VL choice and the rounds. Its two findings keep it out of
+the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 30 27
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - PR1
+     - high
+     - Input 2 has one VL 0 packet Q and a backlog of 2-cell VL 3 packets R for output 5, which has chosen VL 0. E asks for Q after each commit of R, M1 voids it while the output carries R, E then calls Q shallow and asks for R off the chosen VL, and M1 grants R once the output frees. Q waits until its lifetime, and the starvation hold keeps choosing VL 0 without serving Q.
+     - The rule is not built. The reviewer's fix is to call a queue shallow only when M1 can take it (the output not held for a longer packet and the input's commit of the cycle before not a multi-cell packet of another queue) and never to pass over a flagged queue.
+     - none; the rule is not in the RTL
+   * - PR2
+     - medium
+     - With input 3 filling output 5 with 2-cell packets in every other cycle, input 2's requests for Q and R alternate in a phase that puts R, off the chosen VL, in the cycles in which the output frees, so input 2 gets no grant on output 5 until its starvation hold.
+     - As PR1.
+     - none; the rule is not in the RTL
+
+The reviewer found sound: the credit bypass behind a one-cell commit, no double grant and no
+negative credit, order on deterministic VLs, gates and multicast, and the VL weights with both VLs
+backlogged.

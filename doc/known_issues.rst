@@ -50,22 +50,24 @@ Failing tests
 Missed targets
 --------------
 
-* Under permutation traffic of 58-byte packets the RTL without the shallow-queue rule of the
-  request stage (Allocator, Eligibility and requests (E)) falls short of one packet per port per
+* Under permutation traffic of 58-byte packets the switch falls short of one packet per port per
   cycle (``top_perm58_full``, ``top_perm58_net``, ``top_perm58_small``). Every NIC offers one packet
   per cycle, and the test allows one packet per port at each edge of a 3000-cycle window, so at
-  least 2998 per port. Without the rule the outputs carry 47,682 of 48,000 packets at full size
+  least 2998 per port. The outputs carry 47,682 of 48,000 packets at full size
   (0.9934), 14,879 of 15,000 at the network build (0.9919) and 11,651 of 12,000 at the small build
   (0.9709, with 11,741 entered). The best figures before came from the one-stage allocator of
   earlier builds (0.9987, 0.9972 and 0.9978), which did not meet the clock. A probe outside the
   repository found 319 output cycles without a commit in the window at full size and 120 at the
   network build, each on a request for a queue committed in the cycle before with no next entry
   judged while another queue of the same input had a ready head that fit, and 349 at the small
-  build, 83 of that kind and 266 accepts killed by the late check on ``done_i``. The rule is the
-  second attempt at this target. With it every size carries all its packets (48,000, 15,000 and
+  build, 83 of that kind and 266 accepts killed by the late check on ``done_i``. The second attempt
+  at this target was a rule that makes the request stage pass over such a shallow queue (allocator
+  design, Current RTL, the second attempt at the permutation rate), built on a branch. With it every size carries all its packets (48,000, 15,000 and
   12,000, 1.0000 packet per port per cycle), all 12,000 enter at the small build, and the probe
-  finds no output cycle without a commit. The rule departs from the plan (Allocator, Departures
-  from the plan), and this line holds until it is in the RTL.
+  finds no output cycle without a commit. The rule is not in the RTL, because its review found
+  that it can starve a queue whose only packet sits beside a stream of multi-cell packets of the
+  same input on another VL (design review, PR1 and PR2). After these two attempts the target is
+  listed as missed, with 0.9934 at full size on the RTL as it stands (``make test``).
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
   switch at the slow corner. On the RTL of commit 6506594, with two threads, it gives -7549.6 ps,
   from the FAULTY bit of port 4 in the register file (``cfg_q[204]``) into drop's marks
