@@ -1092,11 +1092,17 @@ room[u])`` for every VL *u* other than *h*, and ``avail[h]`` as before. ``head[u
 per cycle from ``out``, ``res`` and the debits of the last two cycles on VL *u* only, so it reflects
 every debit in the same cycle as ``avail`` does, and the allocator's subtract of the debit in flight
 covers it as it covers ``avail``. A return that tx has not yet counted only makes ``head[u]`` low.
-``spare[h]`` comes from the exact pipeline with every debit of the window taken off, which can only
-lower it, because a debit on *h* lowers both of its terms alike and a debit on another VL lowers
-``free`` by at most its charge. Two commits on two other VLs cannot both spend the same spare units,
-because the allocator takes every debit in flight off every VL of the output and tx takes every
-debit of its window off ``spare[h]``.
+``spare[h]`` comes from the exact pipeline with the pool part of every debit of the window taken
+off. A debit on another VL lowers ``free``, and so ``spare[h]``, by exactly its pool part, and a
+debit on *h* lowers both terms of ``spare[h]`` alike and leaves it as it was, so taking its pool
+part off too only makes the figure low. The part of a debit that its own reserve pays is off
+``head[u]`` already and must not come off ``spare[h]`` as well. Taking the whole debit off both,
+as an earlier form did, lowered ``room[u]`` by up to twice the debit, below the figure E had judged
+against, and a second-round commit judged on the old figure then went past the credit
+(``a_credit_not_negative`` and ``a_debit_fits`` in ``top_stress_flap_full`` with the shallow-queue
+rule of the second permutation attempt). Two commits on two other VLs cannot both spend the same
+spare units, because the allocator takes every debit in flight off every VL of the output and tx
+takes the pool part of every debit of its window off ``spare[h]``.
 
 tx forms the room from the claim of two cycles before (``HELD_LAG``, two registers in gd_tx on
 ``held_i`` and ``held_vl_i``). A request that E judged against the plain figure in the last cycle
