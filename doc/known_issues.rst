@@ -69,24 +69,26 @@ Missed targets
   same input on another VL (design review, PR1 and PR2). After these two attempts the target is
   listed as missed, with 0.9934 at full size on the RTL as it stands (``make test``).
 * Timing at 360 MHz is not closed. ``make synth`` links the unit netlists and times the whole
-  switch at the slow corner. On the RTL of commit 6506594, with two threads, it gives -7549.6 ps,
+  switch at the slow corner. On the RTL of commit aaf780e, with two threads, it gives -7549.6 ps,
   from the FAULTY bit of port 4 in the register file (``cfg_q[204]``) into drop's marks
   (``mark_q``) of every input. One inverter in csr drives that bit into 802 pins (49 in each drop)
   on a net that has no buffer before layout, so this figure is far worse than a buffered net would
-  give. The run on the RTL of commit e30b666 gave -7549.7 ps on the same path. The switch-wide
-  figure has had more than two attempts: the copies of reconf's bank register, the registered
-  starving flags, candidate and load figure, and the fan-out limit that was not kept, each
-  described below.
-* With the 2479 nets of more than 64 pins between units taken as ideal, the same run gives
-  -451.1 ps. Every one of the 200 worst endpoints, down to -413.6 ps, runs from the allocator's
-  debit register (``debit_q``) into voq's requests (``uc_req_q``). There one inverter in the
-  allocator drives ``debit_o`` into 50 pins of the 16 voqs (537 ps, a net below the 64 pins that
-  the ideal copy takes), and voq's own logic takes the rest, as in its unit run. On the RTL of
-  commit e30b666 this run gave -887.1 ps, on a path from the allocator's dequeue register
-  (``deq_q``) through a voq's starving flags back into the allocator's unicast holds. The starving
-  flags, the multicast candidate and the load figure are now registered where they are formed
-  (allocator design, Timing, Paths between units), and no path of those kinds is among the 200
-  worst. The run before the allocator was pipelined gave -2928.1 ps.
+  give. The runs on the RTL of commits 6506594 and e30b666 gave the same figure on the same path.
+  The switch-wide figure has had more than two attempts: the copies of reconf's bank register, the
+  registered starving flags, candidate and load figure, and the fan-out limit that was not kept,
+  each described below.
+* With the 2982 nets of more than 64 pins between units taken as ideal, the same run gives
+  -784.6 ps. Every one of the 200 worst endpoints, down to -370.8 ps, starts at the allocator's
+  debit register (``debit_q``): 113 end in tx's credit figures (``avail_q``), 64 in voq's request
+  stage and 23 in the allocator's own VL arbiters (``vl_q``), the worst of them. One inverter in
+  the allocator drives ``debit_o`` into the allocator, every voq and every tx on a net below the 64
+  pins that the ideal copy takes. On the RTL of commit 6506594 this run gave -451.1 ps from the
+  same register into voq's requests, and on that of commit e30b666 -887.1 ps, on a path from the
+  allocator's dequeue register (``deq_q``) through a voq's starving flags back into the
+  allocator's unicast holds. The starving flags, the multicast candidate and the load figure are
+  now registered where they are formed (allocator design, Timing, Paths between units), and no
+  path of those kinds is among the 200 worst. The run before the allocator was pipelined gave
+  -2928.1 ps.
 * A fan-out limit of 16 pins on every net (``set_max_fanout`` in the SDC), tried on the RTL of
   commit e07fdec in a branch run of ``make synth``, made each unit build the buffer tree behind its
   own inputs. It gave -2732.1 ps switch-wide, from ``debit_q`` of the allocator, whose one
@@ -104,14 +106,16 @@ Missed targets
   drop, 4 in route and 25 in voq). The bank is not among the 200 worst endpoints of the
   current run.
 * Unit by unit under ``make synth``, with the switch's port budgets on every port, the allocator
-  and voq miss the clock now that the request stage runs in voq. On the RTL of commit 6506594
-  with two threads, the allocator misses by 86.7 ps with 95,581 cells on 12,304 square
-  micrometres, on a path from ``uc_req_i`` into ``late_old_q``, and voq by 306.5 ps with 153,475
-  cells on 24,823 square micrometres, from ``deq_i`` through the request stage into
-  ``uc_req_q``. The request stage built alone by the same rule (``gd_voq_req``) misses by 53.3 ps
-  on the same kind of path, with 51,927 cells. Both paths start at a port whose input budget of
-  30% of the period assumes a late arrival, while the request and the dequeue come straight from
-  a register of the other unit. Earlier runs gave the allocator -171.2 ps (on e30b666),
+  and voq miss the clock now that the request stage runs in voq. On the RTL of commit aaf780e
+  with two threads, the allocator misses by 213.3 ps with 98,887 cells on 12,530 square
+  micrometres, on a path from ``disc_req_i`` into ``late_old_q``, and voq by 448.3 ps with 164,333
+  cells on 26,063 square micrometres, from ``deq_i`` through the request stage into the holder's
+  report of the credit hold (``short_q``). The request stage built alone (``gd_voq_req``) misses
+  by 43.0 ps on the same path, with 63,523 cells. These paths start at a port whose input budget
+  of 30% of the period assumes a late arrival, while the request and the dequeue come straight
+  from a register of the other unit. On the RTL of commit 6506594, before the credit hold, the
+  allocator missed by 86.7 ps (95,581 cells), voq by 306.5 ps (153,475 cells) and the request
+  stage by 53.3 ps (51,927 cells). Earlier runs gave the allocator -171.2 ps (on e30b666),
   -197.7 ps (with the registered flags alone), -181.3 ps (with the handover alone), -335.1 ps and
   -387.9 ps, voq -213.0 to -438.3 ps and the request stage -21.9 to -196.0 ps. The spread between
   runs of nearly the same RTL is as large as the changes, and its cause was not found. A second
@@ -120,13 +124,18 @@ Missed targets
   move the allocator missed by 292.1 ps with 2,046,901 cells, and the one-stage allocator by
   1845.3 ps.
 
+  tx met by 36.2 ps in that run. Its credit unit then took only the pool part of each debit off
+  the held VL's spare pool (commit 013fd4c), which puts the pool part of the arriving debit, worked
+  out from the outstanding units, in front of the credit figure, and its synthesis in ``make pnr``
+  on the RTL of commit c871649 misses by 36.0 ps (``out_q`` to ``avail_q``, 23,348 cells). Working
+  out each VL's headroom a cycle ahead would take that subtract off the path, and is not built.
+
   The other units meet, with the worst slack in the table below from the same run.
 
   ======  ===========  ==================================================
   Unit    Slack (ps)   Worst path
   ======  ===========  ==================================================
   rx      319.3        ``spare_i`` to the flits left (``remain_q``)
-  tx      203.3        ``debit_i`` to the credit counters
   drop    334.6        ``cfg_i`` to the starving flags (``starve_q``)
   ibuf    160.1        last cycle's packet VL to the registered room
   csr     305.0        registered counter events to the units-in counters
@@ -135,6 +144,16 @@ Missed targets
   route   179.3        ``up_i`` to ``rt_o``
   ======  ===========  ==================================================
 
+* The request stages of all 16 inputs and the allocator come to 1,115,255 cells in ``make synth``
+  on the RTL of commit aaf780e (16 x 63,523 + 98,887), over the 1,000,000 set for them. The
+  allocator's 15,859 port bits are within their 16,000. The first attempt at this budget, moving
+  the request stages into voq, gave about 1,651,000 cells, and the second, which trimmed the
+  request stage, 926,413 (RTL of commit 6506594). The credit hold then added about 11,600 cells
+  to each request stage, for the compare of every unicast head with its channel's reach figure
+  (an eight-way select by the output VL per queue) and the bar on held channels. A form that judges
+  the reach of one short head per output, the one the holder's report would name, would take most
+  of that back, but it changes which heads count toward a claim and has been neither reviewed nor
+  built. After its two attempts the budget is listed as missed with this figure.
 * The layout runs unit by unit at full size (``make pnr``). rx, drop, tx, reconf and ibuf were
   laid out on the RTL of commit e30b666 with the SDC's clock tree figure, route and voq on that of
   commit 3d9befe, and the crossbar and the register file on that of commit c24033b. Every one of
@@ -465,11 +484,12 @@ Features not yet built
     that far.
   * The credit kind waits for every multicast candidate and reservation on its output, so a steady
     multicast load on the output can delay it without limit.
-  * The new logic has not been synthesized. ``mc_cand_o`` of each voq now leaves from
-    ``mc_cand_q`` and also feeds the claim registers (``hold_q`` of ``u_ucres``), so the candidate
-    masks reach ``hold_q`` from a register. The reach figures (768 bits into each voq at full size,
-    from registers in tx), their compare beside each head's judgement, and tx's two lag registers
-    on the claim have not been synthesized either.
+  * The credit hold was synthesized in ``make synth`` on the RTL of commit aaf780e (see Missed
+    targets). Its report path in the request stage (``deq_i`` to ``short_q``) is voq's worst, its
+    per-queue reach compare takes the request stages over their cell budget, and the reach
+    figures (768 bits into each voq at full size, from registers in tx) have not been timed
+    between units other than in the switch-wide run, where none of them is among the 200 worst
+    endpoints.
   * voq offers no multicast queue whose copy set meets another input's hold, of either kind
     (review row XF4). A multicast head whose copy lies on an output where the claims of other
     inputs follow each other without a gap is then never a candidate, never blocks the credit
