@@ -457,67 +457,69 @@ Open checks
   onto the faulty output came no later than the cycle of BVALID. The bounds at a bank swap follow
   from the same pipeline and are not tested.
 
+* The starvation holds are built, with these limits:
+
+  * The credit hold (allocator design, Credit hold) leaves these open:
+
+    * The time in which a credit hold waits for its output's returns is not bounded by the
+      allocator, so the bound of a flagged head carries a term *Q* for the credit holds ahead of it,
+      and how many credit holds ``top_reconf_hoq_full`` forms, and how long they last, has not been
+      measured.
+    * A head takes a credit hold only within its channel's reach figure, but a head whose charge is
+      close to that figure can still wait for its lifetime: the allocator takes every debit in flight
+      off every VL of the output, so while the other VLs commit in nearly every cycle the held head is
+      judged against two debits less than its channel holds (design review, CR3). With ``VL_CAP``
+      at 66 units and a 66-unit head, the channel stays barred from flag to mark. The fix the review
+      proposes, leaving the other VLs' debits off the held VL's figure in C and E once the hold has
+      stood four cycles, is not built, and no test drives the case.
+    * No test writes MTU with packets queued or re-advertises a smaller pool during a credit hold
+      (design review, CR2 and CR4), which the per-head reach compare answers by reasoning.
+    * Where a receiver's reserve is below the largest packet of its VL, outside the reserve rule of
+      the interface specification, a packet of that VL on an output with a credit hold on another VL
+      waits until the held head commits.
+    * The allocator takes every debit in flight off every VL of the output for one or two cycles, so
+      while other VLs of a credit-held output commit in every cycle, the held head needs up to two of
+      their debits more than its charge, and waits until they pause where its credit cannot rise
+      that far.
+    * The credit kind waits for every multicast candidate and reservation on its output, so a steady
+      multicast load on the output can delay it without limit.
+    * The credit hold was synthesized in ``make synth`` on the RTL of commit aaf780e (see Missed
+      targets). Its report path in the request stage (``deq_i`` to ``short_q``) is voq's worst, its
+      per-queue reach compare takes the request stages over their cell budget, and the reach
+      figures (768 bits into each voq at full size, from registers in tx) have not been timed
+      between units other than in the switch-wide run, where none of them is among the 200 worst
+      endpoints.
+    * voq offers no multicast queue whose copy set meets another input's hold, of either kind
+      (review row XF4). A multicast head whose copy lies on an output where the claims of other
+      inputs follow each other without a gap is then never a candidate, never blocks the credit
+      kind, and waits for every holder in the chain, up to its lifetime. The failing case of
+      ``alloc_credit_hold_mc_*`` above is a chain of two.
+    * ``pass_q`` closes an output for one cycle after each unicast commit or discard of its holder
+      on it while another input flags it, whatever the claim's kind. A credit holder goes on
+      committing its other VLs on the output in the ordinary rounds, so each of those commits costs
+      the output one cycle while another input flags it. This was found by reasoning and has not
+      been measured.
+    * When a credit hold ends and the output's round robin first reaches an input whose flag may be
+      stale, R takes no holder for one cycle (``skip_q``), so the credit kind is not handed on. The
+      channel is open from then until the next holder's own report turns its claim into a credit
+      hold again, at least four cycles, in which heads of other inputs can take returns that the
+      next holder's short head waits for. Found by reasoning, not measured.
+  * The bound of the output hold (allocator design, Starvation reservation) does not limit the time
+    in which a holder's input runs discards (*S*), nor, in the worst case, the time in which an
+    output waits for a picked input that holds another output (*J*). Both can take a flagged head
+    past its lifetime. In the unit case with discards on the holder's input (``alloc_starve_full``)
+    the flagged head commits within its bound.
+  * At a handover between two holds of one output the rounds offer the output to nobody for one
+    cycle in M1 and two in M2, because the new holder's request there was formed before its hold
+    (allocator design, Starvation reservation, Handover between holds). Worked by hand, a handover
+    between two inputs that send one-cell packets leaves the output without a flit for two cycles,
+    one more than an ordinary handover. This has not been measured, and the rate tests
+    (``top_uniform90_full``, ``top_perm58_full``) flag no head, so they form no hold. A flag that R sees in cycle *f* can still meet an ordinary
+    commit in M1 at *f*, and an output whose picked input holds another output runs the ordinary
+    rounds while its flagged head waits.
+
 Features not yet built
 ----------------------
-
-* The credit hold (allocator design, Credit hold) leaves these open:
-
-  * The time in which a credit hold waits for its output's returns is not bounded by the
-    allocator, so the bound of a flagged head carries a term *Q* for the credit holds ahead of it,
-    and how many credit holds ``top_reconf_hoq_full`` forms, and how long they last, has not been
-    measured.
-  * A head takes a credit hold only within its channel's reach figure, but a head whose charge is
-    close to that figure can still wait for its lifetime: the allocator takes every debit in flight
-    off every VL of the output, so while the other VLs commit in nearly every cycle the held head is
-    judged against two debits less than its channel holds (design review, CR3). With ``VL_CAP``
-    at 66 units and a 66-unit head, the channel stays barred from flag to mark. The fix the review
-    proposes, leaving the other VLs' debits off the held VL's figure in C and E once the hold has
-    stood four cycles, is not built, and no test drives the case.
-  * No test writes MTU with packets queued or re-advertises a smaller pool during a credit hold
-    (design review, CR2 and CR4), which the per-head reach compare answers by reasoning.
-  * Where a receiver's reserve is below the largest packet of its VL, outside the reserve rule of
-    the interface specification, a packet of that VL on an output with a credit hold on another VL
-    waits until the held head commits.
-  * The allocator takes every debit in flight off every VL of the output for one or two cycles, so
-    while other VLs of a credit-held output commit in every cycle, the held head needs up to two of
-    their debits more than its charge, and waits until they pause where its credit cannot rise
-    that far.
-  * The credit kind waits for every multicast candidate and reservation on its output, so a steady
-    multicast load on the output can delay it without limit.
-  * The credit hold was synthesized in ``make synth`` on the RTL of commit aaf780e (see Missed
-    targets). Its report path in the request stage (``deq_i`` to ``short_q``) is voq's worst, its
-    per-queue reach compare takes the request stages over their cell budget, and the reach
-    figures (768 bits into each voq at full size, from registers in tx) have not been timed
-    between units other than in the switch-wide run, where none of them is among the 200 worst
-    endpoints.
-  * voq offers no multicast queue whose copy set meets another input's hold, of either kind
-    (review row XF4). A multicast head whose copy lies on an output where the claims of other
-    inputs follow each other without a gap is then never a candidate, never blocks the credit
-    kind, and waits for every holder in the chain, up to its lifetime. The failing case of
-    ``alloc_credit_hold_mc_*`` above is a chain of two.
-  * ``pass_q`` closes an output for one cycle after each unicast commit or discard of its holder
-    on it while another input flags it, whatever the claim's kind. A credit holder goes on
-    committing its other VLs on the output in the ordinary rounds, so each of those commits costs
-    the output one cycle while another input flags it. This was found by reasoning and has not
-    been measured.
-  * When a credit hold ends and the output's round robin first reaches an input whose flag may be
-    stale, R takes no holder for one cycle (``skip_q``), so the credit kind is not handed on. The
-    channel is open from then until the next holder's own report turns its claim into a credit
-    hold again, at least four cycles, in which heads of other inputs can take returns that the
-    next holder's short head waits for. Found by reasoning, not measured.
-* The bound of the output hold (allocator design, Starvation reservation) does not limit the time
-  in which a holder's input runs discards (*S*), nor, in the worst case, the time in which an
-  output waits for a picked input that holds another output (*J*). Both can take a flagged head
-  past its lifetime. In the unit case with discards on the holder's input (``alloc_starve_full``)
-  the flagged head commits within its bound.
-* At a handover between two holds of one output the rounds offer the output to nobody for one
-  cycle in M1 and two in M2, because the new holder's request there was formed before its hold
-  (allocator design, Starvation reservation, Handover between holds). Worked by hand, a handover
-  between two inputs that send one-cell packets leaves the output without a flit for two cycles,
-  one more than an ordinary handover. This has not been measured, and the rate tests
-  (``top_uniform90_full``, ``top_perm58_full``) flag no head, so they form no hold. A flag that R sees in cycle *f* can still meet an ordinary
-  commit in M1 at *f*, and an output whose picked input holds another output runs the ordinary
-  rounds while its flagged head waits.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
