@@ -59,6 +59,48 @@ module tb_tx_credit;
     end
   endfunction
 
+  // Pool that the held VL cannot use under the cap, as the testbench works it out
+  function automatic int unsigned spare_pool(int unsigned h);
+    int used;
+    int spare;
+    used = 0;
+    for (int unsigned u = 0; u < NUM_VLS; u++) used += (out[u] > res[u]) ? out[u] : res[u];
+    spare = int'(pool) - used + int'(headroom(h)) - (int'(cap) - int'(out[h]));
+    return (spare > 0) ? spare : 0;
+  endfunction
+
+  // Fall of every figure from one cycle to the next
+  bit watch = 1'b0;
+  bit watch_last = 1'b0;
+  units_t [NUM_VLS-1:0] avail_last;
+  int unsigned debit_last = 0;
+  int unsigned fall_checks = 0;
+  int unsigned head_paid_seen = 0;
+
+  // The allocator takes the debits in flight off the figure it judges against, and avail_o
+  // reflects every debit up to the cycle before, so a figure may fall by the one debit of the cycle
+  // between two samples and no more. Sampled at the rising edge, ahead of the DUT's update.
+  always @(posedge clk) begin
+    if (watch && watch_last) begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        check(int'(avail[v]) >= int'(avail_last[v]) - int'(debit_last), $sformatf(
+              "vl%0d credit fell from %0d to %0d past a debit of %0d (held %0d on vl%0d, cap %0d)",
+              v,
+              avail_last[v],
+              avail[v],
+              debit_last,
+              held,
+              held_vl,
+              cap
+              ));
+      end
+      fall_checks++;
+    end
+    watch_last = watch;
+    avail_last = avail;
+    debit_last = debit.valid ? int'(debit.num_units) : 0;
+  end
+
   // Largest charge that VL v may start under the credit rule, or zero before POOL
   function automatic int unsigned allowed(int unsigned v);
     int others;
@@ -154,7 +196,8 @@ module tb_tx_credit;
     int unsigned due_vl[$];
     int unsigned due_units[$];
     int unsigned sent;
-    sent = 0;
+    sent  = 0;
+    watch = 1'b1;
     for (int unsigned t = 0; t < cycles || due.size() != 0; t++) begin
       debit  = '0;
       credit = '0;
@@ -189,6 +232,7 @@ module tb_tx_credit;
               ));
         if (amount <= avail[v]) begin
           debit = '{valid: 1'b1, vl: vl_t'(v), num_units: units_t'(amount)};
+          note_head_paid(v, amount);
           held_before = allowed(int'(held_vl));
           out[v] += amount;
           if (held && v != int'(held_vl)) begin
@@ -212,7 +256,59 @@ module tb_tx_credit;
     end
     debit  = '0;
     credit = '0;
+    watch  = 1'b0;
     check(sent >= cycles / 16, $sformatf("only %0d packets sent in %0d cycles", sent, cycles));
+  endtask
+
+  // A debit of another VL under a hold that its headroom pays, while the held VL leaves a few
+  // spare units. The spare pool must not lose that debit a second time.
+  function automatic void note_head_paid(int unsigned v, int unsigned amount);
+    int unsigned spare;
+    if (!held || v == int'(held_vl) || amount >= headroom(v)) return;
+    spare = spare_pool(int'(held_vl));
+    if (spare > 0 && spare <= RESERVE) head_paid_seen++;
+  endfunction
+
+  task automatic headroom_debits(string when);
+    int unsigned amount;
+    cap = units_t'(TIGHT_CAP);
+    held = 1'b1;
+    held_vl = vl_t'($urandom_range(NUM_VLS - 1, 0));
+    settle_and_check($sformatf("%s, vl%0d held, cap %0d, idle", when, held_vl, cap));
+    check(
+        spare_pool(int'(held_vl)) > 0 && spare_pool(int'(held_vl)) <= RESERVE, $sformatf(
+        "%s: spare pool of vl%0d is %0d, not a few units", when, held_vl, spare_pool(int'(held_vl))
+        ));
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (v == int'(held_vl)) continue;
+
+      // Two debits under the reserve, the second while the first is still in the window
+      watch = 1'b1;
+      for (int unsigned k = 0; k < 2; k++) begin
+        amount = RESERVE / 4;
+        check(amount <= avail[v], $sformatf(
+              "%s: vl%0d credit %0d below %0d", when, v, avail[v], amount));
+        debit = '{valid: 1'b1, vl: vl_t'(v), num_units: units_t'(amount)};
+        note_head_paid(v, amount);
+        out[v] += amount;
+        @(negedge clk);
+        debit = '0;
+        repeat (2) @(negedge clk);
+      end
+      repeat (SETTLE) @(negedge clk);
+      watch = 1'b0;
+      settle_and_check($sformatf("%s, vl%0d debited under its reserve", when, v));
+
+      // Returns, a cycle apart
+      watch = 1'b1;
+      send(CR_RETURN, v, RESERVE / 4);
+      send(CR_RETURN, v, RESERVE / 4);
+      watch = 1'b0;
+      settle_and_check($sformatf("%s, vl%0d returned", when, v));
+    end
+    held = 1'b0;
+    cap  = units_t'(CAP);
+    settle_and_check({when, ", hold released after headroom debits"});
   endtask
 
   // One VL held at each cap, first at the cycle of a packet every eighth cycle, then in every
@@ -257,6 +353,7 @@ module tb_tx_credit;
     traffic(400);
     settle_and_check("first session, after traffic");
     held_phases("first session");
+    headroom_debits("first session");
 
     // Reset while the link stays up, with the peer's advertisement arriving in the first cycle
     // after it, as when the reset comes just after link-up and the link layer drops the link
@@ -278,12 +375,22 @@ module tb_tx_credit;
     traffic(200);
     settle_and_check("second link-up, after traffic");
     held_phases("second link-up");
+    headroom_debits("second link-up");
 
     check(reach_seen != 0 && reach_clear_seen != 0, $sformatf(
           "reach of the largest packet in %0d checks and below it in %0d, both expected",
-          reach_seen, reach_clear_seen));
+          reach_seen,
+          reach_clear_seen
+          ));
+    check(fall_checks != 0 && head_paid_seen != 0, $sformatf(
+          "%0d cycles of the fall check and %0d held debits paid by headroom, both expected",
+          fall_checks,
+          head_paid_seen
+          ));
     if (failures != 0) $fatal(1, "TEST tx_credit: FAILED (%0d of %0d checks)", failures, checks);
-    $display("TEST tx_credit: PASSED (%0d checks)", checks);
+    $display(
+        "TEST tx_credit: PASSED (%0d checks, %0d cycles of the fall check, %0d held debits paid by headroom)",
+        checks, fall_checks, head_paid_seen);
     $finish;
   end
 
