@@ -1131,7 +1131,10 @@ one that leaves much, and one that leaves a few units), send a packet every eigh
 one in every cycle, and check every figure against the credit rule and the room worked out by the
 testbench, and that no debit of another VL lowers the held VL's credit. Four faults planted in a
 copy of ``gd_tx_credit`` (no room, no pool part, no window on ``spare``, no debit in the headroom)
-each failed both tests.
+each failed both tests. They also check in every cycle of a steady hold that no figure falls by
+more than the debit of the cycle before, with a phase that holds a VL and sends the other VLs debits
+that their headroom pays. The earlier form of the spare pool, which took such a debit off twice,
+fails ``tx_credit_small`` on that check and passed the tests without it.
 
 **Credit in cells.** This part is built (Credit loop). ``avail_i`` and ``credit_o`` carry cells, and
 every compare gives the same answer as it did in units. It freed one bit per VL on each of the two
