@@ -154,23 +154,23 @@ Missed targets
   the reach of one short head per output, the one the holder's report would name, would take most
   of that back, but it changes which heads count toward a claim and has been neither reviewed nor
   built. After its two attempts the budget is listed as missed with this figure.
-* The layout runs unit by unit at full size (``make pnr``). rx, drop, tx, reconf and ibuf were
-  laid out on the RTL of commit e30b666 with the SDC's clock tree figure, route and voq on that of
-  commit 3d9befe, and the crossbar and the register file on that of commit c24033b. Every one of
-  them routes clean with no router DRC violation, is proved equal to its RTL and meets setup and
-  hold at both corners. drop's RTL differs between commits e30b666 and 3d9befe only by an
-  assertion left out of Verilator's builds, and the design that synthesis elaborates from it is
-  the same at both, so it was not laid out again. The allocator fails its layout check (see
-  below). The 18 register copies of reconf's current bank (``bank_q``) are still 18 flops in its
-  routed netlist.
+* The layout runs unit by unit at full size (``make pnr``). rx, drop, reconf and ibuf were laid
+  out on the RTL of commit e30b666 with the SDC's clock tree figure, route on that of commit
+  3d9befe, voq on that of commit aaf780e, tx on that of commit c871649, and the crossbar and the
+  register file on that of commit c24033b. Every one of them routes clean with no router DRC
+  violation, is proved equal to its RTL and meets setup and hold at both corners. On the RTL of
+  commit c871649 each of them elaborates for synthesis to the same design as on the commit it was
+  laid out on. drop's RTL changed only by an assertion left out of Verilator's builds, so it was
+  not laid out again. The allocator fails its layout check (see below). The 18 register copies of
+  reconf's current bank (``bank_q``) are still 18 flops in its routed netlist.
 * ibuf's worst setup path at the slow corner, on the RTL of commit e30b666, runs from ``room_i``
   to the output ``cause_o`` and meets by 453.4 ps in the layout. Hold at the fast corner is met by
   15.0 ps only, into the write data of a data bank macro.
 * The port delays of the SDC count from a clock tree of 230 ps on the far side of every port
   (Gaida-SW, section Layout). The figure is one for every unit and for both corners, while the
-  trees differ (177.6 to 181.3 ps in rx, 185.8 to 192.4 ps in route, 225.2 to 237.7 ps in tx,
+  trees differ (177.6 to 181.3 ps in rx, 185.8 to 192.4 ps in route, 213.1 to 224.4 ps in tx,
   312.2 to 316.9 ps in the allocator, 371.6 to 379.6 ps in drop, 411.2 to 430.1 ps in ibuf, 448.5
-  to 461.3 ps in the register file, 456.0 to 463.7 ps in reconf, 481.5 to 494.9 ps in voq and
+  to 461.3 ps in the register file, 456.0 to 463.7 ps in reconf, 476.4 to 489.6 ps in voq and
   508.7 to 515.7 ps in the crossbar, at WC) and are shorter at BC. An output must not change
   before 230 ps after the edge at either corner, which is pessimistic at BC, and a unit whose own
   tree is shallower than that pays for it in hold buffers on its outputs. Every unit has now been
@@ -180,26 +180,33 @@ Missed targets
   Unit    RTL commit  Hold buffers  BC hold (ps)
   ======  ==========  ============  ============
   rx      e30b666     8,206         7.8
-  tx      e30b666     7,664         16.4
+  tx      c871649     9,137         12.3
   route   3d9befe     1,232         29.1
   reconf  e30b666     300           39.1
   drop    e30b666     316           12.3
   ibuf    e30b666     1,419         15.0
-  voq     3d9befe     690           33.9
+  voq     aaf780e     617           34.2
   csr     c24033b     2,268         36.8
   xbar    c24033b     3,221         16.1
   alloc   e07fdec     2,219         3.2
   ======  ==========  ============  ============
 
   rx and tx, whose trees are among the shallowest, missed hold at BC in their first runs (by
-  90.7 ps with 4,518 buffers and by 4.3 ps with 4,468), because rx's repairs stopped at their
-  cap of 20% of the instances and tx lost the last picoseconds in detailed routing. They now
-  repair hold to a 20 ps margin with a second, uncapped pass after the clock tree
-  (``syn/hold.tcl``). rx meets, and its hold buffers nearly match its other cells in number. tx
-  still missed by 1.8 ps on ``tx_flit_o`` with that margin, since detailed routing took more
-  than it, and meets by 16.4 ps with a margin of 40 ps. The input minimum delay of 15% of the
-  period is now counted after the launching tree, and nothing in the launching unit's own
-  constraints (an output minimum delay of 0) holds it to that.
+  90.7 ps with 4,518 buffers and by 4.3 ps with 4,468), because rx's repairs stopped at their cap
+  of 20% of the instances and tx lost the last picoseconds in detailed routing. They now repair
+  hold to a 20 ps margin with a second, uncapped pass after the clock tree (``syn/hold.tcl``). rx
+  meets, and its hold buffers nearly match its other cells in number. tx still missed by 1.8 ps on
+  ``tx_flit_o`` with that margin, since detailed routing took more than it, and met by 16.4 ps with
+  a margin of 40 ps on the RTL of commit e30b666. On that of commit c871649, with the credit hold
+  and the spare pool in its credit unit (``make pnr PNR_UNITS=gd_tx PNR_CORES=3``), its tree is
+  213.1 to 224.4 ps and 2,200 endpoints fall short of the margin at the clock tree stage. It meets
+  hold by 80.0 ps at WC (between two entries of the credit unit's debit history, ``hist_q``) and by
+  12.3 ps at BC (``avail_q`` to the output ``avail_o``), with 9,137 buffers, 6,440 and 2,161 in the
+  two repairs after the clock tree and 536 after global routing. Setup meets by 167.0 ps at WC
+  (``res_q`` into ``avail_q``) and by 987.0 ps at BC, while the synthesis of the same run misses by
+  36.0 ps. The input minimum delay of 15% of the period is now counted after the launching tree,
+  and nothing in the launching unit's own constraints (an output minimum delay of 0) holds it to
+  that.
 
   route's tree fell from 256.8 to 259.4 ps on the RTL of commit e30b666 to 185.8 to 192.4 ps on
   that of commit 3d9befe, with the same settings, and the cause was not traced. Its layout on
@@ -209,19 +216,22 @@ Missed targets
   two stages of its header pipeline. Its worst setup path at WC runs from ``up_i`` into
   ``rt_o`` and meets by 326.4 ps. On commit e30b666, before ``up_i`` was added, the worst setup
   slack at WC was 551.5 ps.
-* voq meets setup at WC by 120.3 ps in its layout on the RTL of commit 3d9befe
-  (``make pnr PNR_UNITS=gd_voq PNR_CORES=2``), from ``debit_i`` into ``uc_req_q``, though its
-  synthesis misses (-306.5 ps from ``deq_i`` into ``uc_req_q`` in the synthesis run of
-  ``make pnr``). The layout gains because voq's own tree (481.5 to 494.9 ps) clocks its registers
-  about 250 ps later than the 230 ps that the SDC gives the allocator's tree, from which
-  ``deq_i`` and ``debit_i`` come. The allocator's routed tree reaches its registers at 274.6 to
-  338.5 ps on the RTL of commit e07fdec, so with the two units together 45 to 109 ps of the gain
-  would be lost. voq's outputs lose the same amount (``grant_desc_o`` stood at -538.9 ps before
-  repair at the clock tree stage and at -58.8 ps after it, and the repair after global routing
-  closed it). Hold is met by 74.1 ps at WC and 33.9 ps at BC, both on a register of the queue of
-  route results that holds its own value (``rt_mem_q``). All 690 hold buffers were added after
-  global routing, for endpoints that met hold too narrowly. On the RTL of commit e30b666 the
-  layout met setup at WC by 122.1 ps with a tree of 433.5 to 451.5 ps.
+* voq meets setup at WC by only 6.2 ps in its layout on the RTL of commit aaf780e
+  (``make pnr PNR_UNITS=gd_voq PNR_CORES=2``), from ``deq_i`` into the holder's report of the
+  credit hold (``short_q``), though its synthesis misses by 448.3 ps on the same kind of path in
+  the synthesis run of ``make pnr``. The layout gains because voq's own tree (476.4 to 489.6 ps)
+  clocks its registers about 250 ps later than the 230 ps that the SDC gives the allocator's tree,
+  from which ``deq_i`` and ``debit_i`` come. The allocator's routed tree reached its registers at
+  274.6 to 338.5 ps on the RTL of commit e07fdec, so with the two units together 45 to 109 ps of
+  the gain would be lost, which is more than the 6.2 ps left. voq's outputs lose the same amount
+  (``grant_desc_o`` stood at -533.2 ps before repair at the clock tree stage). The repair at that
+  stage left ``short_q`` at -239.2 ps, and the repairs after global routing closed it. Hold is met
+  by 74.1 ps at WC (``uc_ready_q`` into ``starve_q`` of the request stage) and 34.2 ps at BC (from
+  the third descriptor of a queue into the second, ``third_q`` into ``next_q``), and all 617 hold
+  buffers were added after global routing, for endpoints that met hold too narrowly. Before the
+  credit hold, on the RTL of commit 3d9befe, the layout met setup at WC by 120.3 ps (``debit_i``
+  into ``uc_req_q``) with a tree of 481.5 to 494.9 ps and 690 hold buffers, and on that of commit
+  e30b666 by 122.1 ps with a tree of 433.5 to 451.5 ps.
 * voq routes clean only with its macros placed by hand at one phase to the M5 track grid
   (``syn/gd_voq_macros.tcl``), and why that phase matters is not understood. The unit has a die
   of 360 um, which its 13,770 pins set on the RTL of commit 98d23fb and which its cells filled to
@@ -255,7 +265,8 @@ Missed targets
   memory guard after placement, when other jobs filled the machine, and went on from there. With
   the request stage (RTL of commit e30b666) voq has 19,133 pins on the same die and placement,
   its cells fill 24% of the core, and it routes clean again with no violation. On the RTL of
-  commit 3d9befe, with the candidate's ready bit, it has 19,134 and still routes clean.
+  commit 3d9befe, with the candidate's ready bit, it has 19,134, and on that of commit aaf780e,
+  with the credit hold's reach inputs and short-head outputs, 19,859, and it still routes clean.
 * The allocator fails its layout check on setup at WC, and its routed netlist has not been proved
   equal to its RTL. On the RTL of commit e07fdec (``make pnr PNR_UNITS=gd_alloc PNR_CORES=4``) it
   was laid out on a die of 203.4 um, sized at 30% of its cell area, with its 15,939 pins on M4 to
@@ -298,7 +309,8 @@ Missed targets
   These are the two attempts at the allocator's layout, and it stays listed as missed with its
   best figures: setup at WC -81.7 ps (first attempt) and hold at BC +3.2 ps (second). Its RTL has
   changed since both (the registers on the starving flags, the multicast candidate and the load
-  figure, merged in commit 9d614bc), and it has not been laid out on the current RTL.
+  figure, merged in commit 9d614bc, and the credit hold, merged in commit aaf780e), and it has
+  not been laid out on the current RTL.
 
 Open checks
 -----------
