@@ -163,6 +163,54 @@ Missed targets
   laid out on. drop's RTL changed only by an assertion left out of Verilator's builds, so it was
   not laid out again. The allocator fails its layout check (see below). The 18 register copies of
   reconf's current bank (``bank_q``) are still 18 flops in its routed netlist.
+* The allocator fails its layout check on setup at WC, and its routed netlist has not been proved
+  equal to its RTL. On the RTL of commit e07fdec (``make pnr PNR_UNITS=gd_alloc PNR_CORES=4``) it
+  was laid out on a die of 203.4 um, sized at 30% of its cell area, with its 15,939 pins on M4 to
+  M7 and the hold settings of rx (a 20 ps margin and the uncapped pass of ``syn/hold.tcl``). Every
+  net is routed and the router leaves no DRC violation. Hold is met at WC by 64.7 ps
+  (``vl_live_q`` into ``vl_old_live_q`` of VL arbiter 2) and at BC by 3.2 ps (``credit_q`` to the
+  output ``credit_o``), and setup at BC by 726.0 ps, with 2,219 hold buffers. Setup at WC misses
+  by 143.8 ps (TNS -28,223 ps) from ``uc_req_i`` through round 1 into ``late_old_q``, the path
+  that synthesis misses by 181.3 ps on the same RTL. The path has 50 cells, which take 2,023 ps of
+  it, and its wires add 99 ps. Its endpoint is clocked at 297.0 ps, 67 ps after the SDC's clock
+  tree figure (the tree is 312.2 to 316.9 ps deep at WC at the clock tree stage), and the cells
+  alone take more than the 1,987 ps between the input's arrival and the endpoint's required time.
+  The gap therefore lies in the logic, which the repair sized and partly rebuilt without closing
+  it. The repair reported a miss over 4% of the period at the clock tree stage and after global
+  routing (122.6 and 129.7 ps), beyond which it makes no change to the clock tree and pays no more
+  area for speed.
+
+  The equivalence proof ran out of its 1,800 s budget (exit 2) with 21,165 of its 40,395 compare
+  points undecided and no difference found, so it counts as not passed. The repairs rebuilt 7,080
+  cones of logic (5,670 at the clock tree stage and 1,410 after global routing), which lengthens
+  the proof. The same proof run alone with a budget of 3,000 s (the equivalence step of
+  ``make pnr`` with its budget raised) also ended without a verdict, with 1,716 compare points
+  undecided and 4,304 registers of the two sides left without a partner. ``make pnr`` stops at
+  the proof's exit code, so its layout check was run on its own afterwards and fails on setup at
+  WC alone.
+  Layout and proof took 3,139 s with four threads on a machine whose load stood at 30 to 40.
+
+  The first layout, on the RTL of commit e30b666 with a die of 220.3 um (25%), no hold margin and
+  two threads, missed setup at WC by 81.7 ps and hold at BC by 10.4 ps on ``credit_o``, with 1,214
+  hold buffers, and its proof was ended for lack of memory. The 62 ps of setup lost since then is
+  not traced to one cause, because the RTL (the handover change), the die, the hold repair and the
+  threads all changed at once. A run on the same RTL and settings that also left the ports
+  unbuffered (``DONT_BUFFER_PORTS``) missed setup at WC by 224.9 ps and hold at BC by 0.3 ps, with
+  3,711 hold buffers, because every input net then carried its whole load from the SDC's driving
+  cell (``uc_req_i`` drove 12 fF with a slew of 96 ps). The ports are therefore buffered again.
+  Its proof also ran out of its budget without a verdict. Timing-driven placement was on in every
+  run, as the flow's default, and the setup repair aimed at 0 ps on all failing endpoints. The
+  reduced 4-port switch was not laid out.
+
+  These are the two attempts at the allocator's layout, and it stays listed as missed with its
+  best figures: setup at WC -81.7 ps (first attempt) and hold at BC +3.2 ps (second). Its RTL has
+  changed since both (the registers on the starving flags, the multicast candidate and the load
+  figure, merged in commit 9d614bc, and the credit hold, merged in commit aaf780e), and it has
+  not been laid out on the current RTL.
+
+Open checks
+-----------
+
 * ibuf's worst setup path at the slow corner, on the RTL of commit e30b666, runs from ``room_i``
   to the output ``cause_o`` and meets by 453.4 ps in the layout. Hold at the fast corner is met by
   15.0 ps only, into the write data of a data bank macro.
@@ -267,54 +315,6 @@ Missed targets
   its cells fill 24% of the core, and it routes clean again with no violation. On the RTL of
   commit 3d9befe, with the candidate's ready bit, it has 19,134, and on that of commit aaf780e,
   with the credit hold's reach inputs and short-head outputs, 19,859, and it still routes clean.
-* The allocator fails its layout check on setup at WC, and its routed netlist has not been proved
-  equal to its RTL. On the RTL of commit e07fdec (``make pnr PNR_UNITS=gd_alloc PNR_CORES=4``) it
-  was laid out on a die of 203.4 um, sized at 30% of its cell area, with its 15,939 pins on M4 to
-  M7 and the hold settings of rx (a 20 ps margin and the uncapped pass of ``syn/hold.tcl``). Every
-  net is routed and the router leaves no DRC violation. Hold is met at WC by 64.7 ps
-  (``vl_live_q`` into ``vl_old_live_q`` of VL arbiter 2) and at BC by 3.2 ps (``credit_q`` to the
-  output ``credit_o``), and setup at BC by 726.0 ps, with 2,219 hold buffers. Setup at WC misses
-  by 143.8 ps (TNS -28,223 ps) from ``uc_req_i`` through round 1 into ``late_old_q``, the path
-  that synthesis misses by 181.3 ps on the same RTL. The path has 50 cells, which take 2,023 ps of
-  it, and its wires add 99 ps. Its endpoint is clocked at 297.0 ps, 67 ps after the SDC's clock
-  tree figure (the tree is 312.2 to 316.9 ps deep at WC at the clock tree stage), and the cells
-  alone take more than the 1,987 ps between the input's arrival and the endpoint's required time.
-  The gap therefore lies in the logic, which the repair sized and partly rebuilt without closing
-  it. The repair reported a miss over 4% of the period at the clock tree stage and after global
-  routing (122.6 and 129.7 ps), beyond which it makes no change to the clock tree and pays no more
-  area for speed.
-
-  The equivalence proof ran out of its 1,800 s budget (exit 2) with 21,165 of its 40,395 compare
-  points undecided and no difference found, so it counts as not passed. The repairs rebuilt 7,080
-  cones of logic (5,670 at the clock tree stage and 1,410 after global routing), which lengthens
-  the proof. The same proof run alone with a budget of 3,000 s (the equivalence step of
-  ``make pnr`` with its budget raised) also ended without a verdict, with 1,716 compare points
-  undecided and 4,304 registers of the two sides left without a partner. ``make pnr`` stops at
-  the proof's exit code, so its layout check was run on its own afterwards and fails on setup at
-  WC alone.
-  Layout and proof took 3,139 s with four threads on a machine whose load stood at 30 to 40.
-
-  The first layout, on the RTL of commit e30b666 with a die of 220.3 um (25%), no hold margin and
-  two threads, missed setup at WC by 81.7 ps and hold at BC by 10.4 ps on ``credit_o``, with 1,214
-  hold buffers, and its proof was ended for lack of memory. The 62 ps of setup lost since then is
-  not traced to one cause, because the RTL (the handover change), the die, the hold repair and the
-  threads all changed at once. A run on the same RTL and settings that also left the ports
-  unbuffered (``DONT_BUFFER_PORTS``) missed setup at WC by 224.9 ps and hold at BC by 0.3 ps, with
-  3,711 hold buffers, because every input net then carried its whole load from the SDC's driving
-  cell (``uc_req_i`` drove 12 fF with a slew of 96 ps). The ports are therefore buffered again.
-  Its proof also ran out of its budget without a verdict. Timing-driven placement was on in every
-  run, as the flow's default, and the setup repair aimed at 0 ps on all failing endpoints. The
-  reduced 4-port switch was not laid out.
-
-  These are the two attempts at the allocator's layout, and it stays listed as missed with its
-  best figures: setup at WC -81.7 ps (first attempt) and hold at BC +3.2 ps (second). Its RTL has
-  changed since both (the registers on the starving flags, the multicast candidate and the load
-  figure, merged in commit 9d614bc, and the credit hold, merged in commit aaf780e), and it has
-  not been laid out on the current RTL.
-
-Open checks
------------
-
 * drop's ``a_starve_clear_after_pop`` (a head's starving flag is clear in the cycle after it
   leaves) is checked only in the simulator of ``make test``. In the coverage build, Verilator 5.052
   reported it failed in four stress runs (``top_stress_hot_small``, ``top_stress_flap_small``,
