@@ -1960,6 +1960,16 @@ module tb_alloc;
     drain("between two holds", 400);
   endtask
 
+  // End of a credit hold case: flags off, queues drained and the output's receiver back to ample
+  // credit
+  task automatic credit_hold_done(string name, int unsigned out);
+    starve_off();
+    drain(name, 400);
+    env.cfg.hoq_limit = '0;
+    env.sl2vl = '0;
+    env.credit[out] = new(60000, 0, 60000);
+  endtask
+
   // Output 5 gets back one unit of VL 0 credit every second cycle, as tx would show it, and
   // inputs 0 to 2 stream one-cell packets to it on VL 0, which take every return. Input 7's
   // 10-unit head for it is flagged. With partner 1 a multicast head of input 4 for outputs 5 and
@@ -2060,11 +2070,7 @@ module tb_alloc;
 
     env.credit[out].give_back(0, VL_CAP_UNITS);
     env.credit[out].cap = 60000;
-    starve_off();
-    drain("credit hold", 400);
-    env.cfg.hoq_limit = '0;
-    env.sl2vl = '0;
-    env.credit[out] = new(60000, 0, 60000);
+    credit_hold_done("credit hold", out);
   endtask
 
   // Output 5 has VL 0 over its one-cell reserve with 6 units of the pool free and VL 1's reserve
@@ -2133,11 +2139,7 @@ module tb_alloc;
     env.check(vl1_at[0] >= 0 && vl1_at[1] >= 0,
               "credit hold, two VLs: a one-cell VL 1 head never committed");
 
-    starve_off();
-    drain("credit hold, two VLs", 400);
-    env.cfg.hoq_limit = '0;
-    env.sl2vl = '0;
-    env.credit[out] = new(60000, 0, 60000);
+    credit_hold_done("credit hold, two VLs", out);
   endtask
 
   // Output out's receiver keeps one cell of reserve per VL, VL 1 is over its reserve and the pool
@@ -2183,11 +2185,7 @@ module tb_alloc;
               vl1_at, taken));
 
     env.credit[out].pool = 60000;
-    starve_off();
-    drain("credit hold start", 400);
-    env.cfg.hoq_limit = '0;
-    env.sl2vl = '0;
-    env.credit[out] = new(60000, 0, 60000);
+    credit_hold_done("credit hold start", out);
   endtask
 
   // Input short_in holds output out for a flagged 10-unit VL 0 head that gets no credit back, so
@@ -2386,11 +2384,7 @@ module tb_alloc;
 
     env.credit[out].give_back(0, 60000);
     env.credit[out].give_back(1, 60000);
-    starve_off();
-    drain("credit hold moved", 400);
-    env.cfg.hoq_limit = '0;
-    env.sl2vl = '0;
-    env.credit[out] = new(60000, 0, 60000);
+    credit_hold_done("credit hold moved", out);
   endtask
 
   // Multicast and one-cell unicast heads of one input, shown a cycle apart
