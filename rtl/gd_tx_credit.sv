@@ -487,16 +487,27 @@ module gd_tx_credit
       (debit_ok && held_steady && debit_i.vl != held_vl_i && pool_valid_q && settle_q == '0) |-> (held_credit(
       out_after, 32'(held_vl_i)) >= held_credit(out_before, 32'(held_vl_i))))
   // Every VL reaches at least its own reserve under the cap, so a receiver that keeps the reserve
-  // rule gives every VL the largest legal packet
+  // rule gives every VL the largest legal packet. The reserve and the condition are kept in
+  // registers of their own and compared with the reach of the next cycle.
+  logic reach_check_q;
+  units_t [NUM_VLS-1:0] least_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reach_check_q <= 1'b0;
+      least_q       <= '0;
+    end else begin
+      reach_check_q <= link_up_i && pool_valid_q && res_sum_q <= widen(pool_q);
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        least_q[v] <= (res_q[v] < cap_q) ? res_q[v] : cap_q;
+      end
+    end
+  end
+
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_check_reach
-    units_t least;
-    assign least = (res_q[v] < cap_q) ? res_q[v] : cap_q;
-    `GD_ASSERT(a_reach_covers_reserve,
-               (link_up_i && pool_valid_q && res_sum_q <= widen(
-                   pool_q
-               )) |=> (32'(reach_q[v]) >= (32'($past(
-                   least
-               )) >> REACH_SHIFT) || reach_q[v] == '1))
+    `GD_ASSERT(
+        a_reach_covers_reserve,
+        reach_check_q |-> (32'(reach_q[v]) >= (32'(least_q[v]) >> REACH_SHIFT) || reach_q[v] == '1))
   end
 
   `GD_ASSERT(a_debit_vl, debit_i.valid |-> (32'(debit_i.vl) < NUM_VLS))
