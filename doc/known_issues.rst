@@ -325,6 +325,13 @@ Open checks
   was not traced further, and the assertion is left out of its builds. The coverage runs draw other
   random values than ``make test`` (``top_stress_hot_small`` ran with a lifetime of 4 in place of
   5 there), so those four stimuli have not been run with the assertion on.
+* tx's ``a_reach_covers_reserve`` (each VL's reach is at least its reserve under the cap) was first
+  written with a past value of a net assigned inside a generate loop, and in the coverage build
+  Verilator 5.052 reported it failed in 14 reconfiguration runs that pass in the event simulator,
+  which ran other random values. The same property, taken from registers of the check's own, passes
+  in the three of those runs that were repeated (``top_reconf_small``,
+  ``top_stress_reconf_small_s3``, ``top_token_overtake_net``). Whether the first form met a real
+  cycle or the tool's handling of such nets, as with drop's check above, was not traced.
 * Four allocator assertions have not been seen to fire on a planted fault, because no build
   reaches their fault: ``a_uc_ptr_in_range`` and ``a_mc_ptr_in_range`` in the request stage and
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
