@@ -330,8 +330,10 @@ Open checks
   Verilator 5.052 reported it failed in 14 reconfiguration runs that pass in the event simulator,
   which ran other random values. The same property, taken from registers of the check's own, passes
   in the three of those runs that were repeated (``top_reconf_small``,
-  ``top_stress_reconf_small_s3``, ``top_token_overtake_net``). Whether the first form met a real
-  cycle or the tool's handling of such nets, as with drop's check above, was not traced.
+  ``top_stress_reconf_small_s3``, ``top_token_overtake_net``). Both forms state the same property
+  and the repeated runs draw the same values, so those runs hold no cycle that breaks it. Why the
+  tool failed the first form, as it does drop's check above, was not traced, and the other 11 runs
+  were not repeated before this landing.
 * Four allocator assertions have not been seen to fire on a planted fault, because no build
   reaches their fault: ``a_uc_ptr_in_range`` and ``a_mc_ptr_in_range`` in the request stage and
   ``a_turn_in_range`` in the VL choice guard pointers that wrap at ``NUM_VLS``, which is a power of
