@@ -419,6 +419,14 @@ module tb_top;
              env.sb.window_packets, window, NUM_PORTS, figure, NUM_PORTS * (window - 2));
     gd_log::check(env.sb.window_packets >= NUM_PORTS * (window - 2), $sformatf(
                   "permutation rate %0.4f below one per port per cycle", figure));
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      longint count;
+      count = 0;
+      for (int v = 0; v < NUM_VLS; v++) count += env.sb.window_vl_packets[o][v];
+      gd_log::check(count >= window - 2, $sformatf(
+                    "permutation: port %0d carried %0d packets in the window, at least %0d wanted",
+                    o, count, window - 2));
+    end
     check_no_drops();
   endtask
 
@@ -890,6 +898,7 @@ module tb_top;
   `include "gd_tb_cases_starve.svh"
   `include "gd_tb_cases_stress.svh"
   `include "gd_tb_cases_hold.svh"
+  `include "gd_tb_cases_alloc.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -944,6 +953,7 @@ module tb_top;
         if (!found) starve_cases(test_name, found);
         if (!found) stress_cases(test_name, found);
         if (!found) hold_cases(test_name, found);
+        if (!found) alloc_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase

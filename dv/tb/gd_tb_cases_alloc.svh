@@ -1,0 +1,318 @@
+// Allocator cases on the whole switch: lone heads beside streams, a head at its reach and a
+// multicast short of credit, included in tb_top after the credit hold cases
+
+  localparam int unsigned LONE_PROBES = 12;
+  localparam int unsigned SHALLOW_VL = (NUM_VLS > 3) ? 3 : NUM_VLS - 1;
+
+  // Helpers
+
+  task automatic set_vl_arbitration(logic [NUM_VLS-1:0] high, int unsigned limit);
+    env.fw.write(REG_VL_HIGH, 32'(high));
+    env.fw.write(REG_HIGH_LIMIT, limit);
+    for (int v = 0; v < NUM_VLS; v++) env.fw.write(REG_VL_WEIGHT + 16'(4 * v), 1);
+  endtask
+
+  // Bound on the header-in to header-out time of a lone head that the VL arbitration picks
+  // next. When its request meets the output, the output may be sending one packet of the stream
+  // and may have committed the next one. The arbitration then hands the output to the lone head's
+  // VL, since a VL of weight 1 ends its turn with each packet of more than one unit and a high VL
+  // goes first while the high limit is not reached. Every further packet that the arbitration
+  // lets in first is counted in ahead. The idle latency covers the pipeline, and each packet
+  // ahead holds the output for its flits at the 200 Gb/s link rate, rounded up to whole cycles
+  // because the link takes a flit only in a cycle in which it has room for the whole flit.
+  function automatic real lone_bound(int unsigned ahead, int unsigned cells);
+    return real'(IDLE_LATENCY) + real'(ahead) * $ceil(real'(cells) * CELL_CYCLES);
+  endfunction
+
+  // Packets that started on output o after lone packet k arrived and before k started
+  function automatic int unsigned started_between(int unsigned o, gd_packet k, longint t);
+    int unsigned n;
+    n = 0;
+    foreach (env.links[o].arrival_log[i])
+      if (env.links[o].arrival_log[i].t_sop > k.t_in && env.links[o].arrival_log[i].t_sop < t) n++;
+    return n;
+  endfunction
+
+  // Keep input p's NIC at depth packets on each VL of vls, one cell each, all to destination dst
+  function automatic void keep_fed_vls(int unsigned p, int unsigned depth, int unsigned dst,
+                                       int unsigned sls[$]);
+    foreach (sls[i]) begin
+      int unsigned v;
+      v = env.model.nic_vl(sls[i]);
+      while (env.links[p].queue[v].size() < depth)
+        env.links[p].push(directed(p, FLIT_BYTES, dst, sls[i]));
+    end
+  endfunction
+
+  // Lone heads beside streams
+
+  // Input a streams packets of stream_cells cells on VL stream_vl to output o, which sends at the
+  // link rate. At a changing phase, one lone one-cell packet at a time arrives at a on VL 0 for
+  // o and must be at the pins of o within the bound. With high set, VL 0 is the only high VL, so
+  // the output prefers it whenever it is offered. With rival set, input b also streams 2-cell
+  // packets on VL 0 to o. The lone packet may then lose one round to b and wait for one more
+  // stream packet of a, and a must get at least half of o's packets less two, because the
+  // turns alternate between VL 0 and stream_vl and only a sends on stream_vl.
+  task automatic test_lone_head(string name, int unsigned stream_cells, int unsigned stream_vl,
+                                bit high, bit rival);
+    int unsigned o;
+    int unsigned a;
+    int unsigned b;
+    int unsigned streams[$];
+    int unsigned ahead;
+    int dst;
+    int sl_lone;
+    int sl_stream;
+    real bound;
+    longint worst;
+    int unsigned worst_between;
+    longint t_from;
+    longint start_count;
+    longint carried;
+    real capacity;
+    int unsigned from_a;
+    int unsigned from_b;
+    gd_packet probes[$];
+    starve_ports(o, a, streams);
+    b = streams[0];
+    start_advertised(o, reserve_for(1024), BUF_UNITS);
+    set_vl_arbitration(high ? 1 : 0, 255);
+    dst = dst_to(0, o);
+    sl_lone = sl_to(0, o, 0);
+    sl_stream = sl_to(0, o, stream_vl);
+    gd_log::check(dst >= 0 && sl_lone >= 0 && sl_stream >= 0 && stream_vl > 0, $sformatf(
+                  "%s: no destination or SL to port %0d vl0 and vl%0d", name, o, stream_vl));
+    if (dst < 0 || sl_lone < 0 || sl_stream < 0 || stream_vl == 0) return;
+    env.links[o].recv_rate = link_rate_fixed(100);
+    ahead = rival ? 4 : 2;
+    bound = lone_bound(ahead, rival ? 2 : stream_cells);
+
+    // Streams until a's queue for o is backlogged
+    for (int n = 0; n < 400; n++) begin
+      keep_fed(a, 4, stream_cells * FLIT_BYTES, dst, sl_stream);
+      if (rival) keep_fed(b, 4, 2 * FLIT_BYTES, dst, sl_lone);
+      step(1);
+    end
+
+    // Lone packets, each after the one before has left
+    env.links[o].arrival_log.delete();
+    env.links[o].log_arrivals = 1;
+    t_from = env.now;
+    start_count = env.links[o].recv_packets;
+    worst = -1;
+    worst_between = 0;
+    for (int i = 0; i < LONE_PROBES; i++) begin
+      gd_packet k;
+      longint t;
+      k = directed(a, FLIT_BYTES, dst, sl_lone);
+      env.links[a].push(k);
+      probes.push_back(k);
+      for (int n = 0; n < MARK_EARLIEST + HOQ_TICK && shown_at(o, k) < 0; n++) begin
+        keep_fed(a, 4, stream_cells * FLIT_BYTES, dst, sl_stream);
+        if (rival) keep_fed(b, 4, 2 * FLIT_BYTES, dst, sl_lone);
+        step(1);
+      end
+      t = shown_at(o, k);
+      gd_log::check(k.t_in >= 0 && t >= 0 && real'(t - k.t_in) <= bound, $sformatf(
+                    "%s: %s at port %0d %0d cycles after its arrival, bound %0.1f, %0d packets started there in between",
+                    name, k.describe(), o, (t >= 0 && k.t_in >= 0) ? t - k.t_in : -1, bound,
+                    (t >= 0 && k.t_in >= 0) ? started_between(o, k, t) : -1));
+      if (t >= 0 && k.t_in >= 0 && t - k.t_in > worst) begin
+        worst = t - k.t_in;
+        worst_between = started_between(o, k, t);
+      end
+      if (t < 0) break;
+      for (int n = 0; n < 5 + 3 * i; n++) begin
+        keep_fed(a, 4, stream_cells * FLIT_BYTES, dst, sl_stream);
+        if (rival) keep_fed(b, 4, 2 * FLIT_BYTES, dst, sl_lone);
+        step(1);
+      end
+    end
+
+    // The stream was real: at least half of what o can carry at the link rate
+    carried = env.links[o].recv_packets - start_count;
+    capacity = real'(env.now - t_from) / (real'(rival ? 2 : stream_cells) * CELL_CYCLES);
+    from_a = 0;
+    from_b = 0;
+    foreach (env.links[o].arrival_log[i]) begin
+      if (env.links[o].arrival_log[i].tag_port() == a) from_a++;
+      if (env.links[o].arrival_log[i].tag_port() == b) from_b++;
+    end
+    env.links[o].log_arrivals = 0;
+    $display("%s: %0d lone packets from input %0d on port %0d, the longest %0d cycles from header in to header out with %0d packets started in between (bound %0.1f); port %0d carried %0d packets in %0d cycles (%0d from input %0d, %0d from input %0d), room for %0.1f",
+             name, probes.size(), a, o, worst, worst_between, bound, o, carried, env.now - t_from, from_a, a,
+             from_b, b, capacity);
+    gd_log::check(real'(carried) >= 0.5 * capacity, $sformatf(
+                  "%s: port %0d carried %0d packets in %0d cycles, at least %0.1f wanted", name, o,
+                  carried, env.now - t_from, 0.5 * capacity));
+    if (rival)
+      gd_log::check(2 * from_a + 4 >= from_a + from_b, $sformatf(
+                    "%s: input %0d got %0d of the %0d packets of inputs %0d and %0d on port %0d",
+                    name, a, from_a, from_a + from_b, a, b, o));
+
+    drain(20000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+  // Head at its reach
+
+  // Output o's receiver reserves one cell per VL and advertises a pool that leaves VL 0 a reach
+  // of exactly the largest legal packet. Input h's head H of that size waits on VL 0 while the
+  // stream inputs send one-cell packets on every other VL, which o sends at the flit rate and
+  // which take every unit that comes back. H fits only once the others are at their reserves, so
+  // it is starved until its flag, and the interface specification then gives it the credit that
+  // comes back because its charge is within its reach. It must leave before its lifetime.
+  task automatic test_reach_flagged();
+    string name;
+    int unsigned o;
+    int unsigned h;
+    int unsigned streams[$];
+    int unsigned charge;
+    int unsigned pool;
+    int unsigned sls[$];
+    int dst;
+    int sl_head;
+    gd_packet k;
+    logic [31:0] count;
+    name = "reach_flagged";
+    starve_ports(o, h, streams);
+    charge = units_of(1024 + MIN_PKT_BYTES);
+    pool = charge + (NUM_VLS - 1) * CELL_UNITS;
+    start_advertised(o, CELL_UNITS, pool);
+    dst = dst_to(0, o);
+    sl_head = sl_to(0, o, 0);
+    for (int v = 1; v < NUM_VLS; v++) if (sl_to(0, o, v) >= 0) sls.push_back(sl_to(0, o, v));
+    gd_log::check(dst >= 0 && sl_head >= 0 && sls.size() == NUM_VLS - 1, $sformatf(
+                  "%s: no destination or SL to every VL of port %0d", name, o));
+    if (dst < 0 || sl_head < 0 || sls.size() != NUM_VLS - 1) return;
+    gd_log::check(VL_CAP_DEFAULT >= charge, $sformatf("%s: VL_CAP %0d below the charge %0d", name,
+                                                      VL_CAP_DEFAULT, charge));
+    $display("%s: port %0d reserves %0d units per VL in a pool of %0d, reach of vl0 %0d, head charge %0d",
+             name, o, CELL_UNITS, pool, pool - (NUM_VLS - 1) * CELL_UNITS, charge);
+
+    foreach (streams[i]) keep_fed_vls(streams[i], 2, dst, sls);
+    for (int n = 0; n < 400; n++) begin
+      foreach (streams[i]) keep_fed_vls(streams[i], 2, dst, sls);
+      step(1);
+    end
+
+    k = directed(h, 1024 + MIN_PKT_BYTES, dst, sl_head);
+    env.links[h].push(k);
+    for (int n = 0; n < MARK_EARLIEST + HOQ_TICK + 500 && !got_ports(k)[o]; n++) begin
+      foreach (streams[i]) keep_fed_vls(streams[i], 2, dst, sls);
+      step(1);
+    end
+    left_in_time(name, o, k);
+    env.fw.read_cause(h, CAUSE_HOQ, count);
+    gd_log::check(count == 0, $sformatf("%s: port %0d HOQ count %0d", name, h, count));
+
+    drain(20000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+  // Multicast short of credit
+
+  // Multicast packet M of 33 cells for outputs o1 and o2, at the largest MTU that makes it 33
+  // cells and the most active VLs that MTU allows. Output o2's receiver frees one unit every two
+  // cycles, and input s streams one-cell packets on VL 0 to o2, which take each returned unit.
+  // o2 reserves one cell per VL and leaves VL 0 a reach of M's charge and eight cells more, so M
+  // fits only while o2 keeps its returning credit for it. M must leave on both outputs before
+  // its lifetime, with nothing dropped.
+  task automatic test_mc_short();
+    string name;
+    int unsigned o1;
+    int unsigned o2;
+    int unsigned m;
+    int unsigned s;
+    int unsigned streams[$];
+    int unsigned mtu;
+    int unsigned vls;
+    int unsigned charge;
+    pmask_t group;
+    pmask_t copies;
+    gd_route_fn f;
+    gd_packet k;
+    longint t1;
+    longint t2;
+    logic [31:0] count;
+    name = "mc_short";
+    starve_ports(o2, m, streams);
+    s = streams[0];
+    o1 = streams[1];
+    mtu = 32 * FLIT_BYTES;
+    vls = max_vls(mtu);
+    charge = units_of(mtu + MIN_PKT_BYTES);
+    gd_log::check(vls >= 1 && charge == 33 * CELL_UNITS, $sformatf(
+                  "%s: MTU %0d gives %0d units on %0d VLs", name, mtu, charge, vls));
+    if (vls < 1) return;
+    group = '0;
+    group[o1] = 1'b1;
+    group[o2] = 1'b1;
+
+    env.model.active_vls = vls;
+    env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+    f = env.model.fns[0];
+    f.uc_valid[0] = 1'b1;
+    f.uc_port[0] = o2;
+    f.mc_mask[0] = group;
+    foreach (f.sl2vl[p, sl]) f.sl2vl[p][sl] = sl % vls;
+    reset_dut();
+    env.fw.wait_init();
+    configure(mtu, vls);
+    env.links[o2].adv_reserve = CELL_UNITS;
+    env.links[o2].adv_pool = charge + 8 * CELL_UNITS + (vls - 1) * CELL_UNITS;
+    env.fw.bring_up(ALL_PORTS);
+    for (int p = 0; p < NUM_PORTS; p++) env.links[p].enable = 1;
+    wait_links(ALL_PORTS, 2000);
+    env.fw.write(REG_HOQ_LIMIT, STARVE_HOQ_LIMIT);
+    copies = env.model.fns[0].out_set(KIND_MC, 0, m);
+    gd_log::check(copies == group, $sformatf("%s: copy set %b, expected %b", name, copies, group));
+    $display("%s: MTU %0d on %0d VLs, multicast of %0d units from input %0d to %b, stream from input %0d, port %0d pool %0d",
+             name, mtu, vls, charge, m, copies, s, o2, env.links[o2].adv_pool);
+
+    env.links[o2].recv_rate = link_rate_fixed(100);
+    env.links[o2].return_every = 2;
+    for (int n = 0; n < 400; n++) begin
+      keep_fed(s, 4, FLIT_BYTES, 0, 0);
+      step(1);
+    end
+
+    k = directed(m, mtu + MIN_PKT_BYTES, 0, 0, KIND_MC);
+    env.links[m].push(k);
+    for (int n = 0; n < MARK_EARLIEST + HOQ_TICK + 500 && got_ports(k) != copies; n++) begin
+      keep_fed(s, 4, FLIT_BYTES, 0, 0);
+      step(1);
+    end
+    t1 = shown_at(o1, k);
+    t2 = shown_at(o2, k);
+    $display("%s: %s on %b, at port %0d %0d and at port %0d %0d cycles after its arrival (mark from %0d)",
+             name, k.describe(), got_ports(k), o1, (t1 >= 0) ? t1 - k.t_in : -1, o2,
+             (t2 >= 0) ? t2 - k.t_in : -1, MARK_EARLIEST);
+    gd_log::check(got_ports(k) == copies, $sformatf("%s: %s left on %b, its copy set is %b", name,
+                                                    k.describe(), got_ports(k), copies));
+    gd_log::check(k.t_in >= 0 && t1 >= 0 && t2 >= 0 &&
+                  t1 - k.t_in < MARK_EARLIEST + IDLE_LATENCY &&
+                  t2 - k.t_in < MARK_EARLIEST + IDLE_LATENCY, $sformatf(
+                  "%s: %s not out on both outputs before its lifetime", name, k.describe()));
+    env.fw.read_cause(m, CAUSE_HOQ, count);
+    gd_log::check(count == 0, $sformatf("%s: port %0d HOQ count %0d", name, m, count));
+
+    env.links[o2].return_every = 0;
+    drain(20000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+  task automatic alloc_cases(string name, output bit found);
+    found = 1;
+    case (name)
+      "lone_head": test_lone_head("lone_head", 5, 1, 1, 0);
+      "shallow_same_input": test_lone_head("shallow_same_input", 2, SHALLOW_VL, 0, 0);
+      "shallow_other_input": test_lone_head("shallow_other_input", 2, SHALLOW_VL, 0, 1);
+      "reach_flagged": test_reach_flagged();
+      "mc_short": test_mc_short();
+      default: found = 0;
+    endcase
+  endtask
