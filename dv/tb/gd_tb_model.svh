@@ -158,21 +158,27 @@ class gd_model;
   endfunction
 
   // Adaptive choice of the interface specification (Adaptive groups): the slot whose output has
-  // the lowest occupancy figure, the lowest slot on a tie. The scoreboard calls it only where
-  // every figure is known. That is the quiet switch (no other data packet inside from before the
-  // arrival until the packet leaves, group links steady), where an output scores 0 with its link
-  // up and 3 with it down, and a directed test that states the figures itself. Everywhere else
-  // any member of the group is accepted.
+  // the lowest occupancy figure, the lowest slot on a tie. A member in avoid (its link down, or
+  // FAULTY for an old packet) is taken only when every member is, so it ranks behind the others
+  // whatever its figure. The scoreboard calls it only where every figure is known. That is the
+  // quiet switch (no other data packet inside from before the arrival until the packet leaves,
+  // group links steady), where an output scores 0 with its link up and 3 with it down, and a
+  // directed test that states the figures itself. Everywhere else any member of the group is
+  // accepted.
   function int unsigned adaptive_port(int unsigned fn, int unsigned d,
-                                      int unsigned figure[NUM_PORTS]);
+                                      int unsigned figure[NUM_PORTS], pmask_t avoid = '0);
     gd_route_fn f;
     int unsigned best;
     int unsigned slots;
     f = fns[fn];
     slots = (f.group_size[d] == 0) ? 1 : f.group_size[d];
     best = f.group_member(d, 0);
-    for (int g = 1; g < slots; g++)
-      if (figure[f.group_member(d, g)] < figure[best]) best = f.group_member(d, g);
+    for (int g = 1; g < slots; g++) begin
+      int unsigned m;
+      m = f.group_member(d, g);
+      if (avoid[best] && !avoid[m]) best = m;
+      else if (avoid[best] == avoid[m] && figure[m] < figure[best]) best = m;
+    end
     return best;
   endfunction
 

@@ -415,7 +415,10 @@ class gd_scoreboard;
       int unsigned figure[NUM_PORTS];
       if (figures_known(e, k, fn, r.t_sop, figure)) begin
         int unsigned want;
-        want = model.adaptive_port(fn, p.dst_id, figure);
+        pmask_t avoid;
+        avoid = e.down_at_send;
+        if (fn == model.current_fn) avoid |= model.faulty;
+        want = model.adaptive_port(fn, p.dst_id, figure, avoid);
         adaptive_fixed++;
         gd_log::check(o == want, $sformatf(
                       "%s took port %0d of its group, where the occupancy figures %p give port %0d",
