@@ -38,6 +38,8 @@ class gd_link;
   int unsigned   expect_reserve;   // what the switch should advertise
   int unsigned   expect_pool;
   int unsigned   up_delay;
+  int unsigned   fall_delay;       // cycles the link stays up after an enable goes low
+  int unsigned   low_count;
   bit            enable;
   bit            answer_start;
   bit            echo_start;       // send the start back, as a neighbour switch floods it
@@ -145,6 +147,8 @@ class gd_link;
     expect_reserve = RESERVE_DEFAULT;
     expect_pool = BUF_UNITS;
     up_delay = 4;
+    fall_delay = 0;
+    low_count = 0;
     enable = 0;
     answer_start = 1;
     echo_start = 0;
@@ -277,7 +281,11 @@ class gd_link;
     if (tx_flit.valid && pin_link_up && ready_q) flit_taken(tx_flit);
 
     // Link state
-    if (!(port_en && enable)) begin
+    if (port_en && enable) low_count = 0;
+    if (!(port_en && enable) && link_up && low_count < fall_delay) begin
+      low_count++;
+    end else if (!(port_en && enable)) begin
+      low_count = 0;
       if (link_up) begin
         falls++;
         sb.link_fell(port, t);
