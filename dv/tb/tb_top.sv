@@ -890,6 +890,7 @@ module tb_top;
   `include "gd_tb_cases_starve.svh"
   `include "gd_tb_cases_stress.svh"
   `include "gd_tb_cases_hold.svh"
+  `include "gd_tb_cases_gaps.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -944,6 +945,7 @@ module tb_top;
         if (!found) starve_cases(test_name, found);
         if (!found) stress_cases(test_name, found);
         if (!found) hold_cases(test_name, found);
+        if (!found) gap_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase
