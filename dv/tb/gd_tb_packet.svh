@@ -18,7 +18,7 @@ class gd_log;
     failures++;
     $error("[%0d] check failed: %s", cycle, what);
     if (failures >= max_failures)
-      $fatal(1, "TEST stopped after %0d failed checks of %0d", failures, checks);
+      $fatal(1, "TEST FAILED, stopped at the bound (%0d of %0d checks)", failures, checks);
   endfunction
 
   static function void note(string what);
