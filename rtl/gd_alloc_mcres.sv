@@ -24,6 +24,7 @@ module gd_alloc_mcres
     input  uc_hold_t [NUM_PORTS-1:0] hold_i,
     output mc_res_t                  res_o,
     output vl_t      [NUM_PORTS-1:0] res_vl_o,
+    output pmask_t                   pend_mask_o,
     output slot_t                    ptr_o
 );
 
@@ -175,8 +176,9 @@ module gd_alloc_mcres
     res_o.pend = pend_q.valid;
     res_o.pend_port = pend_q.port;
     res_o.pend_vl = pend_q.vl;
-    res_o.pend_mask = pend_q.mask;
   end
+
+  assign pend_mask_o = pend_q.mask;
   assign res_vl_o = res_vl_q;
   assign ptr_o = ptr_q;
 

@@ -129,7 +129,6 @@ package gd_alloc_pkg;
     logic pend;
     port_t pend_port;
     vl_t pend_vl;
-    pmask_t pend_mask;
   } mc_res_t;
 
   // Claim of one output for an input with starving heads on it. credit makes it a credit hold

@@ -109,11 +109,11 @@ module gd_drop
   assign starve_at = (hoq_limit > timer_t'(2)) ? (hoq_limit - (hoq_limit >> 2)) : timer_t'(2);
 
   // Head checks
-  logic        [NUM_Q-1:0] left_marked_q;
-  logic        [NUM_Q-1:0] mark_q;
-  head_cause_e [NUM_Q-1:0] mark_cause_q;
-  timer_t      [NUM_Q-1:0] timer_q;
-  logic        [NUM_Q-1:0] starve_q;
+  logic        [  NUM_Q-1:0] left_marked_q;
+  logic        [  NUM_Q-1:0] mark_q;
+  head_cause_e [  NUM_Q-1:0] mark_cause_q;
+  timer_t      [  NUM_Q-1:0] timer_q;
+  logic        [NUM_UCQ-1:0] starve_q;
 
   for (genvar q = 0; q < NUM_Q; q++) begin : g_head
     qhead_t live;
@@ -182,9 +182,8 @@ module gd_drop
       end
     end
 
-    // Starving flag of a unicast or multicast head, cleared with its timer. A discard-queue head
-    // is never checked, so its flag stays clear.
-    begin : g_starve
+    // Starving flag of a unicast head, cleared with its timer
+    if (q < NUM_UCQ) begin : g_starve
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           starve_q[q] <= 1'b0;
@@ -210,7 +209,7 @@ module gd_drop
   end
 
   assign hoq_discard_o = mark_q;
-  assign starve_o = starve_q;
+  assign starve_o = NUM_Q'(starve_q);
 
   // Head discards are counted in the cycle after they leave, at most one per cycle
   logic        head_counted;

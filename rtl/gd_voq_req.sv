@@ -329,8 +329,7 @@ module gd_voq_req
   end
 
   // Multicast wait counters. A head counts while it is ready but for credit, so a head that other
-  // inputs keep short still becomes a candidate, and a head that drop flags is a candidate without
-  // the wait. A head whose copy set has emptied since its
+  // inputs keep short still becomes a candidate. A head whose copy set has emptied since its
   // readiness was registered is not a candidate, and neither is one whose copy set meets another
   // input's output hold, because that claim arose first. A head that meets a credit hold is still
   // offered, so that R can record it as pending, and the pending head is offered past any hold.
@@ -351,8 +350,7 @@ module gd_voq_req
     assign mc_popped[v] = deq_i.valid && (deq_i.q == qidx_t'(MCQ_BASE + v));
     assign wait_d[v] = (mc_popped[v] || !mc_ready[v]) ? '0 :
         (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) ? wait_q[v] : wait_q[v] + wait_t'(1);
-    assign mc_cand[v] = mc_ready[v] && !mc_popped[v] &&
-        (wait_q[v] == wait_t'(MC_WAIT_CYCLES) || starve_i[MCQ_BASE+v]) &&
+    assign mc_cand[v] = mc_ready[v] && !mc_popped[v] && (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) &&
         (((mc_head[v].mask & hold_other & ~held) == '0) || mc_pend[v]);
     assign mc_pend[v] = res_i.pend && res_i.pend_port == port_t'(PORT_INDEX) &&
         res_i.pend_vl == vl_t'(v);
@@ -395,19 +393,6 @@ module gd_voq_req
     mc_cand_o.ready = mc_cand_q.valid && mc_ready_q[mc_cand_q.vl[VL_IDX_W-1:0]];
   end
 
-  // A flagged head of this input's claim whose credit hold only the pending record keeps off does
-  // not age. The record lasts no longer than the credit hold it waits for, and meanwhile the
-  // head could otherwise reach its lifetime behind the streams that take its returned credit.
-  logic [NUM_Q-1:0] paused;
-
-  always_comb begin
-    paused = '0;
-    for (int unsigned q = 0; q < NUM_UCQ; q++) begin
-      paused[q] = uc_flag[q] && hold_mine[q/NUM_VLS] && !held[q/NUM_VLS] &&
-          res_i.pend_mask[q/NUM_VLS] && uc_counts[q] && !uc_head[q].fit;
-    end
-  end
-
   // Registers
   vmask_t [NUM_PORTS-1:0] vl_req_q;
   pmask_t                 wanted_q;
@@ -445,7 +430,7 @@ module gd_voq_req
       wait_q      <= wait_d;
       mc_old_vl_q <= mc_req.vl;
       wanted_q    <= wanted;
-      hol_wait_q  <= waiting & ~paused;
+      hol_wait_q  <= waiting;
       starve_q    <= starve_d;
       mc_cand_q   <= mc_cand_d;
     end

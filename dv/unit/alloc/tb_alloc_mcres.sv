@@ -11,6 +11,7 @@ module tb_alloc_mcres;
   uc_hold_t [NUM_PORTS-1:0] hold;
   mc_res_t                  res;
   vl_t      [NUM_PORTS-1:0] res_vl;
+  pmask_t                   pend_mask;
   slot_t                    ptr;
   int unsigned              checks = 0;
   int unsigned              errors = 0;
@@ -23,6 +24,7 @@ module tb_alloc_mcres;
       .hold_i     (hold),
       .res_o      (res),
       .res_vl_o   (res_vl),
+      .pend_mask_o(pend_mask),
       .ptr_o      (ptr)
   );
 
