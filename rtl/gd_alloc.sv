@@ -151,7 +151,6 @@ module gd_alloc
   // Stage V
   vl_t     [NUM_PORTS-1:0] chosen_vl_q;
   mc_res_t                 res;
-  pmask_t                  pend_mask;
   vl_t     [NUM_PORTS-1:0] res_vl;
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_vlarb
@@ -185,7 +184,7 @@ module gd_alloc
       .starve_i   (starve_i),
       .deq_i      (deq_q),
       .short_i    (short_i),
-      .res_mask_i (res.mask | pend_mask),
+      .res_mask_i (res.mask),
       .mc_cand_i  (mc_cand_i),
       .hold_o     (uc_hold),
       .hold_next_o(hold_next),
@@ -198,15 +197,14 @@ module gd_alloc
   mc_res_t res_stage_q;
 
   gd_alloc_mcres u_mcres (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .mc_cand_i  (mc_cand_i),
-      .deq_i      (deq_q),
-      .hold_i     (uc_hold),
-      .res_o      (res),
-      .res_vl_o   (res_vl),
-      .pend_mask_o(pend_mask),
-      .ptr_o      (res_ptr_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .mc_cand_i(mc_cand_i),
+      .deq_i    (deq_q),
+      .hold_i   (uc_hold),
+      .res_o    (res),
+      .res_vl_o (res_vl),
+      .ptr_o    (res_ptr_o)
   );
 
   assign res_o = res;

@@ -246,7 +246,6 @@ module gd_alloc_elig
     assign mc_head_o[v].cells = flits;
     assign mc_head_o[v].bank = desc.bank;
     assign mc_head_o[v].ready = live && !popped[Q] && ((copies & ~(ready_out & fit_out)) == '0);
-    assign mc_head_o[v].open = live && !popped[Q] && ((copies & ~ready_out) == '0);
     assign wait_o[Q] = live && ((copies & ~gated_out) == '0);
 
     // A ready multicast copies only to live outputs of its own mask

@@ -26,9 +26,7 @@ module gd_alloc_match
     input  pmask_t                                   old_in_busy_i,
     input  pmask_t                                   old_out_busy_i,
     input  pmask_t    [NUM_PORTS-1:0]                old_killed_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  mc_res_t                                  res_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  uc_hold_t  [NUM_PORTS-1:0]                hold_i,
     input  uc_hold_t  [NUM_PORTS-1:0]                hold_next_i,
     input  pmask_t                                   pass_i,

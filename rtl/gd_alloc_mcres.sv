@@ -5,11 +5,10 @@
 // new packet could block the old packet whose departure releases the gate. The wait counters sit
 // in each input's request stage, which offers its lowest candidate at or past the pointer, or else
 // its lowest one, so the pick here is the same as over every multicast queue. A candidate with an
-// output under a credit hold is passed over, and the first such one is kept as the pending
-// record. The record keeps the credit kind off its outputs and takes the reservation ahead of the
-// pointer once no credit hold stands on them. The candidates are one cycle old. When the round
-// robin reaches one that has since left, lost its readiness or met a new unicast hold, we take no
-// holder in that cycle and keep the pointer, and the input offers its next queue a cycle later.
+// output under a credit hold is passed over until that hold ends. The candidates are one cycle
+// old. When the round robin reaches one that has since left, lost its readiness or met a new
+// unicast hold, we take no holder in that cycle and keep the pointer, and the input offers its
+// next queue a cycle later.
 
 `include "gd_assert.svh"
 
@@ -24,7 +23,6 @@ module gd_alloc_mcres
     input  uc_hold_t [NUM_PORTS-1:0] hold_i,
     output mc_res_t                  res_o,
     output vl_t      [NUM_PORTS-1:0] res_vl_o,
-    output pmask_t                   pend_mask_o,
     output slot_t                    ptr_o
 );
 
@@ -43,14 +41,6 @@ module gd_alloc_mcres
   pmask_t                  pick;
   slot_t   [NUM_PORTS-1:0] slot;
   logic                    held_left;
-  pmask_t                  dequeued;
-  mc_res_t                 pend_q;
-  mc_res_t                 pend_d;
-  pmask_t                  passed;
-  pmask_t                  passed_past;
-  pmask_t                  passed_first;
-  logic                    pend_kept;
-  logic                    pend_take;
 
   // Outputs under a credit hold
   pmask_t                  credit_held;
@@ -71,48 +61,11 @@ module gd_alloc_mcres
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         claimed[o] = hold_i[o].valid && hold_i[o].port != port_t'(i);
       end
-      dequeued[i] = deq_i[i].valid && deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc_cand_i[i].vl);
-      late[i] = !mc_cand_i[i].ready || ((mc_cand_i[i].mask & claimed) != '0) || dequeued[i];
-      passed[i] = mc_cand_i[i].valid && mc_cand_i[i].ready && !dequeued[i] &&
-          (mc_cand_i[i].mask & credit_held) != '0 &&
-          !(res_q.valid && res_q.port == port_t'(i) && res_q.vl == mc_cand_i[i].vl);
-      passed_past[i] = passed[i] && mc_cand_i[i].past;
+      late[i] = !mc_cand_i[i].ready || ((mc_cand_i[i].mask & claimed) != '0) ||
+          (deq_i[i].valid && deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc_cand_i[i].vl));
     end
     first = (past != '0) ? (past & (~past + 1'b1)) : (cand & (~cand + 1'b1));
-    pick = ((first & late) != '0) ? '0 : first;
-    passed_first = (passed_past != '0) ? (passed_past & (~passed_past + 1'b1)) :
-        (passed & (~passed + 1'b1));
-  end
-
-  // Pending record. It lasts while its input still offers the head ready, and it is taken
-  // whatever unicast claims stand on its outputs, because it arose before any claim handed on
-  // there.
-  /* verilator lint_off UNUSEDSIGNAL */
-  mc_cand_t pend_cand;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign pend_cand = mc_cand_i[pend_q.port];
-  assign pend_kept = pend_q.valid && pend_cand.valid && pend_cand.ready &&
-      pend_cand.vl == pend_q.vl && !dequeued[pend_q.port];
-  assign pend_take = !res_q.valid && pend_kept && (pend_cand.mask & credit_held) == '0;
-
-  always_comb begin
-    pend_d = pend_q;
-    if (!pend_kept || pend_take) begin
-      pend_d = '0;
-    end else begin
-      pend_d.mask = pend_cand.mask;
-    end
-    if (!pend_q.valid && passed_first != '0) begin
-      pend_d.valid = 1'b1;
-      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        if (passed_first[i]) begin
-          pend_d.port |= port_t'(i);
-          pend_d.vl |= mc_cand_i[i].vl;
-          pend_d.mask |= mc_cand_i[i].mask;
-        end
-      end
-    end
+    pick  = ((first & late) != '0) ? '0 : first;
   end
 
   // Holder. The keep bit of the first cycle was formed before the hold, so only a commit or
@@ -129,14 +82,6 @@ module gd_alloc_mcres
       if (held_left || (!fresh_q && !mc_cand_i[res_q.port].keep)) begin
         res_d = '0;
       end
-    end else if (pend_take) begin
-      fresh_d = 1'b1;
-      res_d = '0;
-      res_d.valid = 1'b1;
-      res_d.port = pend_q.port;
-      res_d.vl = pend_q.vl;
-      res_d.mask = pend_cand.mask;
-      res_vl_d = pend_cand.outvl;
     end else if (pick != '0) begin
       fresh_d = 1'b1;
       res_d = '0;
@@ -159,26 +104,17 @@ module gd_alloc_mcres
     if (!rst_ni) begin
       ptr_q <= '0;
       res_q <= '0;
-      pend_q <= '0;
       res_vl_q <= '0;
       fresh_q <= 1'b0;
     end else begin
       ptr_q <= ptr_d;
       res_q <= res_d;
-      pend_q <= pend_d;
       res_vl_q <= res_vl_d;
       fresh_q <= fresh_d;
     end
   end
 
-  always_comb begin
-    res_o = res_q;
-    res_o.pend = pend_q.valid;
-    res_o.pend_port = pend_q.port;
-    res_o.pend_vl = pend_q.vl;
-  end
-
-  assign pend_mask_o = pend_q.mask;
+  assign res_o = res_q;
   assign res_vl_o = res_vl_q;
   assign ptr_o = ptr_q;
 
@@ -189,25 +125,16 @@ module gd_alloc_mcres
   `GD_ASSERT(
       a_holder_in_range,
       res_q.valid |-> (32'(res_q.port) < NUM_PORTS && 32'(res_q.vl) < NUM_VLS && res_q.mask != '0))
-  `GD_ASSERT(
-      a_holder_ready_when_taken,
-      (!res_q.valid && res_d.valid) |-> (pend_take || (cand[res_d.port] && !late[res_d.port])))
+  `GD_ASSERT(a_holder_ready_when_taken,
+             (!res_q.valid && res_d.valid) |-> (cand[res_d.port] && !late[res_d.port]))
   `GD_ASSERT(
       a_holder_kept,
       (res_q.valid && !held_left && (fresh_q || mc_cand_i[res_q.port].keep)) |-> (res_d == res_q))
   `GD_ASSERT(
       a_holder_released,
       (res_q.valid && (held_left || (!fresh_q && !mc_cand_i[res_q.port].keep))) |-> !res_d.valid)
-  `GD_ASSERT(
-      a_late_pick_waits,
-      (!res_q.valid && !pend_take && (first & late) != '0) |-> (ptr_d == ptr_q && !res_d.valid))
-
-  // The record is one candidate passed over for a credit hold, and it is taken only once no
-  // credit hold stands on its outputs
-  `GD_ASSERT(a_pend_mask_only_when_valid, !pend_q.valid |-> (pend_q.mask == '0))
-  `GD_ASSERT(a_pend_recorded_when_passed,
-             (!pend_q.valid && pend_d.valid) |-> (passed[pend_d.port] && pend_d.mask != '0))
-  `GD_ASSERT(a_pend_taken_clear, (pend_take && res_d.valid) |-> (res_d.mask & credit_held) == '0)
+  `GD_ASSERT(a_late_pick_waits,
+             (!res_q.valid && (first & late) != '0) |-> (ptr_d == ptr_q && !res_d.valid))
   `GD_ASSERT(a_res_ptr_in_range, 32'(ptr_q) < NUM_MCQ_ALL)
   `GD_ASSERT(a_pick_onehot, $onehot0(pick))
 

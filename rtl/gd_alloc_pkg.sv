@@ -49,7 +49,6 @@ package gd_alloc_pkg;
 
   typedef struct packed {
     logic                ready;  // as above, on every output of the mask, links up
-    logic                open;   // ready but for credit
     pmask_t              mask;
     vl_t [NUM_PORTS-1:0] outvl;
     flits_t              cells;
@@ -119,16 +118,12 @@ package gd_alloc_pkg;
     qidx_t q;
   } disc_req_t;
 
-  // Reservation held by the one waiting multicast head, and the pending record: the first
-  // candidate passed over for a credit hold, which the request stage of its input keeps offering
+  // Reservation held by the one waiting multicast head
   typedef struct packed {
     logic valid;
     port_t port;
     vl_t vl;
     pmask_t mask;
-    logic pend;
-    port_t pend_port;
-    vl_t pend_vl;
   } mc_res_t;
 
   // Claim of one output for an input with starving heads on it. credit makes it a credit hold

@@ -323,11 +323,9 @@ module gd_voq_req
     mc_old_mark_o = marks[qidx_t'(MCQ_BASE)+qidx_t'(mc_old_vl_q)];
   end
 
-  // Multicast wait counters. A head counts while it is ready but for credit, so a head that other
-  // inputs keep short still becomes a candidate. A head whose copy set has emptied since its
-  // readiness was registered is not a candidate, and neither is one whose copy set meets another
-  // input's output hold, because that claim arose first. A head that meets a credit hold is still
-  // offered, so that R can record it as pending, and the pending head is offered past any hold.
+  // Multicast wait counters. A head whose copy set has emptied since its readiness was
+  // registered is not a candidate, and neither is one whose copy set meets another input's
+  // unicast hold, because that claim arose first.
   typedef logic [MC_WAIT_W-1:0] wait_t;
 
   logic  [NUM_VLS-1:0] mc_ready_q;
@@ -335,7 +333,6 @@ module gd_voq_req
   logic  [NUM_VLS-1:0] mc_popped;
   logic  [NUM_VLS-1:0] mc_cand;
   logic  [NUM_VLS-1:0] mc_past;
-  logic  [NUM_VLS-1:0] mc_pend;
   wait_t [NUM_VLS-1:0] wait_q;
   wait_t [NUM_VLS-1:0] wait_d;
 
@@ -346,9 +343,7 @@ module gd_voq_req
     assign wait_d[v] = (mc_popped[v] || !mc_ready[v]) ? '0 :
         (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) ? wait_q[v] : wait_q[v] + wait_t'(1);
     assign mc_cand[v] = mc_ready[v] && !mc_popped[v] && (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) &&
-        (((mc_head[v].mask & hold_other & ~held) == '0) || mc_pend[v]);
-    assign mc_pend[v] = res_i.pend && res_i.pend_port == port_t'(PORT_INDEX) &&
-        res_i.pend_vl == vl_t'(v);
+        ((mc_head[v].mask & hold_other) == '0);
     assign mc_past[v] = SLOT >= 32'(res_ptr_i);
   end
 
@@ -362,13 +357,10 @@ module gd_voq_req
 
   always_comb begin
     mc_upper = mc_cand & mc_past;
-    mc_pick  = (mc_upper != '0) ? (mc_upper & (~mc_upper + 1'b1)) : (mc_cand & (~mc_cand + 1'b1));
-    if ((mc_cand & mc_pend) != '0) begin
-      mc_pick = mc_cand & mc_pend;
-    end
+    mc_pick = (mc_upper != '0) ? (mc_upper & (~mc_upper + 1'b1)) : (mc_cand & (~mc_cand + 1'b1));
     mc_cand_d = '0;
     mc_cand_d.valid = mc_cand != '0;
-    mc_cand_d.past = (mc_pick & mc_past) != '0;
+    mc_cand_d.past = mc_upper != '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       if (mc_pick[v]) begin
         mc_cand_d.vl |= vl_t'(v);
@@ -420,7 +412,7 @@ module gd_voq_req
       asked_q     <= short_q.valid && short_q.room;
       room_seen_q <= {room_seen_q[HELD_LAG:0], room_now};
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        mc_ready_q[v] <= mc_head[v].open;
+        mc_ready_q[v] <= mc_head[v].ready;
       end
       wait_q      <= wait_d;
       mc_old_vl_q <= mc_req.vl;

@@ -11,21 +11,19 @@ module tb_alloc_mcres;
   uc_hold_t [NUM_PORTS-1:0] hold;
   mc_res_t                  res;
   vl_t      [NUM_PORTS-1:0] res_vl;
-  pmask_t                   pend_mask;
   slot_t                    ptr;
   int unsigned              checks = 0;
   int unsigned              errors = 0;
 
   gd_alloc_mcres u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .mc_cand_i  (cand),
-      .deq_i      (deq),
-      .hold_i     (hold),
-      .res_o      (res),
-      .res_vl_o   (res_vl),
-      .pend_mask_o(pend_mask),
-      .ptr_o      (ptr)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mc_cand_i(cand),
+      .deq_i    (deq),
+      .hold_i   (hold),
+      .res_o    (res),
+      .res_vl_o (res_vl),
+      .ptr_o    (ptr)
   );
 
   always #5 clk = ~clk;
