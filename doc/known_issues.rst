@@ -22,6 +22,23 @@ Failing tests
   1,012 cycles after the receiver's returns restart, because one-cell streams take every returned
   cell once both heads have gone.
 
+* ``top_shallow_same_input_small`` and ``_net`` (PR1 at the top level) see a lone one-cell packet
+  beside its own input's stream of 2-cell packets leave after 31 to 34 cycles against a bound of 28,
+  because the VL requests do not yet look past the requests in flight (design review, DR21).
+  ``top_shallow_same_input_full`` is listed too, and passed at 27 cycles.
+* ``top_shallow_other_input_*`` (PR2) see the lone packet leave after about 760 cycles against a
+  bound of 36, only around its starvation flag, for the same reason.
+* ``top_mc_short_*`` (DR23) see a 33-cell multicast whose second output returns one unit every
+  second cycle to another input's stream dropped at its lifetime, because a multicast head short
+  of credit does not yet count toward its wait or take a credit claim.
+* ``top_bank_swap_empty_*`` expect BANK_SWAP to be refused while packets are still queued behind
+  disabled ports and STATUS.EMPTY to show when the switch is empty. Neither is built, so the swap
+  is taken at once.
+* ``top_adaptive_faulty_member_*`` expect an old packet to leave on the healthy member of its
+  group, and it is sent to the idle FAULTY member and dropped (see Open checks).
+* ``top_mc_trim_dead_*`` expect every multicast copy trimmed at the grant for an output already
+  down to count as DEAD_LINK there, and none is counted (see Open checks).
+
 Missed targets
 --------------
 
@@ -172,6 +189,11 @@ Limits of the starvation holds
 
 Features not yet built
 ----------------------
+
+* The look-past VL requests, the pending multicast record, the multicast credit claims and the
+  rule that keeps other VLs' debits off a credit-held VL's figure (design review, DR21 to DR23 and
+  CR3) are not in the RTL. A first build of the last three made the 4x4 mesh at full load
+  (``net_mesh4_ud_load100``) stop short of completing its reconfiguration, so it was taken out.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
