@@ -11,9 +11,9 @@ Access rules
 
 The slave takes one write and one read at a time, and the two channels run independently. A write
 is accepted when its address and data are both valid, in the same cycle. No ready is raised while
-``rst_ni`` is low or in the first cycle after it rises, so a request that waits at the end of reset
-is taken at the second clock edge. Firmware must write whole words, so the rules below treat
-anything else as an error rather than merging bytes.
+``rst_ni`` is low or in the three cycles after it rises, so a request that waits at the end of
+reset is taken at the fourth clock edge after ``rst_ni`` rises. Firmware must write whole words, so
+the rules below treat anything else as an error rather than merging bytes.
 
 .. table:: Access errors
 
@@ -96,10 +96,12 @@ Registers
 In the array offsets, *p* is a port (below ``NUM_PORTS``), *v* a VL (below ``NUM_VLS``), *c* a
 channel (below ``NUM_CH``, which is ``NUM_PORTS * NUM_VLS``), *w* a 32-channel word (below
 ``ceil(NUM_CH / 32)``) and *k* a cause (below ``NUM_CAUSES``). An index past its limit is an
-unmapped address. Reset values are those of the full-size build. RESERVE resets to the larger of 16
-and the charge of an MTU-4096 packet (``ceil(4116 / FLIT_BYTES) * FLIT_BYTES / 64`` units). A
-reduced build in which ``NUM_VLS`` such reserves would take more than three quarters of the buffer
-(``CELLS * FLIT_BYTES / 64`` units) resets it to 16 instead. VL_CAP resets to RESERVE plus
+unmapped address. Reset values are those of the full-size build. BUILD and BUILD_TABLES give the
+build's own sizes and ACTIVE_VLS resets to ``NUM_VLS``. A reset value that the table gives without
+a formula is the same at every build. RESERVE resets to the larger of 16 and the charge of an
+MTU-4096 packet (``ceil(4116 / FLIT_BYTES) * FLIT_BYTES / 64`` units). A reduced build in which
+``NUM_VLS`` such reserves would take more than three quarters of the buffer (``CELLS * FLIT_BYTES /
+64`` units) resets it to 16 instead. VL_CAP resets to RESERVE plus
 ``188 * FLIT_BYTES / 64``.
 
 .. table:: Register summary
@@ -113,7 +115,7 @@ reduced build in which ``NUM_VLS`` such reserves would take more than three quar
    0x000C                     BUILD_TABLES        RO     0x04001000  table sizes (fields below)
    0x0010                     STATUS              RO     0x00000000  switch state (fields below)
    0x0014                     LINK_UP             RO     0x00000000  link state, one bit per port
-   0x0018                     EPOCH               RW     0x00000000  current and target epoch, sets the current
+   0x0018                     EPOCH               RW     0x00000100  current and target epoch, sets the current
                                                                      epoch
    0x0020                     RECONF_START        WO     0x00000000  start a reconfiguration to the epoch written
    0x0024                     BANK_SWAP           WO     0x00000000  swap the banks at once, any value, only
@@ -193,12 +195,12 @@ Fields
 
 .. table:: EPOCH fields
 
-   ======= ====== ==============================================
+   ======= ====== ===================================================================
    bits    field  meaning
-   ======= ====== ==============================================
+   ======= ====== ===================================================================
    [7:0]   CUR    current epoch, written to set it
-   [15:8]  TARGET target epoch while ACTIVE, read-only
-   ======= ====== ==============================================
+   [15:8]  TARGET CUR + 1, the epoch of the next or running reconfiguration, read-only
+   ======= ====== ===================================================================
 
 .. table:: RECONF_START fields
 
@@ -216,6 +218,10 @@ Fields
    [3:0]   FLITS backlog cap in flits, reset 10
    [26:16] BYTES backlog cap in bytes, reset 768
    ======= ===== =======================================
+
+An output takes a flit from the read engine only while the flits and the bytes issued to it and
+not yet taken by the link, plus one flit, are within FLITS and BYTES. The added flit counts as
+``FLIT_BYTES`` bytes.
 
 .. table:: IRQ fields
 
@@ -256,8 +262,8 @@ the shadow bank valid with primary port 3.
 An access waits until STATUS.INIT_DONE is set. The write response of a TBL_CTRL write with GO is
 held until the access is issued, so it can be many cycles late during the sweep. In the issue
 cycle a write is refused with SLVERR if the switch is ACTIVE, and nothing is written. A TBL_CTRL
-write with GO clear only stores the fields. The following are refused with SLVERR and change
-nothing:
+write with GO clear only stores the fields, so TABLE 3 and an index past the table are refused only
+in a write with GO set. The following are refused with SLVERR and change nothing:
 
 * a write to TBL_CTRL or TBL_DATA while a read is still out;
 * an index past the table (UC_ENTRIES, MC_GROUPS, or ``16 * NUM_PORTS`` for SL-to-VL);
@@ -331,6 +337,8 @@ Every counter is 32 bits wide and wraps. Counters are cleared only by reset, nei
 a write, so that two readers can never disturb each other. Software takes the difference of two
 reads modulo 2\ :sup:`32`. A write to a counter is refused with SLVERR. Every event is counted,
 including events of every port in the same cycle and several causes on one port in one cycle.
+CNT_PKTS_IN and CNT_UNITS_IN count every data packet that passes the MTU and OVERRUN checks,
+whatever becomes of it later.
 
 .. table:: Cause index
 
