@@ -192,8 +192,9 @@ combine several packets of one VL.
 
 At full size with MTU 4096 and 8 active VLs the default reserve is 66 units (33 cells) per VL,
 so 528 units are reserved and 496 are shared. The default VL_CAP is the reserve plus 188 cells
-(442 units), which lets one VL of one-cell packets run at one per cycle around a 187-cycle credit
-loop while every other VL keeps its reserve.
+(442 units), so credit lets one VL of one-cell packets run at one per cycle around a 187-cycle
+credit loop while every other VL keeps its reserve. The BACKLOG caps then set the rate, and at
+their reset values one per cycle holds for packets of up to 106 bytes (see Forwarding).
 
 After a link comes up, the switch sends its RESERVE and POOL messages only once every packet that
 arrived before the link went down has left its buffer. The returns of those packets are not sent,
@@ -263,7 +264,9 @@ Forwarding
 Routing happens once, at arrival. The unicast table of the input port, indexed by the low
 ``log2(UC_ENTRIES)`` bits of ``dst_id``, gives a valid bit, a primary output and an adaptive group
 of up to four outputs. On VLs marked in ADAPTIVE_VLS the output is chosen from the group (see
-Adaptive groups), and on the others the primary output is taken. The multicast table, indexed by
+Adaptive groups), and on the others the primary output is taken. At a reduced build, a packet whose
+entry names a primary PORT not below ``NUM_PORTS`` is dropped as NO_ROUTE on a VL that is not
+adaptive. The multicast table, indexed by
 the low ``log2(MC_GROUPS)`` bits of ``dst_id``, gives an output mask, from which the arrival port
 is removed. The output VL of a copy is ``SL2VL[bank][output][sl]`` of the bank the packet was routed
 with. A unicast packet reads it once, when its output is chosen, and a multicast packet when it
@@ -274,12 +277,22 @@ the next one. Each input channel routes with the current bank until its reconfig
 passed, and with the shadow bank after that, until the banks swap roles. Firmware writes only the
 shadow bank.
 
-Packets of one input channel that go to the same output channel leave in arrival order. Packets of
-one input channel to different outputs, and packets of different input channels, may leave in any
-order. A packet starts on its output only when the whole packet fits the downstream credit, and
-once it has started its flits leave without a gap of the switch's own making (the read engine can
-stall only while the packet is still arriving). Multicast copies are granted in one cycle on every
-output of the copy set.
+Unicast packets of one input channel that go to the same output channel leave in arrival order,
+and so do its multicast packets. Between a unicast and a multicast packet of one channel the order
+is free, because they wait in different queues. Packets of one input channel to different outputs,
+and packets of different input channels, may leave in any order. A unicast packet may leave on the
+port it arrived on. Multicast copies are granted in one cycle on every output of the copy set.
+
+A packet starts on its output only when the whole packet fits the downstream credit, and once it
+has started its flits leave without a gap of the switch's own making (the read engine stalls while
+the packet is still arriving, slips a cycle when an arriving flit finds free cells only in the bank
+being read, and waits while the output's backlog has reached a BACKLOG cap, and the copies of a
+multicast packet pause together while any output of their set has no room). An issued flit holds
+its place in the backlog until the link takes it, and with a link that takes it at once the place
+can be used again seven cycles after the issue. The reset BYTES cap of 768 has places for six
+128-byte flits, so an output of the full-size switch takes at most six full flits in every seven
+cycles (0.857 flits per cycle). A link that takes a flit in every cycle therefore sees a one-cycle
+gap after every sixth flit of a long packet, even one that has wholly arrived.
 
 Each output chooses among its output VLs by weighted high and low arbitration. VL_HIGH marks the
 high VLs, and VL_WEIGHT gives each VL a weight in 64-byte units. High VLs are served while the high
@@ -362,6 +375,8 @@ OVERRUN        data packet whose charge does not fit the credit left on its VL  
                (the sender broke the credit rule)
 ============== ================================================================ ===========
 
+EPOCH_MISMATCH is counted only for a packet that is not dropped at arrival.
+
 A data header that arrives while a packet is still open closes the open packet as EARLY_EOP and
 drops the new packet as MTU, with its charge returned. A packet is no longer open once its length
 is reached, so a missing eop counts as LATE_EOP when the eop, the next header or the fall of the
@@ -373,15 +388,16 @@ packet such a header closes the packet as EARLY_EOP and is ignored with the flit
 A data packet whose VL field is not below the build's VL count is dropped as MTU with no return,
 since no such VL holds credit. A reconfiguration token with such a VL field is discarded as
 TOKEN_EPOCH whatever its epoch, because the VL is checked before the epoch, and it starts nothing
-and takes no input channel. Flits outside a packet, and any flit in the first cycle after
-link-up, are ignored and not counted.
+and takes no input channel. Flits outside a packet, and any flit in the first cycle in which
+``link_up_i`` is high, are ignored and not counted.
 
-The credit left on a VL is checked at the first flit of each data packet, by the same rule the
-sender must keep. The switch takes the reserves and the pool it advertised, less the charges of
-the packets it accepted in this link session and has not yet returned. Before the advertisement
-starts no credit is left. A packet whose charge does not fit is dropped whole as OVERRUN and its
-charge is returned, so the sender is never owed more than it was charged. Because it is dropped
-before it takes a cell, the cells and the credit of every other packet are not affected.
+The credit left on a VL is checked at the first flit of each data packet, by the reserve and pool
+part of the sender's rule. The receiver does not apply VL_CAP. The switch takes the reserves and
+the pool it advertised, less the charges of the packets it accepted in this link session and has
+not yet returned. Before the advertisement starts no credit is left. A packet whose charge does not
+fit is dropped whole as OVERRUN and its charge is returned, so the sender is never owed more than
+it was charged. Because it is dropped before it takes a cell, the cells and the credit of every
+other packet are not affected.
 
 A truncated packet is forwarded with the flits that arrived, ending at the last of them. When that
 flit had already been sent on, the switch closes the packet with one extra flit that has ``eop``
@@ -500,8 +516,9 @@ the input channels that can feed that output channel under the old function. Whi
 every input channel in the mask is processed (at once for an empty mask) and the port's start
 token has gone, the switch sends the reconfiguration token on that output channel. From then on new
 packets may use that output channel. An output channel whose link is down or whose VL is inactive
-counts as sent. Old packets are never held by the gate. A new multicast packet waits until every
-output channel of its copy set has sent its token.
+counts as sent, and no token is sent on it. A token counts as sent once it is valid on
+``tx_flit_o``, also while ``tx_ready_i`` holds it. Old packets are never held by the gate. A new
+multicast packet waits until every output channel of its copy set has sent its token.
 
 The token of output channel (port *o*, VL *v*) waits only for the flits of VL *v* that the switch
 has granted to port *o* and not yet sent, whatever their input. Flits of other VLs are not waited
@@ -542,7 +559,9 @@ Timing details
 A port held out of service counts as sent on all its output channels until the switch is IDLE, even
 if its link comes back. An EPOCH write in the same cycle as a start that takes effect is dropped,
 and next to a duplicate or stale start the write loads. The watchdog event is raised in cycle start
-+ WDOG_LIMIT + 1, and not at all if the reconfiguration completed earlier. The stuck vectors follow
++ WDOG_LIMIT + 1, where start is the cycle in which the start reaches reconf (*t + 1* for a
+RECONF_START write whose handshake is in *t*), and not at all if the reconfiguration completed
+earlier. The stuck vectors follow
 the live state after that, hold their value while IDLE and clear at the next start.
 ACTIVE_VLS must not be changed while ACTIVE.
 
@@ -565,7 +584,8 @@ Reset and initialization
 reset is asserted and until it has been released through the synchronizer, no AXI channel accepts
 a transfer (every ready is low), ``port_en_o`` is low, so every link goes down, and no flit or
 credit message is sent. After reset the switch runs an initialization sweep that writes both banks
-of every table to invalid and fills the buffer free lists. STATUS.INIT_DONE rises when it ends.
+of the unicast and multicast tables to invalid and fills the buffer free lists, and
+STATUS.INIT_DONE rises when it ends. Reset sets every SL-to-VL entry of both banks to VL 0.
 Register accesses are accepted during the sweep, but an indirect table access waits until it has
 ended. The current epoch resets to zero and the current bank to bank 0. Firmware then loads the
 tables (into the shadow bank, swapping with BANK_SWAP for bring-up while every port is still
