@@ -10,9 +10,12 @@ Failing tests
 
 * ``top_perm58_full``, ``top_perm58_net`` and ``top_perm58_small`` fail on the permutation rate,
   which is a missed target (below).
-* ``top_uniform90_small`` accepts 0.8067 of the offered load (``make test``). The small build's
-  buffer of 64 cells cannot cover a 20 m credit loop at line rate, and the target is met at full
-  size.
+* ``top_uniform90_small`` accepts 0.8332 of the offered load (``make test``). The test offers 90 %
+  of the link rate in 276-byte packets (256-byte payloads) spread over both VLs. Its links carry
+  625/1152 of a flit per cycle, which is 200 Gb/s at full size but 100 Gb/s at the small build. The
+  cable takes 36 cycles each way, the receiver returns credit 2 cycles after each tail, and the
+  downstream pool is 64 units. The small build's buffer of 64 cells cannot cover that credit loop,
+  and the target is met at full size.
 * ``alloc_credit_hold_mc_full`` and ``alloc_credit_hold_mc_small`` expect a multicast head to
   commit between two credit holds of one output, and it waits for both. voq offers no multicast
   queue whose copy set meets another input's hold, so the head is never a candidate while the
