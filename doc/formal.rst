@@ -15,8 +15,24 @@ Every property is written once with the ``GD_FV_CHECK(name, antecedent, conseque
 ``antecedent |-> consequent`` with ``disable iff (!rst_ni)``. ``make formal`` runs every
 ``.sby`` file in ``formal/`` and fails on a failed, undecided or timed-out run.
 
-Sizes
------
+Runs
+----
+
+=========================== ========================== ================================ ============
+run                         properties                 kind                             engine
+=========================== ========================== ================================ ============
+``gd_reconf``               all reconf properties      full proof                       abc pdr
+``gd_ibuf_freelist_depth4`` free list, 4 cells         full proof, k-induction of       smtbmc yices
+                                                       length 2
+``gd_ibuf_freelist_depth8`` free list, 8 cells         bounded, 26 cycles from reset    abc bmc3
+``gd_ibuf_cells``           ibuf cells and credits     bounded, 25 cycles from reset    abc bmc3
+``gd_ibuf_overrun``         a_no_overrun               bounded, 33 cycles from reset    abc bmc3
+``gd_ibuf_full_cells``      ibuf cells, credits and    bounded, 40 cycles with the fill abc bmc3
+                            free lists
+``gd_ibuf_full_overrun``    a_no_overrun               bounded, 46 cycles with the fill abc bmc3
+=========================== ========================== ================================ ============
+
+A bounded depth counts cycles from reset, the reset cycle included.
 
 =============== ====================================================================
 harness         build
@@ -53,15 +69,16 @@ that ibuf itself advertises. The reserve (0 to 15 units) and the VL count are se
 comes up, and the link then stays up. Packets are complete, with a length that matches their
 flits, and rx refuses nothing (no early returns, no token credit, no packet count events, and the
 room that ibuf reports to rx is not used). The VOQ grants any packet that ibuf has reported and not
-yet granted, in any order, as discard or read, as soon as the read engine is free or finishing. Room on the outputs is free. The VL_CAP limit is not applied, which only
-widens what the sender may do.
+yet granted, in any order, as discard or read, as soon as the read engine is free or finishing.
+Room on the outputs is free. The VL_CAP limit is not applied, which only widens what the sender
+may do.
 
 With the parameter ``FILL`` set, the harness first drives a fixed fill. The link comes up with no
 reserve, the sender sends packets of 5, 5, 5 and 1 flits on VL 0 back to back, and the VOQ grants
 nothing until every cell is held. From the cycle after that, every input is free again as above.
-Every cell is held from cycle 32 after reset in simulation, and ``a_fill_reached`` checks that it
-is by cycle 36 in every run. A bounded run with ``FILL`` set therefore starts its free part from a
-full buffer, a sender with no credit left and 4 packets waiting.
+``a_fill_reached`` checks that every cell is held by cycle 36. A bounded run with ``FILL`` set
+therefore starts its free part from a full buffer, a sender with no credit left and 4 packets
+waiting.
 
 Once the free list has filled after reset, its harness may pop in any cycle in which a cell is
 offered and push back any cell it holds.
@@ -138,10 +155,9 @@ Together with the counts (a_count_free, or a_cells_conserved for the two banks),
 and a_list_unheld mean that every cell is exactly once either in its free list or held. They are
 written as pairwise checks rather than a count of copies per cell, which an induction handles far
 more easily. In the ibuf harness, a_list_shape, a_list_distinct and a_list_unheld are checked on
-both banks, with the cells
-held by packets as the shadow sees them, in the cells run with the fill. They are left out of the
-runs from reset, because the cells run from reset had not reached 25 cycles with them after six
-minutes. In the free-list harness they use the cells the harness holds. a_wait_one, a_wait_two and
+both banks, with the cells held by packets as the shadow sees them, in the cells run with the fill
+only, because with them the cells run from reset does not reach its depth in reasonable time. In
+the free-list harness they use the cells the harness holds. a_wait_one, a_wait_two and
 a_list_shape are the strengthening that the induction of the free list needs. The list entries
 are gathered in ``formal/gd_ibuf_freelist_inv.sv`` from the free list's own registers and array
 (three head slots), which the harness reads by hierarchical name.
@@ -150,60 +166,25 @@ A packet is named in the shadow by its head cell and the parity of that cell's a
 The head is freed first, so it can head a new packet while the rest of the old one is still being
 read.
 
-Results
--------
+What the proofs leave out
+-------------------------
 
-Measured with ``make formal`` (``sby -j 2``) while the machine was shared with other jobs, so the
-wall-clock time is given with the CPU time of the run in parentheses. The whole target took
-9 minutes.
+The reconf proof and the free list of 4 cells hold for every reachable state. The free-list logic
+is the same at 8 cells apart from the widths, but k-induction there did not finish in time, so the
+8-cell run is bounded. Its 26 cycles cover the fill (8 cycles) and 17 cycles of pops and pushes.
 
-======================= ========================== ======================= ============ ========= ======
-run                     properties                 kind                    engine       time      result
-======================= ========================== ======================= ============ ========= ======
-gd_reconf               all reconf properties      full proof              abc pdr      5 s (3)   pass
-gd_ibuf_freelist_depth4 free list, 4 cells         full proof, k-induction smtbmc yices 1 s (1)   pass
-                                                   of length 2
-gd_ibuf_freelist_depth8 free list, 8 cells         bounded, 26 cycles      abc bmc3     377 s     pass
-                                                   from reset                           (221)
-gd_ibuf_cells           ibuf cells and credits     bounded, 25 cycles      abc bmc3     108 s     pass
-                                                   from reset                           (64)
-gd_ibuf_overrun         a_no_overrun               bounded, 33 cycles      abc bmc3     58 s (21) pass
-                                                   from reset
-gd_ibuf_full_cells      ibuf cells, credits and    bounded, 40 cycles      abc bmc3     55 s (38) pass
-                        free lists                 with the fill
-gd_ibuf_full_overrun    a_no_overrun               bounded, 46 cycles      abc bmc3     43 s (24) pass
-                                                   with the fill
-======================= ========================== ======================= ============ ========= ======
-
-The ibuf and reconf runs were repeated after ibuf gained its packet-level credit check (the room
-reported to rx) and passed again, in 57 s (cells), 24 s (overrun), 36 s (full cells) and 28 s
-(full overrun) on a quieter machine. The free list was not changed by it.
-
-A bounded depth counts cycles from reset, the reset cycle included.
-
-What the bounded runs reach
----------------------------
-
-The free list of 4 cells is proved for every reachable state, so it never loses, duplicates or
-hands out a held cell, however long the run. The logic is the same at 8 cells apart from the
-widths, but there the inductions of length 2 and 4 were stopped without an answer after 7 and
-11 minutes of wall clock, so the free list of 8 cells is bounded. Its 26 cycles cover the fill
-(8 cycles) and 17 cycles of pops and pushes. The ibuf properties are not proved either. A
-k-induction of length 3 of the ibuf harness, with the free-list invariants added, fails in its induction step on
-``a_return_in_time``. Its start state was not analysed, and closing the induction would take
-invariants that tie the read engine, the link and count arrays and the credit manager to the
-shadow, which were not written.
+The ibuf properties are bounded only. A k-induction of length 3 of the ibuf harness, with the
+free-list invariants added, fails in its induction step on ``a_return_in_time``. Closing it would
+take invariants that tie the read engine, the link and count arrays and the credit manager to the
+shadow, which are not written.
 
 The runs from reset cover the fill of the free lists (8 cycles), the credit advertisement and the
 first packets. The sender's first flit comes at about cycle 14, the first packet departs at cycle
 20, and at most 7 cells are held at once. The runs with the fill start their free part from a full
-buffer, a sender with no credit left and 4 packets waiting (three of 5 flits and one of 1). The
-cells run then has about 7 free cycles and the overrun run about 13. From the latencies of the
-read engine and the credit manager, that leaves room for the first grants, reads and frees, the
-first credit returns and, in the overrun run, the sender's next flits into freed cells while the
-buffer is nearly full. A whole drain and refill of the buffer is not reached. Longer bounds grow
-quickly: the overrun run took about 7 minutes of solver time to reach 49 cycles, and the cells run
-3 minutes to reach 42.
+buffer, which leaves the cells run about 7 free cycles and the overrun run about 13. That is room
+for the first grants, reads and frees, the first credit returns and, in the overrun run, the
+sender's next flits into freed cells while the buffer is nearly full. A whole drain and refill of
+the buffer is not reached.
 
 Random simulation of the harnesses
 ----------------------------------
@@ -211,9 +192,8 @@ Random simulation of the harnesses
 ``formal/tb_fv.sv`` drives the harnesses from random inputs, so that every property also runs as
 concurrent SVA in the simulator, together with the RTL's own assertions. It runs the reconf
 harness, the ibuf harness, a second ibuf harness with ``FILL`` set on the same inputs, and the
-free-list harness at 8 cells. It runs 20,000 cycles with a reset in the middle, from
-``formal/tb_fv.f`` with top ``tb_fv`` (``formal_harness_small`` in ``make test``), and fails if an
+free-list harness at 8 cells, for 20,000 cycles with a reset in the middle. It is
+``formal_harness_small`` in ``make test`` (``formal/tb_fv.f``, top ``tb_fv``), and it fails if an
 assertion fires, if no start, completion, token, departure, discard or free-list pop was seen, or
 if the fill did not complete after each reset. With ``+bank_run`` the VOQ prefers one-cell packets
-of bank 0 and the sender sends every cycle. With seed 1 the buffer is full from cycle 32 after
-reset, and 7,979 packets depart from the filled harness.
+of bank 0 and the sender sends every cycle.
