@@ -1,22 +1,17 @@
 Protocol models
 ===============
 
-The token protocol and the reconf pipeline are model-checked in Murphi with
-rumur before the reconf RTL is written. There are two models in dv/model.
-gd_token.m works at the message level across a small network, and
-gd_reconf_pipe.m follows one switch's reconf path cycle by cycle. Each is
-built and run as ``rumur --threads 2 --output X.c X.m``, ``cc -O2 -mcx16
--o X X.c -lpthread`` and ``./X``, which is what ``make model`` does for each
-run, after setting the constants that the run names. Both use rumur's
-default deadlock detection (a state with no successor other than itself is an
-error) and a liveness property, which rumur checks as "from every reachable
-state a finished state can still be reached". A finished state restarts the
-scenario, so a legal end is never taken for a deadlock.
+The token protocol and the reconf pipeline are model-checked in Murphi with rumur. There are two
+models in ``dv/model``. ``gd_token.m`` works at the message level across a small network, and
+``gd_reconf_pipe.m`` follows one switch's reconf path cycle by cycle. ``make model`` builds each
+run with rumur after setting the constants that the run names, compiles the generated C and runs
+the checker under a wall-clock limit of five minutes. A run passes only when the checker finishes
+without an error.
 
-Each model has a ``MUTANT`` constant that is 0 in the shipped file. The other
-values are deliberate protocol faults, each one a first draft of a rule that
-the design review or the modelling changed. They are there to show that each
-check can fail, and a run with any of them must end in the error listed below.
+Both models use rumur's deadlock detection (a state with no successor other than itself is an
+error) and a liveness property, which rumur checks as "from every reachable state a finished state
+can still be reached". A finished state restarts the scenario, so a legal end is never taken for a
+deadlock.
 
 Token protocol model
 --------------------
@@ -56,15 +51,15 @@ simply knows it is stale, which stands for the epoch check of the switch. A send
 waits until it holds its token credit, so a real token may wait behind the stale one, and the
 reconfiguration can then finish only through the return.
 
-The switch follows the plan's rules: IDLE or ACTIVE toward current plus one, start tokens flooded
-on every live port, duplicates ignored, a reconfiguration token of epoch current plus one starting
-an IDLE switch, the start token on a port ahead of any reconfiguration token, dead input channels
-processed once their old count is zero, dead output channels counted as sent, per-bank
-classification of queued packets (old means the current function), and completion swapping the
-roles. Firmware starts S0 whenever every switch is IDLE. With ``FAIL`` 1, link S0-S2 of the
-triangle may fail at any time while every switch is at epoch 0, and once every switch has reached
-epoch 1 (whose function avoids the link) and the network is empty, the link is repaired and the
-scenario starts again.
+The switch follows the rules of the interface specification: IDLE or ACTIVE toward current plus one,
+start tokens flooded on every live port, duplicates ignored, a reconfiguration token of epoch
+current plus one starting an IDLE switch, the start token on a port ahead of any reconfiguration
+token, dead input channels processed once their old count is zero, dead output channels counted as
+sent, per-bank classification of queued packets (old means the current function), and completion
+swapping the roles. Firmware starts S0 whenever every switch is IDLE. With ``FAIL`` 1, link S0-S2 of
+the triangle may fail at any time while every switch is at epoch 0, and once every switch has
+reached epoch 1 (whose function avoids the link) and the network is empty, the link is repaired and
+the scenario starts again.
 
 The checks are:
 
@@ -86,6 +81,7 @@ The checks are:
 - no deadlock, every reconfiguration completes (liveness: from every state, a state with every
   switch IDLE can be reached), and the network can always drain.
 
+
 .. list-table:: Runs of gd_token.m
    :header-rows: 1
 
@@ -95,9 +91,6 @@ The checks are:
      - LATENCY
      - FAIL
      - STALE
-     - states
-     - CPU time
-     - result
      - in ``make model``
    * - 3
      - 2
@@ -105,39 +98,20 @@ The checks are:
      - 0
      - 1
      - 1
-     - 93,289
-     - 72 s
-     - no error
-     - yes
+     - yes (the shipped constants)
    * - 3
      - 2
      - 1
      - 0
      - 0
      - 0
-     - 240,467
-     - 190 s
-     - no error
      - yes
-   * - 3
-     - 2
-     - 1
-     - 0
-     - 0
-     - 1
-     - 645,141
-     - 506 s
-     - no error
-     - no
    * - 4
      - 2
      - 0
      - 0
-     - 0
+     - no effect
      - 1
-     - 94,874
-     - 115 s
-     - no error
      - yes
    * - 3
      - 1
@@ -145,19 +119,13 @@ The checks are:
      - 0
      - 1
      - 1
-     - 19,178
-     - 6 s
-     - no error
      - yes
    * - 4
      - 1
      - 1
      - 0
-     - 0
+     - no effect
      - 1
-     - 42,552
-     - 18 s
-     - no error
      - yes
    * - 3
      - 1
@@ -165,57 +133,30 @@ The checks are:
      - 1
      - 1
      - 1
-     - 640,899
-     - 253 s
-     - no error
      - yes
+   * - 3
+     - 2
+     - 1
+     - 0
+     - 0
+     - 1
+     - no, finishes without error but takes longer than five minutes
    * - 3
      - 2
      - 1
      - 0
      - 1
      - 0
-     - over 460,000
-     - stopped at 266 s
-     - no error seen
-     - no
+     - no, did not finish
    * - 4
      - 2
      - 1
      - 0
+     - no effect
      - 0
-     - 0
-     - over 370,000
-     - stopped at 332 s
-     - no error seen
-     - no
+     - no, did not finish
 
-The shipped constants are those of the first run. Each run is rumur on the model with its constants
-set, compiled as above. The CPU time is the user time of the checker, both threads together. The
-machine was shared with other jobs when these were measured, and ``make model`` applies its
-five-minute limit to the wall clock. With ``STALE`` 0 the model explores what it did before the
-stale token was added (the second run finds the same 240,467 states as then), and the last two
-rows were measured before it. With the stale token, the triangle with two VLs and a packet took
-over 300 s of wall clock and was stopped by ``make model``, so the target runs it with ``STALE``
-0. In a ``make model`` run on the same shared machine, the six token runs of the target took
-72 s, 155 s, 69 s, 4 s, 11 s and 145 s of wall clock in the order of the table (leaving out the
-third row), and the reconf pipeline 54 s, so every run passed.
-
-How the model was cut
-~~~~~~~~~~~~~~~~~~~~~
-
-The first version named every packet, with its destination and epoch, and kept link FIFOs of two
-messages. It finished only with one VL and one packet (962,226 states for the triangle with two
-reconfigurations). The first cut counted packets per VOQ and function, routed them by channel
-dependencies, made the VLs a scalarset, left idle fields undefined, returned data credit at once
-and let three functions cycle with epochs modulo 3. On the triangle with one VL and one packet it
-still had 519,893 states (183 s of CPU time). The second cut went to two functions and epochs
-modulo 2 and had the NIC answer the start token with all its tokens. With link latency, two VLs
-and no packets it passed 210,000 states before it was stopped. Dropping the link latency of
-packets and tokens, and then of start tokens too (``LATENCY`` 0), brought the two-VL runs without
-packets within the limit, and the triangle with a packet but without the link failure. The
-triangle with a packet and the failure did not finish (over 510,000 states after 318 s of CPU time
-with start tokens in flight, over 460,000 after 266 s without).
+``FAIL`` acts only in the triangle.
 
 What the runs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -250,43 +191,43 @@ and is outside what the model can find.
 Reconf pipeline model
 ---------------------
 
-One switch with two inputs and two outputs on one VL. The header path is
-three stages (rx, route, voq) and carries headers, the token marker and the
-link-down end marker in order. Route reads the bank select, which the token
-marker flips. voq keeps one queue per input with two slots and a count per
-bank. The allocator registers its requests one cycle ahead and the matching
-stage applies the previous cycle's grant through the bypass, so a queue can be
-granted in consecutive cycles. A one-cell packet's tail is read in the cycle
-after its grant, which is when its count drops. Processed is registered, the
-mask reduction takes one more cycle, and the token request is registered
-after it. The allocator holds off an output with a pending token request in
-the same cycle, tx puts the token in at the next cycle with no grant to that
-output, and the sent report reaches the gate one cycle later. A multicast
-head waits one cycle and then holds the single reservation, only while it is
-eligible on every output of its copy set. Completion swaps the banks and
-resets every bank select.
+The model holds one switch with two inputs and two outputs on one VL. The header path is three
+stages (rx, route, voq) and carries headers, the token marker and the link-down end marker in order.
+Route reads the bank select, which the token marker flips. voq keeps one queue per input with two
+slots and a count per bank. The allocator registers its requests one cycle ahead and the matching
+stage applies the previous cycle's grant through the bypass, so a queue can be granted in
+consecutive cycles. A one-cell packet's tail is read in the cycle after its grant, which is when its
+count drops. Processed is registered, the mask reduction takes one more cycle, and the token request
+is registered after it. The allocator holds off an output with a pending token request in the same
+cycle, tx puts the token in at the next cycle with no grant to that output, and the sent report
+reaches the gate one cycle later. A multicast head waits one cycle and then holds the single
+reservation, only while it is eligible on every output of its copy set. Completion swaps the banks
+and resets every bank select.
 
-The environment offers headers within credit (two slots per input), tokens,
-firmware start, a link-down of input 0 and its return once IDLE, three
-packets and two reconfigurations. Input o feeds output o under epochs 0 and
-2, and any output under epoch 1, so the masks are the diagonal for the first
-reconfiguration and full for the second, and packets of epoch 1 stay queued
-across the first completion.
+The environment offers headers within credit (two slots per input), tokens, firmware start, a
+link-down of input 0 and its return once IDLE, three packets and two reconfigurations. Input o feeds
+output o under epochs 0 and 2, and any output under epoch 1, so the masks are the diagonal for the
+first reconfiguration and full for the second, and packets of epoch 1 stay queued across the first
+completion.
 
-The checks are: no new packet is granted to an output before its token is in
-the stream, no old packet is granted behind it, no token enters the stream
-while a masked input still has an old packet in the header path or in voq, no
-descriptor is granted twice, while IDLE no packet is routed by the shadow
-bank, the per-bank counts match the queues, every packet leaves exactly once,
-no deadlock, and every reconfiguration can complete.
+The checks are: no new packet is granted to an output before its token is in the stream, no old
+packet is granted behind it, no token enters the stream while a masked input still has an old packet
+in the header path or in voq, no descriptor is granted twice, while IDLE no packet is routed by the
+shadow bank, the per-bank counts match the queues, every packet leaves exactly once, no deadlock,
+and every reconfiguration can complete.
 
-The shipped model explores 200,843 states in 64 s of CPU time (measured as
-above), and took 96 s of wall clock in ``make model``. It leaves out multi-cell packets, more than one queue
-per input, output credits, more than one VL, the weighted VL arbitration and
-the token delay, which a finite model cannot bound.
+The model leaves out multi-cell packets, more than one queue per input, output credits, more than
+one VL, the weighted VL arbitration and the token delay, which a finite model cannot bound.
 
-Findings
---------
+Deliberate faults
+-----------------
+
+Each model has a ``MUTANT`` constant that is 0 in the shipped file. The other values are deliberate
+protocol faults, each one a first draft of a rule that the design review or the modelling changed.
+They show that each check can fail, and a run with any of them but pipe 5 must end in the
+counterexample listed below. The token faults run on the triangle with one VL and one packet. Each
+counterexample is also a directed case of the top-level testbench (Directed cases from the
+reconfiguration models).
 
 .. list-table::
    :header-rows: 1
@@ -294,35 +235,34 @@ Findings
    * - model, MUTANT
      - first draft
      - counterexample
-     - decision
+     - rule in the design
    * - token, 1
      - no start-before-token order, IDLE switch discards a token
      - S1 sends the token toward S2 before its start token, and S2 rejects
-       it (77 states)
+       it
      - start token first on every port, and a token of epoch current plus one
        starts an IDLE switch
    * - token, 2
      - a dead input needs a token
-     - link S0-S2 fails after the start, and the network deadlocks (6,416
-       states)
+     - link S0-S2 fails after the start, and the network deadlocks
      - inactive inputs are processed at old count zero
    * - token, 3
      - one old flag per packet
      - a packet routed by the new function stays queued across completion and
-       is taken for new in an IDLE switch (3,131 states)
+       is taken for new in an IDLE switch
      - count per bank, old means the current bank
    * - token, 4
      - mask without the NIC input
-     - a packet is routed by two functions (252 states)
+     - a packet is routed by two functions
      - masks must come from every input of the old function
    * - token, 5
      - no token gate
-     - a packet is routed by two functions (75 states)
+     - a packet is routed by two functions
      - new packets wait for the token on their output
    * - token, 6
      - a stale token is discarded and its token credit kept
      - the credit of S2's port 1 is in no place once the stale token is discarded, so the token
-       credit invariant fails (30 states)
+       credit invariant fails
      - the receiver returns the token credit of a discarded token at once (case MC7)
    * - pipe, 1
      - inactive taken from the link state
@@ -348,5 +288,3 @@ Findings
      - none found
      - the hold-off is kept for the token delay, which is not checked here
 
-The token mutants were run on the triangle with one VL and one packet. Each
-counterexample is a directed case in dv/tests/cases/model_cases.rst.
