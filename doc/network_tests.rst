@@ -15,12 +15,13 @@ left corner. Ports 0 to 3 lead east, west, south and north, and port 4 holds the
 has destination ID *s*, and every switch has a unicast entry for each host.
 
 Each switch sits in the same harness module as the top-level testbench's switch, which holds its
-AXI4-Lite master and drives the link models on its host port and idle end nodes. ``dv/net/tb_net.sv``
-connects the switches port to port through wire models with a configurable cable delay (8 cycles
-unless ``+CABLE`` says otherwise). One firmware model per switch loads Rold over the AXI port and
-swaps it in with BANK_SWAP. Traffic then starts, Rnew and the Rold masks are written into every
-switch, and RECONF_START goes to one switch picked by the seed. Traffic continues until every
-switch has raised RECONF_DONE and for 2,000 cycles after that, and then the network drains.
+AXI4-Lite master and drives the link models on its host port and idle end nodes.
+``dv/net/tb_net.sv`` connects the switches port to port through wire models with a configurable
+cable delay (8 cycles unless ``+CABLE`` says otherwise). One firmware model per switch loads Rold
+over the AXI port and swaps it in with BANK_SWAP. Traffic then starts, Rnew and the Rold masks are
+written into every switch, and RECONF_START goes to one switch picked by the seed. Traffic continues
+until every switch has raised RECONF_DONE and for 2,000 cycles after that, and then the network
+drains.
 
 Routing functions
 ~~~~~~~~~~~~~~~~~
@@ -165,18 +166,11 @@ FAULTY write whose AW and W handshake is in cycle *t*, an old packet leaves on t
 output only if its grant commits by *t + 2*, or by *t + 3* for a multicast copy, and a grant is on
 the read engine's grant port (``grant_i`` of the input's ``gd_ibuf``) one cycle after it commits.
 The bench stamps the handshake of each end's write, and a monitor bound into every switch
-(``dv/net/gd_net_grant_tap.sv``) reads the grants of all its inputs and lists the data grants for the faulty ports. An output sends its
-packets in grant order, so the k-th grant for the faulty port belongs to the k-th data packet on
-its wire, and the two lengths must agree. An old packet whose grant was shown after *t + 3* (*t +
-4* for a multicast copy) fails the run. The run prints, for each end, the packets that crossed,
-the old ones on grants shown after *t* and the latest such grant.
-
-Run alone from the list of ``make net``, ``net_mesh4_ud_faulty`` (30% load) dropped 2 old
-packets, counted as FAULTY on the predicted port, and its last old grants for the faulty ports
-were shown in *t + 1* and *t + 3*, so it passes. ``net_mesh4_ud_faulty_load100`` (100% load,
-cable 20) dropped 95, each counted on the predicted port, but at switch 6 twelve old packets that
-had arrived 27 to 556 cycles before the write crossed on grants shown from *t + 9* to *t + 95*, so
-it fails (see the known issues).
+(``dv/net/gd_net_grant_tap.sv``) reads the grants of all its inputs and lists the data grants for
+the faulty ports. An output sends its packets in grant order, so the k-th grant for the faulty port
+belongs to the k-th data packet on its wire, and the two lengths must agree. An old packet whose
+grant was shown after *t + 3* (*t + 4* for a multicast copy) fails the run. The run prints, for each
+end, the packets that crossed, the old ones on grants shown after *t* and the latest such grant.
 
 Scenarios
 ---------
@@ -203,62 +197,14 @@ traffic and only answers the start token with its own tokens.
 ``make net`` runs the 4 x 4 scenarios, three heavier variants, the failed-link runs and two
 faulty-link runs, and ``make net8`` runs the 8 x 8 mesh, which takes longer. Both first check that
 the case files match the generator. The heavier variants offer 70% to 100% of the line rate, with
-cables of 0 or 20 cycles.
+cables of 0 or 20 cycles. The load is the share of the line rate that every host offers, where the
+line rate is 625/1152 of a flit per cycle (100 Gb/s with the network build's 64-byte flits).
 
-Results
--------
+What the tests leave out
+------------------------
 
-The figures below were measured with ``make net`` (the 4 x 4 runs) and ``make net8`` (the 8 x 8
-runs), with the seeds of the test lists. The load is the share of the 200 Gb/s line rate offered
-by every host. The reconfiguration time runs from the RECONF_START write to the last RECONF_DONE.
-"Old late" counts old packets delivered after the start, which shows how much old traffic was
-still in the network when the switches began to change function. "Detours" counts hops on adaptive
-VLs that left by a group port other than the primary one. Run times are wall-clock with two
-simulations in parallel, on a machine that other jobs kept busy (load average near 50 on eight
-cores), so ``make net`` took 662 s and ``make net8`` 1007 s. Earlier, on a quieter machine, twelve
-of the 4 x 4 runs took 345 s.
-
-.. table:: Scenario results
-
-   ========================= =============== ====== ======= ======= ========= ======= ========
-   run                       load            result reconf  packets multicast old     run time
-                                                    cycles                    late
-   ========================= =============== ====== ======= ======= ========= ======= ========
-   net_torus4_ud             30%, cable 8    PASS   280     7066    628       150     46 s
-   net_mesh4_ud              30%, cable 8    PASS   366     7122    622       155     44 s
-   net_mesh4_xy_ud           30%, cable 8    PASS   475     7245    619       167     55 s
-   net_mesh4_xy_yx           30%, cable 8    PASS   519     7387    778       182     62 s
-   net_mesh4_ud_stub         30%, cable 8    PASS   362     7152    622       164     73 s
-   net_mesh4_xy_ud_stub      30%, cable 8    PASS   503     7262    560       171     86 s
-   net_mesh4_xy_yx_stub      30%, cable 8    PASS   482     7383    743       178     103 s
-   net_torus4_ud_load70      70%, cable 0    PASS   366     16658   1479      273     97 s
-   net_mesh4_ud_load100      100%, cable 20  PASS   1849    23423   2053      1939    174 s
-   net_mesh4_xy_yx_load100   100%, cable 20  PASS   2245    22171   2213      1750    169 s
-   net_mesh4_ud_fail         30%, cable 8    PASS   340     7170    667       183     87 s
-   net_mesh4_ud_fail_load70  70%, cable 8    PASS   931     17895   1500      669     124 s
-   net_mesh4_ud_fail_cut     100%, cable 20  PASS   2222    21984   1855      1772    124 s
-   net_mesh4_ud_fail_s6      70%, cable 20   PASS   1282    18625   1597      1008    71 s
-   net_mesh8_ud              30%, cable 8    PASS   915     33037   1647      1285    365 s
-   net_mesh8_ud_stub         30%, cable 8    PASS   845     32641   1689      1297    445 s
-   net_mesh8_ud_load80       80%, cable 20   PASS   4828    54128   2759      9351    640 s
-   ========================= =============== ====== ======= ======= ========= ======= ========
-
-Every run shows adaptive detours, between 141 and 2,332 on the 4 x 4 networks and between
-4,164 and 12,901 on the 8 x 8 mesh. The failed-link runs lose only packets the
-link took, and DEAD_OUT and DEAD_LINK together fall within the prediction in each of them.
-The failed-link table comes from a later run of the four failed-link rows of ``make net`` than the
-scenario table, on the RTL that counts DEAD_LINK.
-
-.. table:: Failed-link results
-
-   ========================= ======= ========= ========== ======== ========= ============= ========== =========
-   run                       fall    copies    cut on the DEAD_OUT DEAD_LINK together      LINK_TRUNC EARLY_EOP
-                             (cycle) excused   link (in                      (predicted)
-                                               part)
-   ========================= ======= ========= ========== ======== ========= ============= ========== =========
-   net_mesh4_ud_fail         5330    4         0 (0)      3        1         4 (4)         0          0
-   net_mesh4_ud_fail_load70  5344    28        3 (1)      26       1         27 (26 to 29) 1          1
-   net_mesh4_ud_fail_cut     5410    114       12 (1)     99       4         103 (103 to   1          1
-                                                                             115)
-   net_mesh4_ud_fail_s6      5375    48        8 (0)      36       5         41 (40 to 48) 0          0
-   ========================= ======= ========= ========== ======== ========= ============= ========== =========
+* Order is checked on deterministic VLs only, and on adaptive VLs any port of the group is
+  accepted at every hop.
+* A single link fails or is marked faulty, in one scenario, and it is not repaired within the run.
+* The faulty-link runs read each grant at the read engine's grant port, so a grant held back
+  after its commit would be counted as late.
