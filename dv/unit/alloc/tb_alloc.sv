@@ -1524,9 +1524,10 @@ module tb_alloc;
   endfunction
 
   // Inputs 0 and 1 stream two-cell packets to output 3 on VL 0. Each input sends one packet
-  // every two cycles, and under the early offer of the allocator design (Current RTL) an output
-  // changes source without an idle cycle when the old packet ends on time, which every packet of
-  // the unit's read engines does here. So the output must carry a flit in every cycle.
+  // every two cycles, and under the early offer of the allocator design (Holds and the late
+  // checks) an output changes source without an idle cycle when the old packet ends on time, which
+  // every packet of the unit's read engines does here. So the output must carry a flit in every
+  // cycle.
   task automatic test_two_cell_handover();
     localparam int unsigned WINDOW = 200;
     int unsigned out = 3 % NUM_PORTS;
