@@ -638,16 +638,18 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - high
      - A pending multicast record that waits for a credit hold on one output keeps a flagged head
        on its other output from its own credit hold, and that head ages out.
-     - Planned: a flagged head kept from its claim only by the pending record does not age
-       meanwhile, and the record lasts no longer than the credit hold it waits for.
-     - Planned: an allocator case of this sequence, top_credit_hold_mc_*
+     - Not built, with the pending record of CR5, because it depends on the multicast claims of
+       DR23 (MC8).
+     - top_credit_hold_mc_*, a listed known failure
    * - DR23
      - high
      - A multicast head short of credit is never eligible, never counts toward its wait and is
        never flagged, so it is discarded at its lifetime with every multicast packet behind it.
-     - Planned: a multicast head counts toward its threshold while ready, whether or not its credit
-       is whole, and its reservation then takes each short channel's returns as a credit hold does.
-     - Planned: allocator and top-level cases of this traffic at small and full size
+     - Not built. The planned fix (a reservation that also takes each short channel's returns)
+       stopped the 4x4 mesh at full load: two reservations in neighbouring switches each closed an
+       output that the other's missing credit drained through. Two revisions failed review (MC1 to
+       MC10).
+     - top_mc_short_*, a listed known failure
    * - DR24
      - high
      - Port budgets of 80% out and 20% in leave no time for the wire between units, and a register
@@ -664,3 +666,71 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
        route already does.
      - Planned: a top-level case with an input down through a reconfiguration, and traffic after a
        bring-up BANK_SWAP
+   * - MC1
+     - high
+     - Multicast claims, first revision (a short multicast claims only the credit of its short
+       channels and reserves outputs once every copy fits). On a 4x4 up*/down* mesh a credit claim
+       kept on a channel that has refilled bars packets that wait on another copy's credit, and
+       five streams close a wait cycle through it.
+     - Not built. A claim may never be held while its head waits for credit on another channel.
+     - none
+   * - MC2
+     - high
+     - Same revision. Another input's claim on an output where the head's copy fits makes the head
+       not ready, so it drops its credit claims, and a queue of flagged heads on that output keeps
+       it from ever committing.
+     - Not built.
+     - none
+   * - MC3
+     - medium
+     - Same revision. A credit claim that a reservation replaced is gone when the reservation is
+       given back, so the claimed set can shrink and nothing bounds the rounds.
+     - Not built.
+     - none
+   * - MC4
+     - medium
+     - Same revision. A multicast credit claim takes the output's one claim, so a flagged unicast
+       head of another VL cannot take its hold and ages out on a healthy channel.
+     - Not built.
+     - none
+   * - MC5
+     - medium
+     - The claim rules were worded as output-wide, so read literally a credit claim on (o, VL 0)
+       stops VL 1 on o and a dateline ring deadlocks as in DR19.
+     - The built credit hold bars only its own output channel and judges other VLs against their
+       reserves.
+     - alloc_credit_hold_*
+   * - MC6
+     - high
+     - Multicast claims, second revision (a credit claim only while exactly one copy is short,
+       reservations only once every copy fits). A reservation kept while another input's credit
+       hold stands on an output of the same set waits on that credit, and two switches, each with
+       such a multicast and a flagged unicast head, close a wait cycle. Under reconfiguration an
+       old packet then waits behind a new one.
+     - Not built. The proposed fix gives back every claim while another credit claim stands on the
+       set and bars new credit holds on the set once it reserves.
+     - none
+   * - MC7
+     - medium
+     - Same revision. One claim per output lets a long multicast credit claim keep flagged heads of
+       the other VLs of that output from their holds.
+     - Not built. A credit claim per output channel is proposed.
+     - none
+   * - MC8
+     - medium
+     - Same revision. The pending record has no end while the reservation stage serves another
+       multicast or the pending head has nothing to claim, so paused timers outlast the hold.
+     - Not built. The record would end as soon as no credit hold stands on its set.
+     - none
+   * - MC9
+     - low
+     - Same revision. A multicast between two credit holds of one output no longer commits between
+       them once one of its other copies falls short.
+     - Not built.
+     - none
+   * - MC10
+     - low
+     - Same revision. A multicast credit claim taken at the wait threshold holds every other VL of
+       its output to its reserve for the whole credit wait.
+     - Not built. The claim would start only once the head is flagged.
+     - none
