@@ -317,20 +317,23 @@ A head is ready when it is a unicast packet at the head of its queue, on any VL,
 for discard and whose token gate is open (old packets are never gated). Credit is not considered.
 An input counts once however many of its queues hold such a head. Multicast heads, packets behind
 a head and packets already granted are not counted, and neither is the packet being routed. The
-link state in the figure is ``link_up_i`` of cycle *c-2*. An output whose ``link_up_i`` was low in
-cycle *c-1* ranks above every output whose link was up then, whatever the figures, so it is taken
-only when every real output of the group is down. A slot that names a port past ``NUM_PORTS``
-ranks above every real output, so it is taken only when every slot does so, and the packet is
-then dropped as NO_ROUTE.
+link state in the figure is ``link_up_i`` of cycle *c-2*.
+
+An output that cannot carry the packet ranks above every other real output of the group, whatever
+the figures. That is an output whose ``link_up_i`` was low in cycle *c-1* and, for an old packet,
+an output set in FAULTY in cycle *c-1*. Such an output is taken only when no other real output of
+the group is left, the lowest slot among them, and the packet is then dropped as DEAD_OUT or FAULTY
+(see Drops). A slot that names a port past ``NUM_PORTS`` ranks above every real output, so it is
+taken only when every slot does so, and the packet is then dropped as NO_ROUTE.
 
 In a quiet switch, with no unicast packet queued, every output whose link is up has the figure 0,
 so the packet takes the lowest slot whose output link is up, and slot 0 when none is. For example,
 at full size a group of ports 4, 2 and 7 in slots 0 to 2 takes port 4 when idle and port 2 when one
 input holds a ready head for port 4. When instead ports 2 and 7 each have one such head and port 4
 none, it takes port 4. A port whose link is down has the same figure as a port that four inputs
-wait for, but the live port is taken whatever its slot, once the link state of *c-1* shows it. FAULTY is not part of the figure, so an idle faulty
-output is chosen like any other, and an old packet sent to it is then dropped as FAULTY (see
-Drops).
+wait for, but the live port is taken whatever its slot, once the link state of *c-1* shows it. In
+the same way an old packet passes over an idle faulty port for a busy healthy one, while a new
+packet, to which FAULTY does not apply, takes the faulty port by its figure.
 
 Drops
 -----

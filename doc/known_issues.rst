@@ -34,8 +34,6 @@ Failing tests
 * ``top_bank_swap_empty_*`` expect BANK_SWAP to be refused while packets are still queued behind
   disabled ports and STATUS.EMPTY to show when the switch is empty. Neither is built, so the swap
   is taken at once.
-* ``top_adaptive_faulty_member_*`` expect an old packet to leave on the healthy member of its
-  group, and it is sent to the idle FAULTY member and dropped (see Open checks).
 * ``top_mc_trim_dead_*`` expect every multicast copy trimmed at the grant for an output already
   down to count as DEAD_LINK there, and none is counted (see Open checks).
 
@@ -146,10 +144,8 @@ Open checks
   checked on a netlist.
 * The faulty-link runs take each grant from the read engine's grant port. A grant held back after
   its commit would be counted as late.
-* The adaptive choice does not leave out members that cannot carry the packet. An idle faulty
-  member has the figure 0 and is taken first, so its old packets are dropped as FAULTY, and a
-  packet whose member falls after the choice can be dropped as DEAD_OUT beside a live member. No
-  test makes the first case.
+* The adaptive choice is made once, so a packet whose member falls or turns FAULTY after the
+  choice can be dropped as DEAD_OUT or FAULTY beside a live member.
 * BANK_SWAP is refused while a PORT_EN bit is set, but a link stays up for a few cycles after its
   bit is cleared and its packets can still be queued. No test swaps in that window.
 * No test makes the multicast grant that the FAULTY bound allows one cycle after the unicast one,

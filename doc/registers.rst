@@ -281,6 +281,12 @@ Reads are allowed while ACTIVE.
    [27:24] GROUP3     adaptive group port 3
    ======= ========== ===========================
 
+The port fields keep all four bits at every build, so a unicast entry reads back as written. A port
+not below ``NUM_PORTS`` is stored but never taken as an output. A packet that would leave there is
+dropped as NO_ROUTE, as the interface specification describes under Adaptive groups. For example,
+at 4 ports the image 0x00015101 on an adaptive VL leaves by port 1 in slot 1, and 0x00000061 drops
+every packet on a VL that is not adaptive.
+
 A multicast image holds the output mask in bits ``[NUM_PORTS-1:0]``.
 
 .. table:: SL2VL_INDEX fields

@@ -155,12 +155,17 @@ package gd_pkg;
     logic   token;
   } credit_t;
 
-  // Unicast table entry and its register image
+  // Unicast table entry and its register image. Port fields keep the register's four bits at
+  // every build, so a port past NUM_PORTS reads back as written.
+  localparam int unsigned TBL_PORT_W = 4;
+
+  typedef logic [TBL_PORT_W-1:0] tbl_port_t;
+
   typedef struct packed {
-    port_t [3:0] group;
-    logic [1:0]  group_size_m1;
-    port_t       port;
-    logic        valid;
+    tbl_port_t [3:0] group;
+    logic [1:0]      group_size_m1;
+    tbl_port_t       port;
+    logic            valid;
   } uc_entry_t;
 
   localparam int unsigned UC_ENTRY_W = $bits(uc_entry_t);

@@ -34,36 +34,34 @@ module gd_route
 
   localparam int unsigned SWEEP_ENTRIES = (UC_ENTRIES > MC_GROUPS) ? UC_ENTRIES : MC_GROUPS;
   localparam int unsigned SWEEP_W = $clog2(SWEEP_ENTRIES);
-  localparam int unsigned IMAGE_PORT_W = 4;
   localparam int unsigned VL_IDX_W = $clog2(NUM_VLS);
 
   typedef logic [UC_IDX_W-1:0] uc_idx_t;
   typedef logic [MC_IDX_W-1:0] mc_idx_t;
   typedef logic [SWEEP_W-1:0] sweep_t;
-  typedef logic [2:0] occ_t;  // occupancy, 4 for a dead link, 5 for a slot that is not in use
 
-  // Register images of the table entries
-  function automatic logic image_port_ok(logic [IMAGE_PORT_W-1:0] image_port);
-    return {28'd0, image_port} < NUM_PORTS;
+  // Rank of a group slot: the occupancy figure of a usable member, then a member that is dead or
+  // faulty for the packet, a port this build lacks, and a slot past GROUP_SIZE
+  typedef logic [2:0] rank_t;
+
+  localparam rank_t RANK_UNFIT = rank_t'(4);
+  localparam rank_t RANK_NO_PORT = rank_t'(6);
+  localparam rank_t RANK_UNUSED = rank_t'(7);
+
+  function automatic logic port_real(tbl_port_t port);
+    return 32'(port) < NUM_PORTS;
   endfunction
 
+  // Register images of the table entries, stored as written
   function automatic uc_entry_t uc_from_image(logic [31:0] image);
     uc_entry_t entry;
-    logic      ports_ok;
 
     entry.valid         = image[0];
-    entry.port          = port_t'(image[7:4]);
+    entry.port          = image[7:4];
     entry.group_size_m1 = image[9:8];
-    ports_ok            = image_port_ok(image[7:4]);
     for (int k = 0; k < 4; k++) begin
-      entry.group[k] = port_t'(image[12+4*k+:IMAGE_PORT_W]);
-      if (k <= int'(image[9:8]) && !image_port_ok(image[12+4*k+:IMAGE_PORT_W])) begin
-        ports_ok = 1'b0;
-      end
+      entry.group[k] = image[12+4*k+:TBL_PORT_W];
     end
-
-    // An entry naming a port this build lacks is stored invalid, so it can never route there
-    entry.valid = entry.valid && ports_ok;
     return entry;
   endfunction
 
@@ -72,10 +70,10 @@ module gd_route
 
     image      = '0;
     image[0]   = entry.valid;
-    image[7:4] = IMAGE_PORT_W'(entry.port);
+    image[7:4] = entry.port;
     image[9:8] = entry.group_size_m1;
     for (int k = 0; k < 4; k++) begin
-      image[12+4*k+:IMAGE_PORT_W] = IMAGE_PORT_W'(entry.group[k]);
+      image[12+4*k+:TBL_PORT_W] = entry.group[k];
     end
     return image;
   endfunction
@@ -316,44 +314,66 @@ module gd_route
   end
 
   // Stage 3: adaptive choice and output mask
-  occ_t   [3:0] group_occ;
-  logic   [1:0] pick_low;
-  logic   [1:0] pick_high;
-  logic   [1:0] pick;
-  occ_t         occ_low;
-  occ_t         occ_high;
-  port_t        out_port;
-  pmask_t       uc_mask;
-  pmask_t       mc_mask;
-  logic         adaptive;
-  vl_t          outvl;
-  rt_t          rt_d;
+
+  // A faulty member is unfit only for an old packet. The mask is copied here a cycle late to
+  // keep csr's FAULTY register off the choice path, because it already fans out into every drop.
+  pmask_t faulty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      faulty_q <= '0;
+    end else begin
+      faulty_q <= cfg_i.faulty;
+    end
+  end
+
+  rank_t     [3:0] group_rank;
+  logic      [1:0] pick_low;
+  logic      [1:0] pick_high;
+  logic      [1:0] pick;
+  rank_t           rank_low;
+  rank_t           rank_high;
+  logic            old;
+  tbl_port_t       out_port;
+  port_t           out_index;
+  pmask_t          uc_mask;
+  pmask_t          mc_mask;
+  logic            adaptive;
+  vl_t             outvl;
+  rt_t             rt_d;
+
+  assign old = (s2_bank_q == rc_i.cur_bank);
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
-      if (k <= int'(s2_entry_q.group_size_m1) && 32'(s2_entry_q.group[k]) < NUM_PORTS) begin
-        group_occ[k] = up_i[s2_entry_q.group[k]] ? occ_t'(occupancy_i[s2_entry_q.group[k]]) :
-            occ_t'(4);
+      if (k > int'(s2_entry_q.group_size_m1)) begin
+        group_rank[k] = RANK_UNUSED;
+      end else if (!port_real(s2_entry_q.group[k])) begin
+        group_rank[k] = RANK_NO_PORT;
+      end else if (!up_i[port_t'(s2_entry_q.group[k])] ||
+                   (old && faulty_q[port_t'(s2_entry_q.group[k])])) begin
+        group_rank[k] = RANK_UNFIT;
       end else begin
-        group_occ[k] = occ_t'(5);
+        group_rank[k] = rank_t'(occupancy_i[port_t'(s2_entry_q.group[k])]);
       end
     end
   end
 
-  // Lowest occupancy, lowest slot on a tie
-  assign pick_low = (group_occ[1] < group_occ[0]) ? 2'd1 : 2'd0;
-  assign occ_low = group_occ[pick_low];
-  assign pick_high = (group_occ[3] < group_occ[2]) ? 2'd3 : 2'd2;
-  assign occ_high = group_occ[pick_high];
-  assign pick = (occ_high < occ_low) ? pick_high : pick_low;
+  // Lowest rank, lowest slot on a tie
+  assign pick_low = (group_rank[1] < group_rank[0]) ? 2'd1 : 2'd0;
+  assign rank_low = group_rank[pick_low];
+  assign pick_high = (group_rank[3] < group_rank[2]) ? 2'd3 : 2'd2;
+  assign rank_high = group_rank[pick_high];
+  assign pick = (rank_high < rank_low) ? pick_high : pick_low;
 
   assign adaptive = cfg_i.adaptive_vls[s2_hp_q.vl[VL_IDX_W-1:0]];
   assign out_port = adaptive ? s2_entry_q.group[pick] : s2_entry_q.port;
-  assign uc_mask = s2_entry_q.valid ? (pmask_t'(1) << out_port) : '0;
+  assign out_index = port_t'(out_port);
+  assign uc_mask = (s2_entry_q.valid && port_real(out_port)) ? (pmask_t'(1) << out_index) : '0;
   assign mc_mask = s2_mc_mask_q & ~(pmask_t'(1) << PORT_INDEX);
 
   // Output VL of a unicast packet, from the map of the bank it was routed with
-  assign outvl = sl2vl_i[s2_bank_q][out_port][s2_hp_q.sl];
+  assign outvl = sl2vl_i[s2_bank_q][out_index][s2_hp_q.sl];
 
   always_comb begin
     rt_d       = '0;

@@ -505,6 +505,79 @@
     check_model_causes();
   endtask
 
+  // Table ports past NUM_PORTS
+
+  // At a reduced build, unicast entries whose 4-bit port fields name ports the build lacks. Each
+  // reads back as written. Entry 50 has slots {5, 1}, so on the adaptive VL 0 it takes port 1,
+  // the only real slot, and on VL 1 its primary port 0. Entry 52 names port 1 with a GROUP0 of 7
+  // and carries VL 1 packets to port 1. Entry 54 has primary port 6 and entry 56 only slots past
+  // NUM_PORTS, so their packets are dropped as NO_ROUTE on port 2.
+  task automatic test_uc_port_past();
+    int unsigned src;
+    int unsigned want[NUM_PORTS];
+    int unsigned entries[4];
+    logic [31:0] images[4];
+    logic [31:0] image;
+    gd_route_fn fn;
+    gd_packet lost[2];
+    if (NUM_PORTS > 6) $fatal(1, "TEST %s: FAILED, the case needs a build of 6 ports or fewer",
+                              test_name);
+    src = 2;
+    entries = '{50, 52, 54, 56};
+    images = '{32'h0001_5101, 32'h0000_7011, 32'h0000_0061, 32'h0007_6101};
+    env.model.active_vls = NUM_VLS;
+    env.make_functions(1, 64, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+
+    // What the model can say of these entries
+    fn = env.model.fns[0];
+    fn.uc_port[50] = 0;
+    fn.set_group(50, '{1});
+    fn.uc_port[52] = 1;
+    fn.group_size[52] = 0;
+    fn.uc_valid[54] = 0;
+    fn.uc_valid[56] = 0;
+
+    // Bring-up with the raw images in the bank
+    reset_dut();
+    env.fw.wait_init();
+    configure(1024, NUM_VLS);
+    env.fw.write(REG_IRQ_ENABLE, IRQ_ALL);
+    env.fw.load_function(0);
+    foreach (entries[i]) env.fw.table_write(TBL_UC, entries[i], images[i]);
+    env.fw.write(REG_BANK_SWAP, 1);
+    env.fw.cur_bank = ~env.fw.cur_bank;
+    env.fw.check_state();
+    env.fw.write(REG_PORT_EN, 32'(ALL_PORTS));
+    for (int p = 0; p < NUM_PORTS; p++) env.links[p].enable = 1;
+    wait_links(ALL_PORTS, 2000);
+    set_adaptive(vmask_t'(1));
+
+    foreach (entries[i]) begin
+      env.fw.table_read(TBL_UC, 1'b0, entries[i], image);
+      gd_log::check(image == images[i], $sformatf("unicast entry %0d reads %h, written %h",
+                                                  entries[i], image, images[i]));
+    end
+
+    route_one(src, 50, 0, 1, "entry 50 on the adaptive VL");
+    route_one(src, 50, 1, 0, "entry 50 on VL 1");
+    route_one(src, 52, 1, 1, "entry 52 on VL 1");
+
+    lost[0] = directed(src, 128, 54, 1);
+    lost[1] = directed(src, 128, 56, 0);
+    foreach (lost[i]) env.links[src].push(lost[i]);
+    step(500);
+    foreach (lost[i])
+      gd_log::check(entered(lost[i]) && got_ports(lost[i]) == '0, $sformatf(
+                    "%s left on %b, expected a NO_ROUTE drop", lost[i].describe(),
+                    got_ports(lost[i])));
+
+    set_adaptive('0);
+    drain(50000);
+    final_checks('0);
+    foreach (want[p]) want[p] = (p == src) ? 2 : 0;
+    check_causes(CAUSE_NO_ROUTE, want);
+  endtask
+
   task automatic gap_cases(string name, output bit found);
     found = 1;
     case (name)
@@ -515,6 +588,7 @@
       "mc_trim_dead": test_mc_trim_dead();
       "bank_select_swap": test_bank_select_swap();
       "token_owed_fall": test_token_owed_fall();
+      "uc_port_past": test_uc_port_past();
       default: found = 0;
     endcase
   endtask
