@@ -556,10 +556,11 @@ Firmware loads the shadow unicast, multicast and SL-to-VL tables and the depende
 one switch (RECONF_START) or lets a neighbour's start token arrive, and waits for RECONF_DONE on
 every switch. Table and mask writes while ACTIVE are refused with SLVERR, because the shadow bank is
 then the new function. BANK_SWAP swaps the banks at once, for bring-up before traffic. It is
-accepted only while IDLE with every PORT_EN bit clear, and refused with SLVERR otherwise, because a
-packet queued under one bank would take its output VLs and its old or new class from the other.
-The check reads the register only, so firmware that turns its ports off to swap should wait until
-LINK_UP reads zero and the packets of those links have left.
+accepted only while IDLE with every PORT_EN bit clear and with no packet queued or in flight in
+the switch (STATUS.EMPTY), and refused with SLVERR otherwise, because a packet queued under one bank
+would take its output VLs and its old or new class from the other. A link stays up for a while
+after its PORT_EN bit is cleared, so firmware that turns its ports off to swap waits for
+STATUS.EMPTY first.
 
 Reset and initialization
 ------------------------
@@ -582,7 +583,7 @@ error                                            outcome
 ================================================ ============================================
 AXI access to an unmapped address                SLVERR, no effect, reads return 0
 table, SL-to-VL or mask write while ACTIVE       SLVERR, no effect
-BANK_SWAP while ACTIVE or with a port enabled    SLVERR, no effect
+BANK_SWAP while ACTIVE, a port on or not empty   SLVERR, no effect
 RECONF_START while ACTIVE or with a stale epoch  counted as overlapping or stale, RECONF_REJECT
 start token with a stale or overlapping epoch    counted as stale or overlapping
 reconfiguration token with an unexpected epoch   discarded, TOKEN_EPOCH counted on its port,
@@ -604,7 +605,7 @@ stale start token and a reconfiguration token of *C + 1*     the token starts (s
 mask write while ACTIVE                                      refused with SLVERR
 interrupt status clear and a new event of that bit           the bit stays set
 counter read and its increment                               see the register map
-BANK_SWAP while ACTIVE or with a PORT_EN bit set             refused with SLVERR
+BANK_SWAP while ACTIVE, with a PORT_EN bit set or not empty  refused with SLVERR
 AXI read and write to one register                           see the register map
 old packet grant and the token request on its channel        the packet is ahead of the token
 new packet and its output channel's token                    the token is ahead of the packet

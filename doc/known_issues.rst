@@ -31,9 +31,6 @@ Failing tests
 * ``top_mc_short_*`` (DR23) see a 33-cell multicast whose second output returns one unit every
   second cycle to another input's stream dropped at its lifetime, because a multicast head short
   of credit does not yet count toward its wait or take a credit claim.
-* ``top_bank_swap_empty_*`` expect BANK_SWAP to be refused while packets are still queued behind
-  disabled ports and STATUS.EMPTY to show when the switch is empty. Neither is built, so the swap
-  is taken at once.
 * ``top_mc_trim_dead_*`` expect every multicast copy trimmed at the grant for an output already
   down to count as DEAD_LINK there, and none is counted (see Open checks).
 
@@ -107,10 +104,6 @@ Open checks
 * The scoreboard checks the adaptive choice only on a quiet switch with group links steady for
   8 cycles, so no test changes a group link within the cycle that route's ranking reads. Under
   load it accepts any member of the group, and the network tests do so at every hop.
-* After a BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow
-  bank's SL-to-VL map reaches a multicast packet that is not yet a head but not a queued unicast
-  packet of the same channel and SL, so the two can leave on different output VLs. No test covers
-  it.
 * No test spends a returned credit in the cycle it arrives with the pool exhausted, so nothing
   shows that the room ibuf gives rx holds a return by then. The unit testbench ties ``cnt_i`` to
   zero, and a copy of the RTL that took returns a cycle late passed every test.
@@ -146,8 +139,6 @@ Open checks
   its commit would be counted as late.
 * The adaptive choice is made once, so a packet whose member falls or turns FAULTY after the
   choice can be dropped as DEAD_OUT or FAULTY beside a live member.
-* BANK_SWAP is refused while a PORT_EN bit is set, but a link stays up for a few cycles after its
-  bit is cleared and its packets can still be queued. No test swaps in that window.
 * No test makes the multicast grant that the FAULTY bound allows one cycle after the unicast one,
   and the bounds at a bank swap are not tested.
 

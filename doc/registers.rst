@@ -60,7 +60,8 @@ port).
      - SLVERR, no effect
    * - DEP_MASK write that takes effect in the last IDLE cycle
      - accepted, and used by the reconfiguration that starts at that edge
-   * - BANK_SWAP while ACTIVE, while a table read is out or while a PORT_EN bit is set
+   * - BANK_SWAP while ACTIVE, while a table read is out, while a PORT_EN bit is set or while
+       STATUS.EMPTY is clear
      - SLVERR, no swap
    * - RECONF_START and a start token
      - both reach reconf in the same cycle, which counts them as one start
@@ -117,7 +118,7 @@ reduced build in which ``NUM_VLS`` such reserves would take more than three quar
                                                                      epoch
    0x0020                     RECONF_START        WO     0x00000000  start a reconfiguration to the epoch written
    0x0024                     BANK_SWAP           WO     0x00000000  swap the banks at once, any value, only
-                                                                     while IDLE with PORT_EN zero
+                                                                     while IDLE, empty and with PORT_EN zero
    0x0100                     PORT_EN             RW     0x00000000  port enables, one bit per port
    0x0104                     FAULTY              RW     0x00000000  faulty outputs, one bit per port
    0x0108                     MTU                 RW     0x00001000  payload MTU in bytes, 256 to 4096
@@ -189,6 +190,7 @@ Fields
    [2]   CUR_BANK  bank that holds the routing function in force
    [3]   TBL_BUSY  a table access is waiting or a table read is out
    [4]   IRQ       level of ``irq_o``
+   [5]   EMPTY     no packet is queued or in flight in the switch
    ===== ========= ================================================
 
 .. table:: EPOCH fields
@@ -311,10 +313,18 @@ Reconfiguration control
 
 A write to RECONF_START hands its epoch to reconf in the cycle the write takes effect, whatever the
 state, and reconf judges it as described under Reconfiguration. A write to BANK_SWAP swaps the
-banks in that cycle when the switch is IDLE, no table read is out and PORT_EN is zero, and is
-refused with SLVERR otherwise. PORT_EN bits past ``NUM_PORTS`` are not stored, so they never block
-a swap. A swap with a port enabled is refused because the packets queued at that moment were
-routed with one bank and would take their output VLs and their class from the other. DEP_MASK rows hold one bit per input channel, with channel *32w + i* in bit *i* of word
+banks in that cycle when the switch is IDLE, no table read is out, PORT_EN is zero and
+STATUS.EMPTY is set, and is refused with SLVERR otherwise. PORT_EN bits past ``NUM_PORTS`` are not
+stored, so they never block a swap. A packet queued at the swap was routed with one bank and would
+take its output VLs and its class from the other, which is why the switch must be empty.
+
+A link stays up for a while after its PORT_EN bit is cleared, and packets that are queued for it or
+still arriving keep the switch from being empty. Firmware therefore clears PORT_EN, polls STATUS
+until EMPTY is set, and then writes BANK_SWAP. EMPTY is set in cycle *c* when in cycle *c - 2* no
+flit was on ``rx_flit_i`` or in rx, no packet was open in rx, and no packet, grant or flit was held
+in the input buffers, the queues, the read engines, the crossbar or tx. A packet whose first flit
+reaches ``rx_flit_i`` after that is routed with the new bank. EMPTY also reads 0 during the
+initialization sweep and for two cycles after reset. DEP_MASK rows hold one bit per input channel, with channel *32w + i* in bit *i* of word
 *w*. A DEP_MASK write while ACTIVE is refused with SLVERR. Masks, STUCK_IN and STUCK_OUT can be read
 at any time.
 

@@ -89,6 +89,8 @@ package gd_csr_pkg;
   localparam int unsigned STATUS_TBL_BUSY_WIDTH = 1;
   localparam int unsigned STATUS_IRQ_LSB = 4;
   localparam int unsigned STATUS_IRQ_WIDTH = 1;
+  localparam int unsigned STATUS_EMPTY_LSB = 5;
+  localparam int unsigned STATUS_EMPTY_WIDTH = 1;
 
   // BUILD fields
   localparam int unsigned BUILD_PORTS_LSB = 0;

@@ -19,6 +19,7 @@ module gd_csr_regs
     output logic                   rd_hit_o,
     output logic      [      31:0] rd_data_o,
     input  logic                   init_done_i,
+    input  empty_t                 empty_i,
     input  pmask_t                 link_up_i,
     input  rc_state_t              rc_i,
     input  chmask_t                stuck_in_i,
@@ -57,6 +58,17 @@ module gd_csr_regs
   logic [31:0] read_data_d;
   logic read_hit_q;
   logic [31:0] read_data_q;
+
+  // Switch empty, from every unit's registered flag
+  logic empty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b0;
+    end else begin
+      empty_q <= (empty_i == '1);
+    end
+  end
 
   // Array address decode
   function automatic logic is_dep_mask(reg_addr_t addr);
@@ -119,9 +131,11 @@ module gd_csr_regs
         start_o.epoch = write_data[RECONF_START_EPOCH_LSB+:RECONF_START_EPOCH_WIDTH];
       end
       REG_BANK_SWAP: begin
-        // Swap only with every port off, because a queued packet takes its output VL and its
-        // old or new class from the bank it was routed with
-        write_error = rc_i.active || tbl_busy_i || (cfg_q.port_en != '0);
+        // Swap only with every port off and the switch empty, because a queued packet takes its
+        // output VL and its old or new class from the bank it was routed with. empty_q shows the
+        // units two cycles back, and a flit that reached rx since then is looked up after the
+        // swap, so it is routed with the new bank.
+        write_error = rc_i.active || tbl_busy_i || (cfg_q.port_en != '0) || !empty_q;
         swap_o = write_valid && !write_error;
       end
       REG_PORT_EN: cfg_d.port_en = write_data[NUM_PORTS-1:0];
@@ -233,6 +247,7 @@ module gd_csr_regs
         read_data_d[STATUS_CUR_BANK_LSB+:STATUS_CUR_BANK_WIDTH] = rc_i.cur_bank;
         read_data_d[STATUS_TBL_BUSY_LSB+:STATUS_TBL_BUSY_WIDTH] = tbl_busy_i;
         read_data_d[STATUS_IRQ_LSB+:STATUS_IRQ_WIDTH] = irq_i;
+        read_data_d[STATUS_EMPTY_LSB+:STATUS_EMPTY_WIDTH] = empty_q;
       end
       REG_LINK_UP: read_data_d[NUM_PORTS-1:0] = link_up_i;
       REG_EPOCH: begin
@@ -296,7 +311,7 @@ module gd_csr_regs
   `GD_ASSERT(a_mtu_in_range, (cfg_q.mtu >= LEN_W'(MTU_MIN)) && (cfg_q.mtu <= LEN_W'(MTU_MAX)))
   `GD_ASSERT(a_active_vls_in_range,
              (cfg_q.active_vls != '0) && (cfg_q.active_vls <= VLCNT_W'(NUM_VLS)))
-  `GD_ASSERT(a_swap_only_idle, swap_o |-> !rc_i.active && cfg_q.port_en == '0)
+  `GD_ASSERT(a_swap_only_idle, swap_o |-> !rc_i.active && cfg_q.port_en == '0 && empty_q)
   `GD_ASSERT(a_epoch_set_only_idle, epoch_set_o.valid |-> !rc_i.active && cfg_q.port_en == '0)
   `GD_ASSERT(a_masks_frozen_active, rc_i.active |=> $stable(dep_q))
 

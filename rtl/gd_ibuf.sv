@@ -28,7 +28,8 @@ module gd_ibuf
     output cause_vec_t               cause_o,
     output units_t     [NUM_VLS-1:0] room_o,
     output units_t     [NUM_VLS-1:0] spare_o,
-    output logic                     init_done_o
+    output logic                     init_done_o,
+    output logic                     empty_o
 );
 
   // Store and read engine
@@ -162,6 +163,24 @@ module gd_ibuf
   end
 
   assign init_done_o = store_init_done;
+
+  // No cell taken, no write or grant coming in, and no read in flight. A flit leaves the read
+  // engine two cycles after its issue, so the issues of the last two cycles count too.
+  logic [1:0] issued_q;
+  logic       empty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+      empty_q  <= 1'b1;
+    end else begin
+      issued_q <= {issued_q[0], issue_o.valid};
+      empty_q  <= store_idle && !read_busy && !wr_i.valid && !wr_i.close && !grant_i.valid &&
+          !issue_o.valid && (issued_q == '0) && !rd_o.valid;
+    end
+  end
+
+  assign empty_o = empty_q;
 
   // Sender's credit as seen here
   //

@@ -233,6 +233,15 @@ package gd_pkg;
 
   typedef vl_t [1:0][NUM_PORTS-1:0][NUM_SLS-1:0] sl2vl_t;
 
+  // Registered flags of the units that can hold a packet, set while they hold none
+  typedef struct packed {
+    pmask_t rx;
+    pmask_t ibuf;
+    pmask_t voq;
+    logic   xbar;
+    pmask_t tx;
+  } empty_t;
+
   // rx to ibuf
   typedef struct packed {
     logic       valid;

@@ -29,7 +29,8 @@ module gd_rx
     output vmask_t                   tok_take_o,
     output vmask_t                   tok_ret_o,
     output cnt_evt_t                 cnt_o,
-    output cause_vec_t               cause_o
+    output cause_vec_t               cause_o,
+    output logic                     empty_o
 );
 
   typedef enum logic [1:0] {
@@ -387,6 +388,20 @@ module gd_rx
   assign wr_o.close = wr_close_q;
   assign wr_o.vl    = wr_vl_q;
   assign wr_o.data  = wr_data_q;
+
+  // No packet arriving or open
+  logic empty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b1;
+    end else begin
+      empty_q <= !flit_i.valid && !flit_valid_q && !wr_valid_q && !wr_close_q &&
+          (state_q != RX_WRITE);
+    end
+  end
+
+  assign empty_o = empty_q;
 
   // Output-side packet tracking for the checks below
   logic   out_open_q;

@@ -143,6 +143,7 @@ module gd_switch
   logic [NUM_PORTS-1:0] route_init_done;
   logic [NUM_PORTS-1:0] ibuf_init_done;
   logic init_done;
+  empty_t unit_empty;
 
   gd_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -179,7 +180,8 @@ module gd_switch
         .tok_take_o(rx_tok_take[p]),
         .tok_ret_o (rx_tok_ret[p]),
         .cnt_o     (cnt_in[p]),
-        .cause_o   (rx_cause[p])
+        .cause_o   (rx_cause[p]),
+        .empty_o   (unit_empty.rx[p])
     );
 
     gd_route #(
@@ -258,7 +260,8 @@ module gd_switch
         .mc_old_mark_o(mc_old_mark[p]),
         .wanted_o     (wanted[p]),
         .hol_wait_o   (hol_wait[p]),
-        .grant_desc_o (grant_desc[p])
+        .grant_desc_o (grant_desc[p]),
+        .empty_o      (unit_empty.voq[p])
     );
 
     // Read engine grant, the descriptor from this input's voq
@@ -298,7 +301,8 @@ module gd_switch
         .cause_o    (ib_cause[p]),
         .room_o     (rx_room[p]),
         .spare_o    (rx_spare[p]),
-        .init_done_o(ibuf_init_done[p])
+        .init_done_o(ibuf_init_done[p]),
+        .empty_o    (unit_empty.ibuf[p])
     );
 
     assign cause[p] = rx_cause[p] | drop_cause[p] | ib_cause[p] |
@@ -352,7 +356,8 @@ module gd_switch
       .rd_i   (rd_flit),
       .issue_i(rd_issue),
       .flit_o (xb_flit),
-      .issue_o(xb_issue)
+      .issue_o(xb_issue),
+      .empty_o(unit_empty.xbar)
   );
 
   // Output side, one slice per port
@@ -383,7 +388,8 @@ module gd_switch
         .tx_flit_o   (tx_flit_o[p]),
         .port_en_o   (port_en_o[p]),
         .dead_link_o (tx_dead_link[p]),
-        .cnt_o       (cnt_out[p])
+        .cnt_o       (cnt_out[p]),
+        .empty_o     (unit_empty.tx[p])
     );
   end
 
@@ -445,6 +451,7 @@ module gd_switch
       .s_axi_rresp_o  (s_axi_rresp_o),
       .irq_o          (irq_o),
       .init_done_i    (init_done),
+      .empty_i        (unit_empty),
       .link_up_i      (link_up_i),
       .cfg_o          (cfg),
       .sl2vl_o        (sl2vl),

@@ -40,7 +40,8 @@ module gd_tx
     output flit_t                                tx_flit_o,
     output logic                                 port_en_o,
     output logic                                 dead_link_o,
-    output cnt_evt_t                             cnt_o
+    output cnt_evt_t                             cnt_o,
+    output logic                                 empty_o
 );
 
   // The flit cap register is four bits wide, so 16 entries hold any legal backlog
@@ -626,6 +627,22 @@ module gd_tx
 
   assign port_en_o = port_en_q;
   assign cnt_o = cnt_q;
+
+  // No copy granted here and not yet sent or counted
+  logic empty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b1;
+    end else begin
+      empty_q <= !debit_i.valid && !issue_i.valid && !flit_i.valid && !issue_q.valid &&
+          (granted_q == '0) && (debit_fill_q == '0) && (transit_count_q == '0) &&
+          (fifo_count == '0) && !arrival_open_q && !wire_open_q && (pending_q == '0) &&
+          !dead_link_q;
+    end
+  end
+
+  assign empty_o = empty_q;
 
 `ifndef SYNTHESIS
   logic held;

@@ -56,7 +56,8 @@ module gd_voq
     output logic                                   mc_old_mark_o,
     output pmask_t                                 wanted_o,
     output logic      [    NUM_Q-1:0]              hol_wait_o,
-    output desc_t                                  grant_desc_o
+    output desc_t                                  grant_desc_o,
+    output logic                                   empty_o
 );
 
   localparam int unsigned RT_DEPTH = 8;
@@ -626,6 +627,34 @@ module gd_voq
           && (count_q[v][rc_i.cur_bank] == '0);
     end
   end
+
+  // No queued packet, none waiting to be paired with its head cell, and no grant short of its
+  // departure
+  logic queued;
+  logic counted;
+  logic empty_q;
+
+  always_comb begin
+    queued  = 1'b0;
+    counted = 1'b0;
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      queued = queued || head_q[q].valid;
+    end
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      counted = counted || (count_q[v] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b1;
+    end else begin
+      empty_q <= !queued && !counted && (rt_cnt_q == '0) && (hc_cnt_q == '0) && !rt_i.valid &&
+          !hcell_i.valid && (dep_cnt_q == '0) && !deq_i.valid;
+    end
+  end
+
+  assign empty_o = empty_q;
 
   // Checks
   logic enq_unicast;

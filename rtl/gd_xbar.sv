@@ -13,7 +13,8 @@ module gd_xbar
     input  rd_flit_t  [NUM_PORTS-1:0] rd_i,
     input  rd_issue_t [NUM_PORTS-1:0] issue_i,
     output xb_flit_t  [NUM_PORTS-1:0] flit_o,
-    output xb_issue_t [NUM_PORTS-1:0] issue_o
+    output xb_issue_t [NUM_PORTS-1:0] issue_o,
+    output logic                      empty_o
 );
 
   // Per-stage flit fields; only the valid bits are reset
@@ -138,6 +139,27 @@ module gd_xbar
       end
     end
   end
+
+  // No flit in any stage
+  logic rd_any;
+  logic empty_q;
+
+  always_comb begin
+    rd_any = 1'b0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      rd_any = rd_any || rd_i[i].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b1;
+    end else begin
+      empty_q <= !rd_any && (in_valid_q == '0) && (mux_valid_q == '0) && (out_valid_q == '0);
+    end
+  end
+
+  assign empty_o = empty_q;
 
   // At most one input per output
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check

@@ -16,7 +16,7 @@
 #define GD_LINK_UP_OFFSET 0x0014u
 #define GD_EPOCH_OFFSET 0x0018u
 #define GD_RECONF_START_OFFSET 0x0020u
-/* BANK_SWAP: SLVERR unless IDLE, no table read out and PORT_EN zero */
+/* BANK_SWAP: SLVERR unless IDLE, no table read out, PORT_EN zero and STATUS.EMPTY set */
 #define GD_BANK_SWAP_OFFSET 0x0024u
 
 /* Configuration */
@@ -92,6 +92,8 @@
 #define GD_STATUS_TBL_BUSY_MASK 0x00000008u
 #define GD_STATUS_IRQ_SHIFT 4u
 #define GD_STATUS_IRQ_MASK 0x00000010u
+#define GD_STATUS_EMPTY_SHIFT 5u
+#define GD_STATUS_EMPTY_MASK 0x00000020u
 
 /* EPOCH */
 #define GD_EPOCH_CUR_SHIFT 0u

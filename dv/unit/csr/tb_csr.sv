@@ -84,6 +84,7 @@ module tb_csr;
   logic irq;
 
   logic init_done = 1'b0;
+  empty_t empty = '1;
   pmask_t link_up = '0;
   cfg_t cfg;
   sl2vl_t sl2vl;
@@ -131,6 +132,7 @@ module tb_csr;
       .s_axi_rresp_o  (rresp),
       .irq_o          (irq),
       .init_done_i    (init_done),
+      .empty_i        (empty),
       .link_up_i      (link_up),
       .cfg_o          (cfg),
       .sl2vl_o        (sl2vl),
@@ -518,12 +520,12 @@ module tb_csr;
     rc.target_epoch = 8'h3D;
     init_done = 1'b1;
     link_up = pmask_t'($urandom());
-    read_expect(STATUS, 32'h7, OKAY, "STATUS");
+    read_expect(STATUS, 32'h27, OKAY, "STATUS");
     read_expect(EPOCH, 32'h3D3C, OKAY, "EPOCH");
     read_expect(LINK_UP, 32'(link_up), OKAY, "LINK_UP");
     rc = '0;
     init_done = 1'b0;
-    read_expect(STATUS, 32'h0, OKAY, "STATUS idle");
+    read_expect(STATUS, 32'h20, OKAY, "STATUS idle");
   endtask
 
   task automatic test_start_swap();
@@ -545,7 +547,22 @@ module tb_csr;
     check(swap_pulses == earlier, "no swap pulse with a port enabled");
     read_expect(PORT_EN, port_mask(), OKAY, "PORT_EN kept by the refused swaps");
     write_expect(PORT_EN, 0, OKAY, "ports off");
-    write_expect(BANK_SWAP, 32'hDEAD_BEEF, OKAY, "BANK_SWAP while IDLE with every port off");
+
+    // Any one unit that still holds a packet keeps the switch from being empty
+    for (int b = 0; b < $bits(empty_t); b++) begin
+      empty = '1;
+      empty[b] = 1'b0;
+      repeat (2) @(posedge clk);
+      read_expect(STATUS, 32'h0, OKAY, $sformatf("STATUS with empty flag %0d clear", b));
+      write_expect(BANK_SWAP, 1, SLVERR, $sformatf("BANK_SWAP with empty flag %0d clear", b));
+    end
+    repeat (2) @(posedge clk);
+    check(swap_pulses == earlier, "no swap pulse while the switch is not empty");
+
+    empty = '1;
+    repeat (2) @(posedge clk);
+    read_expect(STATUS, 32'h20, OKAY, "STATUS.EMPTY");
+    write_expect(BANK_SWAP, 32'hDEAD_BEEF, OKAY, "BANK_SWAP while IDLE and empty with every port off");
     repeat (2) @(posedge clk);
     check(swap_pulses == earlier + 1, "one swap pulse");
     if (NUM_PORTS < 32) begin
@@ -653,7 +670,7 @@ module tb_csr;
     write_expect(IRQ_ENABLE, 32'hFFFF_FFFF, OKAY, "IRQ_ENABLE");
     read_expect(IRQ_ENABLE, 32'h7, OKAY, "IRQ_ENABLE width");
     check(irq, "irq high when enabled");
-    read_expect(STATUS, 32'h10, OKAY, "STATUS.IRQ");
+    read_expect(STATUS, 32'h30, OKAY, "STATUS.IRQ");
     value = '0;
     value.watchdog = 1'b1;
     pulse_event(value);
@@ -1107,7 +1124,7 @@ module tb_csr;
       begin
         repeat (30) @(posedge clk);
         check(!done && tbl_requests == earlier, "no table access and no response in the sweep");
-        read_expect(STATUS, 32'h8, OKAY, "STATUS.TBL_BUSY while held");
+        read_expect(STATUS, 32'h28, OKAY, "STATUS.TBL_BUSY while held");
         @(negedge clk);
         init_done = 1'b1;
       end
