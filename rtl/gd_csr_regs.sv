@@ -66,7 +66,7 @@ module gd_csr_regs
     if (!rst_ni) begin
       empty_q <= 1'b0;
     end else begin
-      empty_q <= (empty_i == '1);
+      empty_q <= &empty_i;
     end
   end
 
