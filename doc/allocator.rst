@@ -532,6 +532,3 @@ Known weaknesses
 * A multicast head waits for its reservation while another input's unicast hold is on any output of
   its mask, so its wait is bounded by the flagged heads on its outputs, not by ``MC_WAIT_CYCLES``.
 * A recorded input whose request disappears still steers the handover for one cycle.
-* After BANK_SWAP with packets still queued behind disabled ports, a write to the new shadow bank's
-  SL-to-VL map reaches a multicast packet that is not yet head, but not a queued unicast packet of
-  the same channel and SL, so the two can leave on different output VLs.

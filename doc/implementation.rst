@@ -51,11 +51,15 @@ csr                  every unit             configuration, and the SL-to-VL map 
 csr                  route, reconf          forwarding table access, dependency masks
 rx, drop, ibuf,      csr                    counter events and drop causes
 alloc, tx
+rx, ibuf, voq,       csr                    empty flag of each unit, from a register
+xbar, tx
 ==================== ====================== ===================================================
 
 Every signal between voq and the allocator, and from the allocator to route, leaves its unit from
 a register. The discard marks and the candidate's ready bit leave voq as a select of registers by
 registers, so no path crosses voq, the allocator and route through more than that select.
+csr ANDs the empty flags into a register of its own, and route copies FAULTY into a register
+before its adaptive choice reads it.
 
 Synthesis
 ---------

@@ -215,7 +215,8 @@ module gd_ibuf_fv
       .credit_o   (credit),
       .cause_o    (cause),
       .room_o     (),
-      .init_done_o(init_done)
+      .init_done_o(init_done),
+      .empty_o    ()
   );
 
   // Observation points in the cell store and the read engine

@@ -30,7 +30,8 @@ module tb_ibuf;
       .credit_o   (bus.credit),
       .cause_o    (bus.cause),
       .room_o     (),
-      .init_done_o(bus.init_done)
+      .init_done_o(bus.init_done),
+      .empty_o    ()
   );
 
   assign bus.skid_busy = dut.u_store.skid_count_q != '0;

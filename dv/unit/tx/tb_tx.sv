@@ -61,7 +61,8 @@ module tb_tx;
       .tx_flit_o   (tx_flit),
       .port_en_o   (port_en),
       .dead_link_o (dead_link),
-      .cnt_o       (cnt)
+      .cnt_o       (cnt),
+      .empty_o     ()
   );
 
   int unsigned checks = 0;

@@ -63,7 +63,8 @@ module tb_voq;
       .mc_old_mark_o(),
       .wanted_o     (),
       .hol_wait_o   (),
-      .grant_desc_o (grant_desc)
+      .grant_desc_o (grant_desc),
+      .empty_o      ()
   );
 
   // The second and third entries, which the voq keeps for its request stage

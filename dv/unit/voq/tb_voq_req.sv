@@ -84,7 +84,8 @@ module tb_voq_req;
       .mc_old_mark_o(),
       .wanted_o     (),
       .hol_wait_o   (),
-      .grant_desc_o (grant_desc)
+      .grant_desc_o (grant_desc),
+      .empty_o      ()
   );
 
   // Reference queues and their last enqueue
