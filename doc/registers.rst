@@ -323,8 +323,9 @@ still arriving keep the switch from being empty. Firmware therefore clears PORT_
 until EMPTY is set, and then writes BANK_SWAP. EMPTY is set in cycle *c* when in cycle *c - 2* no
 flit was on ``rx_flit_i`` or in rx, no packet was open in rx, and no packet, grant or flit was held
 in the input buffers, the queues, the read engines, the crossbar or tx. A packet whose first flit
-reaches ``rx_flit_i`` after that is routed with the new bank. EMPTY also reads 0 during the
-initialization sweep and for two cycles after reset. DEP_MASK rows hold one bit per input channel, with channel *32w + i* in bit *i* of word
+reaches ``rx_flit_i`` after that is routed with the new bank.
+
+DEP_MASK rows hold one bit per input channel, with channel *32w + i* in bit *i* of word
 *w*. A DEP_MASK write while ACTIVE is refused with SLVERR. Masks, STUCK_IN and STUCK_OUT can be read
 at any time.
 
