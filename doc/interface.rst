@@ -330,20 +330,23 @@ A head is ready when it is a unicast packet at the head of its queue, on any VL,
 for discard and whose token gate is open (old packets are never gated). Credit is not considered.
 An input counts once however many of its queues hold such a head. Multicast heads, packets behind
 a head and packets already granted are not counted, and neither is the packet being routed. The
-link state in the figure is ``link_up_i`` of cycle *c-2*. An output whose ``link_up_i`` was low in
-cycle *c-1* ranks above every output whose link was up then, whatever the figures, so it is taken
-only when every real output of the group is down. A slot that names a port past ``NUM_PORTS``
-ranks above every real output, so it is taken only when every slot does so, and the packet is
-then dropped as NO_ROUTE.
+link state in the figure is ``link_up_i`` of cycle *c-2*.
+
+An output that cannot carry the packet ranks above every other real output of the group, whatever
+the figures. That is an output whose ``link_up_i`` was low in cycle *c-1* and, for an old packet,
+an output set in FAULTY in cycle *c-1*. Such an output is taken only when no other real output of
+the group is left, the lowest slot among them, and the packet is then dropped as DEAD_OUT or FAULTY
+(see Drops). A slot that names a port past ``NUM_PORTS`` ranks above every real output, so it is
+taken only when every slot does so, and the packet is then dropped as NO_ROUTE.
 
 In a quiet switch, with no unicast packet queued, every output whose link is up has the figure 0,
 so the packet takes the lowest slot whose output link is up, and slot 0 when none is. For example,
 at full size a group of ports 4, 2 and 7 in slots 0 to 2 takes port 4 when idle and port 2 when one
 input holds a ready head for port 4. When instead ports 2 and 7 each have one such head and port 4
 none, it takes port 4. A port whose link is down has the same figure as a port that four inputs
-wait for, but the live port is taken whatever its slot, once the link state of *c-1* shows it. FAULTY is not part of the figure, so an idle faulty
-output is chosen like any other, and an old packet sent to it is then dropped as FAULTY (see
-Drops).
+wait for, but the live port is taken whatever its slot, once the link state of *c-1* shows it. In
+the same way an old packet passes over an idle faulty port for a busy healthy one, while a new
+packet, to which FAULTY does not apply, takes the faulty port by its figure.
 
 Drops
 -----
@@ -572,10 +575,11 @@ Firmware loads the shadow unicast, multicast and SL-to-VL tables and the depende
 one switch (RECONF_START) or lets a neighbour's start token arrive, and waits for RECONF_DONE on
 every switch. Table and mask writes while ACTIVE are refused with SLVERR, because the shadow bank is
 then the new function. BANK_SWAP swaps the banks at once, for bring-up before traffic. It is
-accepted only while IDLE with every PORT_EN bit clear, and refused with SLVERR otherwise, because a
-packet queued under one bank would take its output VLs and its old or new class from the other.
-The check reads the register only, so firmware that turns its ports off to swap should wait until
-LINK_UP reads zero and the packets of those links have left.
+accepted only while IDLE with every PORT_EN bit clear and with no packet queued or in flight in
+the switch (STATUS.EMPTY), and refused with SLVERR otherwise, because a packet queued under one bank
+would take its output VLs and its old or new class from the other. A link stays up for a while
+after its PORT_EN bit is cleared, so firmware that turns its ports off to swap waits for
+STATUS.EMPTY first.
 
 Reset and initialization
 ------------------------
@@ -599,7 +603,7 @@ error                                            outcome
 ================================================ ============================================
 AXI access to an unmapped address                SLVERR, no effect, reads return 0
 table, SL-to-VL or mask write while ACTIVE       SLVERR, no effect
-BANK_SWAP while ACTIVE or with a port enabled    SLVERR, no effect
+BANK_SWAP while ACTIVE, a port on or not empty   SLVERR, no effect
 RECONF_START while ACTIVE or with a stale epoch  counted as overlapping or stale, RECONF_REJECT
 start token with a stale or overlapping epoch    counted as stale or overlapping
 reconfiguration token with an unexpected epoch   discarded, TOKEN_EPOCH counted on its port,
@@ -621,7 +625,7 @@ stale start token and a reconfiguration token of *C + 1*     the token starts (s
 mask write while ACTIVE                                      refused with SLVERR
 interrupt status clear and a new event of that bit           the bit stays set
 counter read and its increment                               see the register map
-BANK_SWAP while ACTIVE or with a PORT_EN bit set             refused with SLVERR
+BANK_SWAP while ACTIVE, with a PORT_EN bit set or not empty  refused with SLVERR
 AXI read and write to one register                           see the register map
 old packet grant and the token request on its channel        the packet is ahead of the token
 new packet and its output channel's token                    the token is ahead of the packet
