@@ -614,10 +614,21 @@
     drain(50000);
     final_checks('0);
     check_no_drops();
+    // One-flit packets, one per port per cycle: only the packet at each edge of the window may
+    // fall outside it
     figure = real'(env.sb.window_packets) / real'(NUM_PORTS * window);
-    $display("loop187: one VL of 58-byte packets over a 187-cycle credit loop, %0.3f packets per port per cycle (target 1)",
-             figure);
-    gd_log::check(figure >= 0.99, $sformatf("rate %0.3f below one per cycle", figure));
+    $display("loop187: one VL of 58-byte packets over a 187-cycle credit loop, %0d in %0d cycles on %0d ports, %0.4f packets per port per cycle (target 1, at least %0d packets)",
+             env.sb.window_packets, window, NUM_PORTS, figure, NUM_PORTS * (window - 2));
+    gd_log::check(env.sb.window_packets >= NUM_PORTS * (window - 2), $sformatf(
+                  "loop187: rate %0.4f below one per port per cycle", figure));
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      longint count;
+      count = 0;
+      for (int v = 0; v < NUM_VLS; v++) count += env.sb.window_vl_packets[o][v];
+      gd_log::check(count >= window - 2, $sformatf(
+                    "loop187: port %0d carried %0d packets in the window, at least %0d wanted", o,
+                    count, window - 2));
+    end
   endtask
 
   // Reconfiguration near saturation with a head-of-queue lifetime: new packets wait on closed
