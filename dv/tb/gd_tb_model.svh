@@ -52,39 +52,28 @@ class gd_route_fn;
     return (group_size[d] == 0) ? uc_port[d] : group_port[d][g];
   endfunction
 
+  // Real outputs of a group. A slot may name a port past NUM_PORTS, which is never taken while a
+  // real one is there.
   function pmask_t group_mask(int unsigned d);
     pmask_t m;
+    int unsigned slots;
     m = '0;
-    m[group_member(d, 0)] = 1'b1;
-    for (int g = 1; g < group_size[d]; g++) m[group_port[d][g]] = 1'b1;
+    slots = (group_size[d] == 0) ? 1 : group_size[d];
+    for (int g = 0; g < slots; g++)
+      if (group_member(d, g) < NUM_PORTS) m[group_member(d, g)] = 1'b1;
     return m;
   endfunction
 
-  function uc_entry_t uc_entry(int unsigned d);
-    uc_entry_t e;
-    e = '0;
-    if (d < num_dst) begin
-      e.valid = uc_valid[d];
-      e.port = port_t'(uc_port[d]);
-      e.group_size_m1 = (group_size[d] == 0) ? 2'd0 : 2'(group_size[d] - 1);
-      for (int g = 0; g < 4; g++) e.group[g] = port_t'(group_member(d, g));
-    end
-    return e;
-  endfunction
-
-  // Register image of a unicast entry
+  // Register image of a unicast entry. PORT and GROUP0 to GROUP3 are 4-bit fields whatever the
+  // build, so a port past NUM_PORTS is written as it is.
   function logic [31:0] uc_image(int unsigned d);
-    uc_entry_t e;
     logic [31:0] w;
-    e = uc_entry(d);
     w = '0;
-    w[0] = e.valid;
-    w[7:4] = 4'(e.port);
-    w[9:8] = e.group_size_m1;
-    w[15:12] = 4'(e.group[0]);
-    w[19:16] = 4'(e.group[1]);
-    w[23:20] = 4'(e.group[2]);
-    w[27:24] = 4'(e.group[3]);
+    if (d >= num_dst) return w;
+    w[0] = uc_valid[d];
+    w[7:4] = 4'(uc_port[d]);
+    w[9:8] = (group_size[d] == 0) ? 2'd0 : 2'(group_size[d] - 1);
+    for (int g = 0; g < 4; g++) w[12+4*g+:4] = 4'(group_member(d, g));
     return w;
   endfunction
 
@@ -97,7 +86,7 @@ class gd_route_fn;
     if (kind == KIND_UC) begin
       if (dst < num_dst && uc_valid[dst]) begin
         if (adaptive) m = group_mask(dst);
-        else m[uc_port[dst]] = 1'b1;
+        else if (uc_port[dst] < NUM_PORTS) m[uc_port[dst]] = 1'b1;
       end
     end else if (kind == KIND_MC) begin
       if (dst < num_groups) m = mc_mask[dst];
@@ -176,10 +165,18 @@ class gd_model;
     for (int g = 1; g < slots; g++) begin
       int unsigned m;
       m = f.group_member(d, g);
-      if (avoid[best] && !avoid[m]) best = m;
-      else if (avoid[best] == avoid[m] && figure[m] < figure[best]) best = m;
+      if (slot_rank(m, avoid) < slot_rank(best, avoid)) best = m;
+      else if (slot_rank(m, avoid) == slot_rank(best, avoid) && m < NUM_PORTS &&
+               figure[m] < figure[best])
+        best = m;
     end
     return best;
+  endfunction
+
+  // A slot past NUM_PORTS comes behind a member in avoid, which comes behind every other member
+  function int unsigned slot_rank(int unsigned m, pmask_t avoid);
+    if (m >= NUM_PORTS) return 2;
+    return avoid[m] ? 1 : 0;
   endfunction
 
   // VL a NIC puts an SL on

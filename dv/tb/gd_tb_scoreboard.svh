@@ -216,6 +216,7 @@ class gd_scoreboard;
     for (int g = 0; g < slots; g++) begin
       int unsigned m;
       m = f.group_member(e.pkt.dst_id, g);
+      if (m >= NUM_PORTS) continue;
       if (t_link_change[m] + 8 > e.pkt.t_in) return 0;
       // A dead output comes behind every live one, so it stands here one above the top figure
       figure[m] = link_up_now[m] ? 0 : 4;
