@@ -72,6 +72,11 @@ class gd_scoreboard;
   int unsigned adaptive_fixed;
   int unsigned adaptive_open;
 
+  // An old packet may leave after its output channel's token where a test allows it, and each
+  // one must then be counted as LATE_OLD on that output
+  bit          late_old_allowed;
+  int unsigned late_old_seen[NUM_PORTS];
+
   // Output channel state: epoch of the last token seen, start tokens per port
   int          chan_epoch[NUM_PORTS][NUM_VLS];
   int          start_epoch[NUM_PORTS];
@@ -121,6 +126,8 @@ class gd_scoreboard;
       given_figure[p] = 0;
     end
     figures_given = 0;
+    late_old_allowed = 0;
+    foreach (late_old_seen[p]) late_old_seen[p] = 0;
     adaptive_fixed = 0;
     adaptive_open = 0;
     clear_figures();
@@ -476,7 +483,8 @@ class gd_scoreboard;
     end
 
     // Old packets, then the token, then new packets on every output channel
-    gd_log::check(chan_epoch[o][h.vl] == fn, $sformatf(
+    if (late_old_allowed && chan_epoch[o][h.vl] == fn + 1) late_old_seen[o]++;
+    else gd_log::check(chan_epoch[o][h.vl] == fn, $sformatf(
                   "%s of function %0d on port %0d vl%0d whose last token was epoch %0d", who, fn,
                   o, h.vl, chan_epoch[o][h.vl]));
 
