@@ -900,6 +900,7 @@ module tb_top;
   `include "gd_tb_cases_hold.svh"
   `include "gd_tb_cases_alloc.svh"
   `include "gd_tb_cases_gaps.svh"
+  `include "gd_tb_cases_defects.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -956,6 +957,7 @@ module tb_top;
         if (!found) hold_cases(test_name, found);
         if (!found) alloc_cases(test_name, found);
         if (!found) gap_cases(test_name, found);
+        if (!found) defect_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase
