@@ -38,6 +38,25 @@ Failing tests
   group, and it is sent to the idle FAULTY member and dropped (see Open checks).
 * ``top_mc_trim_dead_*`` expect every multicast copy trimmed at the grant for an output already
   down to count as DEAD_LINK there, and none is counted (see Open checks).
+* ``top_vl_share_*`` and ``top_vl_share_one_vl_*`` keep one-cell packets waiting for output 0
+  on every VL and expect each VL's share of the units within 0.03 of the weighted arbitration
+  rule, with a packet in every cycle. At full size VL 0 and VL 1 take 0.467 and 0.533 and the
+  other six VLs nothing, and the output carries 1,034 packets in 2,000 cycles. At the small
+  build the shares are 0.333 and 0.667 against 0.721 and 0.279, with 1,200 packets
+  (``make test``).
+* ``top_old_vs_token_*`` send one old packet for port 0 (multicast for ports 0 and 2) with every
+  mask empty, its sop 1 to 8 cycles before the RECONF_START handshake. At 2 to 4 cycles the copy
+  leaves after its output channel's token and LATE_OLD is not counted.
+* ``top_absent_ports_small`` and ``_net`` write unicast entries whose primary port or group slots
+  lie past NUM_PORTS. They do not read back as written (VALID is cleared, and the small build
+  keeps only the low two bits of each port field), and the packets for the entries with a real
+  slot or primary port are dropped as NO_ROUTE.
+* ``top_fall_after_start_*`` take the last port's link down 0 to 4 cycles after the
+  RECONF_START handshake. A fall 2 cycles after it fires the RTL assertion
+  ``a_start_sent_requested``. The test's own checks pass, so the simulator's exit status is the
+  only sign, and the test run counts the test as failed even though it is listed.
+* ``top_perm_mixed_*`` fail on the permutation rate with a random VL for every packet, which is
+  a missed target (below).
 
 Missed targets
 --------------
@@ -48,6 +67,10 @@ Missed targets
   entry judged, while another queue of the input has a ready head. A request stage rule that
   passes over such a shallow queue reaches 1.0000, but it can starve a lone packet beside a stream
   of the same input (design review, PR1 and PR2), so it is not built.
+* With a random VL in and out for every packet (``top_perm_mixed_*``) the outputs carry 0.9942
+  packets per port and cycle at full size, 0.9911 at the network build and 0.9067 at the small
+  build (``make test``, target 1), and the worst ports carry 2,963, 2,954 and 17,823 packets in
+  windows of 3,000, 3,000 and 20,000 cycles.
 * Timing at 360 MHz is not closed for the linked switch, which misses by 7549.6 ps at the slow
   corner (``make synth``). The worst path runs from one FAULTY bit of csr, driven by one
   inverter into 802 pins, into drop's marks. Synthesis builds no buffer tree on nets between
