@@ -216,7 +216,8 @@
       bit done;
       string line;
       e = env.fw.cur_epoch + 1;
-      env.add_function(4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+      while (env.model.fns.size() <= e)
+        env.add_function(4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
       identity_function(env.model.fns[e]);
       env.fw.load_function(e);
       zero_masks();
@@ -288,6 +289,7 @@
              late_total);
     drain(20000);
     final_checks('0);
+    check_causes(CAUSE_LATE_OLD, env.sb.late_old_seen);
   endtask
 
   // Table entries that name absent ports
