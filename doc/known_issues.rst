@@ -41,9 +41,10 @@ Failing tests
 * ``top_vl_share_*`` and ``top_vl_share_one_vl_*`` keep one-cell packets waiting for output 0
   on every VL and expect each VL's share of the units within 0.03 of the weighted arbitration
   rule, with a packet in every cycle. At full size VL 0 and VL 1 take 0.467 and 0.533 and the
-  other six VLs nothing, and the output carries 1,034 packets in 2,000 cycles. At the small
-  build the shares are 0.333 and 0.667 against 0.721 and 0.279, with 1,200 packets
-  (``make test``).
+  other six VLs nothing, and the output carries 1,034 packets in 2,000 cycles (0.500 each and
+  1,143 packets with one VL per input). At the small build the shares are 0.333 and 0.667
+  against 0.721 and 0.279, with 1,200 packets (0.600 and 0.400 and 1,250 packets with one VL per
+  input), in ``make test``.
 * ``top_old_vs_token_*`` send one old packet for port 0 (multicast for ports 0 and 2) with every
   mask empty, its sop 1 to 8 cycles before the RECONF_START handshake. At 2 to 4 cycles the copy
   leaves after its output channel's token and LATE_OLD is not counted.
