@@ -46,10 +46,6 @@ Failing tests
 * ``top_old_vs_token_*`` send one old packet for port 0 (multicast for ports 0 and 2) with every
   mask empty, its sop 1 to 8 cycles before the RECONF_START handshake. At 2 to 4 cycles the copy
   leaves after its output channel's token and LATE_OLD is not counted.
-* ``top_absent_ports_small`` and ``_net`` write unicast entries whose primary port or group slots
-  lie past NUM_PORTS. They do not read back as written (VALID is cleared, and the small build
-  keeps only the low two bits of each port field), and the packets for the entries with a real
-  slot or primary port are dropped as NO_ROUTE.
 * ``top_fall_after_start_*`` take the last port's link down 0 to 4 cycles after the
   RECONF_START handshake. A fall 2 cycles after it fires the RTL assertion
   ``a_start_sent_requested``. The test's own checks pass, so the simulator's exit status is the
