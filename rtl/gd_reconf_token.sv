@@ -113,15 +113,15 @@ module gd_reconf_token
   assign port_hold_o = port_hold_q;
   assign out_done_o = sent_q | inactive;
 
+  // tx reports sent start and reconfiguration tokens from a register, so a request withdrawn in
+  // the cycle before (its link just went down) can still see its report
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_port_check
     `GD_ASSERT(a_req_after_start_token, (tok_req_o[o] != '0) |-> !start_req_q[o])
-    `GD_ASSERT(a_start_sent_requested, start_sent_i[o] |-> start_req_q[o])
+    `GD_ASSERT(a_start_sent_requested, start_sent_i[o] |-> start_req_q[o] || $past(start_req_q[o]))
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_channel_check
     `GD_ASSERT(a_gate_after_sent, active_i && !sent_q[c] && !inactive[c] |-> !gate_q[c])
-    // tx reports a sent token from a register, so a request withdrawn in the cycle before (its
-    // link just went down) can still see its report
     `GD_ASSERT(a_tok_sent_requested, sent_now[c] |-> tok_req_q[c] || $past(tok_req_q[c]))
     `GD_ASSERT(a_req_held, tok_req_q[c] && running && !inactive[c] && !sent_now[c] |=> tok_req_q[c])
     `GD_ASSERT(a_req_only_active, tok_req_q[c] |-> active_i)

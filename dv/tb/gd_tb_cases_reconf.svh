@@ -845,6 +845,84 @@
     final_checks('0);
   endtask
 
+  // The last port's link falls 1, 2 or 3 cycles after the RECONF_START handshake. The switch
+  // starts a cycle after the handshake, so at 2 the start token is requested and the link is
+  // already down, and tx reports it sent one cycle after the request was withdrawn. The port must
+  // stay out of service until IDLE, even with its link enabled again, and come back after
+  // completion. NIC 0 answers the start late, to keep the switch ACTIVE.
+  task automatic test_start_link_fall();
+    chmask_t masks[NUM_CH];
+    bit done;
+    int unsigned k;
+    int unsigned e;
+    longint t_start;
+    longint t_fall;
+    k = NUM_PORTS - 1;
+    env.links[k].cable_cycles = 0;
+    start_switch(512, 1, 4);
+    for (int unsigned after = 1; after <= 3; after++) begin
+      e = env.fw.cur_epoch + 1;
+      env.fw.load_function(e);
+      foreach (masks[c]) masks[c] = '1;
+      write_masks(masks);
+      env.links[0].answer_start = 0;
+
+      // Enable low in cycle c takes link_up_i low from c + 1
+      t_start = -1;
+      t_fall = -1;
+      fork
+        begin
+          @(negedge clk iff (u_harness.awvalid && u_harness.awready && u_harness.wvalid &&
+                             u_harness.wready && u_harness.awaddr == REG_RECONF_START));
+          t_start = cycle;
+          repeat (after - 1) @(negedge clk);
+          env.links[k].enable = 0;
+          @(negedge clk iff !u_harness.link_up[k]);
+          t_fall = cycle;
+        end
+      join_none
+      env.fw.start_reconf();
+      step(20);
+      gd_log::check(t_start >= 0 && t_fall == t_start + after, $sformatf(
+                    "start handshake at %0d, link_up_i of port %0d low from %0d, expected %0d",
+                    t_start, k, t_fall, t_start + after));
+      env.links[k].discard_queues();
+      env.sb.output_down(k);
+
+      // Held out while ACTIVE
+      step(40);
+      env.links[k].enable = 1;
+      step(200);
+      check_active(1, "NIC 0 has not answered the start");
+      gd_log::check(!port_en[k] && !u_harness.link_up[k], $sformatf(
+                    "port %0d back in service while ACTIVE", k));
+
+      env.links[0].start_reconf(e);
+      env.links[0].answer_start = 1;
+      env.fw.wait_done(50000, done);
+      gd_log::check(done, $sformatf(
+                    "reconfiguration with port %0d fallen %0d cycles after the start did not finish",
+                    k, after));
+      if (!done) return;
+      for (int o = 0; o < NUM_PORTS - 1; o++)
+        gd_log::check(env.sb.chan_epoch[o][0] == int'(e), $sformatf(
+                      "port %0d vl0 got no token of epoch %0d", o, e));
+
+      // Back in service after IDLE, at the new epoch
+      env.links[k].epoch = env.fw.cur_epoch;
+      env.sb.reset_port(k, env.fw.cur_epoch);
+      wait_links(ALL_PORTS, 2000);
+      env.sb.output_up(k);
+      $display("start_link_fall: start at %0d, port %0d down from %0d, back after completion",
+               t_start, k, t_fall);
+      traffic(40, MIN_PKT_BYTES, 500, 10);
+      step(1000);
+      drain(100000);
+    end
+    final_checks('0);
+    check_no_drops();
+  endtask
+
   task automatic reconf_cases(string name, output bit found);
     found = 1;
     case (name)
@@ -857,6 +935,7 @@
       "token_mid_packet": token_past_long(1);
       "token_into_packet": test_token_into_packet();
       "credit_overrun": test_credit_overrun();
+      "start_link_fall": test_start_link_fall();
       default: found = 0;
     endcase
   endtask
