@@ -141,16 +141,28 @@ VL choice (V)
 
 Each output chooses its VL from the registered VL requests with the weighted high/low rule of the
 interface specification, and registers the choice for E of the next cycle. An output with no
-request on the chosen VL takes one on another VL. The turn state holds, for each class, the VL that
-has the turn and the units it has sent, and the high units sent since the last low packet. It is
-kept on the commits alone, which V reads from the ``debit_o`` register with their VL and units.
+request on the chosen VL takes one on another VL. V keeps, for each class, the VL that has the
+turn, and for every VL the units it has sent toward its turn, together with the high units sent
+since the last low packet. It reads the commits from the ``debit_o`` register with their VL and
+units, and each commit counts toward its own VL, whichever VL holds the turn.
 
-V in cycle *c* chooses for M1 in *c+2*, and sees every commit up to *c-1*. After a one-cell commit
-in *c-1* the output can take a commit in each of *c* and *c+1*, so V counts its own two choices of
-*c-2* and *c-1* as one cell each on their VLs. After a longer packet it counts none. For example,
-with weights of 4 and 1 cells and one input streaming one-cell VL 0 packets from *k*, V in *k+2*
-counts the commits of *k* and *k+1* and its choices for *k+2* and *k+3*, so VL 0 has sent 4 cells
-and V chooses VL 1 for *k+4*.
+V in cycle *c* chooses for M1 in *c+2*, and sees every commit up to *c-1*. Once the output's last
+packet has ended, it can take a commit in each of *c* and *c+1*, so V counts its own two choices of
+*c-2* and *c-1* as one cell each on their VLs. While a longer packet holds the output it counts
+none, and the high units count the two choices only right after a one-cell commit. A turn ends when this count reaches the
+VL's weight, or when the VL asks no more and has no choice or commit in flight. It then passes
+round robin to the next VL of the class that asks. The ending VL's count drops by what V counted
+ahead, so it is back at zero once those two choices have committed. A choice that did not commit
+leaves the count below zero, and a commit of the VL after its turn ended (an uncounted choice, or
+the holder's next packet before a handover) leaves it above, so the next turn is longer or shorter
+by that much and the shares hold over many turns. While the turn's VL lacks a request but still
+has a choice or commit in flight, we keep its turn and choose another VL for that one slot, because
+the request stage shows its next heads only after it has seen those commits.
+
+For example, with weights of 4 and 1 cells and one input streaming one-cell VL 0 packets from *k*,
+V in *k+2* counts the commits of *k* and *k+1* and its choices for *k+2* and *k+3*, so VL 0 has sent
+4 cells and V chooses VL 1 for *k+4*. If VL 1's first packet commits at *k+5* instead, after one
+more VL 0 packet, that packet counts toward VL 0's next turn, which then ends a cell early.
 
 Rounds (M1 and M2)
 ------------------
@@ -521,8 +533,9 @@ after one more cell, so B commits. Output 2 gets one packet per cycle, alternati
 Known weaknesses
 ----------------
 
-* The VL choice counts the two commits made beside it as one cell each after a one-cell commit and
-  none after a longer packet, so a turn can run one packet past its weight or end one packet short.
+* The VL choice counts the two commits made beside it as one cell each unless a longer packet
+  committed just before, so a single turn can run one packet past its weight or end short of it.
+  The difference is carried into the VL's next turn.
 * ``refused_q`` hands an output over at the cost of one idle cycle when two inputs both stream to
   it.
 * A request behind a one-cell commit of another queue of its input can wait one cycle when the

@@ -38,6 +38,13 @@ Failing tests
   group, and it is sent to the idle FAULTY member and dropped (see Open checks).
 * ``top_mc_trim_dead_*`` expect every multicast copy trimmed at the grant for an output already
   down to count as DEAD_LINK there, and none is counted (see Open checks).
+* ``alloc_vl_full`` and ``alloc_vl_small`` find an idle cycle inside VL 0's turns at weights of 4
+  and 1 cells, because a lone input fed three packets deep idles one cycle in four and VL 0's
+  turns now run to the rule's 4 packets. They are not marked as known failures.
+* ``alloc_kept_out_full`` and ``alloc_kept_out_small`` see the VL 1 input of the three-input case
+  wait 3 grants against a bound of 2. At weights of one cell the output's holder commits one more
+  packet of the old VL after each change of VL, and that packet counts toward its VL's next turn.
+  They are not marked as known failures.
 
 Missed targets
 --------------

@@ -1,8 +1,8 @@
 // Output VL choice for one output (stage V), registered for the request stage. High VLs go first
 // until they have sent more than high_limit units while a low VL waits, and within each class a VL
 // keeps its turn until it has sent its weight in units. A reserved output is forced onto the
-// multicast's VL. The turn state follows the commits from the debit register, and the choice is
-// made on that state advanced by the commits that may land before its own.
+// multicast's VL. Every commit from the debit register counts toward its own VL, and the choice
+// ends a turn on that count advanced by the commits that may land before its own.
 
 `include "gd_assert.svh"
 
@@ -28,85 +28,116 @@ module gd_alloc_vlarb
     input  units_t                    units_i
 );
 
-  // Turn counters saturate just above the largest weight or limit
-  localparam int unsigned TURN_W = 9;
-  typedef logic [TURN_W-1:0] turn_t;
+  // Units per VL saturate well above the largest weight and packet. After a turn ends its count
+  // can go below zero by the two choices counted ahead.
+  localparam int unsigned SENT_W = 10;
+  localparam int unsigned RUN_W = 9;
+  typedef logic signed [SENT_W-1:0] sent_t;
+  typedef logic [RUN_W-1:0] run_t;
+  localparam sent_t SENT_MAX = sent_t'((1 << (SENT_W - 1)) - 1);
+  localparam sent_t SENT_MIN = -sent_t'(2 * CELL_UNITS);
 
-  // Turn of each class (0 low, 1 high) and the high units since the last low packet
-  typedef struct packed {
-    vl_idx_t [1:0] vl;
-    turn_t [1:0]   used;
-    turn_t         high_run;
-  } turn_state_t;
+  // Turn of each class (0 low, 1 high), units of each VL toward its turn, and the high units
+  // since the last low packet
+  vl_idx_t [        1:0] turn_q;
+  vl_idx_t [        1:0] turn_d;
+  sent_t   [NUM_VLS-1:0] sent_q;
+  sent_t   [NUM_VLS-1:0] sent_d;
+  run_t                  high_run_q;
+  vl_t                   vl_q;
+  logic                  vl_live_q;
+  vl_idx_t               vl_old_q;
+  logic                  vl_old_live_q;
 
-  turn_state_t state_q;
-  vl_t         vl_q;
-  logic        vl_live_q;
-  vl_idx_t     vl_old_q;
-  logic        vl_old_live_q;
+  sent_t   [NUM_VLS-1:0] seen;
+  sent_t   [NUM_VLS-1:0] ahead;
+  run_t                  high_run_seen;
+  run_t                  high_run_ahead;
+  logic                  streaming;
+  logic                  high_streaming;
+  flits_t                busy_q;
+  flits_t                busy_d;
+  vl_idx_t               grant_vl;
+  sent_t                 charge;
 
-  turn_state_t seen;
-  turn_state_t ahead;
-  logic        streaming;
-  turn_t       charge;
+  vmask_t                high_req;
+  vmask_t                low_req;
+  logic                  use_high;
+  vmask_t                class_req;
+  vl_idx_t               turn_vl;
+  sent_t                 turn_ahead;
+  logic                  stay;
+  vmask_t                in_flight;
+  logic                  turn_busy;
+  logic                  keep;
+  logic                  leave;
+  vmask_t                rotated;
+  vl_idx_t               rotate_ptr;
+  vl_idx_t               pick;
+  vl_t                   choice;
+  logic                  choice_live;
 
-  vmask_t      high_req;
-  vmask_t      low_req;
-  logic        use_high;
-  vmask_t      class_req;
-  vl_idx_t     turn_vl;
-  turn_t       turn_used;
-  logic        stay;
-  vmask_t      rotated;
-  vl_idx_t     rotate_ptr;
-  vl_idx_t     pick;
-  vl_t         choice;
-  logic        choice_live;
+  function automatic sent_t sent_add(sent_t a, sent_t b);
+    logic signed [SENT_W:0] sum;
+    sum = (SENT_W + 1)'(a) + (SENT_W + 1)'(b);
+    return (sum > (SENT_W + 1)'(SENT_MAX)) ? SENT_MAX : sent_t'(sum[SENT_W-1:0]);
+  endfunction
 
-  function automatic turn_t sat_add(turn_t a, turn_t b);
-    logic [TURN_W:0] sum;
+  function automatic run_t run_add(run_t a, run_t b);
+    logic [RUN_W:0] sum;
     sum = {1'b0, a} + {1'b0, b};
-    return sum[TURN_W] ? '1 : sum[TURN_W-1:0];
+    return sum[RUN_W] ? '1 : sum[RUN_W-1:0];
   endfunction
 
-  // One packet of the given charge on a VL, by the rule. A VL that has sent its weight starts a
-  // new turn with its next packet, which is what the rotation gives when it is the only requester.
-  function automatic turn_state_t send(turn_state_t s, vl_idx_t vl, turn_t amount);
-    logic high;
-    high = vl_high_i[vl];
-    if (s.vl[high] != vl || s.used[high] >= turn_t'(weight_i[vl])) begin
-      s.vl[high]   = vl;
-      s.used[high] = amount;
-    end else begin
-      s.used[high] = sat_add(s.used[high], amount);
-    end
-    s.high_run = high ? sat_add(s.high_run, amount) : '0;
-    return s;
-  endfunction
+  assign grant_vl = grant_vl_i[VL_IDX_W-1:0];
+  assign charge   = (units_i > units_t'(SENT_MAX)) ? SENT_MAX : sent_t'(units_i);
 
-  assign charge = (units_i > units_t'({TURN_W{1'b1}})) ? '1 : turn_t'(units_i);
-
-  // State after every commit up to the cycle before, from the debit register
+  // Every commit counts toward the VL that sent it, whether or not that VL holds its turn. The
+  // counts include every commit up to the cycle before, from the debit register.
   always_comb begin
-    seen = state_q;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      seen[v] = sent_q[v];
+      if (grant_i && 32'(grant_vl) == v) begin
+        seen[v] = sent_add(sent_q[v], charge);
+      end
+    end
+    high_run_seen = high_run_q;
     if (grant_i) begin
-      seen = send(state_q, grant_vl_i[VL_IDX_W-1:0], charge);
+      high_run_seen = vl_high_i[grant_vl] ? run_add(high_run_q, run_t'(charge)) : '0;
     end
   end
 
-  // Commits of this cycle and the next, ahead of the choice's own. After a one-cell commit in the
-  // cycle before, the output can take a commit in each of them, so we count the two choices that
-  // feed them as one cell each. After a longer packet at most one commit can land in the two
-  // cycles, and we leave it out, so such a turn can run one packet past its weight.
-  assign streaming = open_i && grant_i && (units_i == units_t'(CELL_UNITS));
+  // Commits of this cycle and the next, ahead of the choice's own. Once the last packet has ended,
+  // the output can take a commit in each of them, so we count the two choices that feed them as
+  // one cell each. While a longer packet holds the output at most one commit can land in the two
+  // cycles, and we leave it out. It then counts toward its VL's next turn when it lands.
+  always_comb begin
+    busy_d = (busy_q != '0) ? busy_q - 1'b1 : '0;
+    if (grant_i) begin
+      busy_d = flits_t'(units_i >> CELL_SHIFT) - 1'b1;
+    end
+  end
+
+  assign streaming = open_i && (grant_i ? (units_i == units_t'(CELL_UNITS)) : (busy_q == '0));
+
+  // The high units count the two choices only right after a one-cell commit
+  assign high_streaming = open_i && grant_i && (units_i == units_t'(CELL_UNITS));
 
   always_comb begin
     ahead = seen;
+    high_run_ahead = high_run_seen;
     if (streaming && vl_old_live_q) begin
-      ahead = send(ahead, vl_old_q, turn_t'(CELL_UNITS));
+      ahead[vl_old_q] = sent_add(ahead[vl_old_q], sent_t'(CELL_UNITS));
     end
     if (streaming && vl_live_q) begin
-      ahead = send(ahead, vl_q[VL_IDX_W-1:0], turn_t'(CELL_UNITS));
+      ahead[vl_q[VL_IDX_W-1:0]] = sent_add(ahead[vl_q[VL_IDX_W-1:0]], sent_t'(CELL_UNITS));
+    end
+    if (high_streaming && vl_old_live_q) begin
+      high_run_ahead = vl_high_i[vl_old_q] ? run_add(high_run_ahead, run_t'(CELL_UNITS)) : '0;
+    end
+    if (high_streaming && vl_live_q) begin
+      high_run_ahead = vl_high_i[vl_q[VL_IDX_W-1:0]] ? run_add(high_run_ahead, run_t'(CELL_UNITS)) :
+          '0;
     end
   end
 
@@ -114,11 +145,11 @@ module gd_alloc_vlarb
   assign high_req = req_i & vl_high_i;
   assign low_req = req_i & ~vl_high_i;
   assign use_high = (high_req != '0) &&
-      ((low_req == '0) || (ahead.high_run <= turn_t'(high_limit_i)));
+      ((low_req == '0) || (high_run_ahead <= run_t'(high_limit_i)));
   assign class_req = use_high ? high_req : low_req;
-  assign turn_vl = ahead.vl[use_high];
-  assign turn_used = ahead.used[use_high];
-  assign stay = class_req[turn_vl] && (turn_used < turn_t'(weight_i[turn_vl]));
+  assign turn_vl = turn_q[use_high];
+  assign turn_ahead = ahead[turn_vl];
+  assign stay = class_req[turn_vl] && (turn_ahead < sent_t'({1'b0, weight_i[turn_vl]}));
   assign rotate_ptr = (32'(turn_vl) >= NUM_VLS - 1) ? '0 : turn_vl + vl_idx_t'(1);
 
   gd_alloc_rr #(
@@ -149,17 +180,49 @@ module gd_alloc_vlarb
     end
   end
 
+  // A turn ends at its weight, or when its VL asks no more, and passes to the pick. A VL whose
+  // request drops while a choice or commit of it is still in flight keeps its turn, because its
+  // next heads only show once the request stage has seen those commits. The ending VL's count
+  // drops by what we counted ahead, so the two choices in flight bring it back to zero when they
+  // commit on it, and any other late commit counts toward its next turn.
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      in_flight[v] = (vl_old_live_q && 32'(vl_old_q) == v) ||
+          (vl_live_q && 32'(vl_q[VL_IDX_W-1:0]) == v) || (grant_i && 32'(grant_vl) == v);
+    end
+  end
+
+  assign turn_busy = in_flight[turn_vl];
+  assign keep = (vl_high_i[turn_vl] == use_high) && !class_req[turn_vl] && turn_busy &&
+      (turn_ahead < sent_t'({1'b0, weight_i[turn_vl]}));
+  assign leave = !force_i && (class_req != '0) && !stay && !keep;
+
+  always_comb begin
+    turn_d = turn_q;
+    sent_d = seen;
+    if (leave) begin
+      turn_d[use_high] = pick;
+      sent_d[turn_vl]  = seen[turn_vl] - turn_ahead;
+    end
+  end
+
   assign vl_q_o = vl_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= '0;
+      turn_q <= '0;
+      sent_q <= '0;
+      busy_q <= '0;
+      high_run_q <= '0;
       vl_q <= '0;
       vl_live_q <= 1'b0;
       vl_old_q <= '0;
       vl_old_live_q <= 1'b0;
     end else begin
-      state_q <= seen;
+      turn_q <= turn_d;
+      sent_q <= sent_d;
+      busy_q <= busy_d;
+      high_run_q <= high_run_seen;
       vl_q <= choice;
       vl_live_q <= choice_live;
       vl_old_q <= vl_q[VL_IDX_W-1:0];
@@ -169,15 +232,13 @@ module gd_alloc_vlarb
 
   // Choice in range, forced onto the reservation, on a requested VL when there is one
   `GD_ASSERT(a_vl_in_range, 32'(choice) < NUM_VLS)
-  `GD_ASSERT(a_turn_in_range, 32'(state_q.vl[0]) < NUM_VLS && 32'(state_q.vl[1]) < NUM_VLS)
+  `GD_ASSERT(a_turn_in_range, 32'(turn_q[0]) < NUM_VLS && 32'(turn_q[1]) < NUM_VLS)
   `GD_ASSERT(a_forced_vl, force_i |-> (choice == force_vl_i))
   `GD_ASSERT(a_vl_requested, (!force_i && req_i != '0) |-> req_i[choice[VL_IDX_W-1:0]])
 
-  // A commit leaves its VL holding its class's turn
-  vl_idx_t took_vl;
-  logic    took_high;
-  assign took_vl   = grant_vl_i[VL_IDX_W-1:0];
-  assign took_high = vl_high_i[took_vl];
-  `GD_ASSERT(a_commit_takes_turn, grant_i |=> (state_q.vl[$past(took_high)] == $past(took_vl)))
+  // No count runs below the two cells counted ahead
+  for (genvar v = 0; v < NUM_VLS; v++) begin : g_sent_check
+    `GD_ASSERT(a_sent_floor, sent_q[v] >= SENT_MIN)
+  end
 
 endmodule

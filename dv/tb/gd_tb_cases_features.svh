@@ -462,6 +462,82 @@
     check_no_drops();
   endtask
 
+  // Every input but 0 keeps two one-cell packets waiting on each VL for output 0, whose link takes
+  // a flit in every cycle, so every VL asks for the output in every cycle and commits can follow
+  // each other without a gap. With one-cell packets a turn is the weight rounded up to whole
+  // cells, and each VL's share must lie within 0.03 of that over the sum.
+  task automatic test_vl_arb_cells();
+    int unsigned o;
+    int unsigned dst;
+    int unsigned window;
+    int unsigned full_weights[8] = '{43, 32, 23, 22, 39, 15, 22, 45};
+    int unsigned cells[NUM_VLS];
+    int unsigned rule_total;
+    longint count[NUM_VLS];
+    longint total;
+    string line;
+    gd_route_fn f;
+    o = 0;
+    dst = 0;
+    env.model.active_vls = NUM_VLS;
+    env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+    f = env.model.fns[0];
+    f.uc_valid[dst] = 1'b1;
+    f.uc_port[dst] = o;
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int s = 0; s < NUM_SLS; s++) f.sl2vl[p][s] = s % NUM_VLS;
+    links_at_line_rate(0);
+    env.links[o].return_delay = 4;
+    start_prepared(256, NUM_VLS);
+    env.fw.write(REG_VL_HIGH, 0);
+    env.fw.write(REG_HIGH_LIMIT, 0);
+    rule_total = 0;
+    for (int v = 0; v < NUM_VLS; v++) begin
+      int unsigned w;
+      w = (NUM_VLS == 8) ? full_weights[v] : (v % 2 == 0) ? 31 : 12;
+      env.fw.write(REG_VL_WEIGHT + 16'(4 * v), w);
+      cells[v] = (w + CELL_UNITS - 1) / CELL_UNITS;
+      rule_total += cells[v];
+    end
+
+    window = 2000;
+    env.sb.clear_figures();
+    for (int n = 0; n < 1000 + window; n++) begin
+      if (n == 1000) begin
+        env.sb.window_start = env.now;
+        env.sb.window_end = env.now + longint'(window);
+      end
+      for (int j = 1; j < NUM_PORTS; j++) begin
+        for (int v = 0; v < NUM_VLS; v++)
+          while (env.links[j].queue[v].size() < 2)
+            env.links[j].push(directed(j, $urandom_range(MIN_PKT_BYTES, FLIT_BYTES), dst, v));
+      end
+      step(1);
+    end
+    drain(100000);
+
+    total = 0;
+    for (int v = 0; v < NUM_VLS; v++) begin
+      count[v] = env.sb.window_vl_packets[o][v];
+      total += count[v];
+    end
+    line = "";
+    for (int v = 0; v < NUM_VLS; v++) begin
+      real got;
+      real want;
+      got = (total > 0) ? real'(count[v]) / real'(total) : 0.0;
+      want = real'(cells[v]) / real'(rule_total);
+      line = {line, $sformatf(" vl%0d %0.3f (rule %0.3f)", v, got, want)};
+      gd_log::check(got >= want - 0.03 && got <= want + 0.03, $sformatf(
+                    "vl%0d share %0.3f, rule gives %0.3f", v, got, want));
+    end
+    $display("vl_arb_cells: %0d packets in %0d cycles, output busy %0.3f:%s", total, window,
+             real'(total) / real'(window), line);
+    gd_log::check(total > window / 4, $sformatf("only %0d packets in the window", total));
+    final_checks('0);
+    check_no_drops();
+  endtask
+
   // Drop causes
 
   // Packet errors, missing routes, a faulty output, a dead output, a wrong epoch field and a
@@ -964,6 +1040,7 @@
       "adaptive_tie": test_adaptive_tie();
       "adaptive_reconf": test_adaptive_reconf();
       "vl_arb": test_vl_arb();
+      "vl_arb_cells": test_vl_arb_cells();
       "drop_causes": test_drop_causes();
       "drop_hoq": test_drop_hoq();
       "drop_merge": test_drop_merge();

@@ -609,6 +609,65 @@ module tb_alloc;
     drain("VL 1 beside streams", 200);
   endtask
 
+  // Every input but 0 keeps two one-cell packets waiting for output 0 on each VL it feeds, so
+  // every VL asks for the output in every cycle, mostly from several inputs. With one-cell
+  // packets each turn is the weight rounded up to whole cells, so each VL's share of the units
+  // must lie within 0.03 of that over the sum.
+  task automatic vl_share_all_case(int unsigned weights[NUM_VLS], bit one_vl_per_input);
+    int unsigned cells[NUM_VLS];
+    int unsigned count[NUM_VLS];
+    int unsigned rule_total = 0;
+    int unsigned total = 0;
+    int unsigned handovers = 0;
+    longint      first;
+    longint      last;
+    string       line = "";
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      env.cfg.vl_weight[v] = 8'(weights[v]);
+      cells[v] = (weights[v] + CELL_UNITS - 1) / CELL_UNITS;
+      rule_total += cells[v];
+      count[v] = 0;
+    end
+    env.cfg.vl_high = '0;
+    env.cfg.high_limit = '0;
+    for (int unsigned n = 0; n < 2200; n++) begin
+      if (n == 200) begin
+        env.watch_vl.delete();
+        env.watch_cycle.delete();
+        env.watch_out = 0;
+      end
+            for (int unsigned i = 1; i < NUM_PORTS; i++) begin
+        for (int unsigned v = 0; v < NUM_VLS; v++) begin
+          if (one_vl_per_input && v != (i - 1) % NUM_VLS) continue;
+          if (env.queue[i][v].size() < 2) void'(env.add_unicast(i, 0, v, sl_t'(v), len_t'(58), 1'b0));
+        end
+      end
+      step(1);
+    end
+    env.watch_out = -1;
+
+    first = env.watch_cycle[0];
+    last = env.watch_cycle[env.watch_cycle.size()-1];
+    for (int unsigned k = 0; k < env.watch_vl.size(); k++) begin
+      count[env.watch_vl[k]]++;
+      total++;
+      if (k == 0) continue;
+      if (env.watch_vl[k] != env.watch_vl[k-1]) handovers++;
+    end
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      real got = real'(count[v]) / real'(total);
+      real want = real'(cells[v]) / real'(rule_total);
+      line = {line, $sformatf(" %0.3f (rule %0.3f)", got, want)};
+      env.check(got >= want - 0.03 && got <= want + 0.03, $sformatf(
+                "VL arbitration over %0s: VL %0d share %0.3f, rule gives %0.3f",
+                one_vl_per_input ? "one VL per input" : "every VL", v, got, want));
+    end
+    $display("alloc: VL shares, %0s:%s", one_vl_per_input ? "one VL per input" : "every VL", line);
+    $display("alloc:   output busy %0.3f of %0d cycles, %0d changes of VL", real'(total) /
+             real'(last - first + 1), last - first + 1, handovers);
+    drain("VL shares", 2000);
+  endtask
+
   // Weighted high and low arbitration between two output VLs
   task automatic test_vl_weights();
     quiet_knobs();
@@ -625,6 +684,27 @@ module tb_alloc;
     env.cfg.vl_high = '0;
     env.cfg.vl_weight = '1;
     env.cfg.high_limit = '0;
+    fresh_credit(1024, 0, 1024);
+  endtask
+
+  // Weighted arbitration over every VL of one output, fed from many inputs
+  task automatic test_vl_shares();
+    int unsigned full_weights[8] = '{43, 32, 23, 22, 39, 15, 22, 45};
+    int unsigned weights[NUM_VLS];
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned v = 0; v < NUM_VLS; v++) env.sl2vl[b][0][v] = vl_t'(v);
+    end
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      weights[v] = (NUM_VLS == 8) ? full_weights[v] : (v % 2 == 0) ? 31 : 12;
+    end
+    vl_share_all_case(weights, 1'b0);
+    vl_share_all_case(weights, 1'b1);
+    env.sl2vl = '0;
+    env.cfg.vl_weight = '1;
     fresh_credit(1024, 0, 1024);
   endtask
 
@@ -2983,7 +3063,8 @@ module tb_alloc;
     for (int unsigned offset = 0; offset < 6; offset++) kept_claim_case(1'b1, offset);
   endtask
 
-  // +CASES=vl_weights runs the VL weight cases alone, +CASES=starve_cells the starvation hold
+  // +CASES=vl_weights runs the VL weight cases alone, +CASES=vl_shares the VL shares over every VL
+  // of an output, +CASES=starve_cells the starvation hold
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds the handover between two holds, +CASES=credit_hold the credit hold,
@@ -3002,7 +3083,8 @@ module tb_alloc;
       void'($urandom(seed));
     end
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
-    if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
+    if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "vl_shares" &&
+        cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
         cases != "credit_hold" && cases != "credit_hold_mc" && cases != "mc_after_uc" &&
         cases != "hold_skip" &&
@@ -3050,6 +3132,7 @@ module tb_alloc;
       test_gated_multicast();
     end
     if (cases == "all" || cases == "vl_weights") test_vl_weights();
+    if (cases == "all" || cases == "vl_shares") test_vl_shares();
     if (cases == "all" || cases == "claims") begin
       test_two_cell_handover();
       for (int unsigned offset = 1; offset <= 3; offset++) long_after_short_case(offset);
