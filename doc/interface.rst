@@ -512,6 +512,13 @@ follows that flit. A start token goes the same way, with no VL to wait for, and 
 of a port are ready together the start token goes first, then the reconfiguration tokens from the
 lowest VL up. Packets of VL *v* granted to port *o* after the token always follow it.
 
+A token is taken for the link no earlier than the cycle after its request. It waits for every
+packet of its VL granted to its port before the cycle in which it is taken, including a packet
+granted in the cycle of its request. Old packets granted back to back from an input channel that
+the mask leaves out therefore delay the token for as long as they come. An old packet granted in
+the cycle in which the token is taken, or later, follows the token and is counted as LATE_OLD on
+its output (see Drops).
+
 An old packet of a dependent input channel that goes to another output channel holds the token only
 until its tail has been read from the buffer, so the token may leave before that packet's last flit
 leaves on the other port.
@@ -604,6 +611,7 @@ counter read and its increment                               see the register ma
 BANK_SWAP while ACTIVE or with a PORT_EN bit set             refused with SLVERR
 AXI read and write to one register                           see the register map
 old packet grant and the token request on its channel        the packet is ahead of the token
+old packet grant and its channel's token taken for the link  token ahead, LATE_OLD counted
 new packet and its output channel's token                    the token is ahead of the packet
 token and a packet of another VL on the same port            free, the token may go inside it
 start token and reconfiguration token on one port            the start token is ahead

@@ -412,10 +412,10 @@ module gd_alloc
   debit_t [NUM_PORTS-1:0] debit_d;
   pmask_t [NUM_PORTS-1:0] last_mask_d;
   pmask_t                 last_one_d;
-  pmask_t                 late_old_d;
+  pmask_t                 old_d;
 
   always_comb begin
-    late_old_d = '0;
+    old_d = '0;
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       logic data;
       data = commit[i].kind == ACC_UC || commit[i].kind == ACC_MC;
@@ -432,13 +432,25 @@ module gd_alloc
         if (last_mask_d[i][o]) begin
           debit_d[o].valid = 1'b1;
           debit_d[o].num_units |= units_t'(commit_flits[i]) * units_t'(CELL_UNITS);
-          if (rc_active_i && commit_bank[i] == cur_bank_i && tok_gate_i[ch_index(
-                  port_t'(o), commit_outvl[o]
-              )]) begin
-            late_old_d[o] = 1'b1;
+          if (rc_active_i && commit_bank[i] == cur_bank_i) begin
+            old_d[o] = 1'b1;
           end
         end
       end
+    end
+  end
+
+  // An old packet is late when tx took its channel's token in the cycle of its commit or
+  // earlier. The gate shows a token taken in cycle c from c + 2, so we judge each old commit two
+  // cycles on. A commit whose link falls by then is lost on the link instead.
+  pmask_t                 old_q;
+  pmask_t                 old_then_q;
+  vl_t    [NUM_PORTS-1:0] old_vl_q;
+  pmask_t                 late_old_d;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      late_old_d[o] = old_then_q[o] && out_up_i[o] && tok_gate_i[ch_index(port_t'(o), old_vl_q[o])];
     end
   end
 
@@ -469,6 +481,9 @@ module gd_alloc
       old_in_q    <= '0;
       old_out_q   <= '0;
       killed_q    <= '0;
+      old_q       <= '0;
+      old_then_q  <= '0;
+      old_vl_q    <= '0;
       late_old_q  <= '0;
       occupancy_q <= '0;
     end else begin
@@ -477,6 +492,11 @@ module gd_alloc
       last_mask_q <= last_mask_d;
       last_one_q  <= last_one_d;
       killed_q    <= killed;
+      old_q       <= old_d;
+      old_then_q  <= old_q;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        old_vl_q[o] <= debit_q[o].vl;
+      end
       late_old_q  <= late_old_d;
       occupancy_q <= occupancy_d;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin

@@ -126,6 +126,7 @@ module gd_tx
   // Tokens
   vmask_t tok_credit;
   vmask_t tok_served_q;
+  vmask_t tok_asked_q;
   logic start_served_q;
   vmask_t tok_sent_q;
   logic start_sent_q;
@@ -441,10 +442,14 @@ module gd_tx
 
   assign start_pick = start_req_i & !start_served_q;
 
+  // A token goes no earlier than the cycle after its request, and not beside a debit of its VL,
+  // because vl_busy_q shows a commit only two cycles after it. Every packet of the VL committed
+  // before the token's own cycle is then ahead of it, and the allocator counts an old one
+  // committed later as LATE_OLD.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      tok_waiting[v] = tok_req_i[v] && !tok_served_q[v] && !vl_busy_q[v] &&
-          !(issue_q.valid && 32'(issue_vl) == v);
+      tok_waiting[v] = tok_req_i[v] && tok_asked_q[v] && !tok_served_q[v] && !vl_busy_q[v] &&
+          !(debit_push && 32'(debit_i.vl) == v) && !(issue_q.valid && 32'(issue_vl) == v);
       tok_ready[v] = tok_waiting[v] && tok_credit[v] && !(wire_open_d && 32'(wire_vl_d) == v);
     end
     tok_pick  = tok_ready & (~tok_ready + vmask_t'(1'b1));
@@ -485,6 +490,7 @@ module gd_tx
     if (!rst_ni) begin
       tok_out_valid_q <= 1'b0;
       tok_served_q    <= '0;
+      tok_asked_q     <= '0;
       start_served_q  <= 1'b0;
       tok_sent_q      <= '0;
       start_sent_q    <= 1'b0;
@@ -497,6 +503,7 @@ module gd_tx
         tok_out_valid_q <= 1'b0;
       end
       tok_served_q   <= tok_req_i & (tok_served_q | tok_sent);
+      tok_asked_q    <= tok_req_i;
       start_served_q <= start_req_i & (start_served_q | start_sent);
       tok_sent_q     <= tok_sent;
       start_sent_q   <= start_sent;

@@ -923,6 +923,126 @@
     check_no_drops();
   endtask
 
+  // One old packet from port 1 for port 0 (or a multicast for ports 0 and 2) arrives at a range of
+  // offsets around the RECONF_START handshake, with every mask empty, so the token of (0, VL 0) is
+  // asked for at once and the packet's grant can meet it. The neighbours answer the start token
+  // 80 cycles late. A packet granted in or before the cycle of its channel's token request must
+  // leave ahead of the token, and every old packet that leaves after its token must be counted as
+  // LATE_OLD on its output.
+  task automatic test_old_at_token();
+    localparam int unsigned ROUNDS = 24;
+    int unsigned mc_group;
+    int unsigned late_rounds;
+    int unsigned early_rounds;
+    env.model.active_vls = 1;
+    env.make_functions(2 * ROUNDS + 2, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+    mc_group = 0;
+    foreach (env.model.fns[i]) begin
+      gd_route_fn f;
+      f = env.model.fns[i];
+      for (int d = 0; d < f.num_dst; d++) begin
+        f.uc_valid[d] = 1'b1;
+        f.uc_port[d] = d % NUM_PORTS;
+        f.group_size[d] = 0;
+      end
+      f.mc_mask[mc_group] = pmask_t'(1) | (pmask_t'(1) << 2);
+      foreach (f.sl2vl[p, sl]) f.sl2vl[p][sl] = 0;
+    end
+    env.links[1].cable_cycles = 0;
+    start_prepared(1024, 1);
+    env.sb.late_allowed = 1;
+    late_rounds = 0;
+    early_rounds = 0;
+
+    for (int unsigned r = 0; r < 2 * ROUNDS; r++) begin
+      bit mc;
+      int unsigned e;
+      int unsigned lead;
+      int unsigned outs[$];
+      logic [31:0] count_before[2];
+      logic [31:0] count_after[2];
+      int unsigned seen_before[2];
+      longint t_hs;
+      longint t_req[2];
+      longint t_commit[2];
+      gd_packet k;
+      bit done;
+      mc = r >= ROUNDS;
+      lead = r % ROUNDS;
+      outs = mc ? '{0, 2} : '{0};
+      e = env.fw.cur_epoch + 1;
+      env.fw.load_function(e);
+      zero_masks();
+      foreach (env.links[p]) env.links[p].answer_start = 0;
+      foreach (outs[n]) begin
+        env.fw.read_cause(outs[n], CAUSE_LATE_OLD, count_before[n]);
+        seen_before[n] = env.sb.late_seen[outs[n]];
+        t_req[n] = -1;
+        t_commit[n] = -1;
+      end
+
+      // Handshake, token requests and commits as the RTL sees them
+      t_hs = -1;
+      fork
+        begin
+          @(negedge clk iff (u_harness.awvalid && u_harness.awready && u_harness.wvalid &&
+                             u_harness.wready && u_harness.awaddr == REG_RECONF_START));
+          t_hs = cycle;
+        end
+        repeat (200) begin
+          @(negedge clk);
+          foreach (outs[n]) begin
+            if (t_req[n] < 0 && u_harness.u_dut.u_reconf.u_token.tok_req_q[outs[n]*NUM_VLS])
+              t_req[n] = cycle;
+            if (t_commit[n] < 0 && u_harness.u_dut.u_alloc.debit_o[outs[n]].valid)
+              t_commit[n] = cycle - 1;
+          end
+        end
+        begin
+          step(16);
+          env.fw.start_reconf();
+        end
+      join_none
+      step(lead);
+      k = mc ? directed(1, 20 + 8 * lead, mc_group, 0, KIND_MC) : directed(1, 20 + 8 * lead, 0, 0);
+      env.links[1].push(k);
+      for (int n = 0; n < 400 && env.sb.start_epoch[1] != int'(e); n++) step(1);
+      step(80);
+      foreach (env.links[p]) env.links[p].start_reconf(e);
+      env.fw.wait_done(20000, done);
+      gd_log::check(done, $sformatf("round %0d: reconfiguration did not finish", r));
+      if (!done) return;
+      step(200);
+
+      foreach (outs[n]) begin
+        int unsigned o;
+        int unsigned seen;
+        bit ahead_needed;
+        o = outs[n];
+        env.fw.read_cause(o, CAUSE_LATE_OLD, count_after[n]);
+        seen = env.sb.late_seen[o] - seen_before[n];
+        ahead_needed = t_commit[n] >= 0 && t_req[n] >= 0 && t_commit[n] <= t_req[n];
+        $display("old_at_token: round %0d %s, sop in at %0d (handshake %0d), port %0d: token asked at %0d, packet committed at %0d, %0s the token, LATE_OLD %0d",
+                 r, mc ? "multicast" : "unicast", k.t_in, t_hs, o, t_req[n], t_commit[n],
+                 (seen != 0) ? "after" : "ahead of", count_after[n] - count_before[n]);
+        gd_log::check(t_commit[n] >= 0 && t_req[n] >= 0, $sformatf(
+                      "round %0d port %0d: commit or token request not seen", r, o));
+        gd_log::check(count_after[n] - count_before[n] == seen, $sformatf(
+                      "round %0d port %0d: %0d old packets after the token, LATE_OLD rose by %0d",
+                      r, o, seen, count_after[n] - count_before[n]));
+        gd_log::check(!(ahead_needed && seen != 0), $sformatf(
+                      "round %0d port %0d: packet committed at %0d, token asked at %0d, packet behind the token",
+                      r, o, t_commit[n], t_req[n]));
+        if (seen != 0) late_rounds++;
+        else early_rounds++;
+      end
+    end
+    $display("old_at_token: %0d copies ahead of their token, %0d after it", early_rounds,
+             late_rounds);
+    env.sb.late_allowed = 0;
+    final_checks('0);
+  endtask
+
   task automatic reconf_cases(string name, output bit found);
     found = 1;
     case (name)
@@ -936,6 +1056,7 @@
       "token_into_packet": test_token_into_packet();
       "credit_overrun": test_credit_overrun();
       "start_link_fall": test_start_link_fall();
+      "old_at_token": test_old_at_token();
       default: found = 0;
     endcase
   endtask

@@ -74,6 +74,8 @@ class gd_scoreboard;
 
   // Output channel state: epoch of the last token seen, start tokens per port
   int          chan_epoch[NUM_PORTS][NUM_VLS];
+  bit          late_allowed;
+  int unsigned late_seen[NUM_PORTS];
   int          start_epoch[NUM_PORTS];
   longint      t_token_out[int][NUM_CH];
   longint      t_token_in[int][NUM_CH];
@@ -97,6 +99,8 @@ class gd_scoreboard;
   function new(gd_model m);
     model = m;
     loose_function = 0;
+    late_allowed = 0;
+    foreach (late_seen[p]) late_seen[p] = 0;
     dead_now = '0;
     link_down = '1;
     foreach (no_route[p]) no_route[p] = 0;
@@ -474,10 +478,15 @@ class gd_scoreboard;
       last_seq[flow] = p.seq;
     end
 
-    // Old packets, then the token, then new packets on every output channel
-    gd_log::check(chan_epoch[o][h.vl] == fn, $sformatf(
-                  "%s of function %0d on port %0d vl%0d whose last token was epoch %0d", who, fn,
-                  o, h.vl, chan_epoch[o][h.vl]));
+    // Old packets, then the token, then new packets on every output channel. Where a test lets
+    // an old packet follow its token, it is counted per port instead.
+    if (late_allowed && fn + 1 == chan_epoch[o][h.vl]) begin
+      late_seen[o]++;
+    end else begin
+      gd_log::check(chan_epoch[o][h.vl] == fn, $sformatf(
+                    "%s of function %0d on port %0d vl%0d whose last token was epoch %0d", who,
+                    fn, o, h.vl, chan_epoch[o][h.vl]));
+    end
 
     // Figures
     if (p.t_in >= 0) begin

@@ -375,6 +375,10 @@ package tb_alloc_pkg;
     int unsigned taken_cell      [NUM_PORTS] [$];
     int unsigned taken_flits     [NUM_PORTS] [$];
 
+    // Old commits seen in the last two cycles and their output VLs, for the late-old flag
+    pmask_t      old_seen        [2];
+    int unsigned old_vl_seen     [2] [NUM_PORTS];
+
     // Inputs of the current cycle and of the three before
     drive_t      now;
     drive_t      prev;
@@ -493,6 +497,8 @@ package tb_alloc_pkg;
       prev2 = now;
       prev3 = now;
       prev4 = now;
+      foreach (old_seen[k]) old_seen[k] = '0;
+      foreach (old_vl_seen[k, o]) old_vl_seen[k][o] = 0;
     endfunction
 
     function void check(bit ok, string what);
@@ -786,10 +792,18 @@ package tb_alloc_pkg;
     function void observe(answer_t ans);
       pmask_t used = '0;
       pmask_t late_now = '0;
+      pmask_t old_now = '0;
+      int unsigned old_vl_now[NUM_PORTS];
       pmask_t uc_outputs;
       debit_t due[NUM_PORTS];
 
       foreach (due[o]) due[o] = '0;
+      foreach (old_vl_now[o]) old_vl_now[o] = 0;
+
+      // An old commit is late when its channel's gate is open two cycles on, with its link up
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        late_now[o] = old_seen[1][o] && prev.up[o] && prev.gate[o*NUM_VLS+old_vl_seen[1][o]];
+      end
 
       // Outputs of this cycle's unicast commits, which a multicast beside them cannot have
       uc_outputs = '0;
@@ -886,8 +900,9 @@ package tb_alloc_pkg;
           debit_vl[o] = outvl;
           debit_units[o] = charge;
           debit_valid[o] = 1;
-          if (prev.rc.active && d.bank == prev.rc.cur_bank && prev.gate[o*NUM_VLS+outvl]) begin
-            late_now[o] = 1'b1;
+          if (prev.rc.active && d.bank == prev.rc.cur_bank) begin
+            old_now[o] = 1'b1;
+            old_vl_now[o] = outvl;
           end
         end
       end
@@ -1013,6 +1028,10 @@ package tb_alloc_pkg;
         end
       end
       prev_deq_q = last_deq_q;
+      old_seen[1] = old_seen[0];
+      old_vl_seen[1] = old_vl_seen[0];
+      old_seen[0] = old_now;
+      old_vl_seen[0] = old_vl_now;
     endfunction
   endclass
 
