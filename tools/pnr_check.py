@@ -6,18 +6,19 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-DELAYS = ("max", "min")
+DELAYS = ("max", "min", "recovery", "removal")
 NUMBER = r"-?\d+(?:\.\d+)?"
 
 
 def read_signoff(path):
-    """Worst slack per corner and delay from the end-format path reports of the final hook."""
+    """Worst slack per corner and check from the end-format path reports of the final hook:
+    setup (max), hold (min), and recovery and removal at the asynchronous pins."""
     slacks = {}
     area = None
     section = None
     for line in path.read_text().splitlines():
         text = line.strip()
-        header = re.fullmatch(r"corner (\S+) (max|min)", text)
+        header = re.fullmatch(r"corner (\S+) (max|min|recovery|removal)", text)
         if header:
             section = (header.group(1), header.group(2))
             slacks[section] = None

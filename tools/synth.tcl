@@ -1,7 +1,7 @@
 # Synthesis of the switch or one of its units for the ASAP7 slow corner, run by gatesyn
-#   gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [THREADS] [BOXED_MODULES]
+#   gatesyn tools/synth.tcl TOP FILE_LIST SDC_FILES OUT_DIR [THREADS] [BOXED_MODULES]
 
-lassign $argv top file_list sdc_file out_dir threads boxed_modules
+lassign $argv top file_list sdc_files out_dir threads boxed_modules
 if {$threads eq ""} {
   set threads 4
 }
@@ -47,7 +47,9 @@ foreach module $boxed_modules {
 read_rtl -top $top {*}$rtl_options $rtl_files
 set_reset_inputs rst_ni
 set_design_rules -same_polarity -no_loops
-read_sdc $sdc_file
+foreach sdc_file $sdc_files {
+  read_sdc $sdc_file
+}
 
 synthesize -effort medium -goal balanced -stages $out_dir/stages
 
