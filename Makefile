@@ -18,7 +18,7 @@ RTL_SV := $(wildcard rtl/*.sv)
 CI_TARGETS := lint elab test net coverage formal mutants
 CI_TEST_JOBS ?= 5
 
-.PHONY: all ci test-times coverage-times lint lint-verilator lint-slang lint-format elab alloc-ports test coverage formal mutants model net net8 synth pnr netlist-sim clean tool-versions
+.PHONY: all ci test-times coverage-times lint lint-verilator lint-slang lint-format lint-ports port-kinds elab alloc-ports test coverage formal mutants model net net8 synth pnr netlist-sim clean tool-versions
 
 all: lint elab test
 
@@ -38,7 +38,14 @@ mutants: | formal
 net: | mutants
 endif
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-ports
+
+# The SDC's table of port kinds must match the RTL; make port-kinds writes it again
+lint-ports:
+	python3 syn/gd_port_kinds.py --check syn/gd_ports.tcl
+
+port-kinds:
+	python3 syn/gd_port_kinds.py syn/gd_ports.tcl
 
 lint-verilator:
 	$(foreach b,$(BUILDS),verilator --lint-only -Wall --top-module gd_switch lint/verilator.vlt -f $(FLIST_$(b)) &&) true
@@ -142,7 +149,9 @@ net8:
 SYNTH_UNITS := gd_rx gd_route gd_drop gd_voq gd_ibuf gd_alloc gd_xbar gd_tx gd_reconf gd_csr
 SYNTH_THREADS ?= 4
 SYNTH_DIR := $(BUILD)/synth
-SYNTH_INPUTS := $(RTL_SV) rtl/gd_assert.svh syn/gd_switch.sdc syn/gd_switch_macros.f $(SYNTH_SCRIPTS)
+SYNTH_SDC := syn/gd_switch.sdc syn/gd_switch_prelayout.sdc
+SYNTH_INPUTS := $(RTL_SV) rtl/gd_assert.svh $(SYNTH_SDC) syn/gd_budgets.tcl syn/gd_ports.tcl syn/gd_switch_macros.f \
+  $(SYNTH_SCRIPTS)
 SYNTH_NETLISTS := $(SYNTH_DIR)/gd_switch_top/netlist.v \
   $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)
 
@@ -152,10 +161,10 @@ synth: $(SYNTH_DIR)/switch/wns.rpt $(SYNTH_DIR)/gd_voq_req/netlist.v
 	$(TIMING_CHECK) $(addprefix $(SYNTH_DIR)/,switch switch/ideal_broadcast $(SYNTH_UNITS) gd_switch_top)
 
 $(SYNTH_DIR)/%/netlist.v: $(SYNTH_INPUTS)
-	$(call SYNTH_RUN,$*,syn/gd_switch_macros.f,syn/gd_switch.sdc,$(SYNTH_DIR)/$*,$(SYNTH_THREADS))
+	$(call SYNTH_RUN,$*,syn/gd_switch_macros.f,"$(SYNTH_SDC)",$(SYNTH_DIR)/$*,$(SYNTH_THREADS))
 
 $(SYNTH_DIR)/gd_switch_top/netlist.v: $(SYNTH_INPUTS)
-	$(call SYNTH_RUN,gd_switch,syn/gd_switch_macros.f,syn/gd_switch.sdc,$(SYNTH_DIR)/gd_switch_top,$(SYNTH_THREADS),"$(SYNTH_UNITS)")
+	$(call SYNTH_RUN,gd_switch,syn/gd_switch_macros.f,"$(SYNTH_SDC)",$(SYNTH_DIR)/gd_switch_top,$(SYNTH_THREADS),"$(SYNTH_UNITS)")
 
 TIMING_SDC := syn/gd_switch.sdc syn/gd_switch_prelayout.sdc
 

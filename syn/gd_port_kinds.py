@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+"""Writes the kind of every unit port for the SDC, from the RTL as Yosys reads it.
+
+  python3 syn/gd_port_kinds.py [--check] OUT.tcl
+
+A port between units is a register port when every bit of it leaves a register of the driving
+unit and reaches the other unit through wires alone. Anything else between units is a
+combinational crossing, and each such crossing must be listed with its reason in
+syn/gd_crossings.txt. Ports that reach the switch's own ports are external.
+"""
+
+import argparse
+import json
+import subprocess
+import sys
+import tempfile
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+UNITS = ["gd_rst_sync", "gd_rx", "gd_route", "gd_drop", "gd_voq", "gd_ibuf", "gd_alloc",
+         "gd_xbar", "gd_tx", "gd_reconf", "gd_csr"]
+
+# The kinds do not depend on the sizes, so the small build is read, which takes seconds
+DEFINES = ["SYNTHESIS", "GD_NUM_PORTS=4", "GD_FLIT_BYTES=64", "GD_CELLS=64", "GD_NUM_VLS=2",
+           "GD_UC_ENTRIES=64", "GD_MC_GROUPS=16"]
+
+REGISTERS = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe",
+             "$sdffce", "$dffsr", "$dffsre"}
+
+# Share of the period by kind: input delay, output delay
+SHARES = {"external": (30, 30), "register": (20, 90), "combinational": (55, 55)}
+
+
+def read_design():
+    sources = []
+    for line in (ROOT / "rtl" / "gd_switch.f").read_text().split():
+        if not line.startswith("+"):
+            sources.append(str(ROOT / line))
+    keep = " ".join(f"{unit}$*" for unit in UNITS)
+    with tempfile.TemporaryDirectory() as work:
+        netlist = Path(work) / "switch.json"
+        script = (
+            "read_slang --keep-hierarchy -I {rtl} {defines} {sources} --top gd_switch; "
+            "hierarchy -top gd_switch; proc; "
+            "setattr -mod -set keep_hierarchy 1 {keep}; flatten; opt_clean; "
+            "write_json {netlist}"
+        ).format(rtl=ROOT / "rtl", defines=" ".join(f"-D {d}" for d in DEFINES),
+                 sources=" ".join(sources), keep=keep, netlist=netlist)
+        subprocess.run(["yosys", "-q", "-p", script], check=True)
+        return json.loads(netlist.read_text())["modules"]
+
+
+def unit_of(module_name):
+    base = module_name.split("$", 1)[0]
+    return base if base in UNITS else None
+
+
+def drivers(module):
+    """Map of each bit to what drives it: ('port', name), ('cell', name, type, port)."""
+    driven = {}
+    for name, port in module["ports"].items():
+        if port["direction"] == "input":
+            for bit in port["bits"]:
+                driven[bit] = ("port", name)
+    for name, cell in module["cells"].items():
+        for pin, direction in cell.get("port_directions", {}).items():
+            if direction == "output":
+                for index, bit in enumerate(cell["connections"][pin]):
+                    driven[bit] = ("cell", name, cell["type"], pin, index)
+    return driven
+
+
+def is_register(cell):
+    if cell["type"] in REGISTERS:
+        return True
+    # Memory read ports with a clock leave a register of the array
+    if cell["type"].startswith("$mem"):
+        return any(ch == "1" for ch in str(cell["parameters"].get("RD_CLK_ENABLE", "0")))
+    return False
+
+
+def output_kinds(module):
+    """Per output port of a unit: True where every bit leaves a register or is constant."""
+    driven = drivers(module)
+    kinds = {}
+    for name, port in module["ports"].items():
+        if port["direction"] != "output":
+            continue
+        registered = True
+        for bit in port["bits"]:
+            if isinstance(bit, str):
+                continue
+            source = driven.get(bit)
+            if source is None or source[0] != "cell" or not is_register(module["cells"][source[1]]):
+                registered = False
+        kinds[name] = registered
+    return kinds
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--check", action="store_true",
+                        help="fail if OUT differs from what would be written")
+    parser.add_argument("out")
+    args = parser.parse_args()
+
+    modules = read_design()
+    top = modules["gd_switch"]
+    registered = {}
+    for name, module in modules.items():
+        unit = unit_of(name)
+        if unit:
+            for port, flag in output_kinds(module).items():
+                registered[(unit, port)] = registered.get((unit, port), True) and flag
+
+    driven = drivers(top)
+    loads = defaultdict(list)
+    for name, cell in top["cells"].items():
+        for pin, direction in cell.get("port_directions", {}).items():
+            if direction == "input":
+                for bit in cell["connections"][pin]:
+                    loads[bit].append((name, pin))
+    top_outputs = {bit for port in top["ports"].values() if port["direction"] == "output"
+                   for bit in port["bits"]}
+
+    def sources(bit, seen):
+        """Unit outputs and switch inputs behind a bit, and whether top logic lies between."""
+        if isinstance(bit, str) or bit in seen:
+            return set(), False
+        seen.add(bit)
+        source = driven.get(bit)
+        if source is None:
+            return set(), False
+        if source[0] == "port":
+            return {("external", source[1])}, False
+        cell = top["cells"][source[1]]
+        unit = unit_of(cell["type"])
+        if unit:
+            return {(unit, source[3])}, False
+        found = set()
+        for pin, direction in cell["port_directions"].items():
+            if direction == "input":
+                for upstream in cell["connections"][pin]:
+                    found |= sources(upstream, seen)[0]
+        return found, True
+
+    def sinks(bit, seen):
+        """Unit inputs and switch outputs that a bit reaches, and whether top logic lies between."""
+        if bit in seen:
+            return set()
+        seen.add(bit)
+        found = set()
+        if bit in top_outputs:
+            found.add(("external", False))
+        for name, pin in loads[bit]:
+            cell = top["cells"][name]
+            unit = unit_of(cell["type"])
+            if unit:
+                found.add(((unit, pin), False))
+                continue
+            for out_pin, direction in cell["port_directions"].items():
+                if direction == "output":
+                    for downstream in cell["connections"][out_pin]:
+                        found |= {(sink, True) for sink, _ in sinks(downstream, seen)}
+        return found
+
+    input_kind = defaultdict(set)
+    output_kind = defaultdict(set)
+    crossings = defaultdict(set)
+    for name, cell in top["cells"].items():
+        unit = unit_of(cell["type"])
+        if not unit:
+            continue
+        for pin, direction in cell["port_directions"].items():
+            if pin == "clk_i":
+                continue
+            for bit in cell["connections"][pin]:
+                if direction == "input":
+                    found, logic = sources(bit, set())
+                    for source in found:
+                        if source[0] == "external":
+                            input_kind[(unit, pin)].add("external")
+                        elif logic or not registered[source]:
+                            input_kind[(unit, pin)].add("combinational")
+                            crossings[(source, (unit, pin))].add(logic)
+                        else:
+                            input_kind[(unit, pin)].add("register")
+                else:
+                    for sink, logic in sinks(bit, set()):
+                        if sink == "external":
+                            output_kind[(unit, pin)].add("external")
+                        elif logic or not registered[(unit, pin)]:
+                            output_kind[(unit, pin)].add("combinational")
+                            crossings[((unit, pin), sink)].add(logic)
+                        else:
+                            output_kind[(unit, pin)].add("register")
+
+    # A port that meets several kinds takes the largest delay of them, so that both sides of
+    # every crossing keep their budget within the period.
+    def pick(kinds, column):
+        return max(kinds, key=lambda kind: SHARES[kind][column])
+
+    listed = {}
+    for line in (ROOT / "syn" / "gd_crossings.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            pair, reason = line.split(None, 1)
+            listed[pair] = reason.strip()
+    derived = {f"{a[0]}.{a[1]}->{b[0]}.{b[1]}": logic for (a, b), logic in crossings.items()}
+    failed = False
+    for pair in sorted(set(derived) - set(listed)):
+        print(f"gd_port_kinds: combinational crossing {pair} has no reason in gd_crossings.txt",
+              file=sys.stderr)
+        failed = True
+    for pair in sorted(set(listed) - set(derived)):
+        print(f"gd_port_kinds: {pair} in gd_crossings.txt is not a combinational crossing",
+              file=sys.stderr)
+        failed = True
+
+    lines = ["# Kind of every unit port, written by syn/gd_port_kinds.py from the RTL; do not edit",
+             "set port_kind {"]
+    for unit in UNITS:
+        entries = []
+        for (name, port), kinds in sorted(input_kind.items()):
+            if name == unit and kinds:
+                entries.append(f"{port} {pick(kinds, 0)}")
+        for (name, port), kinds in sorted(output_kind.items()):
+            if name == unit and kinds:
+                entries.append(f"{port} {pick(kinds, 1)}")
+        lines.append(f"  {unit} {{")
+        lines += [f"    {entry}" for entry in entries]
+        lines.append("  }")
+    lines.append("}")
+    lines.append("")
+    lines.append("# Combinational crossings")
+    for pair in sorted(derived):
+        if pair in listed:
+            lines.append(f"#   {pair}: {listed[pair]}")
+    text = "\n".join(lines) + "\n"
+
+    out = Path(args.out)
+    if args.check:
+        if not out.is_file() or out.read_text() != text:
+            print(f"gd_port_kinds: {out} is not up to date with the RTL", file=sys.stderr)
+            failed = True
+    elif not failed:
+        out.write_text(text)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
