@@ -88,18 +88,18 @@ ifneq ($(filter $(GD_TOP),gd_ibuf gd_voq),)
   export MACRO_ROWS_HALO_Y = 6
 endif
 
-# Units with a shallow clock tree
-# rx (178 to 181 ps at WC) and tx (225 to 238 ps) reach their outputs before the SDC's
-# tree_delay of 230 ps has passed, so every output needs hold buffers, and more at BC where the
-# tree is shorter. rx ran out of the clock tree stage's buffer allowance and missed hold at BC by
-# 90.7 ps, and tx missed by 4.3 ps after detailed routing. These units repair hold to a 20 ps
-# margin and without the cap on buffers. tx still missed by 1.8 ps at BC after detailed routing
-# with 20 ps, so it takes 40.
-# The allocator's tree is deeper than the figure at WC (294 to 319 ps) but not at BC, where it
-# missed hold by 10.4 ps on credit_o without a margin, so it takes the same margin and pass.
+# Timing repair after the clock tree
+# The flow's repair after the tree is skipped, and syn/cts.tcl repairs instead, once it has
+# timed the ports between units from our own tree.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(GD_SYN_DIR)/cts.tcl
+
+# Hold margin
+# rx, tx and the allocator met hold at BC only narrowly after detailed routing, so they repair
+# hold to a margin (40 ps for tx, where routing took more than 20 ps), with a second pass
+# without the flow's cap on buffers.
 ifneq ($(filter $(GD_TOP),gd_rx gd_tx gd_alloc),)
   export HOLD_SLACK_MARGIN = $(if $(filter gd_tx,$(GD_TOP)),40,20)
-  export POST_CTS_TCL = $(GD_SYN_DIR)/hold.tcl
 endif
 
 # Worst setup and hold path at each corner, read by the layout check
