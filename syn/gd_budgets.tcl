@@ -16,3 +16,6 @@ set tree_skew 50
 # wire's 10%. External ports change no earlier than external_min_share after the far side's clock.
 set share {external {30 30} register {20 90} combinational {55 55} reset {30 90}}
 set external_min_share 15
+
+# Wire between units, taken on every net between units when the linked switch is timed
+set wire_share 10
