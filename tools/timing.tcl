@@ -26,46 +26,53 @@ foreach sdc_file $sdc_files {
   read_sdc $sdc_file
 }
 
-# Slew and load limits are left out, since nets between units have no buffers yet
-proc write_path_reports {out_dir} {
-  report_checks -path_count 20 -group_path_count 20 -format full -digits 1 > $out_dir/timing.rpt
-  report_checks -path_count 200 -format end > $out_dir/endpoints.rpt
-  report_checks -from [all_registers] -to [all_registers] -path_count 20 -format full -digits 1 \
-    > $out_dir/reg2reg.rpt
-  report_worst_slack -max > $out_dir/wns.rpt
-  report_wns >> $out_dir/wns.rpt
-  report_tns >> $out_dir/wns.rpt
-}
+# Nets between units
+# Their buffers and wires belong to layout, so each net that joins two units, or a unit and the
+# top's own logic, gets an ideal driver and the wire share of the period as a margin on every
+# path through it (syn/gd_budgets.tcl). A path through two such nets takes the margin once.
+source [file join [file dirname [lindex $sdc_files 0]] gd_budgets.tcl]
+set wire_delay [expr {$wire_share * [get_property [get_clocks core_clk] period] / 100.0}]
 
-report_cell_usage > $out_dir/cells.rpt
-write_path_reports $out_dir
-
-# Top nets that one unit drives into many others have no buffer tree before layout, so the same
-# reports are written again with those nets ideal. The truth lies between the two, and only the
-# first counts as the switch's slack.
-proc unit_of {pin} {
-  if {[regexp {^((?:g_\w+\[\d+\]\.)?u_\w+)\.} [get_full_name $pin] -> unit]} {
+proc unit_of {name} {
+  if {[regexp {^((?:g_\w+\[\d+\]\.)?u_\w+)\.} $name -> unit]} {
     return $unit
   }
   return top
 }
 
-set broadcast {}
+set port_names {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  dict set port_names [get_full_name $port] 1
+}
+set between {}
 foreach net [get_nets *] {
-  if {[get_property $net fanout] <= 64} {
-    continue
-  }
   set units {}
   set pins [$net pin_iterator]
   while {[$pins has_next]} {
-    dict set units [unit_of [$pins next]] 1
+    set name [get_full_name [$pins next]]
+    if {[dict exists $port_names $name]} {
+      set units {}
+      break
+    }
+    dict set units [unit_of $name] 1
   }
   $pins finish
   if {[dict size $units] > 1} {
-    lappend broadcast $net
+    lappend between $net
   }
 }
-puts "timing: [llength $broadcast] nets from one unit to others with a fan-out over 64"
-set_ideal_net $broadcast
-file mkdir $out_dir/ideal_broadcast
-write_path_reports $out_dir/ideal_broadcast
+puts "timing: [llength $between] nets between units, each with $wire_delay ps of wire"
+set_ideal_network $between
+set_path_margin $wire_delay -through $between
+
+# Slew and load limits are left out, since nets between units have no buffers yet
+report_cell_usage > $out_dir/cells.rpt
+report_checks -path_count 20 -group_path_count 20 -format full -digits 1 > $out_dir/timing.rpt
+report_checks -path_count 200 -format end > $out_dir/endpoints.rpt
+report_checks -from [all_registers] -to [all_registers] -path_count 20 -format full -digits 1 \
+  > $out_dir/reg2reg.rpt
+report_checks -to [all_registers -async_pins] -path_count 20 -format full -digits 1 \
+  > $out_dir/recovery.rpt
+report_worst_slack -max > $out_dir/wns.rpt
+report_wns >> $out_dir/wns.rpt
+report_tns >> $out_dir/wns.rpt
