@@ -61,51 +61,101 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes each unit at full size on its own, with one SDC file
-(``syn/gd_switch.sdc``) for every unit, and then the top with every unit as a black box. It then
-links the unit netlists under the top netlist and times the whole switch at the slow corner, once
-as built and once with the nets of more than 64 pins between units taken as ideal. The full
-switch does not fit in one synthesis run on a 24 GB machine. The request stage (``gd_voq_req``)
+(``syn/gd_switch.sdc``) for every unit and the exceptions before layout
+(``syn/gd_switch_prelayout.sdc``), and then the top with every unit as a black box. It then links
+the unit netlists under the top netlist and times the whole switch at the slow corner (see Linked
+switch below). The full switch does not fit in one synthesis run on a 24 GB machine. The request stage (``gd_voq_req``)
 is also synthesized alone, so that the cells of 16 request stages and the allocator can be checked
 against their budget.
 
 The SDC gives every unit the switch's port budgets, so a unit's paths from and to its ports are
-estimates:
+estimates until the linked switch is timed.
 
 =============================== =================================================
 setting                         value
 =============================== =================================================
 clock                           2,778 ps (360 MHz)
-input delay, max and min        30% and 15% of the period, plus the tree figure
-output delay, max and min       30% of the period and 0, less the tree figure
-clock tree figure               230 ps
+ideal latency of the clock      230 ps until layout builds the tree
 driving cell of every input     ``BUFx2_ASAP7_75t_R``
 load of every output            2.0 fF
-``rst_ni``                      false path into the reset synchronizer
 =============================== =================================================
 
-Clock tree figure
-~~~~~~~~~~~~~~~~~
+Port budgets
+~~~~~~~~~~~~
 
-Every port of a unit faces registers of another unit, or of the link layer or AXI4-Lite master,
-which sit behind a clock tree of their own. The SDC counts each port budget from the edge as it
-reaches those registers, so it adds the tree figure to the input delays and takes it off the
-output delays, at min and max alike, and marks the port delays as holding the clock's network
-latency. The same figure is the ideal latency of the unit's own clock until its tree is built, so
-every path keeps its budget before layout. The figure is the smaller of the insertion delays that
-the layouts of ibuf and tx build at WC, on either side of the crossbar, rounded down to 10 ps.
+Every port of a unit is of one of the kinds below. Delays are shares of the period, counted from
+the clock of the register that launches the signal, and every minimum delay is counted from the
+earliest change of that register's output.
 
-Without it the crossbar's input minimum delay came before its own tree, and hold repair padded
-every input path by the whole insertion delay. A unit whose own tree is shallower than the figure
-gets hold buffers on its outputs instead, because they must not change before the taking unit's
-registers are clocked.
+=============================== =========== ============ ===========
+kind                            input (max) output (max) input (min)
+=============================== =========== ============ ===========
+external (link, AXI4-Lite)      30%         30%          15%
+between units, from a register  20%         90%          0
+between units, combinational    55%         55%          0
+reset of a unit (``rst_ni``)    30%                      0
+=============================== =========== ============ ===========
+
+A register port leaves 10% of the period to the launching register and its pin buffer and 10% to
+the wire, and a combinational crossing splits the period as 45%, 10% of wire and 45%. For
+example, ibuf's ``rd_o`` must reach its pin 278 ps after ibuf's clock, and the crossbar has
+2,222 ps from its ``rd_i`` pin to its first register stage.
+
+``syn/gd_port_kinds.py`` reads the RTL with Yosys and writes the kind of every port to
+``syn/gd_ports.tcl``, which the SDC reads. A port between units is a register port when every bit
+of it leaves a register and crosses the top as plain wires. Any other port between units is a
+combinational crossing, and each crossing is listed with its reason in ``syn/gd_crossings.txt``.
+``make lint`` fails when the table or the list no longer matches the RTL, and ``make port-kinds``
+writes the table again. A port that meets crossings of several kinds takes the largest delay
+among them. Two paths run through a unit from one combinational crossing to another (``csr`` to
+``reconf`` to ``route`` and ``voq`` by ``swap_o``, and ``ibuf`` to ``xbar`` to ``tx`` by
+``issue_o``). Their two budgets of 55% leave less than nothing inside the middle unit, so these
+paths miss in every run of ``reconf`` and ``xbar``.
+
+The far side of an external port is taken to clock its registers behind a tree of 230 ps. The
+far side of a port between units is taken to clock as deep as the unit's own tree, because the
+switch's top tree balances the units' insertion delays to within 50 ps. An input between units
+can therefore change 50 ps before the unit's own registers are clocked, and an output between
+units must not change before that time. Before layout the unit's own tree is the ideal latency
+of 230 ps, so these ports have a minimum input delay of 180 ps from the ideal edge. After the
+clock tree is built they are timed from the tree itself (see Layout).
+
+In every unit ``rst_ni`` is the synchronized reset from ``gd_rst_sync`` at the top, and its release
+is timed for recovery and removal at every register. Its budget of 30% at the unit's pin leaves
+20% of the period for the top's reset tree. Only where ``rst_ni`` is the board's reset, at the
+top and in the synchronizer itself, is its path false. Before layout the reset net is taken as
+ideal (``syn/gd_switch_prelayout.sdc``, which unit synthesis reads too), so recovery is timed
+against the budget alone.
+
+Linked switch
+~~~~~~~~~~~~~
+
+The switch-wide run gives every net between two units, or between a unit and the top's own
+logic, an ideal driver and 10% of the period of wire, because the buffers and wires of these nets
+belong to layout. It must show no negative slack, which checks that every port is of the kind
+its budget says.
+
+What each run checks:
+
+============================== ======== =========================================== ===========
+run                            corners  checks                                      fails on
+============================== ======== =========================================== ===========
+``make synth``, each unit      WC       setup, recovery (reset ideal)               nothing
+``make synth``, linked switch  WC       setup, recovery                             setup
+``make pnr``, each unit        WC, BC   setup, hold, recovery, removal              any of them
+============================== ======== =========================================== ===========
+
+Hold and removal are timed only in the unit layouts, where every port between units is checked on
+both sides against the 50 ps of the top tree. The synthesis tool times no hold, and the layout
+tool cannot give nets an ideal driver, so the linked switch is not timed for them.
 
 Layout
 ------
 
 ``make pnr`` lays out the units of ``PNR_UNITS`` one by one at full size from one configuration
 (``syn/config.mk``) and the same SDC, then proves each routed netlist equal to its RTL. Its check
-fails on an unrouted net, a router DRC violation, a negative setup or hold slack at the slow (WC)
-or fast (BC) corner, or a report line that it cannot read. The reduced switch is not laid out.
+fails on an unrouted net, a router DRC violation, a negative setup, hold, recovery or removal
+slack at the slow (WC) or fast (BC) corner, or a report line that it cannot read. The reduced switch is not laid out.
 
 Floorplan
 ~~~~~~~~~
@@ -145,11 +195,20 @@ and each pin edge lies 18 nm to the right of an M5 track. With a track over the 
 column the router left over 500 violations there. Why that phase matters is not understood, so a
 change to voq's pins or die must be laid out again before its placement is trusted.
 
-Hold repair
-~~~~~~~~~~~
+Timing after the clock tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The clock trees of rx and tx are shallower than the tree figure, and the allocator's is shallower
-at BC, so their outputs need the most hold buffers. For these units the configuration repairs hold to a margin (20 ps,
-40 ps for tx, because detailed routing took more than 20 ps from it) and runs a second hold repair
-without the flow's cap of 20% of the instances after the clock tree (``syn/hold.tcl``). The other
-units repair hold with the flow's defaults.
+The flow's repair after the clock tree is skipped, and ``syn/cts.tcl`` runs in its place. It finds
+the earliest and latest register of the unit's own tree and sets the delays of the ports between
+units against these registers as reference pins, so that they follow the tree at each corner. An
+input arrives in its budget after the latest register's clock and can change 50 ps before the
+earliest register's clock. An output must reach its pin in its budget after the earliest
+register's clock and must not change before 50 ps ahead of it. The reset is set in the same way
+with its own budget, and external ports keep the SDC's figures. The hook then repairs setup and
+hold.
+
+rx, tx and the allocator repair hold to a margin (20 ps, 40 ps for tx, because detailed routing
+took more than 20 ps from it) with a second pass without the flow's cap of 20% of the instances.
+The reset net reaches every register of a unit, so layout must buffer it as a tree. The flow's
+repair of slew and load builds that tree, and the signoff report gives the worst recovery and
+removal path at each corner, which the layout check reads.
