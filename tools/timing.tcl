@@ -28,8 +28,9 @@ foreach sdc_file $sdc_files {
 
 # Nets between units
 # Their buffers and wires belong to layout, so each net that joins two units, or a unit and the
-# top's own logic, gets an ideal driver and the wire share of the period as a margin on every
-# path through it (syn/gd_budgets.tcl). A path through two such nets takes the margin once.
+# top's own logic, gets an ideal driver, and every path from it into another unit takes the wire
+# share of the period as a margin (syn/gd_budgets.tcl). Paths to loads in the driving unit keep
+# their budget, and a path through two such nets takes the margin once.
 source [file join [file dirname [lindex $sdc_files 0]] gd_budgets.tcl]
 set wire_delay [expr {$wire_share * [get_property [get_clocks core_clk] period] / 100.0}]
 
@@ -45,25 +46,40 @@ foreach port [concat [all_inputs] [all_outputs]] {
   dict set port_names [get_full_name $port] 1
 }
 set between {}
+set far_pins {}
 foreach net [get_nets *] {
-  set units {}
+  set source {}
+  set loads {}
   set pins [$net pin_iterator]
   while {[$pins has_next]} {
-    set name [get_full_name [$pins next]]
+    set pin [$pins next]
+    set name [get_full_name $pin]
     if {[dict exists $port_names $name]} {
-      set units {}
+      set source {}
       break
     }
-    dict set units [unit_of $name] 1
+    if {[get_property $pin direction] eq "output"} {
+      set source [unit_of $name]
+    } else {
+      lappend loads [unit_of $name] $pin
+    }
   }
   $pins finish
-  if {[dict size $units] > 1} {
+  set far {}
+  foreach {unit pin} $loads {
+    if {$source ne "" && $unit ne $source} {
+      lappend far $pin
+    }
+  }
+  if {[llength $far]} {
     lappend between $net
+    lappend far_pins {*}$far
   }
 }
-puts "timing: [llength $between] nets between units, each with $wire_delay ps of wire"
+puts "timing: [llength $between] nets between units, with $wire_delay ps of wire to\
+  [llength $far_pins] pins in other units"
 set_ideal_network $between
-set_path_margin $wire_delay -through $between
+set_path_margin $wire_delay -through $far_pins
 
 # Slew and load limits are left out, since nets between units have no buffers yet
 report_cell_usage > $out_dir/cells.rpt
