@@ -198,17 +198,22 @@ change to voq's pins or die must be laid out again before its placement is trust
 Timing after the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The flow's repair after the clock tree is skipped, and ``syn/cts.tcl`` runs in its place. It finds
-the earliest and latest register of the unit's own tree and sets the delays of the ports between
-units against these registers as reference pins, so that they follow the tree at each corner. An
-input arrives in its budget after the latest register's clock and can change 50 ps before the
-earliest register's clock. An output must reach its pin in its budget after the earliest
-register's clock and must not change before 50 ps ahead of it. The reset is set in the same way
-with its own budget, and external ports keep the SDC's figures. The hook then repairs setup and
-hold.
+The flow's repair after the clock tree is skipped, and ``syn/cts.tcl`` runs in its place. It sets
+the delays of the ports between units against clock pins of the unit's own tree, which serve as
+reference pins, so that the delays follow the tree at each corner. An output must reach its pin
+in its budget after the clock of the register that launches it, found through buffers and
+inverters, and must not change before 50 ps ahead of that clock. An input arrives in its budget
+after the clock of the flip-flop in the middle of the tree at WC, which stands for the tree depth
+that the top tree matches, and can change 50 ps before the earliest flip-flop's clock. The
+macros are left out of this choice, because the tree reaches their clock pins far earlier than
+any flip-flop's (by 350 ps in ibuf). The reset is set in the same way with its own budget, and
+external ports keep the SDC's figures. The hook then repairs setup and hold.
 
-rx, tx and the allocator repair hold to a margin (20 ps, 40 ps for tx, because detailed routing
-took more than 20 ps from it) with a second pass without the flow's cap of 20% of the instances.
+Every unit repairs hold to a margin of 20 ps (40 ps for tx), with a second pass without the
+flow's cap of 20% of the instances, because detailed routing took up to 11 ps from what repair
+had left at BC. The flip-flops deep in a unit's tree get hold buffers on their inputs, since an
+input can change 50 ps before the earliest flip-flop is clocked.
+
 The reset net reaches every register of a unit, so layout must buffer it as a tree. The flow's
 repair of slew and load builds that tree, and the signoff report gives the worst recovery and
 removal path at each corner, which the layout check reads.
