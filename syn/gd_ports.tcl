@@ -14,6 +14,7 @@ set port_kind {
     spare_i register
     cause_o combinational
     cnt_o register
+    empty_o register
     hp_o register
     ret_o register
     start_o register
@@ -72,6 +73,7 @@ set port_kind {
     tok_gate_i register
     up_i register
     disc_req_o register
+    empty_o register
     grant_desc_o combinational
     head_o register
     hol_wait_o register
@@ -105,6 +107,7 @@ set port_kind {
     credit_o external
     depart_o combinational
     done_o combinational
+    empty_o register
     hcell_o register
     init_done_o combinational
     issue_o combinational
@@ -152,6 +155,7 @@ set port_kind {
     issue_i combinational
     rd_i register
     rst_ni register
+    empty_o register
     flit_o register
     issue_o combinational
   }
@@ -175,6 +179,7 @@ set port_kind {
     avail_o combinational
     cnt_o register
     dead_link_o combinational
+    empty_o register
     port_en_o external
     reach_o register
     room_o register
@@ -209,6 +214,7 @@ set port_kind {
     cause_i combinational
     cnt_in_i register
     cnt_out_i register
+    empty_i register
     init_done_i combinational
     link_up_i external
     rc_evt_i register
