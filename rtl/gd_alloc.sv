@@ -48,6 +48,7 @@ module gd_alloc
     output alloc_grant_t [NUM_PORTS-1:0]                grant_o,
     output deq_t         [NUM_PORTS-1:0]                deq_o,
     output debit_t       [NUM_PORTS-1:0]                debit_o,
+    output pmask_t                                      debit_free_o,
     output pmask_t                                      busy_o,
     output logic         [NUM_PORTS-1:0][          1:0] occupancy_o,
     output pmask_t                                      late_old_o
@@ -69,8 +70,9 @@ module gd_alloc
   pmask_t                                  tok_hold_q;
   pmask_t                                  out_open;
   uc_hold_t [NUM_PORTS-1:0]                uc_hold;
-  pmask_t   [   HELD_LAG:0]                formed_q;
-  vl_t      [   HELD_LAG:0][NUM_PORTS-1:0] formed_vl_q;
+  pmask_t   [ HELD_LAG+3:0]                formed_q;
+  vl_t      [ HELD_LAG+3:0][NUM_PORTS-1:0] formed_vl_q;
+  pmask_t                                  debit_free_q;
 
   // tx formed this cycle's figures under the claims of HELD_LAG + 1 cycles before. A figure of
   // another VL of a credit-held output is used only where tx formed it as the room under that same
@@ -91,7 +93,11 @@ module gd_alloc
       claimed = uc_hold[o].valid && uc_hold[o].credit && uc_hold[o].room;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         avail_t left;
-        left = less_debit(avail_i[o][v], debit_q[o].valid, debit_q[o].num_units);
+        left = less_debit(
+          avail_i[o][v],
+          debit_q[o].valid && !(debit_free_q[o] && uc_hold[o].vl == vl_t'(v)),
+          debit_q[o].num_units
+        );
         credit_d[o][v] = (left > avail_t'(SEEN_MAX)) ? seen_t'(SEEN_MAX) : seen_t'(left);
         if (held_elsewhere(
                 claimed, uc_hold[o].vl, v, formed, formed_vl_q[HELD_LAG][o]
@@ -122,7 +128,7 @@ module gd_alloc
         formed_q[0][o]    <= uc_hold[o].valid && uc_hold[o].credit && uc_hold[o].room;
         formed_vl_q[0][o] <= uc_hold[o].vl;
       end
-      for (int unsigned k = 1; k <= HELD_LAG; k++) begin
+      for (int unsigned k = 1; k <= HELD_LAG + 3; k++) begin
         formed_q[k]    <= formed_q[k-1];
         formed_vl_q[k] <= formed_vl_q[k-1];
       end
@@ -413,6 +419,7 @@ module gd_alloc
   pmask_t [NUM_PORTS-1:0] last_mask_d;
   pmask_t                 last_one_d;
   pmask_t                 late_old_d;
+  pmask_t                 debit_free_d;
 
   always_comb begin
     late_old_d = '0;
@@ -442,6 +449,20 @@ module gd_alloc
     end
   end
 
+  // Debits that leave the held VL's figure alone. Under a credit hold on (o, h), a commit on
+  // another VL that E judged against tx's room for h takes nothing that h could use, so C and E
+  // do not take it off h's figure. Such a commit was judged on C's figures of three and four
+  // cycles before its debit, and both must have been formed by tx under the same hold. A debit
+  // judged on a plain figure may come out of the shared pool and is still taken off.
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      debit_free_d[o] = debit_d[o].valid && hold_next[o].valid && hold_next[o].credit &&
+          debit_d[o].vl != hold_next[o].vl &&
+          formed_q[HELD_LAG+2][o] && formed_vl_q[HELD_LAG+2][o] == hold_next[o].vl &&
+          formed_q[HELD_LAG+3][o] && formed_vl_q[HELD_LAG+3][o] == hold_next[o].vl;
+    end
+  end
+
   // Load figure, from the request stages' registered flags and the link state of their cycle
   pmask_t                      late_old_q;
   logic   [NUM_PORTS-1:0][1:0] occupancy_d;
@@ -462,23 +483,25 @@ module gd_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deq_q       <= '0;
-      debit_q     <= '0;
-      last_mask_q <= '0;
-      last_one_q  <= '0;
-      old_in_q    <= '0;
-      old_out_q   <= '0;
-      killed_q    <= '0;
-      late_old_q  <= '0;
-      occupancy_q <= '0;
+      deq_q        <= '0;
+      debit_q      <= '0;
+      debit_free_q <= '0;
+      last_mask_q  <= '0;
+      last_one_q   <= '0;
+      old_in_q     <= '0;
+      old_out_q    <= '0;
+      killed_q     <= '0;
+      late_old_q   <= '0;
+      occupancy_q  <= '0;
     end else begin
-      deq_q       <= deq_d;
-      debit_q     <= debit_d;
-      last_mask_q <= last_mask_d;
-      last_one_q  <= last_one_d;
-      killed_q    <= killed;
-      late_old_q  <= late_old_d;
-      occupancy_q <= occupancy_d;
+      deq_q        <= deq_d;
+      debit_q      <= debit_d;
+      debit_free_q <= debit_free_d;
+      last_mask_q  <= last_mask_d;
+      last_one_q   <= last_one_d;
+      killed_q     <= killed;
+      late_old_q   <= late_old_d;
+      occupancy_q  <= occupancy_d;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         old_in_q[i] <= deq_q[i].valid;
       end
@@ -486,9 +509,10 @@ module gd_alloc
     end
   end
 
-  assign deq_o      = deq_q;
-  assign debit_o    = debit_q;
-  assign late_old_o = late_old_q;
+  assign deq_o        = deq_q;
+  assign debit_o      = debit_q;
+  assign debit_free_o = debit_free_q;
+  assign late_old_o   = late_old_q;
 
   // Commits only where allowed, no credit below zero. tx clears its counters while the link is
   // down and ignores debits then, so the credit check holds only while the link is up.

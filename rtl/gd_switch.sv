@@ -106,6 +106,7 @@ module gd_switch
   units_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_avail;
   flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_reach;
   debit_t [NUM_PORTS-1:0] debit;
+  pmask_t debit_free;
   pmask_t late_old;
   pmask_t out_busy;
   logic [NUM_PORTS-1:0][1:0] occupancy;
@@ -239,6 +240,7 @@ module gd_switch
         .starve_i     (starve[p]),
         .credit_i     (alloc_credit),
         .debit_i      (debit),
+        .debit_free_i (debit_free),
         .up_i         (alloc_up),
         .chosen_vl_i  (chosen_vl),
         .hold_i       (uc_hold),
@@ -341,6 +343,7 @@ module gd_switch
       .grant_o      (alloc_grant),
       .deq_o        (deq),
       .debit_o      (debit),
+      .debit_free_o (debit_free),
       .busy_o       (out_busy),
       .occupancy_o  (occupancy),
       .late_old_o   (late_old)

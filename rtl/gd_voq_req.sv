@@ -30,6 +30,7 @@ module gd_voq_req
     /* verilator lint_on UNUSEDSIGNAL */
     input  seen_t     [NUM_PORTS-1:0][NUM_VLS-1:0] credit_i,
     input  debit_t    [NUM_PORTS-1:0]              debit_i,
+    input  pmask_t                                 debit_free_i,
     input  deq_t                                   deq_i,
     input  pmask_t                                 up_i,
     input  vl_t       [NUM_PORTS-1:0]              chosen_vl_i,
@@ -55,7 +56,8 @@ module gd_voq_req
     output logic      [    NUM_Q-1:0]              hol_wait_o
 );
 
-  // Credit less the debit leaving now, and the gates, padded to every VL value
+  // Credit less the debit leaving now, and the gates, padded to every VL value. A debit that alloc
+  // marks free of a credit hold's VL is not taken off that VL.
   seen_map_t                              credit_e;
   logic      [NUM_PORTS-1:0][VL_SPAN-1:0] tok_gate_wide;
 
@@ -65,8 +67,11 @@ module gd_voq_req
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       tok_gate_wide[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        credit_e[o][v] =
-            seen_t'(less_debit(avail_t'(credit_i[o][v]), debit_i[o].valid, debit_i[o].num_units));
+        credit_e[o][v] = seen_t'(less_debit(
+          avail_t'(credit_i[o][v]),
+          debit_i[o].valid && !(debit_free_i[o] && hold_i[o].vl == vl_t'(v)),
+          debit_i[o].num_units
+        ));
       end
     end
   end

@@ -89,6 +89,7 @@ module gd_alloc_harness
   pmask_t       [NUM_PORTS-1:0]                wanted;
   avail_t       [NUM_PORTS-1:0][  NUM_VLS-1:0] avail;
   alloc_grant_t [NUM_PORTS-1:0]                alloc_grant;
+  pmask_t                                      debit_free;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     desc_t granted;
@@ -110,6 +111,7 @@ module gd_alloc_harness
         .starve_i     (starve_i[i]),
         .credit_i     (credit),
         .debit_i      (debit_o),
+        .debit_free_i (debit_free),
         .deq_i        (deq_o[i]),
         .up_i         (up),
         .chosen_vl_i  (chosen_vl),
@@ -202,6 +204,7 @@ module gd_alloc_harness
       .grant_o      (alloc_grant),
       .deq_o        (deq_o),
       .debit_o      (debit_o),
+      .debit_free_o (debit_free),
       .busy_o       (busy_o),
       .occupancy_o  (occupancy_o),
       .late_old_o   (late_old_o)

@@ -2324,6 +2324,82 @@ module tb_alloc;
     env.credit[out]   = new(60000, 0, 60000);
   endtask
 
+  // Output out's receiver keeps a reserve of four cells on every VL and a pool that leaves VL 0
+  // exactly the charge of input short_in's flagged head, and VL 0 starts with all of it out. Inputs
+  // 0 to NUM_VLS - 2 each stream one-cell packets to out on their own VL 1 to NUM_VLS - 1, whose
+  // credit comes back in the next cycle, so out carries another VL's packet in every cycle and no
+  // other VL leaves its reserve. VL 0 gets one unit back every second cycle. Those debits come out
+  // of the other VLs' reserves, so once VL 0's last unit is back the head fits and must commit
+  // within eight cycles: one each for tx, C, E and M1, and the rest for the claim to close out.
+  task automatic credit_hold_reach_case();
+    localparam int unsigned CHARGE = 10;
+    localparam int unsigned BOUND = 8;
+    int unsigned out = 5 % NUM_PORTS;
+    int unsigned short_in = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned q = out * NUM_VLS;
+    int unsigned reserve = 4 * CELL_UNITS;
+    int unsigned waited = 0;
+    int unsigned beside = 0;
+    longint      lifetime;
+    longint      flag;
+    longint      back = -1;
+    longint      short_at;
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.credit[out] = new((NUM_VLS - 1) * reserve + CHARGE * CELL_UNITS, reserve, 60000);
+    env.credit[out].reserve[0] = 0;
+    env.credit[out].outstanding[0] = CHARGE * CELL_UNITS;
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned v = 1; v < NUM_VLS; v++) env.sl2vl[b][out][v] = vl_t'(v);
+    end
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = flag_lifetime();
+    env.check(env.credit[out].reach_cells(0) == CHARGE,
+              "credit hold at reach: the case's receiver does not give VL 0 a reach of the charge");
+    void'(env.add_unicast(short_in, out, 0, '0, len_t'(CHARGE * FLIT_BYTES), 1'b0));
+    env.starve_after[short_in][q] = 1;
+    while (env.queue[short_in][q].size() != 0 && waited < lifetime + 60) begin
+      for (int unsigned v = 1; v < NUM_VLS; v++) begin
+        while (env.queue[v-1][q+v].size() < 6) begin
+          void'(env.add_unicast(v - 1, out, v, sl_t'(v), len_t'(FLIT_BYTES), 1'b0));
+        end
+      end
+      step(1);
+      waited++;
+      for (int unsigned v = 1; v < NUM_VLS; v++) env.credit[out].give_back(v, VL_CAP_UNITS);
+      if (env.starving[short_in][q] && env.cycle % 2 == 0 &&
+          env.credit[out].outstanding[0] != 0) begin
+        env.credit[out].give_back(0, 1);
+        if (env.credit[out].outstanding[0] == 0) back = env.cycle;
+      end
+    end
+    flag = env.flag_cycle[short_in][q];
+    short_at = commit_of(out, short_in, flag);
+    foreach (env.commit_cycle[out][n]) begin
+      if (env.commit_input[out][n] != short_in && back >= 0 &&
+          env.commit_cycle[out][n] >= back - 10 && env.commit_cycle[out][n] < back) begin
+        beside++;
+      end
+    end
+    $display("alloc: flagged head at its reach beside %0d other VLs: %s %0d cycles after its credit was back (bound %0d), %0d commits of other VLs in the ten cycles before",
+             NUM_VLS - 1, (short_at >= 0) ? "committed" : "not committed",
+             (short_at >= 0 && back >= 0) ? short_at - back : env.cycle - back, BOUND, beside);
+    env.check(back >= 0, "credit hold at reach: VL 0's credit never came back whole");
+    env.check(beside >= 5, $sformatf(
+              "credit hold at reach: only %0d commits of other VLs in the ten cycles before the return",
+              beside));
+    env.check(short_at >= 0 && back >= 0 && short_at - back <= BOUND, $sformatf(
+              "credit hold at reach: flagged head not committed within %0d cycles of its credit",
+              BOUND));
+
+    for (int unsigned v = 0; v < NUM_VLS; v++) env.credit[out].give_back(v, VL_CAP_UNITS);
+    env.credit[out].pool = 60000;
+    credit_hold_done("credit hold at reach", out);
+  endtask
+
   // Input p has flagged 10-unit heads for output out on VL 0 and VL 1, both short of the pool,
   // and input s streams one-cell VL 0 packets there. The pool gets two units back every second
   // cycle and nothing comes back on either VL's reserve, which the streams and the heads have
@@ -2988,6 +3064,7 @@ module tb_alloc;
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds the handover between two holds, +CASES=credit_hold the credit hold,
   // +CASES=credit_hold_mc the multicast between two credit holds of one output,
+  // +CASES=credit_hold_reach the flagged head whose charge is its reach beside the other VLs,
   // +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
   // +CASES=hold_skip the hold that must wait for an input whose flag is one commit old,
   // +CASES=kept_out the handover to the inputs kept out, +CASES=hold_count the hold beside the
@@ -3005,6 +3082,7 @@ module tb_alloc;
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
         cases != "credit_hold" && cases != "credit_hold_mc" && cases != "mc_after_uc" &&
+        cases != "credit_hold_reach" &&
         cases != "hold_skip" &&
         cases != "kept_out" && cases != "hold_count") begin
       $error("unknown +CASES=%s", cases);
@@ -3072,6 +3150,7 @@ module tb_alloc;
       credit_hold_start_case();
     end
     if (cases == "all" || cases == "credit_hold_mc") credit_hold_multicast_case();
+    if (cases == "all" || cases == "credit_hold_reach") credit_hold_reach_case();
     if (cases == "all" || cases == "mc_after_uc") test_mc_after_uc();
     if (cases == "all" || cases == "hold_skip") begin
       for (int unsigned offset = 0; offset <= 8; offset++) skip_case(offset);

@@ -44,6 +44,7 @@ module tb_voq;
       .starve_i     ('0),
       .credit_i     ('0),
       .debit_i      ('0),
+      .debit_free_i ('0),
       .up_i         ('0),
       .chosen_vl_i  ('0),
       .hold_i       ('0),

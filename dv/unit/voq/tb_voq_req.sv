@@ -65,6 +65,7 @@ module tb_voq_req;
       .starve_i     (starve),
       .credit_i     (credit),
       .debit_i      (debit),
+      .debit_free_i ('0),
       .up_i         (up),
       .chosen_vl_i  (chosen),
       .hold_i       (hold),
