@@ -1,9 +1,9 @@
 // Downstream credit accounting of one output. We keep the units outstanding per VL and derive
 // the credit available to each VL from the receiver's reserves and pool in a feed-forward
 // pipeline, because the sum over VLs does not fit one cycle. Debits still in that pipeline are
-// subtracted at the output register, the whole charge from their own VL and the part they drew
-// from the pool from the others, so avail_o reflects every debit up to the previous cycle and is
-// never above the true figure. While the allocator holds a VL of this output for a head short of
+// subtracted at the output register, the whole charge from their own VL and, from each other VL,
+// the part they drew from the pool beyond the pool that VL cannot use under the cap. avail_o
+// therefore reflects every debit up to the previous cycle and is never above the true figure. While the allocator holds a VL of this output for a head short of
 // credit, every other VL gets at most its headroom under its reserve plus the pool that the held
 // VL cannot use under the VL cap, so that no commit of theirs lowers the held VL's credit. We
 // also give the request stages each VL's reach, the most a packet can ever be charged there, so
@@ -103,6 +103,7 @@ module gd_tx_credit
   vl_t [HIST_LEN-1:0] hist_vl_q;
   sum_t window_pool_q;
   sum_t [NUM_VLS-1:0] window_own_q;
+  sum_t [NUM_VLS-1:0] window_own_pool_q;
   units_t debit_pool_q;
   units_t [NUM_VLS-1:0] avail_q;
 
@@ -328,13 +329,14 @@ module gd_tx_credit
   // exact figure was computed from and the previous cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      debit_pool_q  <= '0;
-      hist_q        <= '0;
-      hist_pool_q   <= '0;
-      hist_vl_q     <= '0;
-      window_pool_q <= '0;
-      window_own_q  <= '0;
-      avail_q       <= '0;
+      debit_pool_q      <= '0;
+      hist_q            <= '0;
+      hist_pool_q       <= '0;
+      hist_vl_q         <= '0;
+      window_pool_q     <= '0;
+      window_own_q      <= '0;
+      window_own_pool_q <= '0;
+      avail_q           <= '0;
     end else begin
       debit_pool_q   <= debit_pool_now;
       hist_q[0]      <= debit_last;
@@ -357,12 +359,33 @@ module gd_tx_credit
         end
         window_own_q[v] <= own;
       end
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        sum_t own_pool;
+        own_pool = window_own_pool_q[v];
+        if (32'(debit_q.vl) == v) begin
+          own_pool = own_pool + widen(debit_pool_last);
+        end
+        if (32'(hist_vl_q[HIST_LEN-1]) == v) begin
+          own_pool = own_pool - widen(hist_pool_q[HIST_LEN-1]);
+        end
+        window_own_pool_q[v] <= own_pool;
+      end
 
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         sum_t figure;
-        figure = exact_q[v] - window_pool_q - window_own_q[v];
-        figure = figure - ((32'(debit_q.vl) == v) ? widen(debit_last) : widen(debit_pool_last));
-        figure = figure - ((32'(debit_i.vl) == v) ? widen(debit_now) : widen(debit_pool_now));
+        sum_t own_all;
+        sum_t others_pool;
+
+        // Other VLs' pool draws lower a VL only beyond the pool it cannot use under its cap. A
+        // credit-held VL must see exactly that, because the allocator leaves those debits off it
+        // during the hold.
+        own_all = window_own_q[v] + window_own_pool_q[v];
+        own_all = own_all + ((32'(debit_q.vl) == v) ? widen(debit_last) : '0);
+        own_all = own_all + ((32'(debit_i.vl) == v) ? widen(debit_now) : '0);
+        others_pool = window_pool_q - window_own_pool_q[v];
+        others_pool = others_pool + ((32'(debit_q.vl) != v) ? widen(debit_pool_last) : '0);
+        others_pool = others_pool + ((32'(debit_i.vl) != v) ? widen(debit_pool_now) : '0);
+        figure = exact_q[v] - own_all - clamp_zero(others_pool - spare_q[v]);
         if (held && 32'(held_vl_i) != v && head_now[v] + spare_now < figure) begin
           figure = head_now[v] + spare_now;
         end
