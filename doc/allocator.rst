@@ -65,8 +65,9 @@ and E takes the debit leaving in its own cycle off once more::
 
 so ``credit_e`` in *t-1* reflects every commit up to *t-2*. Both subtractions take the whole
 charge of the grant off every VL of the output, because tx may draw any debit from the shared
-pool. ``CREDIT_MAX`` is 255 cells at full size, at least four MTU packets, so the clamp never fails
-a compare that the true credit passes.
+pool. The exception is a debit of another VL under a credit hold, which both leave off the held
+VL's figure when alloc marks it free (see Credit hold). ``CREDIT_MAX`` is 255 cells at full size,
+at least four MTU packets, so the clamp never fails a compare that the true credit passes.
 
 The only commits that E cannot see are those of *t-1*, which run beside it. The hold rules allow
 exactly one kind of commit on an output in two consecutive cycles: two commits from the same input.
@@ -395,10 +396,13 @@ while that take is no more than the pool that VL *h* cannot use:
    room[u]  = head[u] + spare[h]
 
 For a credit-held output tx sends ``min(avail[u], room[u])`` for every VL *u* other than *h*, and
-``avail[h]`` as before. tx takes a debit of one VL off the other VLs' figures, and off ``spare[h]``,
-only by the units the debit draws from the pool. tx forms the room from the claim of two cycles
-before (``HELD_LAG``), so a request judged against the plain figure just before the bar still
-meets the plain figure when its debit arrives.
+``avail[h]`` as before. tx's figures lag its counters by a few cycles, and it takes the debits
+of that window off them. A VL's own debits come off whole. Another VL's debit comes off
+``spare[h]`` by the units it draws from the pool, and off each other VL *v* only by the part of
+that draw beyond ``spare[v]``, because pool that *v* cannot use under its cap costs *v* nothing.
+This keeps the held VL's figure steady while the other VLs commit within their room. tx forms
+the room from the claim of two cycles before (``HELD_LAG``), so a request judged against the plain
+figure just before the bar still meets the plain figure when its debit arrives.
 
 **Figures in C.** C registers zero for VL *u* of *o* when the claim, or the holder's report of this
 cycle, is a credit hold with room on a VL *h* other than *u*, and tx did not form the figure under
@@ -447,14 +451,21 @@ x+2    M1 closes *o* for *p*'s starving request, and H commits once *p* and *o* 
 x+4    R reads *p*'s flag without H and ends the claim, and ``pass_q[o]`` closes *o* for a cycle.
 =====  ============================================================================================
 
-The other VLs of *o* get no credit in E from *f+3* to *f+6*. Between *f+7* and *x* the allocator
-still takes each debit in flight off every VL of *o*, so while another VL commits in every cycle H
-needs up to two such debits more than its charge.
+The other VLs of *o* get no credit in E from *f+3* to *f+6*.
+
+**Debits of other VLs.** A commit on another VL *u* that E judged against tx's room comes out of
+*u*'s own reserve or the pool above *h*'s cap, so it takes nothing that H can use. alloc marks its debit free
+(``debit_free_o``, registered beside ``debit_o``) when C's figures of three and four cycles before
+the debit were both formed by tx under a credit hold on the same *h*, and C and every request stage
+then leave it off *h*'s figure. A debit judged on a plain figure may have drawn on the pool, so it
+is still taken off *h*. That covers the debits in flight when the hold starts. H therefore fits as
+soon as its own credit is back, even when its charge equals its reach and another VL commits in
+every cycle.
 
 Ports
 -----
 
-Every output of gd_alloc is a register. At full size its ports carry 15,859 bits, of which the
+Every output of gd_alloc is a register. At full size its ports carry 15,875 bits, of which the
 largest groups are:
 
 =====================================  ====================  ======

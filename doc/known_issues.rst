@@ -58,6 +58,8 @@ Missed targets
   ``short_q``), in ``make synth``. These paths start at a port whose input budget assumes a late
   arrival, while the signals come straight from a register of the other unit. tx misses by
   36.0 ps from ``out_q`` through the spare pool into ``avail_q`` in the synthesis of ``make pnr``.
+  Each VL's figure now also compares other VLs' pool draws with its own spare on the way into
+  ``avail_q``, and neither run has been repeated since.
 * The request stages of all 16 inputs and the allocator come to 1,115,255 cells against the
   1,000,000 set for them (``make synth``). The per-queue reach compare of the credit hold adds
   about 11,600 cells to each request stage. The allocator's 15,859 port bits are within their
@@ -132,6 +134,9 @@ Open checks
   its next reconfiguration does not finish (design review, T6). The firmware sequence waits for
   completion on every switch before the next start, and overlapping reconfigurations are later
   work.
+* The rule that keeps other VLs' debits off a credit-held VL's figure is checked only by
+  ``alloc_credit_hold_reach_*``. ``top_reach_flagged_*`` pass with it taken out of the RTL, so no
+  top-level case keeps a credit-held head at its reach short while other VLs commit.
 * ``top_drop_causes`` checks nothing about the credit of its discarded token. The return is checked
   in ``top_rx_token_discard_small`` and ``top_rx_token_discard_net``.
 * The network tests check order only on deterministic VLs.
@@ -161,10 +166,6 @@ Limits of the starvation holds
 * The allocator does not bound how long a credit hold waits for returns, so the bound of a flagged
   head carries a term for the credit holds ahead of it. How many credit holds
   ``top_reconf_hoq_full`` forms, and how long they last, is not measured.
-* The allocator takes every debit in flight off every VL of the output, so while other VLs commit
-  in nearly every cycle a credit-held head needs up to two of their debits more than its charge. A
-  66-unit head with ``VL_CAP`` at 66 stays barred from flag to mark (design review, CR3), and no
-  test drives the case.
 * No test writes MTU with packets queued or re-advertises a smaller pool during a credit hold
   (design review, CR2 and CR4). The per-head reach compare answers both by reasoning.
 * Where a receiver's reserve is below the largest packet of its VL, outside the reserve rule, a
@@ -190,10 +191,11 @@ Limits of the starvation holds
 Features not yet built
 ----------------------
 
-* The look-past VL requests, the pending multicast record, the multicast credit claims and the
-  rule that keeps other VLs' debits off a credit-held VL's figure (design review, DR21 to DR23 and
-  CR3) are not in the RTL. A first build of the last three made the 4x4 mesh at full load
-  (``net_mesh4_ud_load100``) stop short of completing its reconfiguration, so it was taken out.
+* The look-past VL requests, the pending multicast record and the multicast credit claims (design
+  review, DR21 to DR23) are not in the RTL. The credit claims as planned deadlock the 4x4 mesh at
+  full load (``net_mesh4_ud_load100``), because a reservation kept while its head waits for credit
+  on one output keeps its other outputs closed, and two such reservations in neighbouring switches
+  each close the output that the other's credit drains through. They wait for a changed rule.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
