@@ -574,9 +574,9 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - high
      - A head whose charge equals its reach never fits while other VLs commit in nearly every
        cycle, because every debit in flight is taken off its VL too.
-     - Not fixed (known issues). The proposed fix keeps other VLs' debits off the held VL's figure
-       once the hold has stood four cycles.
-     - none
+     - Other VLs' debits judged against the held VL's room stay off its figure in C and E, and tx
+       takes other VLs' pool draws off a VL only beyond the pool it cannot use.
+     - alloc_credit_hold_reach_*
    * - CR4
      - high
      - A credit hold survives a head that fell beyond its reach after a smaller advertisement.
