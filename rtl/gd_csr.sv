@@ -50,7 +50,8 @@ module gd_csr
     input  chmask_t                     stuck_out_i,
     input  cnt_evt_t   [ NUM_PORTS-1:0] cnt_in_i,
     input  cnt_evt_t   [ NUM_PORTS-1:0] cnt_out_i,
-    input  cause_vec_t [ NUM_PORTS-1:0] cause_i
+    input  cause_vec_t [ NUM_PORTS-1:0] cause_i,
+    input  pmask_t     [ NUM_PORTS-1:0] dead_i
 );
 
   reg_wreq_t wreq;
@@ -187,7 +188,8 @@ module gd_csr
       .rc_evt_i (rc_evt_i),
       .cnt_in_i (cnt_in_i),
       .cnt_out_i(cnt_out_i),
-      .cause_i  (cause_i)
+      .cause_i  (cause_i),
+      .dead_i   (dead_i)
   );
 
   assign irq_o = irq;

@@ -17,7 +17,8 @@ module gd_csr_cnt
     input  rc_evt_t                    rc_evt_i,
     input  cnt_evt_t   [NUM_PORTS-1:0] cnt_in_i,
     input  cnt_evt_t   [NUM_PORTS-1:0] cnt_out_i,
-    input  cause_vec_t [NUM_PORTS-1:0] cause_i
+    input  cause_vec_t [NUM_PORTS-1:0] cause_i,
+    input  pmask_t     [NUM_PORTS-1:0] dead_i
 );
 
   localparam int unsigned VL_W = (NUM_VLS > 1) ? $clog2(NUM_VLS) : 1;
@@ -73,6 +74,35 @@ module gd_csr_cnt
     end
   end
 
+  // Multicast copies left out at the grant, one mask per input. Several inputs can leave out
+  // the same output in one cycle, so they are summed per output a cycle before the DEAD_LINK add.
+  localparam int unsigned DEAD_W = $clog2(NUM_PORTS + 1);
+
+  typedef logic [DEAD_W-1:0] dead_count_t;
+
+  pmask_t      [NUM_PORTS-1:0] dead_q;
+  dead_count_t [NUM_PORTS-1:0] dead_count_d;
+  dead_count_t [NUM_PORTS-1:0] dead_count_q;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      dead_count_d[o] = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        dead_count_d[o] += dead_count_t'(dead_q[i][o]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q       <= '0;
+      dead_count_q <= '0;
+    end else begin
+      dead_q       <= dead_i;
+      dead_count_q <= dead_count_d;
+    end
+  end
+
   // Traffic counters, one shared adder pair per port and direction
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic [VL_W-1:0] vl_in;
@@ -107,13 +137,22 @@ module gd_csr_cnt
       end
     end
 
-    // Causes can coincide, so each has its own incrementer
+    // Causes can coincide, so each has its own incrementer. DEAD_LINK also takes the copies
+    // left out at the grant.
     for (genvar cause = 0; cause < NUM_CAUSES; cause++) begin : g_cause
+      count_t step;
+
+      if (cause == CAUSE_DEAD_LINK) begin : g_dead
+        assign step = 32'(cause_q[port][cause]) + 32'(dead_count_q[port]);
+      end else begin : g_one
+        assign step = 32'(cause_q[port][cause]);
+      end
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           causes_q[port][cause] <= '0;
-        end else if (cause_q[port][cause]) begin
-          causes_q[port][cause] <= causes_q[port][cause] + 32'd1;
+        end else if (step != '0) begin
+          causes_q[port][cause] <= causes_q[port][cause] + step;
         end
       end
     end

@@ -96,6 +96,7 @@ module gd_switch
   alloc_grant_t [NUM_PORTS-1:0] alloc_grant;
   desc_t [NUM_PORTS-1:0] grant_desc;
   deq_t [NUM_PORTS-1:0] deq;
+  pmask_t [NUM_PORTS-1:0] voq_dead;
   logic [NUM_PORTS-1:0] rd_done;
   rd_flit_t [NUM_PORTS-1:0] rd_flit;
   rd_issue_t [NUM_PORTS-1:0] rd_issue;
@@ -261,6 +262,8 @@ module gd_switch
         .wanted_o     (wanted[p]),
         .hol_wait_o   (hol_wait[p]),
         .grant_desc_o (grant_desc[p]),
+        .grant_mask_i (alloc_grant[p].mask),
+        .dead_o       (voq_dead[p]),
         .empty_o      (unit_empty.voq[p])
     );
 
@@ -467,7 +470,8 @@ module gd_switch
       .stuck_out_i    (stuck_out),
       .cnt_in_i       (cnt_in),
       .cnt_out_i      (cnt_out),
-      .cause_i        (cause)
+      .cause_i        (cause),
+      .dead_i         (voq_dead)
   );
 
   // tx tags each issued flit with the output VL of its packet's debit, which holds only while

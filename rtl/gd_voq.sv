@@ -57,6 +57,8 @@ module gd_voq
     output pmask_t                                 wanted_o,
     output logic      [    NUM_Q-1:0]              hol_wait_o,
     output desc_t                                  grant_desc_o,
+    input  pmask_t                                 grant_mask_i,
+    output pmask_t                                 dead_o,
     output logic                                   empty_o
 );
 
@@ -464,6 +466,28 @@ module gd_voq
 
   assign grant_desc_o = deq_i.valid ? grant_desc : grant_desc_q;
 
+  // Copies left out of a multicast grant. In the cycle of deq_i, grant_mask_i still holds alloc's
+  // pending grant, which is the committed set. An output of the descriptor's set that the grant
+  // leaves out lost its link after arrival, unless FAULTY took it off an old packet, and csr
+  // counts it as DEAD_LINK. A discard counts on this input instead.
+  pmask_t faulty_out;
+  pmask_t dead_d;
+  pmask_t dead_q;
+
+  assign faulty_out = (grant_desc.bank == rc_i.cur_bank) ? cfg_i.faulty : '0;
+  assign dead_d = (deq_i.valid && !deq_i.discard && grant_desc.mc) ?
+      (grant_desc.mask & ~grant_mask_i & ~faulty_out) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= dead_d;
+    end
+  end
+
+  assign dead_o = dead_q;
+
   // Descriptor and link arrays, written at every push. A push behind a fourth entry also links
   // the old tail to the new packet. We do that even when a pop in the same cycle leaves the new
   // packet as the fourth entry in flops, because the link is true and never read then, and the
@@ -669,6 +693,8 @@ module gd_voq
              depart_i.valid |-> ((depart_i.vl == dep_head.vl) && (depart_i.bank == dep_head.bank)))
   `GD_ASSERT(a_deq_in_range, deq_i.valid |-> (32'(deq_i.q) < NUM_Q))
   `GD_ASSERT(a_deq_nonempty, deq_i.valid |-> head_q[deq_i.q].valid)
+  `GD_ASSERT(a_grant_within_set,
+             (deq_i.valid && !deq_i.discard) |-> (grant_mask_i & ~grant_desc.mask) == '0)
   `GD_ASSERT(a_enq_vl_in_range, enq_valid |-> (32'(enq_desc.vl) < NUM_VLS))
   `GD_ASSERT(a_marker_vl_in_range, mark_token |-> (32'(rt_head.vl) < NUM_VLS))
   `GD_ASSERT(a_enq_unicast_one_hot, enq_unicast |-> $onehot(enq_desc.mask))

@@ -148,7 +148,8 @@ module tb_csr;
       .stuck_out_i    (stuck_out),
       .cnt_in_i       (cnt_in),
       .cnt_out_i      (cnt_out),
-      .cause_i        (cause)
+      .cause_i        (cause),
+      .dead_i         ('0)
   );
 
   always #5 clk = ~clk;
