@@ -85,6 +85,8 @@ module tb_voq_req;
       .wanted_o     (),
       .hol_wait_o   (),
       .grant_desc_o (grant_desc),
+      .grant_mask_i ('0),
+      .dead_o       (),
       .empty_o      ()
   );
 
