@@ -104,25 +104,45 @@ in the link session of its grant, which covers these cases:
   output while the link is down or after it is back up.
 
 A copy whose last flit the link took before it fell has been delivered and is not counted, even
-when the link layer loses it afterwards. Before the grant, outputs whose link is down are removed
-from the packet's set (see Drops), so the copies they would have had are never made and never
-counted. A packet with no output left, at its arrival or at the head of its queue, is never
-granted and is counted once as DEAD_OUT on its input port.
+when the link layer loses it afterwards.
+
+An output whose link is down when the packet arrives is removed from the packet's set (see Drops),
+and its copy is never made or counted. An output whose link falls after the arrival and is still
+down when the packet is granted to its other outputs is left out of the grant, and that copy is
+counted once as DEAD_LINK on the output. The link state that decides this is the one the
+allocator judged the request on, which is ``link_up_i`` two cycles before the commit for the first
+round and three cycles before it for the second. A link that comes back up within those cycles
+therefore still loses the copy, and it is counted the same way. A copy left out because its output
+is in FAULTY (old packets only) is not counted, even when that link is down too (see Faulty
+outputs).
+
+A packet with no output left, at its arrival or at the head of its queue, is never granted and is
+counted once as DEAD_OUT on its input port, and its copies are not counted as DEAD_LINK. The same
+holds for a packet discarded at the head for any other cause, such as HOQ.
 
 A testbench can therefore account for every packet that passes the arrival checks: it is either
-counted once on its input port, or granted, and every granted copy either leaves whole on its link
-or is counted once as DEAD_LINK on its output. CNT_PKTS_OUT counts a copy when its first flit goes
-onto the link, so a truncated copy appears in both CNT_PKTS_OUT and DEAD_LINK.
+counted once on its input port, or granted, and every copy in its set at arrival either leaves
+whole on its link, is counted once as DEAD_LINK on its output, or was left out for FAULTY.
+CNT_PKTS_OUT counts a copy when its first flit goes onto the link, so a truncated copy appears in
+both CNT_PKTS_OUT and DEAD_LINK.
 
-One fall can drop up to 18 copies at an output in one cycle, and DEAD_LINK takes them one a cycle.
-Every copy has been counted 40 cycles after its first flit left the input buffer or after the
-fall, whichever is later.
+One fall can drop up to 18 copies at an output in one cycle, and tx reports them one a cycle.
+Every copy granted to the output has been counted 40 cycles after its first flit left the input
+buffer or after the fall, whichever is later. Copies left out of a grant are counted apart from
+tx, and up to one per input can be left out at an output in the same cycle. A copy left out of a
+grant that commits in cycle *c* is in DEAD_LINK from cycle *c + 5*, which is 4 cycles after the
+grant reaches the read engine's grant port.
 
 For example, take a multicast packet granted to ports 1 and 3, where the first flit of the copy
 for port 1 is queued in tx and that of the copy for port 3 is still in the crossbar. If both links
 fall in the same cycle, DEAD_LINK of port 1 counts one for the fall and DEAD_LINK of port 3 counts
 one when its first flit reaches tx. If only port 3 falls, the copy on port 1 leaves whole and only
 port 3 counts.
+
+As a second example, a multicast packet to ports 1, 2 and 3 waits at the head of its queue for
+credit on port 1, and the link of port 2 falls meanwhile. When port 1's credit comes back, the
+packet is granted to ports 1 and 3 and DEAD_LINK of port 2 counts one. Had all three links fallen,
+the packet would have been discarded as DEAD_OUT on its input, and no DEAD_LINK would count.
 
 Packet format
 -------------
@@ -366,8 +386,9 @@ LINK_TRUNC     input link down in the middle of a packet                        
 NO_ROUTE       invalid unicast entry or empty multicast mask                    dropped
 FAULTY         old packet whose outputs are all in the FAULTY mask              dropped
 DEAD_OUT       every output of the packet has its link down before its grant    dropped
-DEAD_LINK      granted copy whose link fell before its last flit was sent, one  dropped or
-               count per copy on its output (see Link state)                    truncated
+DEAD_LINK      copy whose link fell after the packet's arrival, before its last dropped or
+               flit was sent, or while it waited for the grant to its other     truncated
+               outputs, one count per copy on its output (see Link state)
 HOQ            head of a queue waited longer than HOQ_LIMIT for credit or       dropped
                arbitration
 TOKEN_EPOCH    reconfiguration token with an unexpected epoch or a VL field     discarded
@@ -406,6 +427,11 @@ A truncated packet is forwarded with the flits that arrived, ending at the last 
 flit had already been sent on, the switch closes the packet with one extra flit that has ``eop``
 set and zero data. Outputs in the FAULTY mask are removed from an old packet's output set, and
 outputs whose link is down from every packet's set. A packet is dropped only when nothing is left.
+An output removed at arrival is not counted. An output removed at the head because its link fell
+is counted as DEAD_LINK when the packet is granted to its other outputs. An output removed for
+FAULTY is not counted anywhere, at arrival or at the head, because FAULTY is a packet cause
+counted on the input only when no output is left, and the firmware that wrote the mask already
+knows which copies it stops.
 The head-of-queue timer counts only the cycles in which the head waits for credit or for output
 arbitration, never the wait of a new packet for its output channel's token, because a long
 reconfiguration must not turn into loss.

@@ -34,8 +34,6 @@ Failing tests
 * ``top_mc_short_*`` (DR23) see a 33-cell multicast whose second output returns one unit every
   second cycle to another input's stream dropped at its lifetime, because a multicast head short
   of credit does not yet count toward its wait or take a credit claim.
-* ``top_mc_trim_dead_*`` expect every multicast copy trimmed at the grant for an output already
-  down to count as DEAD_LINK there, and none is counted (see Open checks).
 
 Missed targets
 --------------
@@ -113,9 +111,10 @@ Open checks
 * The credit check at the first flit of a data packet has been timed across rx and ibuf of one
   port linked by hand and in the switch-wide run with wide nets ideal, but not since ibuf began to
   prepare the room a cycle ahead.
-* A multicast copy whose output is already down at the grant is counted nowhere (interface
-  specification, Link state). Tests that do not know the grant cycle check DEAD_LINK against a
-  range, and only ``top_mc_copy_fall`` checks exact counts.
+* voq tells a copy left out of a multicast grant for FAULTY from one left out for a dead link by
+  FAULTY and the current bank in the cycle of the dequeue, two or three cycles after the request
+  was judged. A FAULTY write or a bank swap inside that window can count a FAULTY copy as
+  DEAD_LINK or leave a dead copy uncounted. Found by reasoning, and no test writes FAULTY there.
 * ibuf's cell accounting and overrun checks are bounded proofs at 16 cells (25 to 46 cycles). Only
   the free list is proved for every reachable state, at 4 cells, because induction at 8 cells did
   not finish in time.

@@ -354,6 +354,9 @@ Every counter is 32 bits wide and wraps. Counters are cleared only by reset, nei
 a write, so that two readers can never disturb each other. Software takes the difference of two
 reads modulo 2\ :sup:`32`. A write to a counter is refused with SLVERR. Every event is counted,
 including events of every port in the same cycle and several causes on one port in one cycle.
+DEAD_LINK of an output can rise by more than one in a cycle, because the copies left out of the
+multicast grants of several inputs in one cycle are counted together, beside tx's own drops (see
+Link state in the interface specification).
 CNT_PKTS_IN and CNT_UNITS_IN count every data packet that passes the MTU and OVERRUN checks,
 whatever becomes of it later.
 
