@@ -271,10 +271,15 @@ class gd_scoreboard;
     copy_shown(p.port, p.seq, t);
   endfunction
 
-  // Copies lost to link falls, per output: those whose packet was past its grant before the
-  // fall (sure), and those that a fall may have cut off or removed from the set before the
-  // grant (open). A copy whose last flit the link took is neither. The counters must lie
-  // between sure and sure plus open, and equal sure when open is zero.
+  // Copies lost to link falls, per output. A copy counts once (sure) when its packet was past
+  // its grant before the fall, and also when the fall came well after arrival, since the copy is
+  // then left out of the grant and counted there. A fall within ARRIVAL_WINDOW cycles of arrival
+  // may come before drop reads the link, which removes the copy uncounted, so such a copy is
+  // open, like one of a packet with no seen grant. A copy whose last flit the link took is
+  // neither. The counters must lie between sure and sure plus open, and equal sure when open is
+  // zero.
+  localparam longint ARRIVAL_WINDOW = 64;
+
   function void fall_losses(output int unsigned sure[NUM_PORTS], output int unsigned open[NUM_PORTS]);
     foreach (sure[o]) begin
       sure[o] = 0;
@@ -290,19 +295,22 @@ class gd_scoreboard;
       for (int o = 0; o < NUM_PORTS; o++) begin
         longint t_fall;
         bit fell;
+        bit near;
         bit ambiguous;
         if (!m[o] || e.got_ports[o] || e.left_ports[o]) continue;
         t_fall = -1;
         fell = 0;
+        near = 0;
         ambiguous = e.adaptive || e.may_lose || e.pkt.t_in < 0 || e.t_granted < 0;
         foreach (t_falls[o][i]) begin
           if (t_falls[o][i] < e.t_sent) continue;
           fell = 1;
           if (t_falls[o][i] <= e.pkt.t_in) ambiguous = 1;
           else if (t_fall < 0) t_fall = t_falls[o][i];
+          if (t_falls[o][i] > e.pkt.t_in && t_falls[o][i] <= e.pkt.t_in + ARRIVAL_WINDOW) near = 1;
         end
         if (!fell) continue;
-        if (!ambiguous && e.t_granted <= t_fall) sure[o]++;
+        if (!ambiguous && (e.t_granted <= t_fall || !near)) sure[o]++;
         else open[o]++;
       end
     end
