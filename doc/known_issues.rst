@@ -111,6 +111,9 @@ Open checks
 * The credit check at the first flit of a data packet has been timed across rx and ibuf of one
   port linked by hand and in the switch-wide run with wide nets ideal, but not since ibuf began to
   prepare the room a cycle ahead.
+* The scoreboard leaves open a copy whose output fell within 64 cycles of its arrival, when drop
+  may still have removed it uncounted, and every copy of a packet it never saw granted. Tests
+  with such falls, the ``top_stress_flap_*`` runs among them, check DEAD_LINK against a range.
 * voq tells a copy left out of a multicast grant for FAULTY from one left out for a dead link by
   FAULTY and the current bank in the cycle of the dequeue, two or three cycles after the request
   was judged. A FAULTY write or a bank swap inside that window can count a FAULTY copy as

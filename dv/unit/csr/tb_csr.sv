@@ -101,6 +101,7 @@ module tb_csr;
   cnt_evt_t [NUM_PORTS-1:0] cnt_in = '0;
   cnt_evt_t [NUM_PORTS-1:0] cnt_out = '0;
   cause_vec_t [NUM_PORTS-1:0] cause = '0;
+  pmask_t [NUM_PORTS-1:0] dead = '0;
 
   int unsigned checks = 0;
   int unsigned errors = 0;
@@ -149,7 +150,7 @@ module tb_csr;
       .cnt_in_i       (cnt_in),
       .cnt_out_i      (cnt_out),
       .cause_i        (cause),
-      .dead_i         ('0)
+      .dead_i         (dead)
   );
 
   always #5 clk = ~clk;
@@ -767,6 +768,7 @@ module tb_csr;
           exp_traffic[p][int'(cnt_out[p].vl)][3] += 64'(cnt_out[p].num_units);
         end
         for (int c = 0; c < NUM_CAUSES; c++) exp_cause[p][c] += cause[p][c];
+        for (int o = 0; o < NUM_PORTS; o++) exp_cause[o][CAUSE_DEAD_LINK] += dead[p][o];
       end
       exp_switch[0] += rc_evt.done;
       exp_switch[1] += rc_evt.watchdog;
@@ -782,7 +784,8 @@ module tb_csr;
     logic [15:0] addr;
     int unsigned vl;
     longint unsigned old_count;
-    // Every port and several causes in the same cycles
+    // Every port and several causes in the same cycles, and copies left out by many inputs at one
+    // output
     for (int n = 0; n < 400; n++) begin
       @(negedge clk);
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -801,6 +804,7 @@ module tb_csr;
           cnt_out[p].num_units = units_t'($urandom_range(1, 65535));
         end
         cause[p] = cause_vec_t'($urandom()) & cause_vec_t'($urandom());
+        dead[p]  = pmask_t'($urandom()) | pmask_t'($urandom());
       end
       rc_evt = rc_evt_t'($urandom());
     end
@@ -808,6 +812,7 @@ module tb_csr;
     cnt_in  = '0;
     cnt_out = '0;
     cause   = '0;
+    dead    = '0;
     rc_evt  = '0;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
