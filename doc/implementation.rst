@@ -32,6 +32,7 @@ alloc                voq of every input     credit per output and VL, link state
 alloc                drop                   dequeue
 alloc                route                  load figure of every output, link state
 alloc                ibuf (read engine)     grant (valid, discard, copy mask)
+alloc                voq                    copy mask of the pending grant
 voq                  ibuf (read engine)     descriptor of the granted head (cell, length, VL,
                                             bank)
 ibuf                 xbar                   flits and issues
@@ -51,6 +52,8 @@ csr                  every unit             configuration, and the SL-to-VL map 
 csr                  route, reconf          forwarding table access, dependency masks
 rx, drop, ibuf,      csr                    counter events and drop causes
 alloc, tx
+voq                  csr                    outputs left out of a multicast grant, from a
+                                            register
 rx, ibuf, voq,       csr                    empty flag of each unit, from a register
 xbar, tx
 ==================== ====================== ===================================================
