@@ -55,9 +55,11 @@ set port_kind {
     cfg_i register
     chosen_vl_i register
     credit_i register
+    debit_free_i register
     debit_i register
     depart_i combinational
     deq_i register
+    grant_mask_i combinational
     hcell_i register
     hold_i register
     hoq_discard_i register
@@ -72,6 +74,7 @@ set port_kind {
     swap_i combinational
     tok_gate_i register
     up_i register
+    dead_o register
     disc_req_o register
     empty_o register
     grant_desc_o combinational
@@ -141,6 +144,7 @@ set port_kind {
     wanted_i register
     chosen_vl_o register
     credit_o register
+    debit_free_o register
     debit_o register
     deq_o register
     grant_o combinational
@@ -214,6 +218,7 @@ set port_kind {
     cause_i combinational
     cnt_in_i register
     cnt_out_i register
+    dead_i register
     empty_i register
     init_done_i combinational
     link_up_i external
@@ -255,6 +260,7 @@ set port_kind {
 
 # Combinational crossings
 #   gd_alloc.grant_o->gd_ibuf.grant_i: the pending grant's valid waits for the commit of the same cycle
+#   gd_alloc.grant_o->gd_voq.grant_mask_i: only the grant's valid is combinational, and voq takes the mask field, which leaves a register
 #   gd_alloc.hold_o->gd_tx.held_i: the top takes the valid, credit and room bits of the hold together
 #   gd_alloc.late_old_o->gd_csr.cause_i: the top merges the drop causes of every unit into one vector
 #   gd_csr.cfg_o->gd_tx.port_en_i: the top gates each port enable with the end of initialization
