@@ -45,6 +45,12 @@ Failing tests
   wait 3 grants against a bound of 2. At weights of one cell the output's holder commits one more
   packet of the old VL after each change of VL, and that packet counts toward its VL's next turn.
   They are not marked as known failures.
+  They are not marked as known failures.
+* ``top_watchdog_full`` sees its second reconfiguration at 40% load stay ACTIVE past the
+  watchdog limit of 3,000 cycles, so the watchdog fires a second time. The tokens of that run
+  leave a cycle later than before and wait for no debit of their VL in their own cycle. Why this
+  lengthens the whole reconfiguration beyond the limit is not found, and it is not marked as a
+  known failure.
 
 Missed targets
 --------------

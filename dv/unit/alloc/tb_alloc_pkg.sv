@@ -542,6 +542,7 @@ package tb_alloc_pkg;
           head_age[i][q] = 0;
         end
       end
+      foreach (old_seen[k]) old_seen[k] = '0;
       now.done = '0;
     endfunction
 
