@@ -384,9 +384,9 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
    * - DR20
      - low
      - A BANK_SWAP under traffic lets a queued multicast read its copy VLs from the new map.
-     - BANK_SWAP is accepted only while IDLE with every port disabled, and refused with SLVERR
-       otherwise.
-     - csr_full, csr_small, csr_net
+     - BANK_SWAP is accepted only while IDLE with every port disabled and STATUS.EMPTY set, and
+       refused with SLVERR otherwise.
+     - csr_full, csr_small, csr_net, top_bank_swap_ports_*, top_bank_swap_empty_*
    * - R1
      - medium
      - voq pops a granted packet before the read engine takes it, so the engine would read the next
@@ -631,9 +631,10 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - With look-past VL requests, a lone one-cell VL 0 packet is counted as in flight while its
        output carries the input's VL 1 stream, and the VL choice locks into a phase that starves
        it.
-     - Planned: a request counts as in flight only when its output is free for the slot, and while
-       the chosen VL's head waits on a busy output that VL stays counted.
-     - Planned: allocator and top-level cases of this input, PR1 and PR2, top_perm58_full and _net
+     - Not in the RTL. A build of this rule carried the permutation target at full and network
+       size on its own, but beside the VL choice's turn rule it failed the permutation, shared
+       starvation and watchdog cases, and the cause is not yet found.
+     - top_lone_head_*, top_shallow_*, top_perm58_* (the last two listed known failures)
    * - DR22
      - high
      - A pending multicast record that waits for a credit hold on one output keeps a flagged head
@@ -654,9 +655,10 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - high
      - Port budgets of 80% out and 20% in leave no time for the wire between units, and a register
        output changes at about 40 ps, not at 15% of the period, so every hold check was optimistic.
-     - Planned: register ports get an output delay of 90% and an input delay of 20%, the linked run
-       adds a 10% wire delay, and a minimum input delay of zero from a tree less a 50 ps skew.
-     - Planned: make synth with no negative slack, make pnr at both corners
+     - Register ports get an output delay of 90% and an input delay of 20%, the linked run adds a
+       10% wire delay, and ports between units are timed from the unit's own tree in layout, with
+       hold, recovery and removal at both corners.
+     - make synth, make pnr (figures and misses in the known issues)
    * - DR25
      - low
      - A bank select that names a bank outright points every input at the invalid bank after a
@@ -664,7 +666,7 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
        reconfiguration.
      - The select is kept relative to the current bank and clears when the current bank changes, as
        route already does.
-     - Planned: a top-level case with an input down through a reconfiguration, and traffic after a
+     - top_bank_select_swap_*: an input down through a reconfiguration, and traffic after a
        bring-up BANK_SWAP
    * - MC1
      - high
@@ -734,3 +736,11 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
        its output to its reserve for the whole credit wait.
      - Not built. The claim would start only once the head is flagged.
      - none
+   * - PB1
+     - medium
+     - The port budgets give a combinational crossing 55% of the period on each side, so a path
+       through two crossings (the bank swap from csr through reconf to route and voq, and the
+       issue from ibuf through the crossbar to tx) has less than nothing left in the middle unit.
+     - Not fixed. A register on each such path, or a budget rule for a unit between two crossings,
+       is needed.
+     - make pnr of gd_reconf and gd_xbar (listed misses)
