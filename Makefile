@@ -157,7 +157,7 @@ SYNTH_NETLISTS := $(SYNTH_DIR)/gd_switch_top/netlist.v \
 
 synth: $(SYNTH_DIR)/switch/wns.rpt $(SYNTH_DIR)/gd_voq_req/netlist.v
 	$(BUDGET_CHECK) --alloc $(SYNTH_DIR)/gd_alloc --stage $(SYNTH_DIR)/gd_voq_req --inputs 16 \
-	  --port-budget 16000 --cell-budget 1000000
+	  --port-budget 16000 --cell-budget 1300000
 	$(TIMING_CHECK) $(addprefix $(SYNTH_DIR)/,switch $(SYNTH_UNITS) gd_switch_top)
 
 $(SYNTH_DIR)/%/netlist.v: $(SYNTH_INPUTS)

@@ -8,108 +8,84 @@ so they run but do not fail the suite.
 Failing tests
 -------------
 
-* ``top_perm58_full``, ``top_perm58_net`` and ``top_perm58_small`` fail on the permutation rate,
-  which is a missed target (below).
+* ``top_perm58_*`` and ``top_perm_mixed_*`` fail on the permutation rate, which is a missed target
+  (below).
 * ``top_uniform90_small`` accepts 0.8332 of the offered load (``make test``). The test offers 90 %
   of the link rate in 276-byte packets (256-byte payloads) spread over both VLs. Its links carry
   625/1152 of a flit per cycle, which is 200 Gb/s at full size but 100 Gb/s at the small build. The
   cable takes 36 cycles each way, the receiver returns credit 2 cycles after each tail, and the
   downstream pool is 64 units. The small build's buffer of 64 cells cannot cover that credit loop,
   and the target is met at full size.
-* ``alloc_credit_hold_mc_full`` and ``alloc_credit_hold_mc_small`` expect a multicast head to
-  commit between two credit holds of one output, and it waits for both. voq offers no multicast
-  queue whose copy set meets another input's hold, so the head is never a candidate while the
-  first credit hold stands (design review, CH3 and CR5 to CR8).
-* ``top_credit_hold_mc_full`` and ``top_credit_hold_mc_small`` fail on the same multicast at the
-  top level. At the small size it leaves after both held heads, and at full size it has not left
-  1,012 cycles after the receiver's returns restart, because one-cell streams take every returned
-  cell once both heads have gone.
-
-* ``top_shallow_same_input_small`` and ``_net`` (PR1 at the top level) see a lone one-cell packet
-  beside its own input's stream of 2-cell packets leave after 31 to 34 cycles against a bound of 28,
-  because the VL requests do not yet look past the requests in flight (design review, DR21).
-  ``top_shallow_same_input_full`` is listed too, and passed at 27 cycles.
-* ``top_shallow_other_input_*`` (PR2) see the lone packet leave after about 760 cycles against a
-  bound of 36, only around its starvation flag, for the same reason.
+* ``alloc_credit_hold_mc_*`` and ``top_credit_hold_mc_*`` expect a multicast head to commit between
+  two credit holds of one output, and it waits for both, because the pending multicast record is
+  not built (Features not yet built). At full size it has not left 1,012 cycles after the
+  receiver's returns restart, because one-cell streams take every returned cell once both heads
+  have gone.
 * ``top_mc_short_*`` (DR23) see a 33-cell multicast whose second output returns one unit every
   second cycle to another input's stream dropped at its lifetime, because a multicast head short
-  of credit does not yet count toward its wait or take a credit claim.
-* ``top_vl_share_*`` and ``top_vl_share_one_vl_*`` keep one-cell packets waiting for output 0
-  on every VL and expect each VL's share of the units within 0.03 of the weighted arbitration
-  rule, with a packet in every cycle. At full size VL 0 and VL 1 take 0.467 and 0.533 and the
-  other six VLs nothing, and the output carries 1,034 packets in 2,000 cycles (0.500 each and
-  1,143 packets with one VL per input). At the small build the shares are 0.333 and 0.667
-  against 0.721 and 0.279, with 1,200 packets (0.600 and 0.400 and 1,250 packets with one VL per
-  input), in ``make test``.
-* ``top_old_vs_token_*`` send one old packet for port 0 (multicast for ports 0 and 2) with every
-  mask empty, its sop 1 to 8 cycles before the RECONF_START handshake. At 2 to 4 cycles the copy
-  leaves after its output channel's token and LATE_OLD is not counted.
-* ``top_fall_after_start_*`` take the last port's link down 0 to 4 cycles after the
-  RECONF_START handshake. A fall 2 cycles after it fires the RTL assertion
-  ``a_start_sent_requested``. The test's own checks pass, so the simulator's exit status is the
-  only sign, and the test run counts the test as failed even though it is listed.
-* ``top_perm_mixed_*`` fail on the permutation rate with a random VL for every packet, which is
-  a missed target (below).
-* ``alloc_vl_full`` and ``alloc_vl_small`` find an idle cycle inside VL 0's turns at weights of 4
-  and 1 cells, because a lone input fed three packets deep idles one cycle in four and VL 0's
-  turns now run to the rule's 4 packets. They are not marked as known failures.
-* ``alloc_kept_out_full`` and ``alloc_kept_out_small`` see the VL 1 input of the three-input case
-  wait 3 grants against a bound of 2. At weights of one cell the output's holder commits one more
-  packet of the old VL after each change of VL, and that packet counts toward its VL's next turn.
-  They are not marked as known failures.
-  They are not marked as known failures.
-* ``top_watchdog_full`` sees its second reconfiguration at 40% load stay ACTIVE past the
-  watchdog limit of 3,000 cycles, so the watchdog fires a second time. The tokens of that run
-  leave a cycle later than before and wait for no debit of their VL in their own cycle. Why this
-  lengthens the whole reconfiguration beyond the limit is not found, and it is not marked as a
-  known failure.
+  of credit takes no credit claim (Features not yet built).
+* ``top_shallow_same_input_*`` (PR1) see a lone one-cell packet beside its own input's stream of
+  2-cell packets leave after 31 to 34 cycles against a bound of 28 at the small and network
+  builds, and ``top_shallow_other_input_*`` (PR2) after about 760 cycles against 36, because the
+  VL requests do not look past the requests in flight (DR21). ``top_shallow_same_input_full`` is
+  listed with them and passes at 27 cycles.
+* ``top_vl_share_*`` and ``top_vl_share_one_vl_*`` get each VL's share within 0.03 of the weighted
+  arbitration rule, but output 0 carries 1,206 packets (1,394 with one VL per input) at full size and 1,425 (1,323)
+  at the small build in 2,000 cycles against the 1,998 expected
+  while every VL has packets waiting (``make test``). The output idles when it hands over between
+  inputs that stream on the same VL.
+* ``alloc_vl_*`` find idle cycles inside VL 0's turns at weights of 4 and 1 cells. A lone input fed
+  three packets deep idles one cycle in four, and VL 0's turns now run to the rule's 4 packets.
+* ``alloc_kept_out_*`` see the VL 1 input of the three-input case wait 3 grants against a bound of
+  2. At weights of one cell the output's holder commits one more packet of the old VL after each
+  change of VL, and that packet counts toward its VL's next turn.
 
 Missed targets
 --------------
 
-* Under 58-byte permutation traffic the outputs carry 0.9934 packets per port and cycle at full
-  size, 0.9919 at the network build and 0.9709 at the small build (``make test``, target 1). An
-  output idles when its input's request names a queue committed in the cycle before with no next
-  entry judged, while another queue of the input has a ready head. A request stage rule that
-  passes over such a shallow queue reaches 1.0000, but it can starve a lone packet beside a stream
-  of the same input (design review, PR1 and PR2), so it is not built.
-* With a random VL in and out for every packet (``top_perm_mixed_*``) the outputs carry 0.9942
-  packets per port and cycle at full size, 0.9911 at the network build and 0.9067 at the small
-  build (``make test``, target 1), and the worst ports carry 2,963, 2,954 and 17,823 packets in
-  windows of 3,000, 3,000 and 20,000 cycles.
-* Timing at 360 MHz is not closed for the linked switch, which misses by 7549.6 ps at the slow
-  corner (``make synth``). The worst path runs from one FAULTY bit of csr, driven by one
-  inverter into 802 pins, into drop's marks. Synthesis builds no buffer tree on nets between
-  units, and with the 2982 nets of more than 64 pins taken as ideal the miss is 784.6 ps, from the
-  allocator's debit register (``debit_q``) into its VL arbiters, voq and tx.
-* Unit by unit, the allocator misses 360 MHz by 213.3 ps (``disc_req_i`` to ``late_old_q``), voq
-  by 448.3 ps and the request stage alone (``gd_voq_req``) by 43.0 ps (both ``deq_i`` to
-  ``short_q``), in ``make synth``. These paths start at a port whose input budget assumes a late
-  arrival, while the signals come straight from a register of the other unit. tx misses by
-  36.0 ps from ``out_q`` through the spare pool into ``avail_q`` in the synthesis of ``make pnr``.
-  Each VL's figure now also compares other VLs' pool draws with its own spare on the way into
-  ``avail_q``, and neither run has been repeated since.
-* The request stages of all 16 inputs and the allocator come to 1,115,255 cells against the
-  1,000,000 set for them (``make synth``). The per-queue reach compare of the credit hold adds
-  about 11,600 cells to each request stage. The allocator's 15,859 port bits are within their
-  16,000 (``make alloc-ports``).
-* The allocator fails its layout check on setup at WC, with a best figure of -81.7 ps
-  (``make pnr``), on the path from ``uc_req_i`` through round 1 into ``late_old_q``. The cells of
-  that path alone take more than its budget. Its equivalence proof ended without a verdict within
-  its time budget, so it counts as not passed, and it has not been laid out on the current RTL.
+* Under 58-byte permutation traffic the outputs carry 0.9763 packets per port and cycle at full
+  size, 0.9863 at the network build and 0.9653 at the small build (``make test``, target 1). With a
+  random VL in and out for every packet (``top_perm_mixed_*``) they carry 0.9663, 0.9863 and 0.9151,
+  and the worst ports 2,784, 2,938 and 17,873 packets in windows of 3,000, 3,000 and 20,000 cycles.
+  An output idles when its input's request names a queue whose entries are already in flight while
+  another queue of the input has a ready head, and the VL choice's turn rule, which now runs each
+  turn to its weight, costs about 0.017 at full size against the rule it replaced. The look-past VL
+  requests (DR21) are meant to close this (Features not yet built).
+* The implementation figures below come from ``make synth`` and ``make pnr`` runs with the port
+  budgets by kind, on the RTL before the VL choice's turn rule, the token repair, the empty flags,
+  the count of left-out multicast copies and the credit hold's debit rule. No unit has been
+  synthesized or laid out on the current RTL.
+* The linked switch misses setup at WC by 518.9 ps inside the allocator (``u_hold.pend_q`` to
+  ``debit_q``) in ``make synth``. That run times setup and recovery at WC only, so hold and
+  removal between units are timed only in the unit layouts.
+* In ``make pnr`` gd_rx passes (setup at WC 86.8 ps, hold at BC 26.7 ps). gd_ibuf misses hold at BC
+  by 4.4 ps into ``skid_q``. gd_reconf misses setup by 400.0 ps (``csr_swap_i`` to ``swap_o``) and
+  gd_xbar by 599.3 ps (``issue_i`` to ``issue_o``), on paths through two combinational crossings,
+  which the port budgets cannot meet (design review, PB1). All four were proved equal to their RTL.
+  gd_route, gd_drop, gd_tx, gd_voq, gd_csr and gd_alloc have not been laid out with the port
+  budgets by kind.
+* In unit synthesis csr misses by 321.7 ps on ``init_done_i`` to ``tbl_o``, also a path through two
+  crossings.
 
 Open checks
 -----------
 
-* voq meets setup at WC by only 6.2 ps in its layout (``make pnr``), because its own clock tree
-  is about 250 ps deeper than the 230 ps that the SDC takes for the allocator's. The allocator's
-  routed tree is 45 to 109 ps deeper than that figure, which would take more than the margin if
-  the two units were laid out together.
-* ibuf meets hold at the fast corner by 15.0 ps only, into the write data of a data bank macro.
-* The SDC takes one clock tree depth of 230 ps on the far side of every port, for every unit and
-  both corners. Real trees run from 177.6 to 515.7 ps at WC and are shorter at BC, so the figure is
-  pessimistic at BC and costs hold buffers in units with shallow trees (Implementation, Clock tree
-  figure).
+* Taking the earliest change of an input between units as 50 ps before the unit's earliest
+  flip-flop, against trees with 80 to 190 ps of internal skew, costs many hold buffers (101,617 in
+  gd_xbar and 6,379 in gd_ibuf in ``make pnr``).
+* The port kinds of the SDC are derived from the small build and taken as the same at every size.
+* BANK_SWAP decides on empty flags two cycles old, and a flit that reaches rx after that point is
+  looked up with the new bank, so no packet is missed, but the margin is zero and no assertion
+  checks it. STATUS.EMPTY does not wait for reconfiguration tokens in the header path, so a token
+  arriving on a disabled port whose link is still up can set its channel's bank select after the
+  swap.
+* Mutant rows m54 and m61 in the VL choice's turn rule survive every allocator and VL share test
+  tried, so no test keeps a turn whose VL drops its request with a choice in flight at exactly its
+  weight, or forces a VL choice by an output hold while no VL requests the output. Both are listed
+  as open in the mutant table.
+* ``top_watchdog_full`` failed once, on the token repair alone, with its second reconfiguration
+  at 40% load past the 3,000-cycle watchdog limit. It passes on the current RTL, and the cause of
+  the one failure was not found.
 * voq routes clean only with its macros placed by hand at one phase to the M5 track grid, and why
   that phase matters is not understood. A change to its pins or die must be laid out again before
   the placement is trusted.
@@ -216,11 +192,16 @@ Limits of the starvation holds
 Features not yet built
 ----------------------
 
-* The look-past VL requests, the pending multicast record and the multicast credit claims (design
-  review, DR21 to DR23) are not in the RTL. The credit claims as planned deadlock the 4x4 mesh at
-  full load (``net_mesh4_ud_load100``), because a reservation kept while its head waits for credit
-  on one output keeps its other outputs closed, and two such reservations in neighbouring switches
-  each close the output that the other's credit drains through. They wait for a changed rule.
+* The multicast credit claims and the pending multicast record (design review, DR22 and DR23) are
+  not in the RTL. The claims as planned deadlock the 4x4 mesh at full load
+  (``net_mesh4_ud_load100``): a reservation kept while its head waits for credit on one output
+  keeps its other outputs closed, and two such reservations in neighbouring switches each close
+  the output that the other's credit drains through. Two revised rules failed review (MC1 to
+  MC10), and a rule that sends the copies of a starving multicast one at a time is the proposed
+  way forward.
+* The look-past VL requests (DR21) are not in the RTL. A build of them carried 0.9998 and 0.9997
+  packets per port and cycle at full and network size on its own, but together with the VL
+  choice's turn rule it failed the permutation, shared starvation and watchdog cases.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
