@@ -380,11 +380,11 @@ module gd_tx_credit
         // credit-held VL must see exactly that, because the allocator leaves those debits off it
         // during the hold.
         own_all = window_own_q[v] + window_own_pool_q[v];
-        own_all = own_all + ((32'(debit_q.vl) == v) ? widen(debit_last) : '0);
-        own_all = own_all + ((32'(debit_i.vl) == v) ? widen(debit_now) : '0);
+        own_all = own_all + ((32'(debit_q.vl) == v) ? widen(debit_last) : sum_t'(0));
+        own_all = own_all + ((32'(debit_i.vl) == v) ? widen(debit_now) : sum_t'(0));
         others_pool = window_pool_q - window_own_pool_q[v];
-        others_pool = others_pool + ((32'(debit_q.vl) != v) ? widen(debit_pool_last) : '0);
-        others_pool = others_pool + ((32'(debit_i.vl) != v) ? widen(debit_pool_now) : '0);
+        others_pool = others_pool + ((32'(debit_q.vl) != v) ? widen(debit_pool_last) : sum_t'(0));
+        others_pool = others_pool + ((32'(debit_i.vl) != v) ? widen(debit_pool_now) : sum_t'(0));
         figure = exact_q[v] - own_all - clamp_zero(others_pool - spare_q[v]);
         if (held && 32'(held_vl_i) != v && head_now[v] + spare_now < figure) begin
           figure = head_now[v] + spare_now;
