@@ -79,6 +79,10 @@ Open checks
   checks it. STATUS.EMPTY does not wait for reconfiguration tokens in the header path, so a token
   arriving on a disabled port whose link is still up can set its channel's bank select after the
   swap.
+* The line and branch coverage of the current RTL has no recorded figure. Its last full run of
+  ``make coverage`` stopped because the coverage simulator aborted every top-level test in a
+  testbench wait that the event simulator accepts, and the rewritten wait has been run there on
+  five tests only.
 * Mutant rows m54 and m61 in the VL choice's turn rule survive every allocator and VL share test
   tried, so no test keeps a turn whose VL drops its request with a choice in flight at exactly its
   weight, or forces a VL choice by an output hold while no VL requests the output. Both are listed

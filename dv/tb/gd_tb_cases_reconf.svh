@@ -872,12 +872,12 @@
       t_fall = -1;
       fork
         begin
-          @(negedge clk iff (u_harness.awvalid && u_harness.awready && u_harness.wvalid &&
+          do @(negedge clk); while (!(u_harness.awvalid && u_harness.awready && u_harness.wvalid &&
                              u_harness.wready && u_harness.awaddr == REG_RECONF_START));
           t_start = cycle;
           repeat (after - 1) @(negedge clk);
           env.links[k].enable = 0;
-          @(negedge clk iff !u_harness.link_up[k]);
+          do @(negedge clk); while (u_harness.link_up[k]);
           t_fall = cycle;
         end
       join_none
@@ -985,7 +985,7 @@
       t_hs = -1;
       fork
         begin
-          @(negedge clk iff (u_harness.awvalid && u_harness.awready && u_harness.wvalid &&
+          do @(negedge clk); while (!(u_harness.awvalid && u_harness.awready && u_harness.wvalid &&
                              u_harness.wready && u_harness.awaddr == REG_RECONF_START));
           t_hs = cycle;
         end
