@@ -44,6 +44,7 @@ module gd_alloc
     output vl_t          [NUM_PORTS-1:0]                chosen_vl_o,
     output uc_hold_t     [NUM_PORTS-1:0]                hold_o,
     output mc_res_t                                     res_o,
+    output mc_pend_t                                    pend_o,
     output slot_t                                       res_ptr_o,
     output alloc_grant_t [NUM_PORTS-1:0]                grant_o,
     output deq_t         [NUM_PORTS-1:0]                deq_o,
@@ -61,6 +62,7 @@ module gd_alloc
 
   deq_t     [NUM_PORTS-1:0]                deq_q;
   debit_t   [NUM_PORTS-1:0]                debit_q;
+  pmask_t   [NUM_PORTS-1:0]                uc_out_q;
 
   // Stage C
   seen_t    [NUM_PORTS-1:0][  NUM_VLS-1:0] credit_q;
@@ -183,16 +185,21 @@ module gd_alloc
   uc_hold_t [NUM_PORTS-1:0] hold_stage_q;
   uc_hold_t [NUM_PORTS-1:0] hold_next;
   pmask_t                   hold_pass;
+  mc_pend_t                 pend;
+  pmask_t                   rec_claim;
 
   gd_alloc_ucres u_ucres (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .starve_i   (starve_i),
       .deq_i      (deq_q),
+      .uc_out_i   (uc_out_q),
       .short_i    (short_i),
       .res_mask_i (res.mask),
       .mc_cand_i  (mc_cand_i),
+      .pend_i     (pend),
       .hold_o     (uc_hold),
+      .rec_claim_o(rec_claim),
       .hold_next_o(hold_next),
       .pass_o     (hold_pass)
   );
@@ -203,17 +210,21 @@ module gd_alloc
   mc_res_t res_stage_q;
 
   gd_alloc_mcres u_mcres (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .mc_cand_i(mc_cand_i),
-      .deq_i    (deq_q),
-      .hold_i   (uc_hold),
-      .res_o    (res),
-      .res_vl_o (res_vl),
-      .ptr_o    (res_ptr_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mc_cand_i  (mc_cand_i),
+      .deq_i      (deq_q),
+      .uc_out_i   (uc_out_q),
+      .hold_i     (uc_hold),
+      .rec_claim_i(rec_claim),
+      .pend_o     (pend),
+      .res_o      (res),
+      .res_vl_o   (res_vl),
+      .ptr_o      (res_ptr_o)
   );
 
-  assign res_o = res;
+  assign res_o  = res;
+  assign pend_o = pend;
 
   // Requests, and a copy one cycle older for M2. A multicast request is made only when every copy
   // is on its output's chosen VL, so its copy VLs are the choice of the cycle before.
@@ -292,6 +303,7 @@ module gd_alloc
       .disc_req_i    (disc_req),
       .uc_old_i      (uc_old_q),
       .mc_old_i      (mc_old_q),
+      .chosen_i      (chosen_old_q),
       .last_deq_i    (deq_q),
       .last_mask_i   (last_mask_q),
       .last_one_i    (last_one_q),
@@ -417,6 +429,7 @@ module gd_alloc
   deq_t   [NUM_PORTS-1:0] deq_d;
   debit_t [NUM_PORTS-1:0] debit_d;
   pmask_t [NUM_PORTS-1:0] last_mask_d;
+  pmask_t [NUM_PORTS-1:0] uc_out_d;
   pmask_t                 last_one_d;
   pmask_t                 old_d;
   pmask_t                 debit_free_d;
@@ -430,6 +443,7 @@ module gd_alloc
       deq_d[i].discard = commit[i].kind == ACC_DISC;
       deq_d[i].q = commit[i].q;
       last_mask_d[i] = data ? commit[i].mask : '0;
+      uc_out_d[i] = (commit[i].kind == ACC_UC) ? commit[i].mask : '0;
       last_one_d[i] = commit[i].kind == ACC_UC && commit_flits[i] == flits_t'(1);
     end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
@@ -499,6 +513,7 @@ module gd_alloc
       debit_q      <= '0;
       debit_free_q <= '0;
       last_mask_q  <= '0;
+      uc_out_q     <= '0;
       last_one_q   <= '0;
       old_in_q     <= '0;
       old_out_q    <= '0;
@@ -513,6 +528,7 @@ module gd_alloc
       debit_q      <= debit_d;
       debit_free_q <= debit_free_d;
       last_mask_q  <= last_mask_d;
+      uc_out_q     <= uc_out_d;
       last_one_q   <= last_one_d;
       killed_q     <= killed;
       old_q        <= old_d;

@@ -2,8 +2,9 @@
 // link state. The queue committed in the cycle before is judged one entry further on, since voq
 // pops it only now. A unicast entry carries its output VL in the descriptor, which selects its
 // credit and gate. A multicast head comes with the output VL of each copy, which voq read when the
-// packet became head, and each copy is judged by the same select. A head on the discard queue or
-// marked by drop goes to the discard slot instead.
+// packet became head, and each copy is judged by the same select. The copies of the input's split
+// multicast head are judged apart, from the charge, bank and copy VLs that the request stage keeps
+// for it. A head on the discard queue or marked by drop goes to the discard slot instead.
 
 `include "gd_assert.svh"
 
@@ -31,6 +32,10 @@ module gd_alloc_elig
     // A discard pops its queue like any other commit
     input  deq_t                                   deq_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  flits_t                                 split_cells_i,
+    input  logic                                   split_bank_i,
+    input  copy_vl_t                               split_vl_i,
+    output uc_eval_t  [NUM_PORTS-1:0]              split_o,
     output uc_eval_t  [  NUM_UCQ-1:0]              uc_head_o,
     output uc_eval_t  [  NUM_UCQ-1:0]              uc_next_o,
     output mc_eval_t  [  NUM_VLS-1:0]              mc_head_o,
@@ -252,6 +257,19 @@ module gd_alloc_elig
     `GD_ASSERT(a_mc_copies_in_mask,
                mc_head_o[v].ready |-> (mc_head_o[v].mask != '0 &&
                                        (mc_head_o[v].mask & ~(desc.mask & out_up_i)) == '0))
+  end
+
+  // Copies of the split head, ready where their own channel's gate is open. The request stage adds
+  // the remaining set, the links and the gates of the other copies.
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_split
+    assign split_o[o] = judge_head(
+        split_cells_i,
+        1'b1,
+        split_bank_i,
+        split_vl_i[o],
+        head_vl_lookup(
+            head_vl_table[o], split_vl_i[o], split_bank_i == cur_bank_i)
+    );
   end
 
   // Discard slot: the discard queue first, then the lowest marked head, never the queue committed

@@ -19,6 +19,8 @@ module gd_alloc_match
     // Requests of the allocation before, for M2
     input  uc_req_t   [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_old_i,
     input  mc_req_t   [NUM_PORTS-1:0]                mc_old_i,
+    // Output VL choice that the newest requests were formed on
+    input  vl_t       [NUM_PORTS-1:0]                chosen_i,
     // Commits of the cycle before and of the one before that
     input  deq_t      [NUM_PORTS-1:0]                last_deq_i,
     input  pmask_t    [NUM_PORTS-1:0]                last_mask_i,
@@ -124,17 +126,24 @@ module gd_alloc_match
       logic    ask;
       logic    open;
       assign req = uc_req_i[i][o];
-      assign repeat1[i][o] = last_deq_i[i].valid && (last_deq_i[i].q == uc_queue(o, req.vl));
+      // A split copy has no next entry, so a request whose multicast queue was committed in the
+      // cycle before is void, whichever copy that commit took
+      assign repeat1[i][o] = last_deq_i[i].valid && (last_deq_i[i].q == req_queue(
+          o, req.mc, req.vl
+      ));
       assign own_before = last_mask_i[i][o];
 
       // A starving request that left out the queue of the one before it waits while that one
       // is still queued, unless that one was itself void for the same reason or was for a queue
       // committed two cycles before. It still keeps the input's other requests out, or the input
       // could take a long packet elsewhere first.
-      assign pass1[i][o] = req.starving && uc_old_i[i][o].starving &&
-          uc_old_i[i][o].vl != req.vl && !passed_q[i][o] && !repeated_q[i][o] &&
-          !(last_deq_i[i].valid && last_deq_i[i].q == uc_queue(
-          o, uc_old_i[i][o].vl
+      assign pass1[i][o] = req.starving && uc_old_i[i][o].starving && req_queue(
+          o, uc_old_i[i][o].mc, uc_old_i[i][o].vl
+      ) != req_queue(
+          o, req.mc, req.vl
+      ) && !passed_q[i][o] && !repeated_q[i][o] &&
+          !(last_deq_i[i].valid && last_deq_i[i].q == req_queue(
+          o, uc_old_i[i][o].mc, uc_old_i[i][o].vl
       ));
 
       assign ask = repeat1[i][o] ? req.next :
@@ -142,7 +151,7 @@ module gd_alloc_match
       assign open = in_open1[i] && out_offer_i[i][o] && out_open_i[o] && !res_i.mask[o] &&
           !shut1[i][o];
       assign uc_want[i][o] = ask && !pass1[i][o];
-      assign uc_chosen1[i][o] = repeat1[i][o] ? req.next_chosen : req.head_chosen;
+      assign uc_chosen1[i][o] = repeat1[i][o] ? (req.next_outvl == chosen_i[o]) : req.head_chosen;
       assign outvl1[i][o] = repeat1[i][o] ? req.next_outvl : req.head_outvl;
       assign uc_base1[i][o] = uc_want[i][o] && open;
       assign uc_keep1[i][o] = ask && open;
@@ -262,7 +271,7 @@ module gd_alloc_match
         acc1[i].kind = ACC_UC;
         acc1[i].mask = uc_take1[i];
         for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-          acc1[i].q |= uc_take1[i][o] ? uc_queue(o, uc_req_i[i][o].vl) : '0;
+          acc1[i].q |= uc_take1[i][o] ? req_queue(o, uc_req_i[i][o].mc, uc_req_i[i][o].vl) : '0;
         end
       end
       if (mc_take2[i]) begin
@@ -273,7 +282,7 @@ module gd_alloc_match
         acc2[i].kind = ACC_UC;
         acc2[i].mask = uc_take2[i];
         for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-          acc2[i].q |= uc_take2[i][o] ? uc_queue(o, uc_old_i[i][o].vl) : '0;
+          acc2[i].q |= uc_take2[i][o] ? req_queue(o, uc_old_i[i][o].mc, uc_old_i[i][o].vl) : '0;
         end
       end
       out_used1 |= acc1[i].mask;

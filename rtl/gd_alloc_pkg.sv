@@ -56,14 +56,17 @@ package gd_alloc_pkg;
   } mc_eval_t;
 
   // Registered request of one input toward one output. An entry on the output's chosen VL has
-  // priority, and one on another VL is granted only when the output has no such request.
+  // priority, and one on another VL is granted only when the output has no such request. mc names
+  // multicast queue vl, whose split head asks for its copy on this output, and such a request has
+  // no next entry. Whether the next entry is on the chosen VL is found in alloc, from the choice
+  // that the request stage saw.
   typedef struct packed {
     logic head;
     logic head_chosen;
     logic head_fit_after;
     vl_t head_outvl;
     logic next;
-    logic next_chosen;
+    logic mc;
     vl_t next_outvl;
     vl_t vl;
     logic starving;  // a starving head picked for an output that this input holds
@@ -95,11 +98,16 @@ package gd_alloc_pkg;
   // Reservation candidate of one input: its lowest waiting queue at or past the reservation
   // pointer (past set), or else its lowest waiting queue. keep tells whether the queue that this
   // input holds the reservation with is still ready and not dequeued. ready is the candidate
-  // queue's readiness one cycle newer than the rest.
+  // queue's readiness one cycle newer than the rest. pend marks a queue that waits only because
+  // other inputs' credit holds bar channels of its copy set, offered when the input has no other
+  // candidate, for the pending record. pend_keep tells whether the copy that the record names is
+  // still ready apart from the hold it waits for.
   typedef struct packed {
     logic                valid;
     logic                past;
     logic                keep;
+    logic                pend;
+    logic                pend_keep;
     logic                ready;
     vl_t                 vl;
     pmask_t              mask;
@@ -117,6 +125,15 @@ package gd_alloc_pkg;
     logic  valid;
     qidx_t q;
   } disc_req_t;
+
+  // Pending record: the multicast head that R passed over for a credit hold on output out, whose
+  // copy there takes the next claim of out
+  typedef struct packed {
+    logic  valid;
+    port_t port;
+    vl_t   vl;
+    port_t out;
+  } mc_pend_t;
 
   // Reservation held by the one waiting multicast head
   typedef struct packed {
@@ -163,6 +180,11 @@ package gd_alloc_pkg;
 
   function automatic qidx_t uc_queue(int unsigned port, vl_t vl);
     return qidx_t'(port * NUM_VLS) + qidx_t'(vl);
+  endfunction
+
+  // Queue that a request toward output port names
+  function automatic qidx_t req_queue(int unsigned port, logic mc, vl_t vl);
+    return mc ? qidx_t'(MCQ_BASE) + qidx_t'(vl) : uc_queue(port, vl);
   endfunction
 
   function automatic avail_t avail_clamp(units_t amount);

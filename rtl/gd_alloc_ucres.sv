@@ -5,7 +5,7 @@
 // requests whether it closes. The holder's report turns the claim into a credit hold on the VL of
 // its short head, which the request stages bar to every other head. The flags and reports are one
 // cycle old, so the commit or discard in deq_i is the one thing they cannot show, and we cover it
-// here.
+// here. The pending record's copy takes the next claim of its output ahead of the round robin.
 
 `include "gd_assert.svh"
 
@@ -17,10 +17,16 @@ module gd_alloc_ucres
     input  logic                      rst_ni,
     input  pmask_t    [NUM_PORTS-1:0] starve_i,
     input  deq_t      [NUM_PORTS-1:0] deq_i,
+    input  pmask_t    [NUM_PORTS-1:0] uc_out_i,
     input  uc_short_t [NUM_PORTS-1:0] short_i,
     input  pmask_t                    res_mask_i,
     input  mc_cand_t  [NUM_PORTS-1:0] mc_cand_i,
+    // The record's VL is for the request stages
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mc_pend_t                  pend_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output uc_hold_t  [NUM_PORTS-1:0] hold_o,
+    output pmask_t                    rec_claim_o,
     output uc_hold_t  [NUM_PORTS-1:0] hold_next_o,
     output pmask_t                    pass_o
 );
@@ -55,7 +61,7 @@ module gd_alloc_ucres
       end
     end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      blocked |= mc_cand_i[i].valid ? mc_cand_i[i].mask : '0;
+      blocked |= (mc_cand_i[i].valid && !mc_cand_i[i].pend) ? mc_cand_i[i].mask : '0;
     end
   end
 
@@ -64,13 +70,16 @@ module gd_alloc_ucres
   pmask_t                 skip_q;
   pmask_t                 skip_d;
 
-  // Output of each input's unicast commit or discard in deq_i
+  // Output of each input's unicast commit or discard in deq_i. A split multicast copy commits as a
+  // unicast head, but its queue does not name its output, so data commits come from uc_out_i.
   pmask_t [NUM_PORTS-1:0] left_out;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       left_out[i] = '0;
-      if (deq_i[i].valid && 32'(deq_i[i].q) < NUM_UCQ) begin
+      if (deq_i[i].valid && !deq_i[i].discard) begin
+        left_out[i] = uc_out_i[i];
+      end else if (deq_i[i].valid && 32'(deq_i[i].q) < NUM_UCQ) begin
         left_out[i][32'(deq_i[i].q)/NUM_VLS] = 1'b1;
       end
     end
@@ -81,7 +90,9 @@ module gd_alloc_ucres
   pmask_t   [NUM_PORTS-1:0] cand;
   pmask_t   [NUM_PORTS-1:0] stale;
   pmask_t   [NUM_PORTS-1:0] first;
+  pmask_t   [NUM_PORTS-1:0] rr_first;
   pmask_t   [NUM_PORTS-1:0] pick;
+  pmask_t                   ahead;
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
     pmask_t next_cand;
@@ -95,11 +106,8 @@ module gd_alloc_ucres
 
     // Data commits of the holder on this output
     always_comb begin
-      counted = 1'b0;
-      for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        counted |= deq_i[hold_q[o].port].q == uc_queue(o, vl_t'(v));
-      end
-      counted &= hold_q[o].valid && deq_i[hold_q[o].port].valid && !deq_i[hold_q[o].port].discard;
+      counted = hold_q[o].valid && deq_i[hold_q[o].port].valid &&
+          !deq_i[hold_q[o].port].discard && uc_out_i[hold_q[o].port][o];
       touched = hold_q[o].valid && left_out[hold_q[o].port][o];
     end
 
@@ -141,15 +149,21 @@ module gd_alloc_ucres
         .rst_ni(rst_ni),
         .req_i (next_cand),
         .ptr_i (ptr_q[o]),
-        .gnt_o (first[o])
+        .gnt_o (rr_first[o])
     );
+
+    // The recorded input goes first when it flags the output, unless it waits for credit
+    // elsewhere
+    assign ahead[o] = pend_i.valid && pend_i.out == port_t'(o) &&
+        next_cand[pend_i.port] && !credit_busy[pend_i.port];
+    assign first[o] = ahead[o] ? (pmask_t'(1) << pend_i.port) : rr_first[o];
 
     // An input whose flag may belong to the head in deq_i is judged again next cycle. When the
     // round robin reaches it first, the output waits and the pointer stays, so that input keeps
     // its turn. The output waits one cycle at most, because an input that commits on it in every
     // cycle would otherwise keep it without a holder for as long as its stream lasts.
     assign skip_d[o] = ((first[o] & stale[o]) != '0) && !skip_q[o];
-    assign pick[o]   = skip_d[o] ? '0 : first[o];
+    assign pick[o] = skip_d[o] ? '0 : first[o];
 
     `GD_ASSERT(a_hold_ptr_in_range, 32'(ptr_q[o]) < NUM_PORTS)
     `GD_ASSERT(a_hold_count_bound, 32'(count_q[o]) < NUM_VLS)
@@ -182,6 +196,9 @@ module gd_alloc_ucres
     end
   end
 
+  pmask_t [NUM_PORTS-1:0] rr_accept;
+  pmask_t                 by_record;
+
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_pick
     gd_alloc_rr #(
         .N(NUM_PORTS)
@@ -190,8 +207,18 @@ module gd_alloc_ucres
         .rst_ni(rst_ni),
         .req_i (offer[i]),
         .ptr_i (in_ptr_q[i]),
-        .gnt_o (accept[i])
+        .gnt_o (rr_accept[i])
     );
+  end
+
+  // The recorded input takes the recorded output when that picked it
+  always_comb begin
+    accept = rr_accept;
+    by_record = '0;
+    if (pend_i.valid && ahead[pend_i.out] && offer[pend_i.port][pend_i.out]) begin
+      accept[pend_i.port]   = pmask_t'(1) << pend_i.out;
+      by_record[pend_i.out] = 1'b1;
+    end
   end
 
   uc_hold_t [NUM_PORTS-1:0] taken;
@@ -257,6 +284,29 @@ module gd_alloc_ucres
                (hold_q[o].credit && hold_d[o].vl == hold_q[o].vl && hold_d[o].room == hold_q[o].room))
   end
 
+  // Claims that came from the record, until they end or change holder
+  pmask_t rec_claim_q;
+  pmask_t rec_claim_d;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      rec_claim_d[o] = kept[o].valid ? rec_claim_q[o] : (taken[o].valid && by_record[o]);
+    end
+  end
+
+  assign rec_claim_o = rec_claim_q;
+
+  pmask_t hold_valid;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      hold_valid[o] = hold_q[o].valid;
+    end
+  end
+
+  `GD_ASSERT(a_rec_claim_held, (rec_claim_q & ~hold_valid) == '0)
+  `GD_ASSERT(a_record_first, (by_record & ~ahead) == '0)
+
   // One hold per input
   logic one_per_input;
 
@@ -283,6 +333,7 @@ module gd_alloc_ucres
       fresh_q  <= '0;
       pass_q   <= '0;
       skip_q   <= '0;
+      rec_claim_q <= '0;
     end else begin
       hold_q   <= hold_d;
       count_q  <= count_d;
@@ -291,6 +342,7 @@ module gd_alloc_ucres
       fresh_q  <= fresh_d;
       pass_q   <= pass_d;
       skip_q   <= skip_d;
+      rec_claim_q <= rec_claim_d;
     end
   end
 

@@ -6,7 +6,9 @@
 // in back-to-back cycles is stopped as soon as a waiting head would be. Each drop is counted once
 // on this port, a head discard in the cycle after it is dequeued with the discard bit. A marked
 // head that leaves as data is not counted, and a copy that tx loses after its grant is counted
-// there.
+// there. A split multicast head is popped only with its last copy, so deq_i carries only the
+// dequeues that take a head off its queue. When the links of a split head's remaining copies all
+// fall after one copy has left, its discard counts nothing here, and voq counts the lost copies.
 
 `include "gd_assert.svh"
 
@@ -30,7 +32,9 @@ module gd_drop
     /* verilator lint_on UNUSEDSIGNAL */
     input  deq_t                   deq_i,
     input  logic       [NUM_Q-1:0] hol_wait_i,
+    input  vmask_t                 sent_i,
     output logic       [NUM_Q-1:0] hoq_discard_o,
+    output vmask_t                 trim_o,
     output logic       [NUM_Q-1:0] starve_o,
     output cause_vec_t             cause_o
 );
@@ -46,7 +50,8 @@ module gd_drop
   typedef enum logic [1:0] {
     HEAD_FAULTY,
     HEAD_DEAD,
-    HEAD_HOQ
+    HEAD_HOQ,
+    HEAD_TRIM
   } head_cause_e;
 
   // Arrival filter
@@ -109,11 +114,12 @@ module gd_drop
   assign starve_at = (hoq_limit > timer_t'(2)) ? (hoq_limit - (hoq_limit >> 2)) : timer_t'(2);
 
   // Head checks
-  logic        [  NUM_Q-1:0] left_marked_q;
-  logic        [  NUM_Q-1:0] mark_q;
-  head_cause_e [  NUM_Q-1:0] mark_cause_q;
-  timer_t      [  NUM_Q-1:0] timer_q;
-  logic        [NUM_UCQ-1:0] starve_q;
+  logic        [NUM_Q-1:0] left_marked_q;
+  logic        [NUM_Q-1:0] mark_q;
+  head_cause_e [NUM_Q-1:0] mark_cause_q;
+  timer_t      [NUM_Q-1:0] timer_q;
+  logic        [DISCQ-1:0] starve_q;
+  vmask_t                  trim_q;
 
   for (genvar q = 0; q < NUM_Q; q++) begin : g_head
     qhead_t live;
@@ -139,6 +145,25 @@ module gd_drop
     // A mark set in the cycle of a pop belongs to the entry behind the popped head. That entry
     // can be granted in the same cycle, and the mark then only holds off the next grant of the
     // queue for one cycle.
+    // A split head that has sent a copy, whose mark counts nothing here. The sent bit belongs to
+    // the head that a pop takes off.
+    logic sent;
+    if (q >= MCQ_BASE && q < DISCQ) begin : g_sent
+      assign sent = sent_i[q-MCQ_BASE] && !popped;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          trim_q[q-MCQ_BASE] <= 1'b0;
+        end else if (!live.valid || (popped && !outs_gone)) begin
+          trim_q[q-MCQ_BASE] <= 1'b0;
+        end else if ((popped || !mark_q[q]) && (outs_gone || expired)) begin
+          trim_q[q-MCQ_BASE] <= outs_gone && sent;
+        end
+      end
+    end else begin : g_unsent
+      assign sent = 1'b0;
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         mark_q[q]       <= 1'b0;
@@ -151,6 +176,8 @@ module gd_drop
         mark_q[q] <= 1'b1;
         if (!outs_gone) begin
           mark_cause_q[q] <= HEAD_HOQ;
+        end else if (sent) begin
+          mark_cause_q[q] <= HEAD_TRIM;
         end else if (head_up == '0) begin
           mark_cause_q[q] <= HEAD_DEAD;
         end else begin
@@ -182,8 +209,8 @@ module gd_drop
       end
     end
 
-    // Starving flag of a unicast head, cleared with its timer
-    if (q < NUM_UCQ) begin : g_starve
+    // Starving flag of a unicast or multicast head, cleared with its timer
+    if (q < DISCQ) begin : g_starve
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           starve_q[q] <= 1'b0;
@@ -210,6 +237,7 @@ module gd_drop
 
   assign hoq_discard_o = mark_q;
   assign starve_o = NUM_Q'(starve_q);
+  assign trim_o = trim_q;
 
   // Head discards are counted in the cycle after they leave, at most one per cycle
   logic        head_counted;

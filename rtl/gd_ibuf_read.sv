@@ -2,6 +2,8 @@
 // the chain of a discarded packet and frees the cells without reading them. A packet still being
 // written is followed through the writer's own registers, so a read never passes the write. A
 // packet whose arrival was cut short after its last flit had left gets an extra zero flit with eop.
+// A grant with keep reads a copy of a split multicast packet that is not its last, so it frees no
+// cell, returns no credit and reports no departure, and the last copy's read does all three.
 
 `include "gd_assert.svh"
 
@@ -60,6 +62,7 @@ module gd_ibuf_read
   // Packet in service
   logic       active_q;
   logic       discard_q;
+  logic       keep_q;
   logic       following_q;
   logic       count_pend_q;
   flits_t     issued_q;
@@ -206,6 +209,7 @@ module gd_ibuf_read
     if (!rst_ni) begin
       active_q      <= 1'b0;
       discard_q     <= 1'b0;
+      keep_q        <= 1'b0;
       following_q   <= 1'b0;
       count_pend_q  <= 1'b0;
       issued_q      <= '0;
@@ -254,6 +258,7 @@ module gd_ibuf_read
       // new grant
       if (grant_i.valid) begin
         discard_q <= grant_i.discard;
+        keep_q    <= grant_i.keep;
         cur_q     <= grant_i.hcell;
         cur_sel_q <= CUR_REG;
         vl_q      <= grant_i.vl;
@@ -302,7 +307,7 @@ module gd_ibuf_read
   assign link_raddr_o     = cur;
   assign count_re_o       = grant_i.valid;
   assign count_raddr_o    = grant_i.hcell;
-  assign free_o           = step;
+  assign free_o           = step && !keep_q;
   assign free_cell_o      = cur;
   assign free_vl_o        = vl_q;
 
@@ -321,10 +326,10 @@ module gd_ibuf_read
   assign issue_o.mask = mask_q;
   assign issue_o.bytes = final_flit_q ? last_bytes_q : fbytes_t'(FLIT_BYTES);
   assign done_o = done;
-  assign depart_o.valid = done;
+  assign depart_o.valid = done && !keep_q;
   assign depart_o.vl = vl_q;
   assign depart_o.bank = bank_q;
-  assign ret_o.valid = done;
+  assign ret_o.valid = done && !keep_q;
   assign ret_o.vl = vl_q;
   assign ret_o.num_units = units_q;
   assign busy_o = active_q;
@@ -343,6 +348,8 @@ module gd_ibuf_read
   `GD_ASSERT(a_within_length, step |-> issued_q < flits_q)
   `GD_ASSERT(a_term_after_trunc, term_issue |-> written < flits_q)
   `GD_ASSERT(a_discard_silent, discard_q |-> !issue_o.valid)
+  `GD_ASSERT(a_keep_is_data, grant_i.valid |-> !(grant_i.keep && grant_i.discard))
+  `GD_ASSERT(a_keep_frees_nothing, keep_q |-> (!free_o && !ret_o.valid && !depart_o.valid))
   `GD_ASSERT(a_issue_room, issue_o.valid |-> room_ok)
   `GD_ASSERT(a_slip_reason, reading && cell_ok && !data_issue |-> !room_ok || blocked)
   `GD_ASSERT(a_read_latency, issue_o.valid |-> ##2 rd_o.valid)

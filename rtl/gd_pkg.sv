@@ -327,10 +327,12 @@ package gd_pkg;
     qidx_t q;
   } deq_t;
 
-  // Allocator grant to the read engine
+  // Allocator grant to the read engine. keep reads a copy of a split multicast head that is not its
+  // last, which leaves the cells, the credit and the departure to the last copy's read.
   typedef struct packed {
     logic   valid;
     logic   discard;
+    logic   keep;
     cell_t  hcell;
     len_t   length;
     vl_t    vl;

@@ -96,6 +96,10 @@ module gd_switch
   alloc_grant_t [NUM_PORTS-1:0] alloc_grant;
   desc_t [NUM_PORTS-1:0] grant_desc;
   deq_t [NUM_PORTS-1:0] deq;
+  deq_t [NUM_PORTS-1:0] voq_pop;
+  logic [NUM_PORTS-1:0] grant_keep;
+  vmask_t [NUM_PORTS-1:0] voq_sent;
+  vmask_t [NUM_PORTS-1:0] drop_trim;
   pmask_t [NUM_PORTS-1:0] voq_dead;
   logic [NUM_PORTS-1:0] rd_done;
   rd_flit_t [NUM_PORTS-1:0] rd_flit;
@@ -132,6 +136,7 @@ module gd_switch
   uc_hold_t [NUM_PORTS-1:0] uc_hold;
   mc_res_t mc_res;
   slot_t res_ptr;
+  mc_pend_t mc_pend;
   vmask_t [NUM_PORTS-1:0] tok_req;
   vmask_t [NUM_PORTS-1:0] tok_sent;
   pmask_t start_req;
@@ -214,9 +219,11 @@ module gd_switch
         .rt_o         (rt_filtered[p]),
         .head_i       (voq_head[p]),
         .next_i       (voq_next[p]),
-        .deq_i        (deq[p]),
+        .deq_i        (voq_pop[p]),
         .hol_wait_i   (hol_wait[p]),
+        .sent_i       (voq_sent[p]),
         .hoq_discard_o(hoq_discard[p]),
+        .trim_o       (drop_trim[p]),
         .starve_o     (starve[p]),
         .cause_o      (drop_cause[p])
     );
@@ -233,6 +240,7 @@ module gd_switch
         .hcell_i      (ib_hcell[p]),
         .deq_i        (deq[p]),
         .depart_i     (ib_depart[p]),
+        .pop_o        (voq_pop[p]),
         .head_o       (voq_head[p]),
         .next_o       (voq_next[p]),
         .processed_o  (processed[p]),
@@ -250,6 +258,7 @@ module gd_switch
         .reach_i      (tx_reach),
         .res_i        (mc_res),
         .res_ptr_i    (res_ptr),
+        .pend_i       (mc_pend),
         .uc_req_o     (uc_req[p]),
         .mc_req_o     (mc_req[p]),
         .disc_req_o   (disc_req[p]),
@@ -264,7 +273,10 @@ module gd_switch
         .wanted_o     (wanted[p]),
         .hol_wait_o   (hol_wait[p]),
         .grant_desc_o (grant_desc[p]),
+        .grant_keep_o (grant_keep[p]),
         .grant_mask_i (alloc_grant[p].mask),
+        .sent_o       (voq_sent[p]),
+        .trim_i       (drop_trim[p]),
         .dead_o       (voq_dead[p]),
         .empty_o      (unit_empty.voq[p])
     );
@@ -274,6 +286,7 @@ module gd_switch
       grant[p]         = '0;
       grant[p].valid   = alloc_grant[p].valid;
       grant[p].discard = alloc_grant[p].discard;
+      grant[p].keep    = grant_keep[p];
       grant[p].mask    = alloc_grant[p].mask;
       grant[p].hcell   = grant_desc[p].hcell;
       grant[p].length  = grant_desc[p].length;
@@ -347,6 +360,7 @@ module gd_switch
       .hold_o       (uc_hold),
       .res_o        (mc_res),
       .res_ptr_o    (res_ptr),
+      .pend_o       (mc_pend),
       .grant_o      (alloc_grant),
       .deq_o        (deq),
       .debit_o      (debit),

@@ -2,9 +2,10 @@
 // input VL, multicast by input VL, or the discard queue) as a linked list threaded through two
 // arrays indexed by the packet's head cell, while the first three entries of every queue sit in
 // flops. The allocator's request stage for this input runs beside those flops, and the granted
-// descriptor goes from them to the read engine. The input also keeps, per input channel, the
-// count of packets still in the switch for each table bank and the token state from which reconf
-// learns that the channel is processed.
+// descriptor goes from them to the read engine. A dequeue of a split multicast head that leaves
+// copies to send takes the copy off the head's mask and keeps the head. The input also keeps, per
+// input channel, the count of packets still in the switch for each table bank and the token state
+// from which reconf learns that the channel is processed.
 
 `include "gd_assert.svh"
 
@@ -26,6 +27,7 @@ module gd_voq
     input  hcell_t                                 hcell_i,
     input  deq_t                                   deq_i,
     input  depart_t                                depart_i,
+    output deq_t                                   pop_o,
     output qhead_t    [    NUM_Q-1:0]              head_o,
     output qhead_t    [    NUM_Q-1:0]              next_o,
     output vmask_t                                 processed_o,
@@ -44,6 +46,7 @@ module gd_voq
     input  flits_t    [NUM_PORTS-1:0][NUM_VLS-1:0] reach_i,
     input  mc_res_t                                res_i,
     input  slot_t                                  res_ptr_i,
+    input  mc_pend_t                               pend_i,
     output uc_req_t   [NUM_PORTS-1:0]              uc_req_o,
     output mc_ask_t                                mc_req_o,
     output disc_req_t                              disc_req_o,
@@ -58,7 +61,10 @@ module gd_voq
     output pmask_t                                 wanted_o,
     output logic      [    NUM_Q-1:0]              hol_wait_o,
     output desc_t                                  grant_desc_o,
+    output logic                                   grant_keep_o,
     input  pmask_t                                 grant_mask_i,
+    output vmask_t                                 sent_o,
+    input  vmask_t                                 trim_i,
     output pmask_t                                 dead_o,
     output logic                                   empty_o
 );
@@ -231,8 +237,10 @@ module gd_voq
   qhead_t [NUM_Q-1:0] third_eff;
   cell_t  [NUM_Q-1:0] fourth_eff;
   logic   [NUM_Q-1:0] more;
+  logic   [NUM_Q-1:0] sel;
   logic   [NUM_Q-1:0] pop;
   logic   [NUM_Q-1:0] push;
+  logic               keep;
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_Q; q++) begin
@@ -245,7 +253,8 @@ module gd_voq
         end
       end
       more[q] = fourth_eff[q] != tail_q[q];
-      pop[q]  = deq_i.valid && (deq_i.q == qidx_t'(q));
+      sel[q]  = deq_i.valid && (deq_i.q == qidx_t'(q));
+      pop[q]  = sel[q] && !keep;
       push[q] = enq_valid && (enq_q == qidx_t'(q));
     end
   end
@@ -270,7 +279,7 @@ module gd_voq
         refill          = refill | fourth_valid_q[q];
       end
     end
-    pop_refill_hit = refill_valid_q && refill_link_q && (refill_q_q == deq_i.q);
+    pop_refill_hit = refill_valid_q && refill_link_q && (refill_q_q == deq_i.q) && !keep;
     pop_fourth     = pop_refill_hit ? ram_link : pop_fourth_flop;
   end
 
@@ -308,6 +317,9 @@ module gd_voq
         third_d[q]        = third_eff[q];
         fourth_valid_d[q] = fourth_valid_q[q];
         fourth_d[q]       = fourth_eff[q];
+        if (sel[q]) begin
+          head_d[q].desc.mask = head_q[q].desc.mask & ~grant_mask_i;
+        end
       end
 
       if (push[q]) begin
@@ -422,12 +434,14 @@ module gd_voq
       .debit_i      (debit_i),
       .debit_free_i (debit_free_i),
       .deq_i        (deq_i),
+      .grant_mask_i (grant_mask_i),
       .up_i         (up_i),
       .chosen_vl_i  (chosen_vl_i),
       .hold_i       (hold_i),
       .reach_i      (reach_i),
       .res_i        (res_i),
       .res_ptr_i    (res_ptr_i),
+      .pend_i       (pend_i),
       .uc_req_o     (uc_req_o),
       .mc_req_o     (mc_req_o),
       .disc_req_o   (disc_req_o),
@@ -440,19 +454,28 @@ module gd_voq
       .mc_mark_o    (mc_mark_o),
       .mc_old_mark_o(mc_old_mark_o),
       .wanted_o     (wanted_o),
-      .hol_wait_o   (hol_wait_o)
+      .hol_wait_o   (hol_wait_o),
+      .keep_o       (keep),
+      .sent_o       (sent_o)
   );
+
+  // drop sees the dequeues that take a head off its queue
+  always_comb begin
+    pop_o = deq_i;
+    pop_o.valid = deq_i.valid && !keep;
+  end
 
   // Granted descriptor. A commit is on deq_i one cycle later, and voq pops the queue one cycle after
   // that, so in the cycle of deq_i the head of the dequeued queue is the granted packet. We keep it
   // while the grant waits in alloc.
   desc_t grant_desc;
   desc_t grant_desc_q;
+  logic  grant_keep_q;
 
   always_comb begin
     grant_desc = '0;
     for (int unsigned q = 0; q < NUM_Q; q++) begin
-      if (pop[q]) begin
+      if (sel[q]) begin
         grant_desc = grant_desc | head_q[q].desc;
       end
     end
@@ -461,24 +484,37 @@ module gd_voq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_desc_q <= '0;
+      grant_keep_q <= 1'b0;
     end else if (deq_i.valid) begin
       grant_desc_q <= grant_desc;
+      grant_keep_q <= keep;
     end
   end
 
   assign grant_desc_o = deq_i.valid ? grant_desc : grant_desc_q;
+  assign grant_keep_o = deq_i.valid ? keep : grant_keep_q;
 
   // Copies left out of a multicast grant. In the cycle of deq_i, grant_mask_i still holds alloc's
   // pending grant, which is the committed set. An output of the descriptor's set that the grant
   // leaves out lost its link after arrival, unless FAULTY took it off an old packet, and csr
-  // counts it as DEAD_LINK. A discard counts on this input instead.
+  // counts it as DEAD_LINK. A split head keeps such copies until its last copy, and its mask is
+  // then its remaining set. A discard counts on this input instead, but for a split head that
+  // drop marks because its links fell after a copy had left, whose lost copies count here.
   pmask_t faulty_out;
   pmask_t dead_d;
   pmask_t dead_q;
+  logic   trimmed;
+
+  always_comb begin
+    trimmed = 1'b0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      trimmed |= sel[MCQ_BASE+v] && trim_i[v];
+    end
+  end
 
   assign faulty_out = (grant_desc.bank == rc_i.cur_bank) ? cfg_i.faulty : '0;
-  assign dead_d = (deq_i.valid && !deq_i.discard && grant_desc.mc) ?
-      (grant_desc.mask & ~grant_mask_i & ~faulty_out) : '0;
+  assign dead_d = (deq_i.valid && !keep && grant_desc.mc && (!deq_i.discard || trimmed)) ?
+      (grant_desc.mask & ~(deq_i.discard ? '0 : grant_mask_i) & ~faulty_out) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,24 +602,28 @@ module gd_voq
     dep_head = dep_mem_q[dep_rd_q];
   end
 
+  // A kept dequeue has no departure, because its read leaves the packet in the buffer
+  logic dep_push;
+  assign dep_push = deq_i.valid && !keep;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dep_rd_q  <= '0;
       dep_wr_q  <= '0;
       dep_cnt_q <= '0;
     end else begin
-      if (deq_i.valid) begin
+      if (dep_push) begin
         dep_wr_q <= dep_wr_q + 1'b1;
       end
       if (depart_i.valid) begin
         dep_rd_q <= dep_rd_q + 1'b1;
       end
-      dep_cnt_q <= dep_cnt_q + (DEP_PTR_W + 1)'(deq_i.valid) - (DEP_PTR_W + 1)'(depart_i.valid);
+      dep_cnt_q <= dep_cnt_q + (DEP_PTR_W + 1)'(dep_push) - (DEP_PTR_W + 1)'(depart_i.valid);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (deq_i.valid) begin
+    if (dep_push) begin
       dep_mem_q[dep_wr_q] <= dep_in;
     end
   end
@@ -689,7 +729,8 @@ module gd_voq
   `GD_ASSERT(a_rt_fifo_no_overflow, rt_push |-> ((rt_cnt_q < (RT_PTR_W + 1)'(RT_DEPTH)) || rt_pop))
   `GD_ASSERT(a_hc_fifo_no_overflow, hc_push |-> ((hc_cnt_q < (HC_PTR_W + 1)'(HC_DEPTH)) || hc_pop))
   `GD_ASSERT(a_dep_fifo_no_overflow,
-             deq_i.valid |-> ((dep_cnt_q < (DEP_PTR_W + 1)'(DEP_DEPTH)) || depart_i.valid))
+             dep_push |-> ((dep_cnt_q < (DEP_PTR_W + 1)'(DEP_DEPTH)) || depart_i.valid))
+  `GD_ASSERT(a_keep_data_copy, keep |-> (deq_i.valid && !deq_i.discard && grant_desc.mc))
   `GD_ASSERT(a_depart_after_grant, depart_i.valid |-> (dep_cnt_q != '0))
   `GD_ASSERT(a_depart_in_grant_order,
              depart_i.valid |-> ((depart_i.vl == dep_head.vl) && (depart_i.bank == dep_head.bank)))

@@ -4,7 +4,9 @@
 // from which this input offers one reservation candidate. Everything that alloc reads comes from
 // registers here, but for the discard marks, which follow drop in the cycle of the round. The
 // starving flags and the candidate are one cycle old when alloc reads them, and alloc makes up
-// for that from its own dequeue register.
+// for that from its own dequeue register. One multicast head that drop flags is split: we keep
+// its remaining set, charge and copy VLs here and offer one copy at a time as a flagged unicast
+// head of that copy's output, and a dequeue of it keeps the head while copies remain.
 
 `include "gd_assert.svh"
 
@@ -21,10 +23,11 @@ module gd_voq_req
     input  copy_vl_t  [  NUM_VLS-1:0]              copy_vl_i,
     input  chmask_t                                tok_gate_i,
     input  qhead_t    [    NUM_Q-1:0]              head_i,
+    // Only the multicast heads' length, bank and mask set up a split
     input  qhead_t    [    NUM_Q-1:0]              next_i,
     input  qhead_t    [    NUM_Q-1:0]              third_i,
     input  logic      [    NUM_Q-1:0]              hoq_discard_i,
-    // Only the unicast flags of drop are ever set
+    // The discard queue is never flagged
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [    NUM_Q-1:0]              starve_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -32,6 +35,7 @@ module gd_voq_req
     input  debit_t    [NUM_PORTS-1:0]              debit_i,
     input  pmask_t                                 debit_free_i,
     input  deq_t                                   deq_i,
+    input  pmask_t                                 grant_mask_i,
     input  pmask_t                                 up_i,
     input  vl_t       [NUM_PORTS-1:0]              chosen_vl_i,
     input  uc_hold_t  [NUM_PORTS-1:0]              hold_i,
@@ -41,6 +45,7 @@ module gd_voq_req
     input  mc_res_t                                res_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  slot_t                                  res_ptr_i,
+    input  mc_pend_t                               pend_i,
     output uc_req_t   [NUM_PORTS-1:0]              uc_req_o,
     output mc_ask_t                                mc_req_o,
     output disc_req_t                              disc_req_o,
@@ -53,7 +58,9 @@ module gd_voq_req
     output logic                                   mc_mark_o,
     output logic                                   mc_old_mark_o,
     output pmask_t                                 wanted_o,
-    output logic      [    NUM_Q-1:0]              hol_wait_o
+    output logic      [    NUM_Q-1:0]              hol_wait_o,
+    output logic                                   keep_o,
+    output vmask_t                                 sent_o
 );
 
   // Credit less the debit leaving now, and the gates, padded to every VL value. A debit that alloc
@@ -77,11 +84,22 @@ module gd_voq_req
   end
 
   // Judgement
-  uc_eval_t  [NUM_UCQ-1:0] uc_head;
-  uc_eval_t  [NUM_UCQ-1:0] uc_next;
-  mc_eval_t  [NUM_VLS-1:0] mc_head;
-  disc_req_t               disc;
-  logic      [  NUM_Q-1:0] waiting;
+  uc_eval_t  [  NUM_UCQ-1:0] uc_head;
+  uc_eval_t  [  NUM_UCQ-1:0] uc_next;
+  mc_eval_t  [  NUM_VLS-1:0] mc_judged;
+  mc_eval_t  [  NUM_VLS-1:0] mc_head;
+  disc_req_t                 disc;
+  logic      [    NUM_Q-1:0] waiting;
+  uc_eval_t  [NUM_PORTS-1:0] split_eval;
+
+  // Split head: its queue, remaining set, charge, bank and copy VLs, and whether a copy has left
+  logic                      split_q;
+  vl_t                       split_vl_q;
+  pmask_t                    split_rem_q;
+  flits_t                    split_cells_q;
+  logic                      split_bank_q;
+  copy_vl_t                  split_outvl_q;
+  vmask_t                    sent_q;
 
   gd_alloc_elig u_elig (
       .clk_i        (clk_i),
@@ -99,10 +117,24 @@ module gd_voq_req
       .deq_i        (deq_i),
       .uc_head_o    (uc_head),
       .uc_next_o    (uc_next),
-      .mc_head_o    (mc_head),
+      .split_cells_i(split_cells_q),
+      .split_bank_i (split_bank_q),
+      .split_vl_i   (split_outvl_q),
+      .split_o      (split_eval),
+      .mc_head_o    (mc_judged),
       .disc_o       (disc),
       .wait_o       (waiting)
   );
+
+  // The split head is served copy by copy, so it is never judged as a whole
+  always_comb begin
+    mc_head = mc_judged;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (split_q && split_vl_q == vl_t'(v)) begin
+        mc_head[v].ready = 1'b0;
+      end
+    end
+  end
 
   // Starving flags. The flag of the queue in deq_i belongs to the head that has just left.
   logic   [NUM_UCQ-1:0] uc_flag;
@@ -118,6 +150,129 @@ module gd_voq_req
       hold_mine[o]  = hold_i[o].valid && hold_i[o].port == port_t'(PORT_INDEX);
       hold_other[o] = hold_i[o].valid && hold_i[o].port != port_t'(PORT_INDEX);
       held[o]       = hold_i[o].valid && hold_i[o].credit;
+    end
+  end
+
+  // Split head. A dequeue of its queue keeps it while a copy is left that is live once the committed
+  // copy is taken off, and that copy stays to be sent. Otherwise the commit was the last copy, or a
+  // discard, and the head leaves. The decision uses the same links and FAULTY as the judgement
+  // of this cycle, so a trim in the cycle of a commit is applied after the commit and never leaves
+  // an empty set behind a kept head.
+  qidx_t  split_queue;
+  logic   split_deq;
+  logic   keep;
+  logic   split_leaves;
+  logic   split_live;
+  pmask_t split_faulty;
+  pmask_t split_rem;
+  pmask_t split_set;
+  pmask_t split_gated;
+  pmask_t copy_ok;
+  pmask_t copy_free;
+  pmask_t copy_held;
+  pmask_t copy_now;
+  pmask_t claimed;
+
+  always_comb begin
+    split_queue = qidx_t'(MCQ_BASE) + qidx_t'(split_vl_q);
+    split_deq = split_q && deq_i.valid && deq_i.q == split_queue;
+    split_faulty = (split_bank_q == cur_bank_i) ? faulty_i : '0;
+    keep = split_deq && !deq_i.discard &&
+        ((split_rem_q & up_i & ~split_faulty & ~grant_mask_i) != '0);
+    split_leaves = split_deq && !keep;
+    split_rem = keep ? (split_rem_q & ~grant_mask_i) : split_rem_q;
+    split_live = split_q && !split_leaves && head_i[split_queue].valid &&
+        !hoq_discard_i[split_queue] && !head_i[split_queue].desc.discard;
+    split_set = split_rem & up_i & ~split_faulty;
+
+    // A new packet's copy waits until every channel of the remaining set has sent its token
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      split_gated[o] = split_eval[o].ready;
+      claimed[o] = hold_other[o] || (res_i.valid && res_i.port != port_t'(PORT_INDEX) && res_i.mask[o]);
+    end
+    copy_ok   = (split_live && (split_set & ~split_gated) == '0) ? split_set : '0;
+    copy_free = copy_ok & ~claimed;
+    copy_held = copy_ok & hold_mine;
+
+    // One copy at a time: the one whose output this input holds, else the lowest free one
+    copy_now  = (copy_held != '0) ? copy_held : (copy_free & (~copy_free + 1'b1));
+  end
+
+  assign keep_o = keep;
+  assign sent_o = sent_q;
+
+  // A multicast head is split when drop flags it or the pending record names it, and no other
+  // head of the input is split. The record splits the head it names once, ahead of the flags.
+  logic   recorded;
+  logic   record_used_q;
+  vmask_t split_start;
+  vmask_t split_pick;
+  vmask_t record_hit;
+  logic   record_split;
+
+  assign recorded = pend_i.valid && pend_i.port == port_t'(PORT_INDEX);
+
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      logic live;
+      live = !split_q && head_i[MCQ_BASE+v].valid && !head_i[MCQ_BASE+v].desc.discard &&
+          !hoq_discard_i[MCQ_BASE+v] && !(deq_i.valid && deq_i.q == qidx_t'(MCQ_BASE + v));
+      record_hit[v] = live && recorded && !record_used_q && pend_i.vl == vl_t'(v);
+      split_start[v] = live && (starve_i[MCQ_BASE+v] || record_hit[v]);
+    end
+    record_split = record_hit != '0;
+    split_pick   = record_split ? record_hit : (split_start & (~split_start + 1'b1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_used_q <= 1'b0;
+    end else begin
+      record_used_q <= recorded && (record_used_q || record_split);
+    end
+  end
+
+  // The recorded copy, ready but for the claim it waits for, flags its output so that it can take
+  // the claim when that ends
+  pmask_t copy_recorded;
+  logic   record_keep;
+
+  always_comb begin
+    copy_recorded = '0;
+    if (recorded && split_vl_q == pend_i.vl) begin
+      copy_recorded = copy_ok & (pmask_t'(1) << pend_i.out);
+    end
+    record_keep = recorded && (record_split || (copy_recorded != '0));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_q       <= 1'b0;
+      split_vl_q    <= '0;
+      split_rem_q   <= '0;
+      split_cells_q <= '0;
+      split_bank_q  <= 1'b0;
+      split_outvl_q <= '0;
+      sent_q        <= '0;
+    end else if (split_q) begin
+      if (split_leaves) begin
+        split_q <= 1'b0;
+        sent_q  <= '0;
+      end else if (keep) begin
+        split_rem_q <= split_rem;
+        sent_q[split_vl_q[VL_IDX_W-1:0]] <= 1'b1;
+      end
+    end else if (split_start != '0) begin
+      split_q <= 1'b1;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        if (split_pick[v]) begin
+          split_vl_q    <= vl_t'(v);
+          split_rem_q   <= head_i[MCQ_BASE+v].desc.mask;
+          split_cells_q <= pkt_flits(head_i[MCQ_BASE+v].desc.length);
+          split_bank_q  <= head_i[MCQ_BASE+v].desc.bank;
+          split_outvl_q <= copy_vl_i[v];
+        end
+      end
     end
   end
 
@@ -177,6 +332,9 @@ module gd_voq_req
         end
         wanted[o] |= uc_head[o*NUM_VLS+v].ready;
       end
+      if (copy_now[o] && split_eval[o].fit) begin
+        vl_req_wide[o][split_outvl_q[o]] = 1'b1;
+      end
     end
   end
 
@@ -184,7 +342,8 @@ module gd_voq_req
   // more than their channel can ever return (tx's reach figure). A head beyond its reach would
   // keep a credit hold until its lifetime ends, so it counts only while it fits, as an output hold
   // needs.
-  logic [NUM_UCQ-1:0] uc_counts;
+  logic   [NUM_UCQ-1:0] uc_counts;
+  pmask_t               split_counts;
 
   function automatic logic reaches(flits_t [NUM_VLS-1:0] reach, vl_t vl, flits_t cells);
     return 32'(vl) < NUM_VLS && cells <= reach[vl[VL_IDX_W-1:0]];
@@ -197,17 +356,22 @@ module gd_voq_req
       uc_counts[q] = uc_head[q].ready && up_i[o] &&
           (uc_head[q].fit || reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells));
     end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      split_counts[o] = (copy_now[o] || copy_recorded[o]) &&
+          (split_eval[o].fit || reaches(reach_i[o], split_outvl_q[o], split_cells_q));
+    end
   end
 
   // Per-output flags for R: a flagged head that counts, short of credit or not. They leave from a
   // register, so R reads them one cycle old.
   logic   [NUM_UCQ-1:0] uc_ready_q;
+  pmask_t               split_ready_q;
   pmask_t               starve_d;
   pmask_t               starve_q;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      starve_d[o] = 1'b0;
+      starve_d[o] = split_ready_q[o] && split_live;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         starve_d[o] |= uc_flag[o*NUM_VLS+v] && uc_ready_q[o*NUM_VLS+v];
       end
@@ -263,6 +427,17 @@ module gd_voq_req
           in_reach = reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells);
         end
       end
+      begin
+        logic ready;
+        ready = split_counts[o];
+        stays |= ready && held[o] && split_outvl_q[o] == hold_i[o].vl;
+        left |= ready;
+        fits |= ready && split_eval[o].fit;
+        if (ready && !split_eval[o].fit && (!lowest.valid || split_outvl_q[o] < lowest.vl)) begin
+          lowest   = '{valid: 1'b1, room: 1'b1, vl: split_outvl_q[o]};
+          in_reach = reaches(reach_i[o], split_outvl_q[o], split_cells_q);
+        end
+      end
       if (hold_mine[o]) begin
         if (stays) begin
           short_d = '{valid: 1'b1, room: 1'b1, vl: hold_i[o].vl};
@@ -279,7 +454,16 @@ module gd_voq_req
   assign short_o  = short_q;
   assign starve_o = starve_q;
 
-  // Requests
+  // Requests. The split head asks for its one copy only.
+  uc_eval_t [NUM_PORTS-1:0] split_request;
+
+  always_comb begin
+    split_request = split_eval;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      split_request[o].ready = copy_now[o];
+    end
+  end
+
   uc_req_t [NUM_PORTS-1:0] uc_req;
   // The copy VLs of the multicast request stay here, alloc restores them
   /* verilator lint_off UNUSEDSIGNAL */
@@ -287,21 +471,24 @@ module gd_voq_req
   /* verilator lint_on UNUSEDSIGNAL */
 
   gd_alloc_req u_req (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .uc_head_i  (uc_head_up),
-      .uc_next_i  (uc_next_up),
-      .mc_head_i  (mc_head_open),
-      .disc_i     (disc),
-      .chosen_vl_i(chosen_vl_i),
-      .starve_i   (uc_flag),
-      .hold_i     (hold_mine),
-      .holder_i   (res_i.valid && res_i.port == port_t'(PORT_INDEX)),
-      .holder_vl_i(res_i.vl),
-      .deq_i      (deq_i),
-      .uc_req_o   (uc_req),
-      .mc_req_o   (mc_req),
-      .disc_req_o (disc_req_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .uc_head_i   (uc_head_up),
+      .uc_next_i   (uc_next_up),
+      .mc_head_i   (mc_head_open),
+      .split_i     (split_request),
+      .split_vl_i  (split_vl_q),
+      .disc_i      (disc),
+      .chosen_vl_i (chosen_vl_i),
+      .starve_i    (uc_flag),
+      .hold_i      (hold_mine),
+      .holder_i    (res_i.valid && res_i.port == port_t'(PORT_INDEX)),
+      .holder_vl_i (res_i.vl),
+      .deq_i       (deq_i),
+      .grant_mask_i(grant_mask_i),
+      .uc_req_o    (uc_req),
+      .mc_req_o    (mc_req),
+      .disc_req_o  (disc_req_o)
   );
 
   assign uc_req_o       = uc_req;
@@ -313,16 +500,17 @@ module gd_voq_req
 
   // Discard marks of the requested queues in the cycle of the round, for the late checks. The
   // second round reads the requests of the cycle before, so we keep their VLs.
-  logic [ (1<<Q_W)-1:0] marks;
-  vl_t  [NUM_PORTS-1:0] uc_old_vl_q;
-  vl_t                  mc_old_vl_q;
+  logic   [ (1<<Q_W)-1:0] marks;
+  vl_t    [NUM_PORTS-1:0] uc_old_vl_q;
+  pmask_t                 uc_old_mc_q;
+  vl_t                    mc_old_vl_q;
 
   always_comb begin
     marks = '0;
     marks[NUM_Q-1:0] = hoq_discard_i;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      uc_mark_o[o] = marks[uc_queue(o, uc_req[o].vl)];
-      uc_old_mark_o[o] = marks[uc_queue(o, uc_old_vl_q[o])];
+      uc_mark_o[o] = marks[req_queue(o, uc_req[o].mc, uc_req[o].vl)];
+      uc_old_mark_o[o] = marks[req_queue(o, uc_old_mc_q[o], uc_old_vl_q[o])];
     end
     mc_mark_o = marks[qidx_t'(MCQ_BASE)+qidx_t'(mc_req.vl)];
     mc_old_mark_o = marks[qidx_t'(MCQ_BASE)+qidx_t'(mc_old_vl_q)];
@@ -333,16 +521,21 @@ module gd_voq_req
   // unicast hold, because that claim arose first.
   typedef logic [MC_WAIT_W-1:0] wait_t;
 
-  logic  [NUM_VLS-1:0] mc_ready_q;
-  logic  [NUM_VLS-1:0] mc_ready;
-  logic  [NUM_VLS-1:0] mc_popped;
-  logic  [NUM_VLS-1:0] mc_cand;
-  logic  [NUM_VLS-1:0] mc_past;
-  wait_t [NUM_VLS-1:0] wait_q;
-  wait_t [NUM_VLS-1:0] wait_d;
+  logic   [NUM_VLS-1:0] mc_ready_q;
+  logic   [NUM_VLS-1:0] mc_ready;
+  logic   [NUM_VLS-1:0] mc_popped;
+  logic   [NUM_VLS-1:0] mc_cand;
+  logic   [NUM_VLS-1:0] mc_pendable;
+  logic   [NUM_VLS-1:0] mc_past;
+  pmask_t               credit_other;
+  wait_t  [NUM_VLS-1:0] wait_q;
+  wait_t  [NUM_VLS-1:0] wait_d;
+
+  assign credit_other = hold_other & held;
 
   for (genvar v = 0; v < NUM_VLS; v++) begin : g_wait
     localparam int unsigned SLOT = PORT_INDEX * NUM_VLS + v;
+    pmask_t barred;
     assign mc_ready[v] = mc_ready_q[v] && (mc_head[v].mask != '0);
     assign mc_popped[v] = deq_i.valid && (deq_i.q == qidx_t'(MCQ_BASE + v));
     assign wait_d[v] = (mc_popped[v] || !mc_ready[v]) ? '0 :
@@ -350,21 +543,35 @@ module gd_voq_req
     assign mc_cand[v] = mc_ready[v] && !mc_popped[v] && (wait_q[v] == wait_t'(MC_WAIT_CYCLES)) &&
         ((mc_head[v].mask & hold_other) == '0);
     assign mc_past[v] = SLOT >= 32'(res_ptr_i);
+
+    // Ready and fitting everywhere, and waits only because other inputs' credit holds bar
+    // channels of its set, while no head of the input is split. It needs no wait threshold,
+    // because the record reserves nothing and its copies are judged as flagged unicast heads.
+    for (genvar o = 0; o < NUM_PORTS; o++) begin : g_barred
+      assign barred[o] = credit_other[o] && mc_head[v].outvl[o] == hold_i[o].vl;
+    end
+    assign mc_pendable[v] = mc_ready[v] && !mc_popped[v] && !split_q &&
+        ((mc_head[v].mask & barred) != '0) &&
+        ((mc_head[v].mask & hold_other & ~barred) == '0);
   end
 
   // Candidate for the switch-wide round robin, which takes the lowest slot at or past its pointer
   // and else the lowest slot. Slots are numbered input by input, so the lowest one of this input
   // in either group is all that alloc needs.
+  vmask_t   mc_offer;
   vmask_t   mc_upper;
   vmask_t   mc_pick;
   mc_cand_t mc_cand_d;
   mc_cand_t mc_cand_q;
 
   always_comb begin
-    mc_upper = mc_cand & mc_past;
-    mc_pick = (mc_upper != '0) ? (mc_upper & (~mc_upper + 1'b1)) : (mc_cand & (~mc_cand + 1'b1));
+    mc_offer = (mc_cand != '0) ? mc_cand : mc_pendable;
+    mc_upper = mc_offer & mc_past;
+    mc_pick = (mc_upper != '0) ? (mc_upper & (~mc_upper + 1'b1)) : (mc_offer & (~mc_offer + 1'b1));
     mc_cand_d = '0;
-    mc_cand_d.valid = mc_cand != '0;
+    mc_cand_d.valid = mc_offer != '0;
+    mc_cand_d.pend = (mc_cand == '0) && (mc_pendable != '0);
+    mc_cand_d.pend_keep = record_keep;
     mc_cand_d.past = mc_upper != '0;
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       if (mc_pick[v]) begin
@@ -385,6 +592,19 @@ module gd_voq_req
     mc_cand_o.ready = mc_cand_q.valid && mc_ready_q[mc_cand_q.vl[VL_IDX_W-1:0]];
   end
 
+  // A multicast head that drop flags while another head of the input is split waits to be split,
+  // and its head-of-queue timer pauses meanwhile
+  logic [NUM_Q-1:0] waiting_paused;
+
+  always_comb begin
+    waiting_paused = waiting;
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      if (split_q && split_vl_q != vl_t'(v) && starve_i[MCQ_BASE+v]) begin
+        waiting_paused[MCQ_BASE+v] = 1'b0;
+      end
+    end
+  end
+
   // Registers
   vmask_t [NUM_PORTS-1:0] vl_req_q;
   pmask_t                 wanted_q;
@@ -392,37 +612,41 @@ module gd_voq_req
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vl_req_q    <= '0;
-      uc_ready_q  <= '0;
-      short_q     <= '0;
-      asked_q     <= 1'b0;
-      room_seen_q <= '0;
-      mc_ready_q  <= '0;
-      wait_q      <= '0;
-      uc_old_vl_q <= '0;
-      mc_old_vl_q <= '0;
-      wanted_q    <= '0;
-      hol_wait_q  <= '0;
-      starve_q    <= '0;
-      mc_cand_q   <= '0;
+      vl_req_q      <= '0;
+      uc_ready_q    <= '0;
+      short_q       <= '0;
+      asked_q       <= 1'b0;
+      room_seen_q   <= '0;
+      mc_ready_q    <= '0;
+      wait_q        <= '0;
+      uc_old_vl_q   <= '0;
+      uc_old_mc_q   <= '0;
+      split_ready_q <= '0;
+      mc_old_vl_q   <= '0;
+      wanted_q      <= '0;
+      hol_wait_q    <= '0;
+      starve_q      <= '0;
+      mc_cand_q     <= '0;
     end else begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         vl_req_q[o] <= vl_req_wide[o][NUM_VLS-1:0];
         uc_old_vl_q[o] <= uc_req[o].vl;
+        uc_old_mc_q[o] <= uc_req[o].mc;
       end
       for (int unsigned q = 0; q < NUM_UCQ; q++) begin
         uc_ready_q[q] <= uc_counts[q];
       end
-      short_q     <= short_d;
-      asked_q     <= short_q.valid && short_q.room;
-      room_seen_q <= {room_seen_q[HELD_LAG:0], room_now};
+      split_ready_q <= split_counts;
+      short_q       <= short_d;
+      asked_q       <= short_q.valid && short_q.room;
+      room_seen_q   <= {room_seen_q[HELD_LAG:0], room_now};
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         mc_ready_q[v] <= mc_head[v].ready;
       end
       wait_q      <= wait_d;
       mc_old_vl_q <= mc_req.vl;
       wanted_q    <= wanted;
-      hol_wait_q  <= waiting;
+      hol_wait_q  <= waiting_paused;
       starve_q    <= starve_d;
       mc_cand_q   <= mc_cand_d;
     end
@@ -446,8 +670,34 @@ module gd_voq_req
   // A report that asks for a new credit hold names a channel with reach
   `GD_ASSERT(a_short_has_reach, short_reach)
 
+  // The split head's remaining set only shrinks, matches its head's mask, and a kept dequeue takes
+  // copies of it only
+  logic   split_was_q;
+  pmask_t split_rem_was_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_was_q     <= 1'b0;
+      split_rem_was_q <= '0;
+    end else begin
+      split_was_q     <= split_q && !split_leaves;
+      split_rem_was_q <= split_rem_q;
+    end
+  end
+
+  `GD_ASSERT(a_split_rem_shrinks,
+             (split_q && split_was_q) |-> ((split_rem_q & ~split_rem_was_q) == '0))
+  `GD_ASSERT(
+      a_split_is_head,
+      split_q |-> (head_i[split_queue].valid && head_i[split_queue].desc.mc && head_i[split_queue].desc.mask == split_rem_q))
+  `GD_ASSERT(a_keep_within_rem, keep |-> ((grant_mask_i & ~split_rem_q) == '0))
+  `GD_ASSERT(a_keep_leaves_copies, keep |-> (split_rem != '0))
+  `GD_ASSERT(a_one_copy, $onehot0(copy_now))
+  `GD_ASSERT(a_sent_only_split, (sent_q & ~(vmask_t'(split_q) << split_vl_q)) == '0)
+
   `GD_ASSERT(a_mc_pick_onehot, $onehot0(mc_pick))
-  `GD_ASSERT(a_mc_cand_waited, mc_cand_d.valid |-> (mc_pick & mc_cand) != '0)
+  `GD_ASSERT(a_mc_cand_waited, mc_cand_d.valid |-> (mc_pick & (mc_cand | mc_pendable)) != '0)
+  `GD_ASSERT(a_pend_unsplit, mc_cand_d.pend |-> !split_q)
   `GD_ASSERT(a_mc_keep_only_holder,
              mc_cand_d.keep |-> (res_i.valid && res_i.port == port_t'(PORT_INDEX)))
 

@@ -38,7 +38,7 @@ set port_kind {
   }
   gd_drop {
     cfg_i register
-    deq_i register
+    deq_i combinational
     head_i register
     hol_wait_i register
     next_i register
@@ -46,10 +46,12 @@ set port_kind {
     rc_i register
     rst_ni register
     rt_i register
+    sent_i register
     cause_o combinational
     hoq_discard_o register
     rt_o register
     starve_o register
+    trim_o register
   }
   gd_voq {
     cfg_i register
@@ -63,6 +65,7 @@ set port_kind {
     hcell_i register
     hold_i register
     hoq_discard_i register
+    pend_i register
     rc_i register
     reach_i register
     res_i register
@@ -73,11 +76,13 @@ set port_kind {
     starve_i register
     swap_i combinational
     tok_gate_i register
+    trim_i register
     up_i register
     dead_o register
     disc_req_o register
     empty_o register
     grant_desc_o combinational
+    grant_keep_o combinational
     head_o register
     hol_wait_o register
     mc_cand_o combinational
@@ -85,7 +90,9 @@ set port_kind {
     mc_old_mark_o combinational
     mc_req_o register
     next_o register
+    pop_o combinational
     processed_o combinational
+    sent_o register
     short_o register
     starve_o register
     tok_ret_o combinational
@@ -151,6 +158,7 @@ set port_kind {
     hold_o register
     late_old_o combinational
     occupancy_o register
+    pend_o register
     res_o register
     res_ptr_o register
     up_o register
@@ -284,9 +292,11 @@ set port_kind {
 #   gd_tx.avail_o->gd_alloc.avail_i: the top clamps each credit figure to the allocator's width
 #   gd_tx.dead_link_o->gd_csr.cause_i: the top merges the drop causes of every unit into one vector
 #   gd_voq.grant_desc_o->gd_ibuf.grant_i: the descriptor follows a dequeue of the same cycle
+#   gd_voq.grant_keep_o->gd_ibuf.grant_i: the keep bit follows a dequeue of the same cycle
 #   gd_voq.mc_cand_o->gd_alloc.mc_cand_i: a select of registers by registers, as the allocator's rounds need it in the cycle
 #   gd_voq.mc_mark_o->gd_alloc.mc_mark_i: a select of registers by registers, as the allocator's rounds need it in the cycle
 #   gd_voq.mc_old_mark_o->gd_alloc.mc_old_mark_i: a select of registers by registers, as the allocator's rounds need it in the cycle
+#   gd_voq.pop_o->gd_drop.deq_i: a dequeue that keeps a split multicast head is taken out in its own cycle
 #   gd_voq.processed_o->gd_reconf.processed_i: the per-VL flags are formed from the token and queue counts
 #   gd_voq.tok_ret_o->gd_ibuf.tok_ret_i: the token return is formed from its arrival and return flags
 #   gd_voq.uc_mark_o->gd_alloc.uc_mark_i: a select of registers by registers, as the allocator's rounds need it in the cycle
