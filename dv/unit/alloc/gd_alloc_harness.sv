@@ -4,7 +4,9 @@
 // the packet, and the copy VLs of every multicast head, as voq does when the packet becomes head.
 // The testbench writes no map entry of a queued packet, so the live map gives the same VLs that
 // route and voq would have stored. The grant's descriptor is taken from the heads in the
-// cycle of the dequeue, as voq does.
+// cycle of the dequeue, as voq does. The testbench takes a copy off a split head's mask when the
+// request stage keeps the head, as voq does, and the harness shows it the keep bit, the committed
+// set and the split heads.
 
 module gd_alloc_harness
   import gd_pkg::*;
@@ -34,7 +36,10 @@ module gd_alloc_harness
     output logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hol_wait_o,
     output logic      [NUM_PORTS-1:0][        1:0] occupancy_o,
     output pmask_t                                 late_old_o,
-    output uc_hold_t  [NUM_PORTS-1:0]              hold_o
+    output uc_hold_t  [NUM_PORTS-1:0]              hold_o,
+    output pmask_t                                 keep_o,
+    output pmask_t    [NUM_PORTS-1:0]              commit_mask_o,
+    output vmask_t    [NUM_PORTS-1:0]              split_o
 );
 
   qhead_t   [NUM_PORTS-1:0][  NUM_Q-1:0] head;
@@ -75,6 +80,7 @@ module gd_alloc_harness
   uc_hold_t     [NUM_PORTS-1:0]                hold;
   mc_res_t                                     res;
   slot_t                                       res_ptr;
+  mc_pend_t                                    pend;
   uc_req_t      [NUM_PORTS-1:0][NUM_PORTS-1:0] uc_req;
   mc_ask_t      [NUM_PORTS-1:0]                mc_req;
   disc_req_t    [NUM_PORTS-1:0]                disc_req;
@@ -94,6 +100,7 @@ module gd_alloc_harness
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     desc_t granted;
     desc_t granted_q;
+    logic  keep_q;
 
     gd_voq_req #(
         .PORT_INDEX(i)
@@ -113,12 +120,14 @@ module gd_alloc_harness
         .debit_i      (debit_o),
         .debit_free_i (debit_free),
         .deq_i        (deq_o[i]),
+        .grant_mask_i (alloc_grant[i].mask),
         .up_i         (up),
         .chosen_vl_i  (chosen_vl),
         .hold_i       (hold),
         .reach_i      (reach_i),
         .res_i        (res),
         .res_ptr_i    (res_ptr),
+        .pend_i       (pend),
         .uc_req_o     (uc_req[i]),
         .mc_req_o     (mc_req[i]),
         .disc_req_o   (disc_req[i]),
@@ -131,8 +140,13 @@ module gd_alloc_harness
         .mc_mark_o    (mc_mark[i]),
         .mc_old_mark_o(mc_old_mark[i]),
         .wanted_o     (wanted[i]),
-        .hol_wait_o   (hol_wait_o[i])
+        .hol_wait_o   (hol_wait_o[i]),
+        .keep_o       (keep_o[i]),
+        .sent_o       ()
     );
+
+    assign commit_mask_o[i] = alloc_grant[i].mask;
+    assign split_o[i] = vmask_t'(u_req.split_q) << u_req.split_vl_q;
 
     always_comb begin
       granted = '0;
@@ -146,8 +160,10 @@ module gd_alloc_harness
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         granted_q <= '0;
+        keep_q    <= 1'b0;
       end else if (deq_o[i].valid) begin
         granted_q <= granted;
+        keep_q    <= keep_o[i];
       end
     end
 
@@ -157,6 +173,7 @@ module gd_alloc_harness
       grant_o[i] = '0;
       grant_o[i].valid = alloc_grant[i].valid;
       grant_o[i].discard = alloc_grant[i].discard;
+      grant_o[i].keep = deq_o[i].valid ? keep_o[i] : keep_q;
       grant_o[i].mask = alloc_grant[i].mask;
       grant_o[i].hcell = desc.hcell;
       grant_o[i].length = desc.length;
@@ -201,6 +218,7 @@ module gd_alloc_harness
       .hold_o       (hold),
       .res_o        (res),
       .res_ptr_o    (res_ptr),
+      .pend_o       (pend),
       .grant_o      (alloc_grant),
       .deq_o        (deq_o),
       .debit_o      (debit_o),

@@ -41,6 +41,9 @@ module tb_alloc;
   logic      [NUM_PORTS-1:0][        1:0] occupancy;
   pmask_t                                 late_old;
   uc_hold_t  [NUM_PORTS-1:0]              claim;
+  pmask_t                                 keep;
+  pmask_t    [NUM_PORTS-1:0]              commit_mask;
+  vmask_t    [NUM_PORTS-1:0]              split;
   uc_hold_t  [ HELD_LAG-1:0][NUM_PORTS-1:0] claim_late = '0;
 
   alloc_env                               env;
@@ -71,7 +74,10 @@ module tb_alloc;
       .hol_wait_o   (hol_wait),
       .occupancy_o  (occupancy),
       .late_old_o   (late_old),
-      .hold_o       (claim)
+      .hold_o       (claim),
+      .keep_o       (keep),
+      .commit_mask_o(commit_mask),
+      .split_o      (split)
   );
 
   always #5 clk = ~clk;
@@ -106,6 +112,9 @@ module tb_alloc;
       answer.busy = busy;
       answer.hol_wait = hol_wait;
       answer.late_old = late_old;
+      answer.keep = keep;
+      answer.commit_mask = commit_mask;
+      answer.split = split;
       // tx forms its figures under the claim of HELD_LAG cycles before
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         uc_hold_t late;

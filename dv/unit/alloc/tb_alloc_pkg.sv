@@ -329,6 +329,10 @@ package tb_alloc_pkg;
     pmask_t                          busy;
     logic [NUM_PORTS-1:0][NUM_Q-1:0] hol_wait;
     pmask_t                          late_old;
+    // The request stages' keep bits of the dequeues, the pending grant masks and the split heads
+    pmask_t                          keep;
+    pmask_t [NUM_PORTS-1:0]          commit_mask;
+    vmask_t [NUM_PORTS-1:0]          split;
   } answer_t;
 
   class alloc_env;
@@ -346,9 +350,9 @@ package tb_alloc_pkg;
     int unsigned free_cells      [NUM_PORTS] [    $];
     bit          flagged         [NUM_PORTS] [NUM_Q];
 
-    // Starving flags as drop presents them: a unicast head is flagged once it has been at the
-    // head for starve_after cycles (never while that is negative), and the flag clears when the
-    // head leaves. Every data commit of a flagged head is logged with its wait since the flag.
+    // Starving flags as drop presents them: a head is flagged once it has been at the head for
+    // starve_after cycles (never while that is negative), and the flag clears when the head
+    // leaves. Every data commit of a flagged head is logged with its wait since the flag.
     bit          starving        [NUM_PORTS] [NUM_Q];
     int          starve_after    [NUM_PORTS] [NUM_Q];
     int unsigned head_age        [NUM_PORTS] [NUM_Q];
@@ -389,6 +393,7 @@ package tb_alloc_pkg;
     // Committed grants that the read engine has not taken yet, and the last dequeue
     desc_t       expect_grant    [NUM_PORTS] [    $];
     bit          expect_discard  [NUM_PORTS] [    $];
+    bit          expect_keep     [NUM_PORTS] [    $];
     int          last_deq_q      [NUM_PORTS];
     int          prev_deq_q      [NUM_PORTS];
 
@@ -404,6 +409,9 @@ package tb_alloc_pkg;
     // Effects of the cycle just observed, applied at the clock edge
     int unsigned pop_q           [NUM_PORTS];
     bit          pop_valid       [NUM_PORTS];
+    // A copy of a split multicast head that leaves the head in its queue
+    bit          trim_valid      [NUM_PORTS];
+    pmask_t      trim_mask       [NUM_PORTS];
     int unsigned debit_vl        [NUM_PORTS];
     int unsigned debit_units     [NUM_PORTS];
     bit          debit_valid     [NUM_PORTS];
@@ -449,6 +457,7 @@ package tb_alloc_pkg;
         busy_until[i] = -1;
         hold_left[i] = 0;
         pop_valid[i] = 0;
+        trim_valid[i] = 0;
         debit_valid[i] = 0;
         last_deq_q[i] = -1;
         prev_deq_q[i] = -1;
@@ -532,11 +541,13 @@ package tb_alloc_pkg;
         busy_until[i] = -1;
         done_at[i].delete();
         pop_valid[i]   = 0;
+        trim_valid[i]  = 0;
         debit_valid[i] = 0;
         last_deq_q[i]  = -1;
         prev_deq_q[i]  = -1;
         expect_grant[i].delete();
         expect_discard[i].delete();
+        expect_keep[i].delete();
         for (int unsigned q = 0; q < NUM_Q; q++) begin
           starving[i][q] = 1'b0;
           head_age[i][q] = 0;
@@ -688,6 +699,8 @@ package tb_alloc_pkg;
           head_age[i][pop_q[i]] = 0;
         end
         pop_valid[i] = 0;
+        if (trim_valid[i]) queue[i][pop_q[i]][0].mask &= ~trim_mask[i];
+        trim_valid[i] = 0;
         if (trickle[i] != 0) credit[i].give_back(0, trickle[i]);
         // Once a credit hold has stood for the four cycles from judgement to debit, no debit on
         // another VL of its output may lower the held VL's credit
@@ -717,7 +730,7 @@ package tb_alloc_pkg;
     // Counts the cycles each unicast head has waited and raises its flag as drop would
     function void age_heads();
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+        for (int unsigned q = 0; q < DISCQ; q++) begin
           if (queue[i][q].size() == 0) continue;
           head_age[i][q]++;
           if (!starving[i][q] && starve_after[i][q] >= 0 && head_age[i][q] > starve_after[i][q])
@@ -769,7 +782,7 @@ package tb_alloc_pkg;
             now.third[i][q].desc  = queue[i][q][2];
           end
           now.hoq[i][q] = flagged[i][q];
-          now.starve[i][q] = (q < NUM_UCQ) && starving[i][q];
+          now.starve[i][q] = (q < DISCQ) && starving[i][q];
         end
         now.done[i] = 0;
         while (done_at[i].size() != 0 && done_at[i][0] == cycle) begin
@@ -811,6 +824,9 @@ package tb_alloc_pkg;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (ans.deq[i].valid && !ans.deq[i].discard && int'(ans.deq[i].q) < NUM_UCQ) begin
           uc_outputs[int'(ans.deq[i].q)/NUM_VLS] = 1'b1;
+        end else if (ans.deq[i].valid && !ans.deq[i].discard && int'(ans.deq[i].q) >= MCQ_BASE &&
+                     int'(ans.deq[i].q) < DISCQ && ans.split[i][int'(ans.deq[i].q)-MCQ_BASE]) begin
+          uc_outputs |= ans.commit_mask[i];
         end
       end
 
@@ -827,8 +843,25 @@ package tb_alloc_pkg;
         d = queue[i][q][0];
         last_deq_q[i] = int'(q);
         pop_q[i] = q;
-        pop_valid[i] = 1;
-        queue_pops[i][q]++;
+        // A data dequeue of a split multicast head keeps the head while a copy is left that is
+        // live once the committed copies are taken off, with the links the request stage reads
+        // (one cycle old) and FAULTY for an old packet
+        begin
+          bit keep_expected = 1'b0;
+          if (q >= MCQ_BASE && q < DISCQ && !ans.deq[i].discard && ans.split[i][q-MCQ_BASE]) begin
+            pmask_t faulty_old;
+            faulty_old = (d.bank == now.rc.cur_bank) ? cfg.faulty : '0;
+            keep_expected = (d.mask & prev.up & ~faulty_old & ~ans.commit_mask[i]) != '0;
+          end
+          check(ans.keep[i] == keep_expected, $sformatf(
+                "input %0d dequeue of queue %0d keep %0b, expected %0b", i, q, ans.keep[i],
+                keep_expected));
+          pop_valid[i] = !ans.keep[i];
+          trim_valid[i] = ans.keep[i];
+          trim_mask[i] = ans.commit_mask[i];
+          expect_keep[i].push_back(ans.keep[i]);
+        end
+        if (pop_valid[i]) queue_pops[i][q]++;
         expect_grant[i].push_back(d);
         expect_discard[i].push_back(ans.deq[i].discard);
         if (trace) begin
@@ -854,7 +887,15 @@ package tb_alloc_pkg;
         // faulty ones for an old packet. The first round runs on requests formed a cycle before
         // the commit and the second on requests formed a cycle earlier, which the debits tell.
         targets = d.mask;
-        if (q >= MCQ_BASE) begin
+        if (q >= MCQ_BASE && ans.split[i][q-MCQ_BASE]) begin
+          // A split head's copy commits alone, and the pending grant names it
+          pmask_t debited;
+          targets = ans.commit_mask[i];
+          for (int unsigned o = 0; o < NUM_PORTS; o++) debited[o] = ans.debit[o].valid;
+          check(targets != '0 && (targets & ~d.mask) == '0 && (targets & ~debited) == '0,
+                $sformatf("input %0d split multicast committed to %b, remaining set %b", i,
+                          targets, d.mask));
+        end else if (q >= MCQ_BASE) begin
           pmask_t first;
           pmask_t second;
           pmask_t debited;
@@ -948,6 +989,8 @@ package tb_alloc_pkg;
         if (expect_grant[i].size() == 0) continue;
         d = expect_grant[i].pop_front();
         discard = expect_discard[i].pop_front();
+        check(g.keep == expect_keep[i].pop_front(), $sformatf(
+              "input %0d grant keep bit %0b against its dequeue", i, g.keep));
         grants_per_input[i]++;
         grants_total++;
         check(g.hcell == d.hcell && g.length == d.length && g.vl == d.vl && g.bank == d.bank &&

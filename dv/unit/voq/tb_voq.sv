@@ -51,6 +51,7 @@ module tb_voq;
       .reach_i      ('1),
       .res_i        ('0),
       .res_ptr_i    ('0),
+      .pend_i       ('0),
       .uc_req_o     (),
       .mc_req_o     (),
       .disc_req_o   (),
@@ -66,6 +67,10 @@ module tb_voq;
       .hol_wait_o   (),
       .grant_desc_o (grant_desc),
       .grant_mask_i ('0),
+      .pop_o        (),
+      .grant_keep_o (),
+      .sent_o       (),
+      .trim_i       ('0),
       .dead_o       (),
       .empty_o      ()
   );

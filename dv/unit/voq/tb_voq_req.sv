@@ -72,6 +72,7 @@ module tb_voq_req;
       .reach_i      (reach),
       .res_i        (res),
       .res_ptr_i    (res_ptr),
+      .pend_i       ('0),
       .uc_req_o     (uc_req),
       .mc_req_o     (mc_req),
       .disc_req_o   (disc_req),
@@ -87,6 +88,10 @@ module tb_voq_req;
       .hol_wait_o   (),
       .grant_desc_o (grant_desc),
       .grant_mask_i ('0),
+      .pop_o        (),
+      .grant_keep_o (),
+      .sent_o       (),
+      .trim_i       ('0),
       .dead_o       (),
       .empty_o      ()
   );
@@ -587,7 +592,7 @@ module tb_voq_req;
         num_next++;
         if (e.bypass[v]) num_bypass_next++;
         check(r.next_outvl === n.outvl && r.next_cells === pkt_flits(n.length
-              ) && r.next_bank === n.bank && r.next_chosen === (n.outvl == chosen[o]), $sformatf(
+              ) && r.next_bank === n.bank && r.mc === 1'b0, $sformatf(
               "output %0d VL %0d%s: next fields %p, expected outvl %0d cells %0d bank %0d",
               o,
               v,
