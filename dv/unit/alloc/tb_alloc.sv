@@ -3140,6 +3140,389 @@ module tb_alloc;
     for (int unsigned offset = 0; offset < 6; offset++) kept_claim_case(1'b1, offset);
   endtask
 
+  // Lone heads beside streams
+
+  localparam int unsigned LONE_PROBES = 12;
+  localparam int unsigned SHALLOW_VL = (NUM_VLS > 3) ? 3 : NUM_VLS - 1;
+
+  // A head shown in cycle h is judged in E at h and commits in M1 at h+1 on an idle output
+  localparam int unsigned IDLE_COMMIT = 1;
+
+  // Bound from the cycle a lone one-cell head shows to its commit, when the VL arbitration picks
+  // its VL next. When its request meets the output, the output may be carrying one packet of the
+  // stream and may have committed the next. The arbitration then hands the output to the lone
+  // head's VL, because a VL of weight 1 ends its turn with each packet of more than one unit and
+  // a high VL goes first while the high limit is not reached. Each packet ahead holds the output
+  // for its flits, one a cycle at the unit's read engines. This is the top-level bound with the
+  // unit's commit latency in place of the switch's header-in to header-out latency.
+  function automatic longint lone_bound(int unsigned ahead, int unsigned cells);
+    return longint'(IDLE_COMMIT + ahead * cells);
+  endfunction
+
+  // First commit on output o by input i on output VL vl at or after cycle from, or -1
+  function automatic longint commit_on_vl(int unsigned o, int unsigned i, int unsigned vl,
+                                          longint from);
+    foreach (env.commit_cycle[o][n]) begin
+      if (env.commit_input[o][n] == i && env.commit_vl[o][n] == vl &&
+          env.commit_cycle[o][n] >= from) begin
+        return env.commit_cycle[o][n];
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void lone_feed(int unsigned a, int unsigned b, int unsigned out,
+                                    int unsigned stream_cells, int unsigned stream_vl, bit rival);
+    while (env.queue[a][out*NUM_VLS+stream_vl].size() < 4) begin
+      void'(env.add_unicast(a, out, stream_vl, sl_t'(stream_vl),
+                            len_t'(stream_cells * FLIT_BYTES), 1'b0));
+    end
+    while (rival && env.queue[b][out*NUM_VLS].size() < 4) begin
+      void'(env.add_unicast(b, out, 0, '0, len_t'(2 * FLIT_BYTES), 1'b0));
+    end
+  endfunction
+
+  // Input a streams packets of stream_cells cells on VL stream_vl to output out, kept four deep.
+  // At a changing phase, one lone one-cell VL 0 packet at a time shows at a for out and must
+  // commit within the bound. With high set, VL 0 is the only high VL, so the output prefers it
+  // whenever it is offered, and stream_weight is the stream VL's weight in units (every other VL
+  // weighs 1). With rival set, input b also streams 2-cell VL 0 packets to out. The lone head
+  // may then lose one round to b and wait for one more packet of a, so four packets are ahead,
+  // and a must get at least half of out's packets less two, because the turns alternate between
+  // VL 0 and stream_vl and only a sends on stream_vl. Before the streams start, one lone head on
+  // the idle output calibrates the commit latency.
+  task automatic lone_head_case(string name, int unsigned stream_cells, int unsigned stream_vl,
+                                bit high, bit rival, int unsigned stream_weight);
+    int unsigned out = 2 % NUM_PORTS;
+    int unsigned a = 0;
+    int unsigned b = 3 % NUM_PORTS;
+    int unsigned lone_q = out * NUM_VLS;
+    int unsigned ahead = rival ? 4 : 2;
+    int unsigned waited;
+    int unsigned late = 0;
+    int unsigned from_a = 0;
+    int unsigned from_b = 0;
+    longint      bound = lone_bound(ahead, rival ? 2 : stream_cells);
+    longint      shown;
+    longint      at;
+    longint      worst = -1;
+    longint      window_from;
+    longint      carried;
+    real         capacity;
+    hold_case_setup(out);
+    env.cfg.vl_high = high ? vmask_t'(1) : '0;
+    env.cfg.high_limit = 8'd255;
+    for (int unsigned v = 0; v < NUM_VLS; v++) env.cfg.vl_weight[v] = 8'd1;
+    env.cfg.vl_weight[stream_vl] = 8'(stream_weight);
+    step(4);
+
+    void'(env.add_unicast(a, out, 0, '0, len_t'(58), 1'b0));
+    shown = env.cycle + 1;
+    step(8);
+    at = commit_on_vl(out, a, 0, shown);
+    env.check(at == shown + IDLE_COMMIT, $sformatf(
+              "%s: a lone head on the idle output committed %0d cycles after it showed, not %0d",
+              name, at - shown, IDLE_COMMIT));
+
+    for (int unsigned n = 0; n < 100; n++) begin
+      lone_feed(a, b, out, stream_cells, stream_vl, rival);
+      step(1);
+    end
+    window_from = env.cycle;
+    for (int unsigned k = 0; k < LONE_PROBES; k++) begin
+      void'(env.add_unicast(a, out, 0, '0, len_t'(58), 1'b0));
+      shown = env.cycle + 1;
+      waited = 0;
+      while (env.queue[a][lone_q].size() != 0 && waited < 400) begin
+        lone_feed(a, b, out, stream_cells, stream_vl, rival);
+        step(1);
+        waited++;
+      end
+      at = commit_on_vl(out, a, 0, shown);
+      if (at < 0 || at - shown > bound) late++;
+      if (at >= 0 && at - shown > worst) worst = at - shown;
+      env.check(at >= 0 && at - shown <= bound, $sformatf(
+                "%s: lone head %0d %s %0d cycles after it showed, bound %0d", name, k,
+                (at >= 0) ? "committed" : "not committed", (at >= 0) ? at - shown : waited,
+                bound));
+      if (at < 0) break;
+      for (int unsigned n = 0; n < 5 + 3 * k; n++) begin
+        lone_feed(a, b, out, stream_cells, stream_vl, rival);
+        step(1);
+      end
+    end
+
+    // The stream was real: at least half of what out can carry
+    foreach (env.commit_cycle[out][n]) begin
+      if (env.commit_cycle[out][n] < window_from) continue;
+      if (env.commit_input[out][n] == a) from_a++;
+      if (env.commit_input[out][n] == b) from_b++;
+    end
+    carried = from_a + from_b;
+    capacity = real'(env.cycle - window_from) / real'(rival ? 2 : stream_cells);
+    $display("alloc: %s: %0d lone heads beside a stream of %0d-cell VL %0d packets%s: worst %0d cycles from show to commit, bound %0d, %0d late; output %0d carried %0d packets in %0d cycles (%0d from input %0d, %0d from input %0d), room for %0.1f",
+             name, LONE_PROBES, stream_cells, stream_vl, rival ? " and a rival's VL 0 stream" : "",
+             worst, bound, late, out, carried, env.cycle - window_from, from_a, a, from_b, b,
+             capacity);
+    env.check(real'(carried) >= 0.5 * capacity, $sformatf(
+              "%s: output %0d carried %0d packets in %0d cycles, at least %0.1f wanted", name, out,
+              carried, env.cycle - window_from, 0.5 * capacity));
+    if (rival) begin
+      env.check(2 * from_a + 4 >= carried, $sformatf(
+                "%s: input %0d got %0d of the %0d packets on output %0d", name, a, from_a, carried,
+                out));
+    end
+
+    drain(name, 400);
+    env.cfg.vl_high = '0;
+    env.cfg.high_limit = '0;
+    env.cfg.vl_weight = '1;
+    env.sl2vl = '0;
+  endtask
+
+  // Multicast short of credit and the pending multicast
+
+  // Cycles a multicast head may wait at the head before drop can mark it, at the testbench's
+  // lifetime of HOQ_LIMIT ticks of 256 cycles
+  function automatic longint mc_lifetime();
+    return longint'(int'(env.cfg.hoq_limit) * 256);
+  endfunction
+
+  // Longest wait at the head of any unicast queue that is not empty now, the case's streams
+  // included
+  function automatic int unsigned longest_head_age();
+    int unsigned worst = 0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      for (int unsigned q = 0; q < NUM_UCQ; q++) begin
+        if (env.queue[i][q].size() != 0 && env.head_age[i][q] > worst) worst = env.head_age[i][q];
+      end
+    end
+    return worst;
+  endfunction
+
+  // Multicast M of 33 cells from input m for outputs o1 and o2, both copies on VL 0. o2's
+  // receiver reserves one cell per VL and leaves VL 0 a reach of M's charge and eight cells more,
+  // VL 0 starts with all of that out, and one unit comes back every second cycle. Input s streams
+  // one-cell VL 0 packets to o2, which take each unit as it comes back. o1 has ample credit. M
+  // must commit before its lifetime, with nothing discarded and no stream head waiting past its
+  // lifetime. Without the stream, as a control, o2 returns nothing until M shows, and M commits
+  // once o2's credit covers it.
+  task automatic mc_short_case(bit stream);
+    int unsigned o1 = (NUM_PORTS >= 8) ? 5 : 1;
+    int unsigned o2 = 2 % NUM_PORTS;
+    int unsigned m = (NUM_PORTS >= 8) ? 4 : 0;
+    int unsigned s = (NUM_PORTS >= 8) ? 0 : 3;
+    int unsigned charge = pkt_units(len_t'(32 * FLIT_BYTES + MIN_PKT_BYTES));
+    int unsigned pool = charge + 8 * CELL_UNITS + (NUM_VLS - 1) * CELL_UNITS;
+    int unsigned discards;
+    int unsigned stream_commits = 0;
+    int unsigned worst_age = 0;
+    int unsigned waited = 0;
+    longint      lifetime;
+    longint      shown;
+    longint      at;
+    bit          short_at_show;
+    pmask_t      mask = (pmask_t'(1) << o1) | (pmask_t'(1) << o2);
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.credit[o2] = new(pool, CELL_UNITS, 60000);
+    env.credit[o2].outstanding[0] = pool - (NUM_VLS - 1) * CELL_UNITS;
+    env.sl2vl = '0;
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = mc_lifetime();
+    discards = env.disc_grants;
+    env.check(charge == 33 * CELL_UNITS && env.credit[o2].reach_cells(0) == 33 + 8, $sformatf(
+              "multicast short: charge %0d units and reach %0d cells, not 33 and 41 cells",
+              charge, env.credit[o2].reach_cells(0)));
+    step(4);
+    for (int unsigned n = 0; stream && n < 100; n++) begin
+      feed(s, o2, 1);
+      step(1);
+      if (env.cycle % 2 == 0) env.credit[o2].give_back(0, 1);
+    end
+    void'(env.add_multicast(m, mask, 0, '0, len_t'(32 * FLIT_BYTES + MIN_PKT_BYTES), 1'b0));
+    shown = env.cycle + 1;
+    short_at_show = !env.credit[o2].fits(0, charge);
+    while (env.queue[m][MCQ_BASE].size() != 0 && waited < lifetime + 60) begin
+      if (stream) feed(s, o2, 1);
+      step(1);
+      waited++;
+      if (env.cycle % 2 == 0) env.credit[o2].give_back(0, 1);
+      if (longest_head_age() > worst_age) worst_age = longest_head_age();
+    end
+    at = commit_of(o2, m, shown);
+    foreach (env.commit_cycle[o2][n]) begin
+      if (env.commit_input[o2][n] == s && env.commit_cycle[o2][n] >= shown &&
+          (at < 0 || env.commit_cycle[o2][n] < at)) begin
+        stream_commits++;
+      end
+    end
+    $display("alloc: 33-cell multicast short on one output%s: %s %0d cycles after it showed, lifetime %0d; %0d stream commits on output %0d while it waited, longest unicast head wait %0d, %0d discards",
+             stream ? " beside a one-cell stream" : ", no stream (control)",
+             (at >= 0) ? "committed" : "not committed", (at >= 0) ? at - shown : waited, lifetime,
+             stream_commits, o2, worst_age, env.disc_grants - discards);
+    env.check(short_at_show, "multicast short: the multicast fitted on its short output when it showed");
+    if (stream) begin
+      env.check(stream_commits >= 20, $sformatf(
+                "multicast short: only %0d stream commits took returned cells while the multicast waited",
+                stream_commits));
+    end
+    env.check(at >= 0 && at - shown < lifetime, $sformatf(
+              "multicast short: the 33-cell multicast %s within its lifetime of %0d cycles%s",
+              (at >= 0) ? "was not committed" : "never committed", lifetime,
+              stream ? " beside the stream" : " without a stream"));
+    env.check(commit_of(o1, m, shown) == at, "multicast short: the copies did not commit together");
+    env.check(worst_age < lifetime, $sformatf(
+              "multicast short: a unicast head waited %0d cycles, lifetime %0d", worst_age,
+              lifetime));
+    env.check(env.disc_grants == discards, "multicast short: a packet was discarded");
+
+    env.credit[o2].give_back(0, 60000);
+    env.credit[o2].pool = 60000;
+    drain("multicast short", 2000);
+    env.cfg.hoq_limit = '0;
+    env.credit[o2] = new(60000, 0, 60000);
+  endtask
+
+  // Input h1's flagged 10-unit head H1 holds (o1, VL 1) as a credit hold, because o1's receiver
+  // returns nothing on VL 1. Multicast M1 of one cell from input m then shows for o1 and o2, its
+  // copy to o1 on the held channel (o1, VL 1) and its copy to o2 on VL 0 with ample credit, so it
+  // waits for H1. Thirty cycles later input u's flagged 33-cell head U2 shows on (o2, v2), whose
+  // receiver frees one unit every second cycle, while input s streams one-cell packets on
+  // (o2, v2) that take each unit as it comes back. Twenty cycles after U2's flag, o1 returns
+  // every unit. M1 is the older claim, so it must commit after H1 and before U2, and every head,
+  // the streams' included, must commit within its lifetime with nothing discarded.
+  task automatic mc_pending_case();
+    int unsigned o1 = (NUM_PORTS >= 8) ? 5 : 1;
+    int unsigned o2 = 2 % NUM_PORTS;
+    int unsigned h1 = (NUM_PORTS >= 8) ? 7 : 3;
+    int unsigned m = (NUM_PORTS >= 8) ? 4 : 0;
+    int unsigned u = (NUM_PORTS >= 8) ? 6 : 1;
+    int unsigned s = (NUM_PORTS >= 8) ? 0 : 2;
+    int unsigned v2 = (NUM_VLS > 2) ? 2 : 1;
+    int unsigned h1_q = o1 * NUM_VLS + 1;
+    int unsigned u_q = o2 * NUM_VLS + v2;
+    int unsigned charge = pkt_units(len_t'(32 * FLIT_BYTES + MIN_PKT_BYTES));
+    int unsigned discards;
+    int unsigned waited = 0;
+    int unsigned stream_commits = 0;
+    int unsigned worst_age = 0;
+    bit          u_held = 1'b0;
+    longint      lifetime;
+    longint      mc_life;
+    longint      held_at = -1;
+    longint      m_shown = -1;
+    longint      u_shown = -1;
+    longint      released = -1;
+    longint      h1_at;
+    longint      m_at;
+    longint      u_at;
+    bit          u_short;
+    pmask_t      mask = (pmask_t'(1) << o1) | (pmask_t'(1) << o2);
+    quiet_knobs();
+    fresh_credit(60000, 0, 60000);
+    env.credit[o1] = new(60000, 0, VL_CAP_UNITS);
+    env.credit[o1].outstanding[1] = VL_CAP_UNITS;
+    env.credit[o2] = new(60000, 0, VL_CAP_UNITS);
+    env.credit[o2].outstanding[v2] = VL_CAP_UNITS;
+    env.sl2vl = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      env.sl2vl[b][o1][1] = vl_t'(1);
+      env.sl2vl[b][o1][3] = vl_t'(1);
+      env.sl2vl[b][o2][2] = vl_t'(v2);
+      env.sl2vl[b][o2][3] = vl_t'(0);
+    end
+    step(4);
+    env.clear_starve_log();
+    env.cfg.hoq_limit = 16'd4;
+    lifetime = flag_lifetime();
+    mc_life = mc_lifetime();
+    discards = env.disc_grants;
+
+    void'(env.add_unicast(h1, o1, 1, sl_t'(1), len_t'(10 * CREDIT_BYTES), 1'b0));
+    env.starve_after[h1][h1_q] = 1;
+    while ((env.queue[h1][h1_q].size() != 0 || env.queue[m][MCQ_BASE].size() != 0 ||
+            u_shown < 0 || env.queue[u][u_q].size() != 0) && waited < lifetime + 200) begin
+      while (env.queue[s][o2*NUM_VLS].size() < 3) begin
+        void'(env.add_unicast(s, o2, 0, sl_t'(2), len_t'(58), 1'b0));
+      end
+      if (held_at < 0 && claim[o1].valid && claim[o1].credit && int'(claim[o1].port) == h1 &&
+          int'(claim[o1].vl) == 1) begin
+        held_at = env.cycle;
+        void'(env.add_multicast(m, mask, 0, sl_t'(3), len_t'(58), 1'b0));
+        m_shown = env.cycle + 1;
+      end
+      if (m_shown >= 0 && u_shown < 0 && env.cycle == m_shown + 30) begin
+        void'(env.add_unicast(u, o2, v2, sl_t'(2), len_t'(32 * FLIT_BYTES + MIN_PKT_BYTES), 1'b0));
+        env.starve_after[u][u_q] = 1;
+        u_shown = env.cycle + 1;
+        u_short = !env.credit[o2].fits(v2, charge);
+      end
+      if (u_shown >= 0 && released < 0 && env.starving[u][u_q] &&
+          env.cycle == env.flag_cycle[u][u_q] + 20) begin
+        env.credit[o1].give_back(1, VL_CAP_UNITS);
+        released = env.cycle;
+      end
+      step(1);
+      waited++;
+      if (env.cycle % 2 == 0) env.credit[o2].give_back(v2, 1);
+      if (longest_head_age() > worst_age) worst_age = longest_head_age();
+      if (claim[o2].valid && claim[o2].credit && int'(claim[o2].port) == u &&
+          int'(claim[o2].vl) == v2) begin
+        u_held = 1'b1;
+      end
+    end
+    h1_at = commit_of(o1, h1, 0);
+    m_at = (m_shown >= 0) ? commit_of(o2, m, m_shown) : -1;
+    u_at = (u_shown >= 0) ? commit_of(o2, u, u_shown) : -1;
+    foreach (env.commit_cycle[o2][n]) begin
+      if (env.commit_input[o2][n] == s && m_shown >= 0 && env.commit_cycle[o2][n] >= m_shown &&
+          (u_shown < 0 || env.commit_cycle[o2][n] < u_shown)) begin
+        stream_commits++;
+      end
+    end
+    $display("alloc: pending multicast beside two credit holds: H1 %s %0d cycles after its flag, M1 %0d cycles after it showed, U2 %s %0d cycles after its flag (lifetime %0d); o1 back %0d cycles after U2's flag, %0d stream commits on output %0d in the 30 cycles before U2 showed, longest unicast head wait %0d, %0d discards",
+             (h1_at >= 0) ? "committed" : "not committed",
+             h1_at - env.flag_cycle[h1][h1_q], m_at - m_shown,
+             (u_at >= 0) ? "committed" : "not committed", (u_at >= 0) ? u_at - env.flag_cycle[u][u_q] : env.cycle - env.flag_cycle[u][u_q],
+             lifetime, released - env.flag_cycle[u][u_q], stream_commits, o2, worst_age,
+             env.disc_grants - discards);
+    env.check(held_at >= 0, "pending multicast: H1's claim never became a credit hold on its VL");
+    env.check(u_shown >= 0 && u_short, "pending multicast: U2 fitted when it showed");
+    env.check(released >= 0, "pending multicast: U2 was never flagged, so o1 never got its credit");
+    env.check(stream_commits >= 5, $sformatf(
+              "pending multicast: only %0d stream commits on output %0d in the 30 cycles before U2 showed",
+              stream_commits, o2));
+    env.check(u_held, "pending multicast: U2's claim never became a credit hold on its VL");
+    env.check(h1_at >= 0 && h1_at - env.flag_cycle[h1][h1_q] <= lifetime,
+              "pending multicast: H1 not committed within its lifetime");
+    env.check(m_at >= 0 && m_at - m_shown < mc_life && commit_of(o1, m, m_shown) == m_at,
+              "pending multicast: M1 not committed on both outputs within its lifetime");
+    env.check(m_at < 0 || h1_at < 0 || m_at > h1_at, $sformatf(
+              "pending multicast: M1 committed at %0d, before H1 at %0d on the held channel", m_at,
+              h1_at));
+    env.check(u_at >= 0 && u_at - env.flag_cycle[u][u_q] <= lifetime,
+              "pending multicast: U2 not committed within its lifetime");
+    env.check(u_at >= 0 && m_at >= 0 && u_at > m_at, $sformatf(
+              "pending multicast: U2 committed at %0d, not after M1 at %0d", u_at, m_at));
+    env.check(worst_age < mc_life, $sformatf(
+              "pending multicast: a unicast head waited %0d cycles, lifetime %0d", worst_age,
+              mc_life));
+    env.check(env.disc_grants == discards, "pending multicast: a packet was discarded");
+
+    env.credit[o1].give_back(1, 60000);
+    env.credit[o1].cap = 60000;
+    env.credit[o2].give_back(v2, 60000);
+    env.credit[o2].cap = 60000;
+    starve_off();
+    drain("pending multicast", 2000);
+    env.cfg.hoq_limit = '0;
+    env.sl2vl = '0;
+    env.credit[o1] = new(60000, 0, 60000);
+    env.credit[o2] = new(60000, 0, 60000);
+  endtask
+
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=vl_shares the VL shares over every VL
   // of an output, +CASES=starve_cells the starvation hold
   // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
@@ -3150,7 +3533,10 @@ module tb_alloc;
   // +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
   // +CASES=hold_skip the hold that must wait for an input whose flag is one commit old,
   // +CASES=kept_out the handover to the inputs kept out, +CASES=hold_count the hold beside the
-  // holder's commits on other outputs, and +CASES=main every other case, so
+  // holder's commits on other outputs, +CASES=lone_head, shallow_same_input and
+  // shallow_other_input the lone one-cell heads beside streams, +CASES=mc_pending the multicast
+  // that waits for a credit hold while a later head takes one on its other output,
+  // +CASES=mc_short the multicast short of credit, and +CASES=main every other case, so
   // that each group can stand as a known failure apart from the rest
   initial begin
     int unsigned seed;
@@ -3167,7 +3553,9 @@ module tb_alloc;
         cases != "credit_hold" && cases != "credit_hold_mc" && cases != "mc_after_uc" &&
         cases != "credit_hold_reach" &&
         cases != "hold_skip" &&
-        cases != "kept_out" && cases != "hold_count") begin
+        cases != "kept_out" && cases != "hold_count" && cases != "lone_head" &&
+        cases != "shallow_same_input" && cases != "shallow_other_input" &&
+        cases != "mc_pending" && cases != "mc_short") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -3244,6 +3632,21 @@ module tb_alloc;
     if (cases == "all" || cases == "hold_count") begin
       hold_count_case(1'b0);
       hold_count_case(1'b1);
+    end
+    if (cases == "all" || cases == "lone_head") begin
+      lone_head_case("lone head", 5, 1, 1'b1, 1'b0, 1);
+      lone_head_case("lone head, heavy stream VL", 5, 1, 1'b1, 1'b0, 255);
+    end
+    if (cases == "all" || cases == "shallow_same_input") begin
+      lone_head_case("shallow, same input", 2, SHALLOW_VL, 1'b0, 1'b0, 1);
+    end
+    if (cases == "all" || cases == "shallow_other_input") begin
+      lone_head_case("shallow, other input", 2, SHALLOW_VL, 1'b0, 1'b1, 1);
+    end
+    if (cases == "all" || cases == "mc_pending") mc_pending_case();
+    if (cases == "all" || cases == "mc_short") begin
+      mc_short_case(1'b0);
+      mc_short_case(1'b1);
     end
     if (cases == "all" || cases == "main") test_random(4000);
 
