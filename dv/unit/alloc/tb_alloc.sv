@@ -3386,13 +3386,14 @@ module tb_alloc;
   endtask
 
   // Input h1's flagged 10-unit head H1 holds (o1, VL 1) as a credit hold, because o1's receiver
-  // returns nothing on VL 1. Multicast M1 of one cell from input m then shows for o1 and o2, its
-  // copy to o1 on the held channel (o1, VL 1) and its copy to o2 on VL 0 with ample credit, so it
-  // waits for H1. Thirty cycles later input u's flagged 33-cell head U2 shows on (o2, v2), whose
+  // frees one unit of VL 1 every eighth cycle. Multicast M1 of one cell from input m then shows
+  // for o1 and o2, its copy to o1 on the held channel (o1, VL 1) and its copy to o2 on VL 0 with
+  // ample credit. It fits once a cell is back on o1 but is barred there, so it waits for H1's
+  // hold. Thirty cycles later input u's flagged 33-cell head U2 shows on (o2, v2), whose
   // receiver frees one unit every second cycle, while input s streams one-cell packets on
-  // (o2, v2) that take each unit as it comes back. Twenty cycles after U2's flag, o1 returns
-  // every unit. M1 is the older claim, so it must commit after H1 and before U2, and every head,
-  // the streams' included, must commit within its lifetime with nothing discarded.
+  // (o2, v2) that take each unit as it comes back, so U2 needs a credit hold of its own. M1 is
+  // the older claim, so it must commit after H1 and before U2, and every head, the streams'
+  // included, must commit within its lifetime with nothing discarded (design review, DR22).
   task automatic mc_pending_case();
     int unsigned o1 = (NUM_PORTS >= 8) ? 5 : 1;
     int unsigned o2 = 2 % NUM_PORTS;
@@ -3414,7 +3415,7 @@ module tb_alloc;
     longint      held_at = -1;
     longint      m_shown = -1;
     longint      u_shown = -1;
-    longint      released = -1;
+    longint      pending = -1;
     longint      h1_at;
     longint      m_at;
     longint      u_at;
@@ -3459,14 +3460,15 @@ module tb_alloc;
         u_shown = env.cycle + 1;
         u_short = !env.credit[o2].fits(v2, charge);
       end
-      if (u_shown >= 0 && released < 0 && env.starving[u][u_q] &&
-          env.cycle == env.flag_cycle[u][u_q] + 20) begin
-        env.credit[o1].give_back(1, VL_CAP_UNITS);
-        released = env.cycle;
+      if (pending < 0 && m_shown >= 0 && env.queue[m][MCQ_BASE].size() != 0 &&
+          env.credit[o1].fits(1, pkt_units(len_t'(58))) && claim[o1].valid && claim[o1].credit &&
+          int'(claim[o1].port) == h1) begin
+        pending = env.cycle;
       end
       step(1);
       waited++;
       if (env.cycle % 2 == 0) env.credit[o2].give_back(v2, 1);
+      if (env.cycle % 8 == 0) env.credit[o1].give_back(1, 1);
       if (longest_head_age() > worst_age) worst_age = longest_head_age();
       if (claim[o2].valid && claim[o2].credit && int'(claim[o2].port) == u &&
           int'(claim[o2].vl) == v2) begin
@@ -3482,15 +3484,16 @@ module tb_alloc;
         stream_commits++;
       end
     end
-    $display("alloc: pending multicast beside two credit holds: H1 %s %0d cycles after its flag, M1 %0d cycles after it showed, U2 %s %0d cycles after its flag (lifetime %0d); o1 back %0d cycles after U2's flag, %0d stream commits on output %0d in the 30 cycles before U2 showed, longest unicast head wait %0d, %0d discards",
+    $display("alloc: pending multicast beside two credit holds: H1 %s %0d cycles after its flag, M1 %0d cycles after it showed, U2 %s %0d cycles after its flag (lifetime %0d); M1 fitted but was barred %0d cycles before U2's flag, %0d stream commits on output %0d in the 30 cycles before U2 showed, longest unicast head wait %0d, %0d discards",
              (h1_at >= 0) ? "committed" : "not committed",
              h1_at - env.flag_cycle[h1][h1_q], m_at - m_shown,
              (u_at >= 0) ? "committed" : "not committed", (u_at >= 0) ? u_at - env.flag_cycle[u][u_q] : env.cycle - env.flag_cycle[u][u_q],
-             lifetime, released - env.flag_cycle[u][u_q], stream_commits, o2, worst_age,
+             lifetime, env.flag_cycle[u][u_q] - pending, stream_commits, o2, worst_age,
              env.disc_grants - discards);
     env.check(held_at >= 0, "pending multicast: H1's claim never became a credit hold on its VL");
     env.check(u_shown >= 0 && u_short, "pending multicast: U2 fitted when it showed");
-    env.check(released >= 0, "pending multicast: U2 was never flagged, so o1 never got its credit");
+    env.check(pending >= 0 && u_shown >= 0 && pending < env.flag_cycle[u][u_q],
+              "pending multicast: M1 did not fit on the held channel before U2's flag");
     env.check(stream_commits >= 5, $sformatf(
               "pending multicast: only %0d stream commits on output %0d in the 30 cycles before U2 showed",
               stream_commits, o2));
