@@ -212,6 +212,146 @@
     check_no_drops();
   endtask
 
+  // Head at its reach beside VLs that commit in every cycle
+
+  // Cycles from a head's flag to its commit when its charge is its reach and every unit of its
+  // channel is already back, after the allocator design's credit hold table. R reads the flag
+  // two cycles after drop raises it (voq registers it first) and takes the claim, the credit
+  // hold is in tx's figures at f+5 and E judges the other VLs on their room at f+7, and the
+  // debits judged on plain figures up to f+6 leave C and E by f+9. H then fits in E, commits in
+  // M1 once the output is offered, after the one-cell packet in service and one pending, and is
+  // one cycle later on the grant port.
+  localparam int unsigned HELD_FIT_CYCLES = 2 + 9 + 1 + 2 + 1;
+
+  // Reserve in cells that the other VLs of the reach case share, enough for one-cell packets at
+  // a flit per cycle around the credit loop of an idle switch, which is also the most cycles
+  // that the VL 0 stream's units take to come back
+  localparam int unsigned HELD_LOOP_CELLS = 64;
+
+  // Keep input p's NIC at depth packets of length bytes on the VL of each SL of sls, all to
+  // destination dst
+  function automatic void keep_fed_sls(int unsigned p, int unsigned depth, int unsigned length,
+                                       int unsigned dst, int unsigned sls[$]);
+    foreach (sls[i]) begin
+      int unsigned v;
+      v = env.model.nic_vl(sls[i]);
+      while (env.links[p].queue[v].size() < depth)
+        env.links[p].push(directed(p, length, dst, sls[i]));
+    end
+  endfunction
+
+  // Output o's receiver reserves nothing on VL 0 and a share of HELD_LOOP_CELLS on every other
+  // VL, and advertises a pool that leaves VL 0 a reach of exactly the largest legal packet. One
+  // stream input sends 58-byte one-cell packets on every VL but VL 0, which o takes within their
+  // reserves, and a second one sends them on VL 0, which take the pool. Input h's head H of the
+  // largest size waits on VL 0 and fits only once the VL 0 stream has nothing out, so it is
+  // starved until its flag. Its credit hold then bars the VL 0 stream, whose units come back
+  // while the other VLs commit in nearly every cycle on their room. Every debit of those is
+  // taken off H's figure unless the hold leaves off the debits that the room covers (design
+  // review, CR3). H must leave after its earliest flag and within one credit loop and
+  // HELD_FIT_CYCLES of its latest one. The stimulus holds when the other VLs started at least
+  // nine packets in the ten cycles before the one that H's close of the output leaves idle, and
+  // the VL 0 stream's last packet started at least twelve cycles before H, so that its units came
+  // back while the others committed.
+  task automatic test_reach_held();
+    string name;
+    int unsigned o;
+    int unsigned h;
+    int unsigned streams[$];
+    int unsigned charge;
+    int unsigned reserve;
+    int unsigned pool;
+    int unsigned sls[$];
+    int unsigned started;
+    int unsigned stream0;
+    int dst;
+    int sl_head;
+    gd_packet k;
+    longint t;
+    longint t_from;
+    longint t_last0;
+    longint waited;
+    longint bound;
+    logic [31:0] count;
+    name = "reach_held";
+    starve_ports(o, h, streams);
+    charge = units_of(1024 + MIN_PKT_BYTES);
+    reserve = ((HELD_LOOP_CELLS + NUM_VLS - 2) / (NUM_VLS - 1)) * CELL_UNITS;
+    pool = charge + (NUM_VLS - 1) * reserve;
+    env.links[o].adv_vl_reserve[0] = 0;
+    start_advertised(o, reserve, pool);
+    dst = dst_to(0, o);
+    sl_head = sl_to(0, o, 0);
+    for (int v = 1; v < NUM_VLS; v++) if (sl_to(0, o, v) >= 0) sls.push_back(sl_to(0, o, v));
+    gd_log::check(dst >= 0 && sl_head >= 0 && sls.size() == NUM_VLS - 1, $sformatf(
+                  "%s: no destination or SL to every VL of port %0d", name, o));
+    if (dst < 0 || sl_head < 0 || sls.size() != NUM_VLS - 1) return;
+    gd_log::check(VL_CAP_DEFAULT >= charge && VL_CAP_DEFAULT >= reserve, $sformatf(
+                  "%s: VL_CAP %0d below the charge %0d or the reserve %0d", name, VL_CAP_DEFAULT,
+                  charge, reserve));
+    stream0 = streams[1];
+    bound = FLAG_LATEST + HELD_LOOP_CELLS + HELD_FIT_CYCLES + IDLE_LATENCY;
+    $display("%s: port %0d reserves nothing on vl0 and %0d units on every other VL in a pool of %0d, reach of vl0 %0d, head charge %0d",
+             name, o, reserve, pool, pool - (NUM_VLS - 1) * reserve, charge);
+
+    for (int n = 0; n < 400; n++) begin
+      keep_fed_sls(streams[0], 2, 58, dst, sls);
+      keep_fed(stream0, 4, 58, dst, sl_head);
+      step(1);
+    end
+
+    env.links[o].arrival_log.delete();
+    env.links[o].log_arrivals = 1;
+    k = directed(h, 1024 + MIN_PKT_BYTES, dst, sl_head);
+    env.links[h].push(k);
+    t_from = -1;
+    for (int n = 0; n < MARK_EARLIEST + HOQ_TICK + 500 && !got_ports(k)[o]; n++) begin
+      keep_fed_sls(streams[0], 2, 58, dst, sls);
+      keep_fed(stream0, 4, 58, dst, sl_head);
+      step(1);
+      if (t_from < 0 && k.t_in >= 0) t_from = env.now;
+    end
+    t = shown_at(o, k);
+    t_last0 = t_from;
+    foreach (env.links[o].arrival_log[i]) begin
+      if (env.links[o].arrival_log[i].tag_port() == stream0 &&
+          env.links[o].arrival_log[i].t_sop > t_last0 &&
+          (t < 0 || env.links[o].arrival_log[i].t_sop < t))
+        t_last0 = env.links[o].arrival_log[i].t_sop;
+    end
+    waited = ((t >= 0) ? t : env.now) - t_last0;
+    started = 0;
+    foreach (env.links[o].arrival_log[i]) begin
+      if (env.links[o].arrival_log[i].tag_port() == streams[0] &&
+          env.links[o].arrival_log[i].t_sop >= ((t >= 0) ? t : env.now) - 11 &&
+          env.links[o].arrival_log[i].t_sop < ((t >= 0) ? t : env.now) - 1)
+        started++;
+    end
+    env.links[o].log_arrivals = 0;
+    $display("%s: %s %s port %0d %0d cycles after its arrival (flag from %0d to %0d, bound %0d, mark from %0d); the last VL 0 stream packet started there %0d cycles before it, and %0d packets of the other VLs in the ten cycles before the last",
+             name, k.describe(), (t >= 0) ? "at" : "not at", o,
+             (t >= 0 && k.t_in >= 0) ? t - k.t_in : env.now - k.t_in, FLAG_EARLIEST, FLAG_LATEST,
+             bound, MARK_EARLIEST, waited, started);
+    gd_log::check(t >= 0 && k.t_in >= 0 && t - k.t_in <= bound, $sformatf(
+                  "%s: %s not at port %0d within %0d cycles of its arrival", name, k.describe(), o,
+                  bound));
+    if (t >= 0 && k.t_in >= 0) begin
+      gd_log::check(t - k.t_in >= FLAG_EARLIEST, $sformatf(
+                    "%s: %s left before any flag could have come, so it was not starved", name,
+                    k.describe()));
+      gd_log::check(t_last0 > t_from && waited >= 12 && started >= 9, $sformatf(
+                    "%s: the VL 0 stream ended %0d cycles before the head and the other VLs started %0d packets at port %0d in the ten cycles before the last, not at least 12 and 9",
+                    name, waited, started, o));
+    end
+    env.fw.read_cause(h, CAUSE_HOQ, count);
+    gd_log::check(count == 0, $sformatf("%s: port %0d HOQ count %0d", name, h, count));
+
+    drain(20000);
+    final_checks('0);
+    check_no_drops();
+    env.links[o].adv_vl_reserve[0] = -1;
+  endtask
+
   // Multicast short of credit
 
   // Multicast packet M of 33 cells for outputs o1 and o2, at the largest MTU that makes it 33
@@ -312,6 +452,7 @@
       "shallow_same_input": test_lone_head("shallow_same_input", 2, SHALLOW_VL, 0, 0);
       "shallow_other_input": test_lone_head("shallow_other_input", 2, SHALLOW_VL, 0, 1);
       "reach_flagged": test_reach_flagged();
+      "reach_held": test_reach_held();
       "mc_short": test_mc_short();
       default: found = 0;
     endcase

@@ -32,6 +32,7 @@ class gd_link;
   int unsigned   return_delay;
   int unsigned   return_every;     // cycles per returned unit, 0 for no limit
   int unsigned   adv_reserve;
+  int            adv_vl_reserve[NUM_VLS];  // a VL's own reserve in place of adv_reserve, or -1
   int unsigned   adv_pool;
   int unsigned   vl_cap;           // our own sender's cap
   int unsigned   switch_vl_cap;    // the switch's cap, for the check of its sends
@@ -141,6 +142,7 @@ class gd_link;
     return_every = 0;
     t_return_unit = 0;
     adv_reserve = RESERVE_DEFAULT;
+    foreach (adv_vl_reserve[v]) adv_vl_reserve[v] = -1;
     adv_pool = BUF_UNITS;
     vl_cap = VL_CAP_DEFAULT;
     switch_vl_cap = VL_CAP_DEFAULT;
@@ -581,7 +583,8 @@ class gd_link;
   endfunction
 
   function int unsigned adv_reserve_of(int unsigned v);
-    return (v < model.active_vls) ? adv_reserve : 0;
+    if (v >= model.active_vls) return 0;
+    return (adv_vl_reserve[v] >= 0) ? adv_vl_reserve[v] : adv_reserve;
   endfunction
 
   // Credit messages toward the switch: advertisement, then returns
