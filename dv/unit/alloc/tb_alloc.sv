@@ -3154,7 +3154,9 @@ module tb_alloc;
   // head's VL, because a VL of weight 1 ends its turn with each packet of more than one unit and
   // a high VL goes first while the high limit is not reached. Each packet ahead holds the output
   // for its flits, one a cycle at the unit's read engines. This is the top-level bound with the
-  // unit's commit latency in place of the switch's header-in to header-out latency.
+  // unit's commit latency in place of the switch's header-in to header-out latency, so 1 + 2 x 5
+  // = 11 cycles beside a stream of 5-cell packets, 1 + 2 x 2 = 5 beside 2-cell packets, and
+  // 1 + 4 x 2 = 9 with a rival's 2-cell packets as well.
   function automatic longint lone_bound(int unsigned ahead, int unsigned cells);
     return longint'(IDLE_COMMIT + ahead * cells);
   endfunction
