@@ -576,7 +576,7 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
        cycle, because every debit in flight is taken off its VL too.
      - Other VLs' debits judged against the held VL's room stay off its figure in C and E, and tx
        takes other VLs' pool draws off a VL only beyond the pool it cannot use.
-     - alloc_credit_hold_reach_*
+     - alloc_credit_hold_reach_*, top_reach_held_*
    * - CR4
      - high
      - A credit hold survives a head that fell beyond its reach after a smaller advertisement.

@@ -21,9 +21,9 @@ Failing tests
   not built (Features not yet built). At full size it has not left 1,012 cycles after the
   receiver's returns restart, because one-cell streams take every returned cell once both heads
   have gone.
-* ``top_mc_short_*`` (DR23) see a 33-cell multicast whose second output returns one unit every
-  second cycle to another input's stream dropped at its lifetime, because a multicast head short
-  of credit takes no credit claim (Features not yet built).
+* ``top_mc_short_*`` and ``alloc_mc_short_*`` (DR23) see a 33-cell multicast whose second output
+  returns one unit every second cycle to another input's stream dropped at its lifetime, because
+  a multicast head short of credit takes no credit claim (Features not yet built).
 * ``top_shallow_same_input_*`` (PR1) see a lone one-cell packet beside its own input's stream of
   2-cell packets leave after 31 to 34 cycles against a bound of 28 at the small and network
   builds, and ``top_shallow_other_input_*`` (PR2) after about 760 cycles against 36, because the
@@ -143,9 +143,6 @@ Open checks
   its next reconfiguration does not finish (design review, T6). The firmware sequence waits for
   completion on every switch before the next start, and overlapping reconfigurations are later
   work.
-* The rule that keeps other VLs' debits off a credit-held VL's figure is checked only by
-  ``alloc_credit_hold_reach_*``. ``top_reach_flagged_*`` pass with it taken out of the RTL, so no
-  top-level case keeps a credit-held head at its reach short while other VLs commit.
 * ``top_drop_causes`` checks nothing about the credit of its discarded token. The return is checked
   in ``top_rx_token_discard_small`` and ``top_rx_token_discard_net``.
 * The network tests check order only on deterministic VLs.
