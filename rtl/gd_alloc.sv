@@ -272,6 +272,10 @@ module gd_alloc
   pmask_t                  in_offer;
   pmask_t  [NUM_PORTS-1:0] out_offer;
   pmask_t                  in_late;
+  pmask_t                  out_late;
+  pmask_t                  out_after_one;
+  pmask_t  [NUM_PORTS-1:0] lead;
+  pmask_t  [NUM_PORTS-1:0] deferred;
 
   pmask_t                  last_out;
 
@@ -282,41 +286,49 @@ module gd_alloc
       last_out |= last_mask_q[i];
     end
     old_out_busy = old_out_q | last_out;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      out_after_one[o] = debit_q[o].valid && debit_q[o].num_units == units_t'(CELL_UNITS);
+    end
   end
 
   gd_alloc_match u_match (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .uc_req_i      (uc_req),
-      .mc_req_i      (mc_req),
-      .disc_req_i    (disc_req),
-      .uc_old_i      (uc_old_q),
-      .mc_old_i      (mc_old_q),
-      .last_deq_i    (deq_q),
-      .last_mask_i   (last_mask_q),
-      .last_one_i    (last_one_q),
-      .old_in_busy_i (old_in_busy),
-      .old_out_busy_i(old_out_busy),
-      .old_killed_i  (killed_q),
-      .res_i         (res_stage_q),
-      .hold_i        (hold_stage_q),
-      .hold_next_i   (uc_hold),
-      .pass_i        (hold_pass),
-      .in_offer_i    (in_offer),
-      .out_offer_i   (out_offer),
-      .in_late_i     (in_late),
-      .out_open_i    (out_open),
-      .out_up_i      (out_up_i),
-      .uc_mark_i     (uc_mark_i),
-      .uc_old_mark_i (uc_old_mark_i),
-      .mc_mark_i     (mc_mark_i),
-      .mc_old_mark_i (mc_old_mark_i),
-      .want_o        (want),
-      .commit_o      (commit),
-      .use_next_o    (use_next),
-      .from_old_o    (from_old),
-      .killed_o      (killed),
-      .outvl_o       (commit_outvl)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .uc_req_i       (uc_req),
+      .mc_req_i       (mc_req),
+      .disc_req_i     (disc_req),
+      .uc_old_i       (uc_old_q),
+      .mc_old_i       (mc_old_q),
+      .last_deq_i     (deq_q),
+      .last_mask_i    (last_mask_q),
+      .last_one_i     (last_one_q),
+      .old_in_busy_i  (old_in_busy),
+      .old_out_busy_i (old_out_busy),
+      .old_killed_i   (killed_q),
+      .res_i          (res_stage_q),
+      .hold_i         (hold_stage_q),
+      .hold_next_i    (uc_hold),
+      .pass_i         (hold_pass),
+      .in_offer_i     (in_offer),
+      .out_offer_i    (out_offer),
+      .in_late_i      (in_late),
+      .out_late_i     (out_late),
+      .out_after_one_i(out_after_one),
+      .chosen_vl_i    (chosen_old_q),
+      .lead_i         (lead),
+      .out_open_i     (out_open),
+      .out_up_i       (out_up_i),
+      .uc_mark_i      (uc_mark_i),
+      .uc_old_mark_i  (uc_old_mark_i),
+      .mc_mark_i      (mc_mark_i),
+      .mc_old_mark_i  (mc_old_mark_i),
+      .want_o         (want),
+      .deferred_o     (deferred),
+      .commit_o       (commit),
+      .use_next_o     (use_next),
+      .from_old_o     (from_old),
+      .killed_o       (killed),
+      .outvl_o        (commit_outvl)
   );
 
   // Charges of the commits, from the requests. A queue committed in the cycle before gives its
@@ -398,6 +410,7 @@ module gd_alloc
       .commit_flits_i(commit_flits),
       .commit_one_i  (commit_one),
       .want_i        (want),
+      .deferred_i    (deferred),
       .done_i        (done_i),
       .room_i        (room_i),
       .chosen_vl_i   (chosen_old_q),
@@ -410,6 +423,8 @@ module gd_alloc
       .in_offer_o    (in_offer),
       .out_offer_o   (out_offer),
       .in_late_o     (in_late),
+      .out_late_o    (out_late),
+      .lead_o        (lead),
       .busy_o        (busy_o)
   );
 

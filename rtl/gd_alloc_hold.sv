@@ -16,6 +16,7 @@ module gd_alloc_hold
     input  flits_t       [NUM_PORTS-1:0] commit_flits_i,
     input  pmask_t                       commit_one_i,
     input  pmask_t       [NUM_PORTS-1:0] want_i,
+    input  pmask_t       [NUM_PORTS-1:0] deferred_i,
     input  logic         [NUM_PORTS-1:0] done_i,
     input  pmask_t                       room_i,
     input  vl_t          [NUM_PORTS-1:0] chosen_vl_i,
@@ -28,6 +29,8 @@ module gd_alloc_hold
     output pmask_t                       in_offer_o,
     output pmask_t       [NUM_PORTS-1:0] out_offer_o,
     output pmask_t                       in_late_o,
+    output pmask_t                       out_late_o,
+    output pmask_t       [NUM_PORTS-1:0] lead_o,
     output pmask_t                       busy_o
 );
 
@@ -56,6 +59,7 @@ module gd_alloc_hold
   pmask_t                       out_free;
   pmask_t                       serv_end;
   pmask_t                       stalled;
+  pmask_t                       leaving;
 
   // Pending grant and packet in service
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
@@ -99,6 +103,10 @@ module gd_alloc_hold
     assign in_offer_o[i] = pend_q[i].valid ? ((!busy_q[i] || serv_end[i]) && pend_one_q[i]) :
         (!busy_q[i] || near_end[i]);
     assign in_late_o[i] = pend_q[i].valid && !take[i];
+
+    // A single-flit pending grant that the read engine can take now leaves its outputs in this
+    // cycle, as the input offer above assumes
+    assign leaving[i] = pend_q[i].valid && pend_one_q[i] && (!busy_q[i] || serv_end[i]);
   end
 
   // Output holders
@@ -113,9 +121,11 @@ module gd_alloc_hold
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         pend_col[o][i] = pend_q[i].valid && pend_q[i].mask[o];
         serv_col[o][i] = serv_mask_q[i][o];
-        hard_col[o][i] = pend_col[o][i] || (serv_col[o][i] && !near_end[i]);
+        hard_col[o][i] = (pend_col[o][i] && !leaving[i]) || (serv_col[o][i] && !near_end[i]);
       end
-      out_free[o] = (pend_col[o] == '0) && (serv_col[o] == '0);
+      out_free[o]   = (pend_col[o] == '0) && (serv_col[o] == '0);
+      out_late_o[o] = (pend_col[o] & in_late_o) != '0;
+      lead_o[o]     = pend_col[o] & leaving;
     end
   end
 
@@ -150,7 +160,7 @@ module gd_alloc_hold
     blocked = '0;
     new_source = '0;
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-      blocked |= want_i[j] & kept_out[j] & {NUM_PORTS{in_offer_o[j]}};
+      blocked |= (want_i[j] & kept_out[j] & {NUM_PORTS{in_offer_o[j]}}) | deferred_i[j];
       new_source |= commit_i[j].valid ? (commit_i[j].mask & ~own[j]) : '0;
     end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin

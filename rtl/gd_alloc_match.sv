@@ -34,6 +34,10 @@ module gd_alloc_match
     input  pmask_t                                   in_offer_i,
     input  pmask_t    [NUM_PORTS-1:0]                out_offer_i,
     input  pmask_t                                   in_late_i,
+    input  pmask_t                                   out_late_i,
+    input  pmask_t                                   out_after_one_i,
+    input  vl_t       [NUM_PORTS-1:0]                chosen_vl_i,
+    input  pmask_t    [NUM_PORTS-1:0]                lead_i,
     input  pmask_t                                   out_open_i,
     input  pmask_t                                   out_up_i,
     input  pmask_t    [NUM_PORTS-1:0]                uc_mark_i,
@@ -41,6 +45,7 @@ module gd_alloc_match
     input  pmask_t                                   mc_mark_i,
     input  pmask_t                                   mc_old_mark_i,
     output pmask_t    [NUM_PORTS-1:0]                want_o,
+    output pmask_t    [NUM_PORTS-1:0]                deferred_o,
     output accept_t   [NUM_PORTS-1:0]                commit_o,
     output pmask_t                                   use_next_o,
     output pmask_t                                   from_old_o,
@@ -50,8 +55,11 @@ module gd_alloc_match
 
   typedef logic [PORT_W-1:0] ptr_t;
 
-  ptr_t   [NUM_PORTS-1:0]                out_ptr_q;
-  ptr_t   [NUM_PORTS-1:0]                out_ptr_d;
+  // Each output keeps one grant pointer per VL and grants from the one of its chosen VL, so the
+  // inputs that stream on one VL take turns however the other VLs moved the output's pointer
+  ptr_t   [NUM_PORTS-1:0][  NUM_VLS-1:0] out_ptr_q;
+  ptr_t   [NUM_PORTS-1:0][  NUM_VLS-1:0] out_ptr_d;
+  ptr_t   [NUM_PORTS-1:0]                out_ptr;
   ptr_t   [NUM_PORTS-1:0]                in_ptr_q;
   ptr_t   [NUM_PORTS-1:0]                in_ptr_d;
 
@@ -105,10 +113,38 @@ module gd_alloc_match
     end
   end
 
+  // Outputs committed in the cycle before, by any input
+  pmask_t old_out_now;
+
+  always_comb begin
+    old_out_now = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      old_out_now |= last_mask_i[i];
+    end
+  end
+
   // An input with a held output live in the round offers only its held outputs
   pmask_t [NUM_PORTS-1:0] uc_base1;
   pmask_t [NUM_PORTS-1:0] uc_keep1;
   pmask_t                 held_live1;
+
+  // An output whose single-flit grant leaves now stays with that grant's input while the input
+  // asks for it again on the chosen VL, so a stream keeps its output until another input is
+  // deferred on it and refused_q hands it over. The others are offered in the cycle after.
+  pmask_t [NUM_PORTS-1:0] defer1;
+  pmask_t                 lead_asks;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      lead_asks[o] = 1'b0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        lead_asks[o] |= lead_i[o][i] && uc_base1[i][o] && uc_chosen1[i][o];
+      end
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        defer1[i][o] = lead_asks[o] && !lead_i[o][i];
+      end
+    end
+  end
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_m1
     assign disc_live[i] = disc_req_i[i].valid && in_offer_i[i] &&
@@ -121,11 +157,13 @@ module gd_alloc_match
       uc_req_t req;
       /* verilator lint_on UNUSEDSIGNAL */
       logic    own_before;
+      logic    other_before;
       logic    ask;
       logic    open;
       assign req = uc_req_i[i][o];
       assign repeat1[i][o] = last_deq_i[i].valid && (last_deq_i[i].q == uc_queue(o, req.vl));
       assign own_before = last_mask_i[i][o];
+      assign other_before = old_out_now[o] && !own_before;
 
       // A starving request that left out the queue of the one before it waits while that one
       // is still queued, unless that one was itself void for the same reason or was for a queue
@@ -137,8 +175,11 @@ module gd_alloc_match
           o, uc_old_i[i][o].vl
       ));
 
+      // E has not seen the commit of the cycle before on this output. Behind a one-cell packet,
+      // of this input or another, the head must fit after one more cell.
       assign ask = repeat1[i][o] ? req.next :
-          own_before ? (req.head && last_one_i[i] && req.head_fit_after) : req.head;
+          own_before ? (req.head && last_one_i[i] && req.head_fit_after) :
+          other_before ? (req.head && out_after_one_i[o] && req.head_fit_after) : req.head;
       assign open = in_open1[i] && out_offer_i[i][o] && out_open_i[o] && !res_i.mask[o] &&
           !shut1[i][o];
       assign uc_want[i][o] = ask && !pass1[i][o];
@@ -146,7 +187,9 @@ module gd_alloc_match
       assign outvl1[i][o] = repeat1[i][o] ? req.next_outvl : req.head_outvl;
       assign uc_base1[i][o] = uc_want[i][o] && open;
       assign uc_keep1[i][o] = ask && open;
-      assign uc_live1[i][o] = uc_base1[i][o] && (!held_live1[i] || (held[i][o] && closed1[o]));
+      assign uc_live1[i][o] = uc_base1[i][o] && (!held_live1[i] || (held[i][o] && closed1[o])) &&
+          !defer1[i][o];
+      assign deferred_o[i][o] = defer1[i][o] && uc_base1[i][o] && uc_chosen1[i][o] && !shut1[i][o];
     end
 
     assign held_live1[i] = (uc_keep1[i] & held[i] & closed1) != '0;
@@ -163,7 +206,7 @@ module gd_alloc_match
     assign mc_mask1[i] = mc.mask;
     assign mc_live1[i] = mc.valid && in_open1[i] && mc_allowed && (!held_live1[i] || mc_holder) &&
         !(last_deq_i[i].valid && last_deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc.vl)) &&
-        ((mc.mask & last_mask_i[i]) == '0) &&
+        ((mc.mask & old_out_now) == '0) &&
         ((mc.mask & ~(out_offer_i[i] & out_open_i)) == '0);
 
     assign want_o[i] = ((uc_want[i] & uc_chosen1[i]) | (mc.valid ? mc.mask : '0)) & ~shut1[i];
@@ -209,6 +252,12 @@ module gd_alloc_match
   end
 
   // Rounds
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      out_ptr[o] = out_ptr_q[o][chosen_vl_i[o][VL_IDX_W-1:0]];
+    end
+  end
+
   pmask_t [NUM_PORTS-1:0] uc_take1;
   pmask_t                 mc_take1;
   pmask_t [NUM_PORTS-1:0] uc_take2;
@@ -221,7 +270,7 @@ module gd_alloc_match
       .uc_chosen_i(uc_chosen1),
       .mc_live_i  (mc_live1),
       .mc_mask_i  (mc_mask1),
-      .out_ptr_i  (out_ptr_q),
+      .out_ptr_i  (out_ptr),
       .in_ptr_i   (in_ptr_q),
       .uc_take_o  (uc_take1),
       .mc_take_o  (mc_take1)
@@ -234,7 +283,7 @@ module gd_alloc_match
       .uc_chosen_i(uc_chosen2),
       .mc_live_i  (mc_live2),
       .mc_mask_i  (mc_mask2),
-      .out_ptr_i  (out_ptr_q),
+      .out_ptr_i  (out_ptr),
       .in_ptr_i   (in_ptr_q),
       .uc_take_o  (uc_take2),
       .mc_take_o  (mc_take2)
@@ -284,8 +333,12 @@ module gd_alloc_match
   pmask_t kill1;
   pmask_t kill2;
 
-  function automatic logic late(acc_e kind, pmask_t mask, logic in_late, pmask_t up, logic marked);
-    return in_late || ((mask & ~up) != '0) || (kind != ACC_DISC && marked);
+  // An output offered behind another input's single-flit grant is void unless that grant is taken
+  // now
+  function automatic logic late(acc_e kind, pmask_t mask, logic in_late, pmask_t up, logic marked,
+                                pmask_t out_late);
+    return in_late || ((mask & ~up) != '0) || (kind != ACC_DISC && marked) ||
+        ((mask & out_late) != '0);
   endfunction
 
   // Discard marks of the accepted queues, from the marks of every request
@@ -302,8 +355,8 @@ module gd_alloc_match
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      kill1[i] = late(acc1[i].kind, acc1[i].mask, in_late_i[i], out_up_i, mark1[i]);
-      kill2[i] = late(acc2[i].kind, acc2[i].mask, in_late_i[i], out_up_i, mark2[i]) ||
+      kill1[i] = late(acc1[i].kind, acc1[i].mask, in_late_i[i], out_up_i, mark1[i], out_late_i);
+      kill2[i] = late(acc2[i].kind, acc2[i].mask, in_late_i[i], out_up_i, mark2[i], out_late_i) ||
           (acc1[i].kind != ACC_NONE) || ((acc2[i].mask & out_used1) != '0);
       commit_o[i] = '0;
       use_next_o[i] = 1'b0;
@@ -353,7 +406,7 @@ module gd_alloc_match
         next_ptr |= taker[i] ? ((i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1)) : '0;
       end
       if (taker != '0) begin
-        out_ptr_d[o] = next_ptr;
+        out_ptr_d[o][outvl_o[o][VL_IDX_W-1:0]] = next_ptr;
       end
     end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
@@ -407,7 +460,7 @@ module gd_alloc_match
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
     `GD_ASSERT(a_in_ptr_in_range, 32'(in_ptr_q[i]) < NUM_PORTS)
-    `GD_ASSERT(a_out_ptr_in_range, 32'(out_ptr_q[i]) < NUM_PORTS)
+    `GD_ASSERT(a_out_ptr_in_range, 32'(out_ptr[i]) < NUM_PORTS)
     `GD_ASSERT(a_commit_on_offered_input, (commit_o[i].kind != ACC_NONE) |-> in_offer_i[i])
     `GD_ASSERT(a_commit_on_offered_outputs, (commit_o[i].mask & ~out_offer_i[i]) == '0)
     `GD_ASSERT(a_uc_commit_one_output, (commit_o[i].kind == ACC_UC) |-> $onehot(commit_o[i].mask))

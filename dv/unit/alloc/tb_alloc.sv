@@ -563,16 +563,21 @@ module tb_alloc;
     drain("VL weights", 200);
   endtask
 
+  // Four entries keep a lone input streaming. Its queue holds each packet from the cycle in which
+  // it is added to the second cycle after its commit, so three would carry three packets in four
+  // cycles.
   function automatic void feed_sl(int unsigned i, int unsigned o, int unsigned sl);
-    if (env.queue[i][o*NUM_VLS].size() < 3) begin
+    if (env.queue[i][o*NUM_VLS].size() < 4) begin
       void'(env.add_unicast(i, o, 0, sl_t'(sl), len_t'(58), 1'b0));
     end
   endfunction
 
   // Inputs 1 and 2 stream one-cell packets to output 0 on VL 0 and hand the output to each other,
   // and input 3 shows one packet on VL 1. With weights of one cell, VL 1 takes the turn after
-  // the next VL 0 packet. We allow four stream grants for the choices and commits already under
-  // way, at each phase of the streams' handovers.
+  // the next VL 0 packet. We allow four stream commits from the cycle in which the packet is
+  // added to its own commit, for the choices and commits already under way, at each phase of the
+  // streams' handovers. A stream commit of the cycle before the packet is added is not counted,
+  // though its grant comes after.
   task automatic vl_beside_streams_case();
     int unsigned worst = 0;
     int unsigned waited_most = 0;
@@ -581,14 +586,18 @@ module tb_alloc;
     env.cfg.vl_high = '0;
     env.cfg.high_limit = '0;
     for (int unsigned phase = 0; phase < 6; phase++) begin
-      int unsigned streamed;
+      int unsigned streamed = 0;
       int unsigned waited = 0;
+      int unsigned seen;
+      longint      added;
+      longint      taken = -1;
       for (int unsigned n = 0; n < 20 + phase; n++) begin
         feed_sl(1, 0, 0);
         feed_sl(2, 0, 0);
         step(1);
       end
-      streamed = env.grants_per_input[1] + env.grants_per_input[2];
+      seen  = env.commit_cycle[0].size();
+      added = env.cycle;
       void'(env.add_unicast(3, 0, 0, sl_t'(1), len_t'(58), 1'b0));
       while (env.queue[3][0].size() != 0 && waited < 400) begin
         feed_sl(1, 0, 0);
@@ -598,15 +607,90 @@ module tb_alloc;
       end
       env.check(env.queue[3][0].size() == 0, $sformatf(
                 "VL 1 beside two VL 0 streams: not granted in %0d cycles", waited));
-      streamed = env.grants_per_input[1] + env.grants_per_input[2] - streamed;
+      for (int unsigned k = seen; k < env.commit_cycle[0].size(); k++) begin
+        if (env.commit_input[0][k] == 3 && taken < 0) taken = env.commit_cycle[0][k];
+      end
+      env.check(taken >= 0, "VL 1 beside two VL 0 streams: no commit of input 3 seen");
+      for (int unsigned k = seen; k < env.commit_cycle[0].size(); k++) begin
+        if (env.commit_input[0][k] != 3 && env.commit_cycle[0][k] >= added &&
+            env.commit_cycle[0][k] < taken)
+          streamed++;
+      end
       if (streamed > worst) worst = streamed;
       if (waited > waited_most) waited_most = waited;
     end
-    $display("alloc: VL 1 beside two VL 0 streams: at most %0d stream grants and %0d cycles before it",
+    $display("alloc: VL 1 beside two VL 0 streams: at most %0d stream commits and %0d cycles before it",
              worst, waited_most);
     env.check(worst <= 4, $sformatf(
-              "VL 1 beside two VL 0 streams: %0d stream grants before it", worst));
+              "VL 1 beside two VL 0 streams: %0d stream commits before it", worst));
     drain("VL 1 beside streams", 200);
+  endtask
+
+  // Input 1 sends bursts of one to eight one-cell packets on VL 0, and inputs 2 and 3 stream on
+  // VL 1 and VL 2, with weights of 4, 1 and 1 cells. The bursts end VL 0's requests at every count
+  // of its turn, with its choices still in flight. The rule gives VL 1 and VL 2 turns of one
+  // packet while both ask, so each takes its own turn whenever VL 0's ends, and VL 0 turns of at
+  // most 4 packets. We allow one packet more, as the other VL cases do. A build with two VLs has
+  // VL 1 asking alone between the bursts, and only VL 0's turns are judged there.
+  task automatic vl_after_burst_case();
+    int unsigned vls = (NUM_VLS < 3) ? NUM_VLS : 3;
+    int unsigned longest[3] = '{5, 2, 2};
+    int unsigned worst[3] = '{0, 0, 0};
+    int unsigned bad = 0;
+    int unsigned runs = 0;
+    int unsigned run = 0;
+    int unsigned bursts = 0;
+    env.cfg.vl_weight = '1;
+    env.cfg.vl_weight[0] = 8'(4 * CELL_UNITS);
+    for (int unsigned v = 1; v < vls; v++) env.cfg.vl_weight[v] = 8'(CELL_UNITS);
+    env.cfg.vl_high = '0;
+    env.cfg.high_limit = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned v = 0; v < vls; v++) env.sl2vl[b][0][v] = vl_t'(v);
+    end
+    for (int unsigned n = 0; n < 20; n++) begin
+      for (int unsigned v = 1; v < vls; v++) feed_sl(v + 1, 0, v);
+      step(1);
+    end
+    env.watch_vl.delete();
+    env.watch_cycle.delete();
+    env.watch_out = 0;
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned size = 1; size <= 8; size++) begin
+        int unsigned waited = 0;
+        for (int unsigned k = 0; k < size; k++) begin
+          void'(env.add_unicast(1, 0, 0, sl_t'(0), len_t'(58), 1'b0));
+        end
+        while ((env.queue[1][0].size() != 0 || waited < 12 + round) && waited < 400) begin
+          for (int unsigned v = 1; v < vls; v++) feed_sl(v + 1, 0, v);
+          step(1);
+          waited++;
+        end
+        bursts++;
+      end
+    end
+    env.watch_out = -1;
+
+    // The first and the last run of the window are cut, so only the ones between are judged
+    for (int unsigned k = 1; k < env.watch_vl.size(); k++) begin
+      int unsigned last = env.watch_vl[k-1];
+      run++;
+      if (env.watch_vl[k] == last) continue;
+      if (runs != 0 && (vls == 3 || last == 0)) begin
+        if (run > longest[last]) bad++;
+        if (run > worst[last]) worst[last] = run;
+      end
+      runs++;
+      run = 0;
+    end
+    $display("alloc: VL 0 bursts beside %0d streams: %0d bursts, %0d turns, longest %0d, %0d and %0d packets",
+             vls - 1, bursts, runs, worst[0], worst[1], worst[2]);
+    env.check(runs > 2 * bursts, $sformatf(
+              "VL 0 bursts beside streams: only %0d turns in %0d bursts", runs, bursts));
+    env.check(bad == 0, $sformatf(
+              "VL 0 bursts beside streams: %0d turns longer than the rule allows", bad));
+    env.cfg.vl_weight = '1;
+    drain("VL 0 bursts beside streams", 200);
   endtask
 
   // Every input but 0 keeps two one-cell packets waiting for output 0 on each VL it feeds, so
@@ -680,6 +764,19 @@ module tb_alloc;
     vl_share_case(CELL_UNITS, CELL_UNITS, 1, 0);
     vl_share_case(CELL_UNITS, CELL_UNITS, 1, 2 * CELL_UNITS);
     vl_beside_streams_case();
+    env.sl2vl = '0;
+    env.cfg.vl_high = '0;
+    env.cfg.vl_weight = '1;
+    env.cfg.high_limit = '0;
+    fresh_credit(1024, 0, 1024);
+  endtask
+
+  task automatic test_vl_bursts();
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.sl2vl = '0;
+    vl_after_burst_case();
     env.sl2vl = '0;
     env.cfg.vl_high = '0;
     env.cfg.vl_weight = '1;
@@ -833,7 +930,8 @@ module tb_alloc;
 
   // Inputs 0 and 1 both want outputs 0 and 1. Round 1 gives both outputs to input 0, which takes
   // output 0, and leaves input 1 and output 1 free. Beside round 2, the next first round gives
-  // output 1 to input 0, whose request for it still stands, so round 2's grant is dropped.
+  // output 1 to input 0, whose request for it still stands, and output 0, behind input 0's
+  // single-cell packet, to input 1, so round 2's grant is dropped.
   task automatic test_pair_preempted();
     bit req[NUM_PORTS][NUM_PORTS] = '{default: 0};
     req[0][0] = 1;
@@ -1417,11 +1515,14 @@ module tb_alloc;
   endtask
 
   // Every input keeps every VL queue for output 2 three packets deep, of one to the given number
-  // of cells, and a head is flagged once it has waited 16 cycles. Each flagged head must commit
-  // within the bound with every input holding in turn and each hold's heads and the one after it
-  // ahead of it.
+  // of cells, and a head is flagged once it has waited 16 cycles, or half as many cycles as the
+  // output has queues where that is fewer. The small build's output serves each of its eight
+  // queues of one-cell packets within 16 cycles, and no head would be flagged. Each flagged head
+  // must commit within the bound with every input holding in turn and each hold's heads and the
+  // one after it ahead of it.
   task automatic test_starve_backlog(int unsigned cycles, int unsigned longest);
     int unsigned out = 2 % NUM_PORTS;
+    int unsigned flag_after = (NUM_PORTS * NUM_VLS / 2 < 16) ? NUM_PORTS * NUM_VLS / 2 : 16;
     longint      bound = starve_bound(NUM_PORTS * (NUM_VLS + 1), longest, NUM_PORTS, 0, 0);
     longint      worst;
     quiet_knobs();
@@ -1429,7 +1530,7 @@ module tb_alloc;
     fresh_credit(60000, 0, 60000);
     env.clear_starve_log();
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      for (int unsigned v = 0; v < NUM_VLS; v++) env.starve_after[i][out*NUM_VLS+v] = 16;
+      for (int unsigned v = 0; v < NUM_VLS; v++) env.starve_after[i][out*NUM_VLS+v] = flag_after;
     end
     for (int unsigned n = 0; n < cycles; n++) begin
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
@@ -3141,8 +3242,8 @@ module tb_alloc;
   endtask
 
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=vl_shares the VL shares over every VL
-  // of an output, +CASES=starve_cells the starvation hold
-  // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
+  // of an output, +CASES=vl_bursts the VL turns beside bursts of one VL, +CASES=starve_cells the
+  // starvation hold cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds the handover between two holds, +CASES=credit_hold the credit hold,
   // +CASES=credit_hold_mc the multicast between two credit holds of one output,
@@ -3162,7 +3263,7 @@ module tb_alloc;
     end
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "vl_shares" &&
-        cases != "starve" &&
+        cases != "vl_bursts" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
         cases != "credit_hold" && cases != "credit_hold_mc" && cases != "mc_after_uc" &&
         cases != "credit_hold_reach" &&
@@ -3212,6 +3313,7 @@ module tb_alloc;
     end
     if (cases == "all" || cases == "vl_weights") test_vl_weights();
     if (cases == "all" || cases == "vl_shares") test_vl_shares();
+    if (cases == "all" || cases == "vl_bursts") test_vl_bursts();
     if (cases == "all" || cases == "claims") begin
       test_two_cell_handover();
       for (int unsigned offset = 1; offset <= 3; offset++) long_after_short_case(offset);

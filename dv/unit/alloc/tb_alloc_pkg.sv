@@ -196,9 +196,9 @@ package tb_alloc_pkg;
     // Commits of the first two cycles that commit anything, for one-cell packets, one queue per
     // requested pair, idle read engines and plenty of credit, all heads judged in the same cycle.
     // In the second cycle a queue committed in the first has no entry left, an output committed
-    // in the first is open only to its own input, round 2 of the first allocation runs over the
-    // ports that round 1 left unmatched, and its accepts are dropped where they meet an accept
-    // of the first round beside it.
+    // in the first is open to every input, because its own input has no packet left for it, round
+    // 2 of the first allocation runs over the ports that round 1 left unmatched, and its accepts
+    // are dropped where they meet an accept of the first round beside it.
     function void first_two_cycles(input bit req[NUM_PORTS][NUM_PORTS],
                                    output int first[NUM_PORTS], output int second[NUM_PORTS]);
       bit all_ok[NUM_PORTS];
@@ -218,8 +218,7 @@ package tb_alloc_pkg;
       foreach (first[i]) if (first[i] >= 0) owner[first[i]] = int'(i);
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-          next_req[i][o] = req[i][o] && first[i] != int'(o) &&
-              (owner[o] < 0 || owner[o] == int'(i));
+          next_req[i][o] = req[i][o] && first[i] != int'(o);
         end
       end
       round(next_req, all_ok, all_ok, beside);
