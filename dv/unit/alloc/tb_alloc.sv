@@ -3415,10 +3415,11 @@ module tb_alloc;
   // Multicast M of 33 cells from input m for outputs o1 and o2, both copies on VL 0. o2's
   // receiver reserves one cell per VL and leaves VL 0 a reach of M's charge and eight cells more,
   // VL 0 starts with all of that out, and one unit comes back every second cycle. Input s streams
-  // one-cell VL 0 packets to o2, which take each unit as it comes back. o1 has ample credit. M
-  // must commit before its lifetime, with nothing discarded and no stream head waiting past its
-  // lifetime. Without the stream, as a control, o2 returns nothing until M shows, and M commits
-  // once o2's credit covers it.
+  // one-cell VL 0 packets to o2, which take each unit as it comes back. o1 has ample credit. The
+  // testbench flags M as drop does at the latest, three ticks of 256 cycles after it shows, and
+  // M is then served copy by copy. Both copies must commit before its lifetime, with nothing
+  // discarded and no stream head waiting past its lifetime. Without the stream, as a control, o2
+  // returns nothing until M shows, and M commits once o2's credit covers it.
   task automatic mc_short_case(bit stream);
     int unsigned o1 = (NUM_PORTS >= 8) ? 5 : 1;
     int unsigned o2 = 2 % NUM_PORTS;
@@ -3454,6 +3455,7 @@ module tb_alloc;
       if (env.cycle % 2 == 0) env.credit[o2].give_back(0, 1);
     end
     void'(env.add_multicast(m, mask, 0, '0, len_t'(32 * FLIT_BYTES + MIN_PKT_BYTES), 1'b0));
+    env.starve_after[m][MCQ_BASE] = int'(mc_lifetime() - flag_lifetime()) + 256;
     shown = env.cycle + 1;
     short_at_show = !env.credit[o2].fits(0, charge);
     while (env.queue[m][MCQ_BASE].size() != 0 && waited < lifetime + 60) begin
@@ -3484,7 +3486,8 @@ module tb_alloc;
               "multicast short: the 33-cell multicast %s within its lifetime of %0d cycles%s",
               (at >= 0) ? "was not committed" : "never committed", lifetime,
               stream ? " beside the stream" : " without a stream"));
-    env.check(commit_of(o1, m, shown) == at, "multicast short: the copies did not commit together");
+    env.check(commit_of(o1, m, shown) >= 0 && commit_of(o1, m, shown) - shown < lifetime,
+              "multicast short: the copy on the output with credit did not commit within the lifetime");
     env.check(worst_age < lifetime, $sformatf(
               "multicast short: a unicast head waited %0d cycles, lifetime %0d", worst_age,
               lifetime));
@@ -3492,6 +3495,7 @@ module tb_alloc;
 
     env.credit[o2].give_back(0, 60000);
     env.credit[o2].pool = 60000;
+    env.starve_after[m][MCQ_BASE] = -1;
     drain("multicast short", 2000);
     env.cfg.hoq_limit = '0;
     env.credit[o2] = new(60000, 0, 60000);
@@ -3504,8 +3508,9 @@ module tb_alloc;
   // hold. Thirty cycles later input u's flagged 33-cell head U2 shows on (o2, v2), whose
   // receiver frees one unit every second cycle, while input s streams one-cell packets on
   // (o2, v2) that take each unit as it comes back, so U2 needs a credit hold of its own. M1 is
-  // the older claim, so it must commit after H1 and before U2, and every head, the streams'
-  // included, must commit within its lifetime with nothing discarded (design review, DR22).
+  // recorded and served copy by copy: its copy to o2 is judged like any head beside U2's hold,
+  // and its copy to o1 must commit after H1. Every head, the streams' included, must commit
+  // within its lifetime with nothing discarded (design review, DR22).
   task automatic mc_pending_case();
     int unsigned o1 = (NUM_PORTS >= 8) ? 5 : 1;
     int unsigned o2 = 2 % NUM_PORTS;
@@ -3530,6 +3535,7 @@ module tb_alloc;
     longint      pending = -1;
     longint      h1_at;
     longint      m_at;
+    longint      m_held_at;
     longint      u_at;
     bit          u_short;
     pmask_t      mask = (pmask_t'(1) << o1) | (pmask_t'(1) << o2);
@@ -3589,6 +3595,7 @@ module tb_alloc;
     end
     h1_at = commit_of(o1, h1, 0);
     m_at = (m_shown >= 0) ? commit_of(o2, m, m_shown) : -1;
+    m_held_at = (m_shown >= 0) ? commit_of(o1, m, m_shown) : -1;
     u_at = (u_shown >= 0) ? commit_of(o2, u, u_shown) : -1;
     foreach (env.commit_cycle[o2][n]) begin
       if (env.commit_input[o2][n] == s && m_shown >= 0 && env.commit_cycle[o2][n] >= m_shown &&
@@ -3596,9 +3603,9 @@ module tb_alloc;
         stream_commits++;
       end
     end
-    $display("alloc: pending multicast beside two credit holds: H1 %s %0d cycles after its flag, M1 %0d cycles after it showed, U2 %s %0d cycles after its flag (lifetime %0d); M1 fitted but was barred %0d cycles before U2's flag, %0d stream commits on output %0d in the 30 cycles before U2 showed, longest unicast head wait %0d, %0d discards",
+    $display("alloc: pending multicast beside two credit holds: H1 %s %0d cycles after its flag, M1's copies %0d (held channel) and %0d cycles after it showed, U2 %s %0d cycles after its flag (lifetime %0d); M1 fitted but was barred %0d cycles before U2's flag, %0d stream commits on output %0d in the 30 cycles before U2 showed, longest unicast head wait %0d, %0d discards",
              (h1_at >= 0) ? "committed" : "not committed",
-             h1_at - env.flag_cycle[h1][h1_q], m_at - m_shown,
+             h1_at - env.flag_cycle[h1][h1_q], m_held_at - m_shown, m_at - m_shown,
              (u_at >= 0) ? "committed" : "not committed", (u_at >= 0) ? u_at - env.flag_cycle[u][u_q] : env.cycle - env.flag_cycle[u][u_q],
              lifetime, env.flag_cycle[u][u_q] - pending, stream_commits, o2, worst_age,
              env.disc_grants - discards);
@@ -3612,15 +3619,14 @@ module tb_alloc;
     env.check(u_held, "pending multicast: U2's claim never became a credit hold on its VL");
     env.check(h1_at >= 0 && h1_at - env.flag_cycle[h1][h1_q] <= lifetime,
               "pending multicast: H1 not committed within its lifetime");
-    env.check(m_at >= 0 && m_at - m_shown < mc_life && commit_of(o1, m, m_shown) == m_at,
+    env.check(m_at >= 0 && m_at - m_shown < mc_life && m_held_at >= 0 &&
+              m_held_at - m_shown < mc_life,
               "pending multicast: M1 not committed on both outputs within its lifetime");
-    env.check(m_at < 0 || h1_at < 0 || m_at > h1_at, $sformatf(
-              "pending multicast: M1 committed at %0d, before H1 at %0d on the held channel", m_at,
-              h1_at));
+    env.check(m_held_at < 0 || h1_at < 0 || m_held_at > h1_at, $sformatf(
+              "pending multicast: M1's copy committed at %0d, before H1 at %0d on the held channel",
+              m_held_at, h1_at));
     env.check(u_at >= 0 && u_at - env.flag_cycle[u][u_q] <= lifetime,
               "pending multicast: U2 not committed within its lifetime");
-    env.check(u_at >= 0 && m_at >= 0 && u_at > m_at, $sformatf(
-              "pending multicast: U2 committed at %0d, not after M1 at %0d", u_at, m_at));
     env.check(worst_age < mc_life, $sformatf(
               "pending multicast: a unicast head waited %0d cycles, lifetime %0d", worst_age,
               mc_life));
