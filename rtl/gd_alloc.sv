@@ -50,6 +50,7 @@ module gd_alloc
     output debit_t       [NUM_PORTS-1:0]                debit_o,
     output pmask_t                                      debit_free_o,
     output pmask_t                                      busy_o,
+    output pmask_t                                      slot_busy_o,
     output logic         [NUM_PORTS-1:0][          1:0] occupancy_o,
     output pmask_t                                      late_old_o
 );
@@ -391,6 +392,8 @@ module gd_alloc
     end
   end
 
+  pmask_t busy_next;
+
   gd_alloc_hold u_hold (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -410,8 +413,23 @@ module gd_alloc
       .in_offer_o    (in_offer),
       .out_offer_o   (out_offer),
       .in_late_o     (in_late),
-      .busy_o        (busy_o)
+      .busy_o        (busy_o),
+      .busy_next_o   (busy_next)
   );
+
+  // Outputs that cannot take a commit in the next cycle from packets committed up to the cycle
+  // before, or for want of room, link or token state, for the request stages' VL requests
+  pmask_t slot_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '1;
+    end else begin
+      slot_busy_q <= busy_next | ~room_i | ~out_up_i | tok_hold_i;
+    end
+  end
+
+  assign slot_busy_o = slot_busy_q;
 
   // Dequeue, debit and the commit history that the next stages read
   deq_t   [NUM_PORTS-1:0] deq_d;

@@ -28,7 +28,8 @@ module gd_alloc_hold
     output pmask_t                       in_offer_o,
     output pmask_t       [NUM_PORTS-1:0] out_offer_o,
     output pmask_t                       in_late_o,
-    output pmask_t                       busy_o
+    output pmask_t                       busy_o,
+    output pmask_t                       busy_next_o
 );
 
   alloc_grant_t [NUM_PORTS-1:0] pend_q;
@@ -221,6 +222,22 @@ module gd_alloc_hold
     busy_o = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       busy_o[o] = !out_free[o];
+    end
+  end
+
+  // Outputs that the packets committed up to the cycle before hold past the next cycle: a
+  // packet in service then with more than one flit left, or a grant still pending then. The
+  // commits of this cycle are left out, so that the figure stays off the commit path. The
+  // request stages add them from deq_o and debit_o.
+  always_comb begin
+    busy_next_o = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (busy_d[i] && left_d[i] > flits_t'(1)) begin
+        busy_next_o |= serv_mask_d[i];
+      end
+      if (pend_q[i].valid && !take[i]) begin
+        busy_next_o |= pend_q[i].mask;
+      end
     end
   end
 

@@ -70,6 +70,7 @@ set port_kind {
     rst_ni register
     rt_i register
     sl2vl_i register
+    slot_busy_i register
     starve_i register
     swap_i combinational
     tok_gate_i register
@@ -153,6 +154,7 @@ set port_kind {
     occupancy_o register
     res_o register
     res_ptr_o register
+    slot_busy_o register
     up_o register
   }
   gd_xbar {
