@@ -1,8 +1,9 @@
 // Request stage (E) of one input. For each output we pick one unicast queue whose head is ready,
 // fits the credit and maps to the output's registered VL choice, or any ready head when none
 // does, and we register the head's and the next entry's state so that the first round can step
-// past a commit of the cycle before. One multicast head and one discard are picked alongside, and
-// a waiting discard holds back the rest.
+// past a commit of the cycle before. A head that the request now in M1 takes, with nothing
+// behind it, is passed over while another head is ready. One multicast head and one discard are
+// picked alongside, and a waiting discard holds back the rest.
 
 `include "gd_assert.svh"
 
@@ -18,11 +19,13 @@ module gd_alloc_req
     input  disc_req_t                 disc_i,
     input  vl_t       [NUM_PORTS-1:0] chosen_vl_i,
     input  logic      [  NUM_UCQ-1:0] starve_i,
+    input  logic      [  NUM_UCQ-1:0] taken_i,
     input  pmask_t                    hold_i,
     input  logic                      holder_i,
     input  vl_t                       holder_vl_i,
     input  deq_t                      deq_i,
     output uc_req_t   [NUM_PORTS-1:0] uc_req_o,
+    output vmask_t    [NUM_PORTS-1:0] uc_pick_o,
     output mc_req_t                   mc_req_o,
     output disc_req_t                 disc_req_o
 );
@@ -47,6 +50,9 @@ module gd_alloc_req
     vmask_t pick;
     vmask_t starving;
     vmask_t rest;
+    vmask_t open_any;
+    vmask_t open_chosen;
+    vmask_t plain;
 
     for (genvar v = 0; v < NUM_VLS; v++) begin : g_cand
       localparam int unsigned Q = o * NUM_VLS + v;
@@ -54,14 +60,22 @@ module gd_alloc_req
       assign chosen[v] = any[v] && (uc_head_i[Q].outvl == chosen_vl_i[o]);
       assign starving[v] = any[v] && starve_i[Q];
       assign rest[v] = starving[v] && !(uc_req_q[o].starving && uc_req_q[o].vl == vl_t'(v));
+      assign open_any[v] = any[v] && !taken_i[Q];
+      assign open_chosen[v] = chosen[v] && !taken_i[Q];
     end
+
+    // A head that M1 takes now leaves an empty queue, and a request for it would be void, so
+    // we ask for another ready head first. Only when none is left do we still ask for it, since
+    // it commits if M1 passes it by.
+    assign plain = (open_chosen != '0) ? open_chosen : (open_any != '0) ? open_any :
+        (chosen != '0) ? chosen : any;
 
     // On a held output only the starving heads are asked for. The queue of the starving request
     // now in M1 is left out while another one waits, because if it commits now its next entry is
     // not flagged and the request formed here would be void. M1 voids a request that passed an
     // uncommitted one, so the commits still follow the pointer.
     assign cand = (hold_i[o] && rest != '0) ? rest :
-        (hold_i[o] && starving != '0) ? starving : (chosen != '0) ? chosen : any;
+        (hold_i[o] && starving != '0) ? starving : plain;
 
     `GD_ASSERT(a_uc_held_asks_starving,
                (hold_i[o] && starving != '0) |-> ((pick & ~starving) == '0))
@@ -75,6 +89,8 @@ module gd_alloc_req
         .ptr_i (uc_ptr_q[o]),
         .gnt_o (pick)
     );
+
+    assign uc_pick_o[o] = pick;
 
     always_comb begin
       uc_eval_t head;

@@ -108,6 +108,7 @@ module gd_switch
   flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] tx_reach;
   debit_t [NUM_PORTS-1:0] debit;
   pmask_t debit_free;
+  pmask_t slot_busy;
   pmask_t late_old;
   pmask_t out_busy;
   logic [NUM_PORTS-1:0][1:0] occupancy;
@@ -244,6 +245,7 @@ module gd_switch
         .credit_i     (alloc_credit),
         .debit_i      (debit),
         .debit_free_i (debit_free),
+        .slot_busy_i  (slot_busy),
         .up_i         (alloc_up),
         .chosen_vl_i  (chosen_vl),
         .hold_i       (uc_hold),
@@ -352,6 +354,7 @@ module gd_switch
       .debit_o      (debit),
       .debit_free_o (debit_free),
       .busy_o       (out_busy),
+      .slot_busy_o  (slot_busy),
       .occupancy_o  (occupancy),
       .late_old_o   (late_old)
   );

@@ -1,10 +1,11 @@
 // Request stage (E) of one input, beside its queue heads. We judge every head against the credit
 // that alloc broadcasts, less the debit in flight, and register one request per output, the VL
 // requests for alloc's VL choice, the starving and load flags and the multicast wait counters
-// from which this input offers one reservation candidate. Everything that alloc reads comes from
-// registers here, but for the discard marks, which follow drop in the cycle of the round. The
-// starving flags and the candidate are one cycle old when alloc reads them, and alloc makes up
-// for that from its own dequeue register.
+// from which this input offers one reservation candidate. A VL request looks past the entries
+// that the requests in flight take where their output is free. Everything that alloc reads comes
+// from registers here, but for the discard marks, which follow drop in the cycle of the round.
+// The starving flags and the candidate are one cycle old when alloc reads them, and alloc makes
+// up for that from its own dequeue register.
 
 `include "gd_assert.svh"
 
@@ -23,6 +24,7 @@ module gd_voq_req
     input  qhead_t    [    NUM_Q-1:0]              head_i,
     input  qhead_t    [    NUM_Q-1:0]              next_i,
     input  qhead_t    [    NUM_Q-1:0]              third_i,
+    input  logic      [  NUM_UCQ-1:0]              fourth_i,
     input  logic      [    NUM_Q-1:0]              hoq_discard_i,
     // Only the unicast flags of drop are ever set
     /* verilator lint_off UNUSEDSIGNAL */
@@ -30,6 +32,7 @@ module gd_voq_req
     /* verilator lint_on UNUSEDSIGNAL */
     input  seen_t     [NUM_PORTS-1:0][NUM_VLS-1:0] credit_i,
     input  debit_t    [NUM_PORTS-1:0]              debit_i,
+    input  pmask_t                                 slot_busy_i,
     input  pmask_t                                 debit_free_i,
     input  deq_t                                   deq_i,
     input  pmask_t                                 up_i,
@@ -160,7 +163,90 @@ module gd_voq_req
     end
   end
 
-  // VL requests of each output for V. VLs past NUM_VLS fall off with the upper bits.
+  // Slots in which an output can take a commit of this input: the slot of M1 now, for the request
+  // registered in the cycle before, and the next one, for the request formed now. alloc's figure
+  // covers the packets committed up to two cycles before, and the commit of the cycle before is
+  // on debit_i. A one-cell packet frees its output for its own input at once and for the others
+  // a cycle later, and a longer one holds it past both slots.
+  logic   [NUM_Q-1:0] popped;
+  pmask_t             own_before;
+  pmask_t             one_before;
+  pmask_t             free_now;
+  pmask_t             free_next;
+
+  always_comb begin
+    popped = '0;
+    popped[deq_i.q] = deq_i.valid;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      own_before[o] = !deq_i.discard && popped[o*NUM_VLS+:NUM_VLS] != '0;
+      one_before[o] = debit_i[o].num_units == units_t'(CELL_UNITS);
+      free_now[o]   = !slot_busy_i[o] && !(debit_i[o].valid && !(own_before[o] && one_before[o]));
+      free_next[o]  = !slot_busy_i[o] && !(debit_i[o].valid && !one_before[o]);
+    end
+  end
+
+  // Entries that the requests in flight take from each queue, as the first round will read them.
+  // The request in M1 now takes the queue's head as we see it, and the request formed now its
+  // head or, behind the other, its next entry. A request counts only where its output is free
+  // for its slot and it is on the output's chosen VL, because one off that VL commits only when
+  // no other input asks on it. A head waiting on a busy output thus keeps its VL counted.
+  uc_req_t [NUM_PORTS-1:0] uc_req;
+  vmask_t  [NUM_PORTS-1:0] uc_pick;
+  pmask_t                  ask_now;
+  pmask_t                  on_chosen_now;
+  pmask_t                  one_now;
+  logic    [  NUM_UCQ-1:0] taken_now;
+  logic    [  NUM_UCQ-1:0] past_head;
+
+  always_comb begin
+    taken_now = '0;
+    past_head = '0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      qidx_t q_now;
+      q_now = uc_queue(o, uc_req[o].vl);
+      ask_now[o] = free_now[o] && (popped[q_now] ? uc_req[o].next : own_before[o] ?
+          (uc_req[o].head && one_before[o] && uc_req[o].head_fit_after) : uc_req[o].head);
+      on_chosen_now[o] = popped[q_now] ? uc_req[o].next_chosen : uc_req[o].head_chosen;
+      one_now[o] = (popped[q_now] ? uc_req[o].next_cells : uc_req[o].head_cells) == flits_t'(1);
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        int unsigned q;
+        q = o * NUM_VLS + v;
+        taken_now[q] = ask_now[o] && on_chosen_now[o] && q_now == qidx_t'(q);
+        past_head[q] = ask_now[o] && q_now == qidx_t'(q) &&
+            !(uc_next_up[q].ready && uc_next_up[q].fit && !hold_mine[o]);
+      end
+    end
+  end
+
+  // The request formed now, behind a one-cell commit of another queue, is asked for only when its
+  // head fits after one more cell, and behind a longer one it meets a busy output. We find for
+  // every queue whether a request for it would count, so that the pick only selects the result.
+  logic [NUM_UCQ-1:0] counts_if_picked;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      qidx_t q_now;
+      q_now = uc_queue(o, uc_req[o].vl);
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        int unsigned q;
+        logic        same;
+        q = o * NUM_VLS + v;
+        same = ask_now[o] && q_now == qidx_t'(q);
+        counts_if_picked[q] = !disc.valid && free_next[o] && (same ?
+            (uc_next_up[q].ready && uc_next_up[q].fit && !hold_mine[o] &&
+             uc_next_up[q].outvl == chosen_vl_i[o]) :
+            (uc_head_up[q].outvl == chosen_vl_i[o] &&
+             (!ask_now[o] || (one_now[o] && uc_head_up[q].fit_after))));
+      end
+    end
+  end
+
+  // VL requests of each output for V. A queue with an eligible head counts on the VL of its first
+  // entry past those taken: its head, its next entry, or the live third entry behind a ready next
+  // entry, which counts on the next entry's VL. The only queue of the input with an eligible head
+  // for the output counts on its head, as there is no other head of ours to move the output to,
+  // and dropping it would only tell the VL choice that a backlogged VL has gone idle. VLs past
+  // NUM_VLS fall off with the upper bits.
   logic   [NUM_PORTS-1:0][VL_SPAN-1:0] vl_req_wide;
   pmask_t                              wanted;
 
@@ -168,14 +254,37 @@ module gd_voq_req
     vl_req_wide = '0;
     wanted = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      vmask_t head_ok;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        if (uc_head_up[o*NUM_VLS+v].ready && uc_head_up[o*NUM_VLS+v].fit) begin
-          vl_req_wide[o][uc_head_up[o*NUM_VLS+v].outvl] = 1'b1;
+        head_ok[v] = uc_head_up[o*NUM_VLS+v].ready && uc_head_up[o*NUM_VLS+v].fit;
+      end
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        int unsigned               q;
+        logic                      sole;
+        logic                      next_ok;
+        logic                      third_ok;
+        logic        [VL_SPAN-1:0] head_vl;
+        logic        [VL_SPAN-1:0] next_vl;
+        logic        [VL_SPAN-1:0] one_taken;
+        logic        [VL_SPAN-1:0] two_taken;
+        q = o * NUM_VLS + v;
+        sole = (head_ok & ~(vmask_t'(1) << v)) == '0;
+        next_ok = uc_next_up[q].ready && uc_next_up[q].fit;
+        third_ok = next_ok && (popped[q] ? fourth_i[q] :
+                               (third_i[q].valid && !third_i[q].desc.discard));
+        head_vl = head_ok[v] ? (VL_SPAN'(1) << uc_head_up[q].outvl) : '0;
+        next_vl = (head_ok[v] && next_ok) ? (VL_SPAN'(1) << uc_next_up[q].outvl) : '0;
+        one_taken = sole ? head_vl : next_vl;
+        two_taken = sole ? head_vl : third_ok ? next_vl : '0;
+        if (uc_pick[o][v] && counts_if_picked[q]) begin
+          vl_req_wide[o] |= taken_now[q] ? two_taken : one_taken;
+        end else begin
+          vl_req_wide[o] |= taken_now[q] ? one_taken : head_vl;
         end
         if (mc_head_open[v].ready && mc_head[v].mask[o]) begin
           vl_req_wide[o][mc_head[v].outvl[o]] = 1'b1;
         end
-        wanted[o] |= uc_head[o*NUM_VLS+v].ready;
+        wanted[o] |= uc_head[q].ready;
       end
     end
   end
@@ -280,10 +389,9 @@ module gd_voq_req
   assign starve_o = starve_q;
 
   // Requests
-  uc_req_t [NUM_PORTS-1:0] uc_req;
   // The copy VLs of the multicast request stay here, alloc restores them
   /* verilator lint_off UNUSEDSIGNAL */
-  mc_req_t                 mc_req;
+  mc_req_t mc_req;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gd_alloc_req u_req (
@@ -295,11 +403,13 @@ module gd_voq_req
       .disc_i     (disc),
       .chosen_vl_i(chosen_vl_i),
       .starve_i   (uc_flag),
+      .taken_i    (past_head),
       .hold_i     (hold_mine),
       .holder_i   (res_i.valid && res_i.port == port_t'(PORT_INDEX)),
       .holder_vl_i(res_i.vl),
       .deq_i      (deq_i),
       .uc_req_o   (uc_req),
+      .uc_pick_o  (uc_pick),
       .mc_req_o   (mc_req),
       .disc_req_o (disc_req_o)
   );
@@ -436,11 +546,9 @@ module gd_voq_req
   // data commit never takes a marked head. The head of the dequeued queue is the committed one.
   `GD_ASSERT(a_committed_entry_valid, deq_i.valid |-> head_i[deq_i.q].valid)
   for (genvar q = 0; q < NUM_Q; q++) begin : g_check_deq
-    logic popped;
-    assign popped = deq_i.valid && deq_i.q == qidx_t'(q);
     `GD_ASSERT(a_discard_from_slot,
-               (popped && deq_i.discard) |-> (head_i[q].desc.discard || $past(hoq_discard_i[q])))
-    `GD_ASSERT(a_data_not_marked, (popped && !deq_i.discard) |-> !$past(hoq_discard_i[q]))
+               (popped[q] && deq_i.discard) |-> (head_i[q].desc.discard || $past(hoq_discard_i[q])))
+    `GD_ASSERT(a_data_not_marked, (popped[q] && !deq_i.discard) |-> !$past(hoq_discard_i[q]))
   end
 
   // A report that asks for a new credit hold names a channel with reach

@@ -18,6 +18,7 @@ module gd_alloc_harness
     input  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] head_i,
     input  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] next_i,
     input  qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] third_i,
+    input  logic      [NUM_PORTS-1:0][NUM_UCQ-1:0] fourth_i,
     input  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq_discard_i,
     input  logic      [NUM_PORTS-1:0][  NUM_Q-1:0] starve_i,
     input  units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail_i,
@@ -90,6 +91,7 @@ module gd_alloc_harness
   avail_t       [NUM_PORTS-1:0][  NUM_VLS-1:0] avail;
   alloc_grant_t [NUM_PORTS-1:0]                alloc_grant;
   pmask_t                                      debit_free;
+  pmask_t                                      slot_busy;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     desc_t granted;
@@ -107,11 +109,13 @@ module gd_alloc_harness
         .head_i       (head[i]),
         .next_i       (next[i]),
         .third_i      (third[i]),
+        .fourth_i     (fourth_i[i]),
         .hoq_discard_i(hoq_discard_i[i]),
         .starve_i     (starve_i[i]),
         .credit_i     (credit),
         .debit_i      (debit_o),
         .debit_free_i (debit_free),
+        .slot_busy_i  (slot_busy),
         .deq_i        (deq_o[i]),
         .up_i         (up),
         .chosen_vl_i  (chosen_vl),
@@ -206,6 +210,7 @@ module gd_alloc_harness
       .debit_o      (debit_o),
       .debit_free_o (debit_free),
       .busy_o       (busy_o),
+      .slot_busy_o  (slot_busy),
       .occupancy_o  (occupancy_o),
       .late_old_o   (late_old_o)
   );

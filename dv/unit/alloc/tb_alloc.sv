@@ -24,6 +24,7 @@ module tb_alloc;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] head;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] next;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] third;
+  logic      [NUM_PORTS-1:0][NUM_UCQ-1:0] fourth;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] starve;
   units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
@@ -55,6 +56,7 @@ module tb_alloc;
       .head_i       (head),
       .next_i       (next),
       .third_i      (third),
+      .fourth_i     (fourth),
       .hoq_discard_i(hoq),
       .starve_i     (starve),
       .avail_i      (avail),
@@ -87,6 +89,7 @@ module tb_alloc;
     head <= env.now.head;
     next <= env.now.next;
     third <= env.now.third;
+    fourth <= env.now.fourth;
     hoq <= env.now.hoq;
     starve <= env.now.starve;
     avail <= env.now.avail;

@@ -309,6 +309,7 @@ package tb_alloc_pkg;
     qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   head;
     qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   next;
     qhead_t [NUM_PORTS-1:0][NUM_Q-1:0]   third;
+    logic [NUM_PORTS-1:0][NUM_UCQ-1:0]   fourth;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     hoq;
     logic [NUM_PORTS-1:0][NUM_Q-1:0]     starve;
     units_t [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
@@ -475,6 +476,7 @@ package tb_alloc_pkg;
           now.head[i][q] = '0;
           now.next[i][q] = '0;
           now.third[i][q] = '0;
+          if (q < NUM_UCQ) now.fourth[i][q] = 1'b0;
           now.hoq[i][q]  = 1'b0;
           now.starve[i][q] = 1'b0;
           starving[i][q] = 1'b0;
@@ -768,6 +770,7 @@ package tb_alloc_pkg;
             now.third[i][q].valid = 1'b1;
             now.third[i][q].desc  = queue[i][q][2];
           end
+          if (q < NUM_UCQ) now.fourth[i][q] = queue[i][q].size() > 3;
           now.hoq[i][q] = flagged[i][q];
           now.starve[i][q] = (q < NUM_UCQ) && starving[i][q];
         end

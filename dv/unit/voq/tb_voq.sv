@@ -45,6 +45,7 @@ module tb_voq;
       .credit_i     ('0),
       .debit_i      ('0),
       .debit_free_i ('0),
+      .slot_busy_i  ('1),
       .up_i         ('0),
       .chosen_vl_i  ('0),
       .hold_i       ('0),
