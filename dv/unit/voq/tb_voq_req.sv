@@ -29,6 +29,7 @@ module tb_voq_req;
   seen_t [NUM_PORTS-1:0][NUM_VLS-1:0] credit;
   debit_t [NUM_PORTS-1:0] debit;
   pmask_t up;
+  pmask_t slot_busy = '1;
   vl_t [NUM_PORTS-1:0] chosen;
   uc_hold_t [NUM_PORTS-1:0] hold;
   flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] reach = '1;
@@ -66,6 +67,7 @@ module tb_voq_req;
       .credit_i     (credit),
       .debit_i      (debit),
       .debit_free_i ('0),
+      .slot_busy_i  (slot_busy),
       .up_i         (up),
       .chosen_vl_i  (chosen),
       .hold_i       (hold),
@@ -113,6 +115,21 @@ module tb_voq_req;
     bit bypass[NUM_VLS];
     vmask_t vl_low;
     vmask_t vl_high;
+    // Look-past view of the VL requests: each queue's live entries, the request in M1 and the
+    // slots in which the output is free
+    bit head_ok[NUM_VLS];
+    bit next_elig[NUM_VLS];
+    bit third_sure[NUM_VLS];
+    bit third_maybe[NUM_VLS];
+    vl_t head_vl[NUM_VLS];
+    vl_t next_vl_of[NUM_VLS];
+    uc_req_t in_m1;
+    bit free_now;
+    bit free_next;
+    bit own_before;
+    bit one_before;
+    vmask_t mc_vls;
+    string look;
   } uc_expect_t;
 
   uc_expect_t uc_expected[NUM_PORTS];
@@ -155,6 +172,7 @@ module tb_voq_req;
   int unsigned num_grant_wait = 0;
   int unsigned num_link_down = 0;
   int unsigned num_copy_old = 0;
+  int unsigned num_looked_past = 0;
 
   // Copy VLs of each multicast head, read from the map when the packet became head
   vl_t head_copy_vl[NUM_VLS][NUM_PORTS];
@@ -331,21 +349,38 @@ module tb_voq_req;
           end
           if (!up[o] && e.checked) num_link_down++;
           e.fit_after[v] = charge(h) + CELL_UNITS <= credit_e(o, h.outvl);
+          e.head_vl[v] = h.outvl;
           if (depth_seen(q) > 1) begin
             desc_t n;
             n = entry_seen(q, 1);
             e.next_of[v] = n;
+            e.next_vl_of[v] = n.outvl;
+            e.next_elig[v] = up[o] && uc_ready(n, o) &&
+                charge(h) + charge(n) <= credit_e(o, n.outvl) && !on_held_channel(o, n.outvl);
+            // The request stage knows the third entry's descriptor only where the queue was not
+            // dequeued, so a discard entry there may still count
+            if (depth_seen(q) > 2) begin
+              e.third_maybe[v] = 1'b1;
+              e.third_sure[v]  = !entry_seen(q, 2).discard;
+            end
             e.next_ok[v] = !e.held && up[o] && uc_ready(n, o) &&
                 charge(h) + charge(n) <= credit_e(o, n.outvl) && !on_held_channel(o, n.outvl);
           end
         end
         if (eligible[v]) begin
-          e.vl_low[e.head_of[v].outvl]  = 1'b1;
-          e.vl_high[e.head_of[v].outvl] = 1'b1;
-          if (e.next_ok[v]) e.vl_high[e.next_of[v].outvl] = 1'b1;
+          e.head_ok[v] = 1'b1;
           if (e.held && starve[q] && !e.bypass[v]) flagged_any = 1'b1;
         end
       end
+
+      // The request in M1 now and the slots of this output, for the look-past VL requests
+      // (allocator design, VL requests)
+      e.in_m1 = uc_req[o];
+      e.own_before = deq.valid && !deq.discard && int'(deq.q) < NUM_UCQ &&
+          int'(deq.q) / NUM_VLS == o;
+      e.one_before = debit[o].num_units == units_t'(CELL_UNITS);
+      e.free_now = !slot_busy[o] && !(debit[o].valid && !(e.own_before && e.one_before));
+      e.free_next = !slot_busy[o] && !(debit[o].valid && !e.one_before);
 
       // A discard request holds back every other request of the input
       if (disc_expected.valid) begin
@@ -366,7 +401,7 @@ module tb_voq_req;
       for (int v = 0; v < NUM_VLS; v++) begin
         int unsigned q;
         q = MCQ_BASE + v;
-        if (model[q].size() != 0 && model[q][0].mask[o]) e.vl_high[head_copy_vl[v][o]] = 1'b1;
+        if (model[q].size() != 0 && model[q][0].mask[o]) e.mc_vls[head_copy_vl[v][o]] = 1'b1;
       end
       uc_expected[o] = e;
       output_context[o] = (failures < 30) ? describe(o) : "";
@@ -519,6 +554,66 @@ module tb_voq_req;
     return text;
   endfunction
 
+  // Expected VL requests of one output. A request counts as in flight where its output is free
+  // for its slot and it is on the chosen VL: the one in M1 takes the queue's head as seen, and
+  // the one formed in the judged cycle (r, registered now) its head or, behind the other, its next
+  // entry. The one formed counts behind a longer request in M1 of another queue only if that one
+  // cannot commit, whether or not it is on the chosen VL. A queue with an eligible head counts on
+  // the first entry past those, and the input's only such queue on its head. Behind a dequeue the
+  // stage knows only that a third entry exists, so there it counts even when that entry is a
+  // discard.
+  function automatic void look_past(int o, ref uc_expect_t e, input uc_req_t r);
+    uc_req_t m;
+    int q_now;
+    int q_next;
+    bit popped_now;
+    bit ask_any;
+    bit ask_now;
+    bit one_now;
+    bit ask_next;
+    int taken[NUM_VLS];
+    m = e.in_m1;
+    e.vl_low = '0;
+    e.vl_high = e.mc_vls;
+    q_now = int'(m.vl);
+    popped_now = e.bypass[q_now % NUM_VLS] && q_now < NUM_VLS;
+    ask_any = e.free_now && (popped_now ? m.next : e.own_before ?
+        (m.head && e.one_before && m.head_fit_after) : m.head);
+    ask_now = ask_any && (popped_now ? m.next_chosen : m.head_chosen);
+    one_now = (popped_now ? m.next_cells : m.head_cells) == flits_t'(1);
+    q_next = int'(r.vl);
+    ask_next = r.head && e.free_next &&
+        ((ask_any && q_next == q_now) ? (r.next && r.next_chosen) :
+         (r.head_chosen && (!ask_any || (one_now && r.head_fit_after))));
+    foreach (taken[v]) taken[v] = 0;
+    if (ask_now && q_now < NUM_VLS) taken[q_now]++;
+    if (ask_next && q_next < NUM_VLS) taken[q_next]++;
+    for (int v = 0; v < NUM_VLS; v++) begin
+      bit sole;
+      if (!e.head_ok[v]) continue;
+      sole = 1'b1;
+      for (int u = 0; u < NUM_VLS; u++) if (u != v && e.head_ok[u]) sole = 1'b0;
+      if (sole || taken[v] == 0) begin
+        e.vl_low[e.head_vl[v]]  = 1'b1;
+        e.vl_high[e.head_vl[v]] = 1'b1;
+      end else if (taken[v] == 1) begin
+        if (e.next_elig[v]) begin
+          e.vl_low[e.next_vl_of[v]]  = 1'b1;
+          e.vl_high[e.next_vl_of[v]] = 1'b1;
+        end
+      end else if (e.next_elig[v] && (e.bypass[v] ? e.third_maybe[v] : e.third_sure[v])) begin
+        e.vl_low[e.next_vl_of[v]]  = 1'b1;
+        e.vl_high[e.next_vl_of[v]] = 1'b1;
+      end
+      if (taken[v] != 0 && !sole && e.vl_checked) num_looked_past++;
+    end
+    if (disc_expected.valid) e.vl_low = '0;
+    e.look = $sformatf(
+        "in M1 %p ask %0b formed %p ask %0b free %0b%0b taken %p heads %p next %p third %p/%p",
+        m, ask_now, r, ask_next, e.free_now, e.free_next, taken, e.head_ok, e.next_elig,
+        e.third_sure, e.third_maybe);
+  endfunction
+
   function automatic void compare_uc(int o);
     uc_expect_t e;
     uc_req_t r;
@@ -526,13 +621,15 @@ module tb_voq_req;
     r = uc_req[o];
     if (!e.checked) return;
     failure_context = output_context[o];
+    look_past(o, e, r);
     if (e.vl_checked) begin
       check((vl_req[o] & e.vl_low) === e.vl_low && (vl_req[o] & ~e.vl_high) === '0, $sformatf(
-            "output %0d: VL requests %b, expected at least %b and at most %b",
+            "output %0d: VL requests %b, expected at least %b and at most %b (%s)",
             o,
             vl_req[o],
             e.vl_low,
-            e.vl_high
+            e.vl_high,
+            e.look
             ));
     end
 
@@ -746,6 +843,7 @@ module tb_voq_req;
         debit[o].num_units = units_t'($urandom_range(12, 1) * CELL_UNITS);
       end
       if ($urandom_range(3, 0) == 0) chosen[o] = vl_t'($urandom_range(HOT_VLS - 1, 0));
+      slot_busy[o] = $urandom_range(2, 0) == 0;
       up[o]   = $urandom_range(7, 0) != 0 || (o < HOT_PORTS && group != "link");
       hold[o] = '0;
       // The credit group now and then gives an output the reach of a small receiver
@@ -901,6 +999,7 @@ module tb_voq_req;
       chosen[o] = '0;
       hold[o]   = '0;
     end
+    slot_busy = '1;
     up = '1;
     cfg.faulty = '0;
     tok_gate = '1;
@@ -1119,14 +1218,16 @@ module tb_voq_req;
           "only %0d discard-queue and %0d marked picks", num_disc_queue, num_disc_mark));
     check(num_starve_flag >= 20, $sformatf("only %0d starving flags raised", num_starve_flag));
     check(num_grant_wait >= 20, $sformatf("only %0d waiting grants under enqueue", num_grant_wait));
+    check(num_looked_past >= 30, $sformatf(
+          "only %0d VL requests checked past a request in flight", num_looked_past));
 
     if (failures != 0)
       $fatal(1, "TEST voq_req %s: FAILED (%0d of %0d checks)", group, failures, checks);
     $display(
-        "TEST voq_req %s: PASSED (%0d checks: %0d unicast, %0d empty, %0d next, %0d bypass, %0d bypass with next, %0d starving, %0d held plain, %0d multicast, %0d+%0d discard, %0d starving flags, %0d waiting grants, %0d barred heads, %0d reports)",
+        "TEST voq_req %s: PASSED (%0d checks: %0d unicast, %0d empty, %0d next, %0d bypass, %0d bypass with next, %0d starving, %0d held plain, %0d multicast, %0d+%0d discard, %0d starving flags, %0d waiting grants, %0d barred heads, %0d reports, %0d VL requests past a request in flight)",
         group, checks, num_uc_head, num_uc_none, num_next, num_bypass, num_bypass_next,
         num_starving, num_held_plain, num_mc, num_disc_queue, num_disc_mark, num_starve_flag,
-        num_grant_wait, num_barred, num_short);
+        num_grant_wait, num_barred, num_short, num_looked_past);
     $finish;
   end
 
