@@ -106,7 +106,7 @@ loads ``SL2VL[1][2][5]`` and ``SL2VL[1][9][5]`` as it becomes head.
 ``deq_o`` is registered, so voq pops a queue one cycle after its commit and ``head_i`` in *c*
 reflects the commits up to *c-2*. For the queue committed in *c-1*, E uses the entry behind the head
 as the head and the third entry as the one behind it, so voq shows three entries of every unicast
-queue. An entry whose output link is down forms no request, but still counts as waiting for its
+queue and whether it has a fourth. An entry whose output link is down forms no request, but still counts as waiting for its
 head-of-queue timer, starving flag and load flags, so a head behind a dead link ages out.
 
 A unicast request carries the picked queue, whether its head and next entry are ready and fit,
@@ -119,11 +119,42 @@ VL requests
 ~~~~~~~~~~~
 
 For each output, E registers a VL request vector (``vl_req_q``) with a bit for every VL on which
-one of the input's heads for that output is ready and fits, and V chooses from these vectors. The
-pick among the queues of one input for one output is round robin, from a pointer that moves past
-the queue committed in the cycle before, over the heads on the output's chosen VL, or over every
-ready head when none is on it. E judges the head and the entry behind it, and looks no further
-into a queue.
+the input can still give the output a packet when the choice made from it takes effect. V's choice
+reaches E two cycles after the VL requests it was made from, and by then the requests in flight
+have taken their entries, so E looks past them. The request now in M1 takes its queue's head as E
+sees it, and the request formed now takes that queue's head or, behind the first one on the same
+queue, its next entry. A request counts as in flight only when it is on the output's chosen VL
+and its output is free for its slot, because a request off the chosen VL commits only when no
+other input asks on it. A queue whose head is ready and fits then counts on the VL of its first
+entry past those taken: the head, the entry behind it, or the live third entry behind a ready and
+fitting second one. The third entry counts on the second one's VL, and no credit is compared for
+it. Behind a dequeue E knows only that it exists (voq's ``fourth_i``). An input's only queue with
+a ready head for the output counts on its head whatever is in flight, because the choice cannot
+move the output to another head of this input, and a backlogged VL that dropped out would lose its
+turn in V.
+
+For example, input 0's queue A (VL 0) holds a0 and a1 for output 2, queue B (VL 1) holds b0 to b3,
+and V chose VL 0. At *t* E sees a0 in the request in M1 and takes a1 in its own, so it counts only
+VL 1, and V chooses VL 1 for E at *t+2*, which asks for b0 while a1 commits at *t+1*.
+
+A request to an output that is busy for a longer packet does not count, so its VL stays counted
+and the output's choice holds while the head waits. Otherwise a lone one-cell head beside its own
+input's stream of long packets would drop out of the VL requests whenever it is requested, and the
+choice would move back to the stream's VL as the output frees (design review, DR21). alloc
+registers ``slot_busy_o`` for this: the outputs that the packets committed up to the cycle before
+hold past the next cycle (a packet in service then with more than one flit left, or a grant still
+pending then), and those that lack room, link or token state for it. E adds the commit of the
+cycle before from ``debit_i``. A one-cell commit frees its output for its own input in the next
+slot and for every input one slot later, and a longer one holds it for both. E cannot see the
+commits of its own cycle, so a request formed behind another input's commit in that cycle can
+count one cycle early.
+
+The pick among the queues of one input for one output is round robin, from a pointer that moves
+past the queue committed in the cycle before, over the heads on the output's chosen VL, or over
+every ready head when none is on it. A head that the request now in M1 takes, with no ready
+entry behind it, is passed over while another head of the input for that output is ready,
+because a request for it would be void in M1. E never passes over a ready head for any other
+reason, so the order among the eligible heads stays the arbitration's.
 
 Multicast readiness and the grant descriptor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -477,7 +508,7 @@ every cycle.
 Ports
 -----
 
-Every output of gd_alloc is a register. At full size its ports carry 15,875 bits, of which the
+Every output of gd_alloc is a register. At full size its ports carry 15,891 bits, of which the
 largest groups are:
 
 =====================================  ====================  ======

@@ -28,7 +28,7 @@ voq (request stage)  alloc                  unicast requests per output, multica
                                             multicast candidate, discard marks, wanted outputs
 alloc                voq of every input     credit per output and VL, link state, chosen VL,
                                             unicast holds, multicast reservation, dequeue,
-                                            debit
+                                            debit, outputs busy for the next slot
 alloc                drop                   dequeue
 alloc                route                  load figure of every output, link state
 alloc                ibuf (read engine)     grant (valid, discard, copy mask)
