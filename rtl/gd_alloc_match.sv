@@ -405,7 +405,9 @@ module gd_alloc_match
             commit_o[i].mask[o];
         next_ptr |= taker[i] ? ((i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1)) : '0;
       end
+      // The chosen VL's pointer moves too, where it granted a request of another VL
       if (taker != '0) begin
+        out_ptr_d[o][chosen_vl_i[o][VL_IDX_W-1:0]] = next_ptr;
         out_ptr_d[o][outvl_o[o][VL_IDX_W-1:0]] = next_ptr;
       end
     end
