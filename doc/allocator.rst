@@ -70,17 +70,17 @@ VL's figure when alloc marks it free (see Credit hold). ``CREDIT_MAX`` is 255 ce
 at least four MTU packets, so the clamp never fails a compare that the true credit passes.
 
 The only commits that E cannot see are those of *t-1*, which run beside it. The hold rules allow
-exactly one kind of commit on an output in two consecutive cycles: two commits from the same input.
-A request in M1 therefore needs a credit bypass only when its own input committed to the same
-output in *t-1*:
+two commits on an output in consecutive cycles only from the same input, or from two inputs behind
+a single-flit grant (see Holds and the late checks). A request in M1 therefore needs a credit
+bypass only when the output had a commit in *t-1*:
 
 * If its own queue was committed in *t-1*, M1 grants the queue's next entry, which E judged to fit
   after the head (``charge(head) + charge(next) <= credit_e``). This is exact.
-* If another queue of the input took the output in *t-1* with a one-cell packet, the request is
-  granted only if its head fits after one more cell (``head_fit_after``).
+* If another queue of the input, or another input, took the output in *t-1* with a one-cell
+  packet, the request is granted only if its head fits after one more cell (``head_fit_after``).
 * If another queue took the output with a longer packet, or a multicast of the input took it, the
   request is void for this round and is formed again one cycle later.
-* A multicast request is void when its own input committed to any output of its mask in *t-1*.
+* A multicast request is void when any input committed to an output of its mask in *t-1*.
 
 M2 grants only on ports that had no commit in *t-1* or *t*, so E's judgement is exact there
 without a bypass. No compare uses a worst-case MTU margin.
@@ -150,15 +150,17 @@ units, and each commit counts toward its own VL, whichever VL holds the turn.
 V in cycle *c* chooses for M1 in *c+2*, and sees every commit up to *c-1*. Once the output's last
 packet has ended, it can take a commit in each of *c* and *c+1*, so V counts its own two choices of
 *c-2* and *c-1* as one cell each on their VLs. While a longer packet holds the output it counts
-none, and the high units count the two choices only right after a one-cell commit. A turn ends when this count reaches the
-VL's weight, or when the VL asks no more and has no choice or commit in flight. It then passes
-round robin to the next VL of the class that asks. The ending VL's count drops by what V counted
-ahead, so it is back at zero once those two choices have committed. A choice that did not commit
-leaves the count below zero, and a commit of the VL after its turn ended (an uncounted choice, or
-the holder's next packet before a handover) leaves it above, so the next turn is longer or shorter
-by that much and the shares hold over many turns. While the turn's VL lacks a request but still
-has a choice or commit in flight, we keep its turn and choose another VL for that one slot, because
-the request stage shows its next heads only after it has seen those commits.
+none, and the high units count the two choices only right after a one-cell commit. A turn ends when
+this count reaches the VL's weight, or when the VL asks no more and has no choice or commit in
+flight. It then passes round robin to the next VL of the class that asks. The ending VL's count
+drops by what V counted ahead, so it is back at zero once those two choices have committed. Where
+the slot of such a choice passes without a commit of that VL, as at the end of a burst, the cell is
+given back and the count is again zero. A commit of the VL after its turn ended (an uncounted
+choice, or a packet longer than the cell counted) leaves the count above zero, so the next turn is
+shorter by that much and the shares hold over many turns. While the turn's VL lacks a request but
+still has a choice or commit in flight, we keep its turn and give that slot to another VL, round
+robin from the last choice, because the request stage shows its next heads only after it has seen
+those commits.
 
 For example, with weights of 4 and 1 cells and one input streaming one-cell VL 0 packets from *k*,
 V in *k+2* counts the commits of *k* and *k+1* and its choices for *k+2* and *k+3*, so VL 0 has sent
@@ -170,8 +172,10 @@ Rounds (M1 and M2)
 
 A round is a round-robin grant at each output over the inputs that request it on its chosen VL (or
 else on any VL), followed by a round-robin accept at each input. A multicast request is accepted
-only when every output of its mask granted it in the same round. Pointers move on first-round
-commits only.
+only when every output of its mask granted it in the same round. Each output keeps one grant
+pointer per VL and grants from the pointer of its chosen VL, so inputs that stream on one VL take
+turns however the commits of other VLs left the output. A commit moves the pointer of its own VL
+and that of the chosen VL. Pointers move on first-round commits only.
 
 In M1 the discard slot goes first. Round 1 then runs over every input and output that the hold
 state offers, with the bypass above, and outputs reserved for a multicast are open to the holder's
@@ -200,20 +204,29 @@ An input is offered to the rounds only when a commit made now can be taken in th
 its pending slot empty, when its packet in service has at most one flit left (``near_end``) or it
 has none, and with a grant pending, when that grant is taken in this cycle and is a single flit or
 a discard. An output is offered to input *j* when it is held by nobody, only by *j*'s own packets,
-or only by another input's packet in service with ``near_end`` (the early offer). The new
-source's grant is then held back until the old packet's ``done_i``, so an output changes source
-without an idle cycle when the old packet ends on time.
+or only by another input's packet in service with ``near_end`` or single-flit pending grant that
+the read engine can take in this cycle (the early offers). The new source's grant is then held
+back until the old packet's ``done_i``, so an output changes source without an idle cycle when the
+old packet ends on time. Behind a pending grant, the input of that grant keeps the output while it
+asks for it again on the chosen VL with a packet of more than one cell, because E judged that
+packet to fit behind its own commit and a one-cell commit of another input could leave it short.
+The requests it defers count as kept out (see Taking an output from a stream). One-cell packets of
+several inputs take the output in turn, one each.
 
 The late checks kill an accept, after the round and before the commit registers, when:
 
 * its input has a pending grant that is not presented valid on ``grant_o`` in this cycle;
+* one of its outputs has another input's pending grant that is not presented valid in this cycle;
 * one of its outputs has ``out_up_i`` low;
 * it is a data grant of a queue that drop marks (``hoq_discard_i``) in this cycle, also when it is
   for the entry behind a head that leaves;
 * it is a round-2 accept that the filter removes.
 
 The first check applies to the discard slot too. A commit over a grant not yet taken would lose the
-packet behind it, already dequeued and debited. ``a_no_commit_over_pending`` and ``a_pending_kept``
+packet behind it, already dequeued and debited. The second keeps one pending grant per output, in
+commit order, and costs a slot whenever the old grant's read engine slips. Both checks see
+``done_i`` through the take of every input, which lengthens the path from ``done_i`` to the commit
+registers by a NUM_PORTS-wide OR per output and per input. ``a_no_commit_over_pending`` and ``a_pending_kept``
 check that this never happens. A killed accept leaves no trace, and its request is formed again in
 the next E.
 
@@ -222,9 +235,9 @@ Taking an output from a stream
 
 An input that streams packets to one output would keep it, because its own next packet is always
 offered first. Each output therefore has a flag ``refused_q``, set when a request of another input
-on the output's chosen VL was kept out by the hold, and cleared when the output commits to another
-input. While it is set the output is not offered to the holder's own packets, so the other input
-wins it at the next handover.
+on the output's chosen VL was kept out by the hold or deferred behind the holder's single-flit
+grant, and cleared when the output commits to another input. While it is set the output is not
+offered to the holder's own packets, so the other input wins it at the next handover.
 
 When the stream runs off the chosen VL, a third input on the stream's VL could win every handover.
 Each output therefore records the inputs kept out on its chosen VL (``waiting_q``, one bit per
@@ -547,8 +560,9 @@ Known weaknesses
 * The VL choice counts the two commits made beside it as one cell each unless a longer packet
   committed just before, so a single turn can run one packet past its weight or end short of it.
   The difference is carried into the VL's next turn.
-* ``refused_q`` hands an output over at the cost of one idle cycle when two inputs both stream to
-  it.
+* A pending grant that its read engine takes a cycle late, because the read slips or tx's backlog
+  has reached its cap, also kills the accept of the next source on its outputs, so the output
+  loses two slots where the slip costs one (``top_vl_share_full``).
 * A request behind a one-cell commit of another queue of its input can wait one cycle when the
   credit is within one unit of its charge.
 * An input with a pending grant that waits on a stalled packet of another input commits nothing

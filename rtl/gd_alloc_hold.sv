@@ -2,7 +2,8 @@
 // the read engine is idle or ends its packet, and until every other input's packet in service on
 // its outputs has ended, and then becomes the packet in service. The rounds read only these
 // registers. An output is offered to a new source while the old source's packet has at most one
-// flit left, so the grant can follow the old packet's done_i without an idle cycle.
+// flit left, or its single-flit grant is taken now, so the grant can follow the old packet's
+// done_i without an idle cycle.
 
 `include "gd_assert.svh"
 

@@ -129,16 +129,21 @@ module gd_alloc_match
   pmask_t                 held_live1;
 
   // An output whose single-flit grant leaves now stays with that grant's input while the input
-  // asks for it again on the chosen VL, so a stream keeps its output until another input is
-  // deferred on it and refused_q hands it over. The others are offered in the cycle after.
+  // asks for it again on the chosen VL with a packet of more than one cell, which E judged to fit
+  // behind its own commit and which any one-cell commit of another input could leave short. The
+  // inputs it defers set refused_q, so they are offered in the cycle after. One-cell packets of
+  // several inputs take the output in turn, and no input buffer is read in two cycles running.
   pmask_t [NUM_PORTS-1:0] defer1;
   pmask_t                 lead_asks;
+  pmask_t [NUM_PORTS-1:0] long1;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       lead_asks[o] = 1'b0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        lead_asks[o] |= lead_i[o][i] && uc_base1[i][o] && uc_chosen1[i][o];
+        long1[i][o] = (repeat1[i][o] ? uc_req_i[i][o].next_cells : uc_req_i[i][o].head_cells) >
+            flits_t'(1);
+        lead_asks[o] |= lead_i[o][i] && uc_base1[i][o] && uc_chosen1[i][o] && long1[i][o];
       end
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         defer1[i][o] = lead_asks[o] && !lead_i[o][i];
