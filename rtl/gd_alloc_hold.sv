@@ -2,7 +2,8 @@
 // the read engine is idle or ends its packet, and until every other input's packet in service on
 // its outputs has ended, and then becomes the packet in service. The rounds read only these
 // registers. An output is offered to a new source while the old source's packet has at most one
-// flit left, so the grant can follow the old packet's done_i without an idle cycle.
+// flit left, or its single-flit grant is taken now, so the grant can follow the old packet's
+// done_i without an idle cycle.
 
 `include "gd_assert.svh"
 
@@ -31,7 +32,8 @@ module gd_alloc_hold
     output pmask_t                       in_late_o,
     output pmask_t                       out_late_o,
     output pmask_t       [NUM_PORTS-1:0] lead_o,
-    output pmask_t                       busy_o
+    output pmask_t                       busy_o,
+    output pmask_t                       busy_next_o
 );
 
   alloc_grant_t [NUM_PORTS-1:0] pend_q;
@@ -231,6 +233,22 @@ module gd_alloc_hold
     busy_o = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       busy_o[o] = !out_free[o];
+    end
+  end
+
+  // Outputs that the packets committed up to the cycle before hold past the next cycle: a
+  // packet in service then with more than one flit left, or a grant still pending then. The
+  // commits of this cycle are left out, so that the figure stays off the commit path. The
+  // request stages add them from deq_o and debit_o.
+  always_comb begin
+    busy_next_o = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (busy_d[i] && left_d[i] > flits_t'(1)) begin
+        busy_next_o |= serv_mask_d[i];
+      end
+      if (pend_q[i].valid && !take[i]) begin
+        busy_next_o |= pend_q[i].mask;
+      end
     end
   end
 
