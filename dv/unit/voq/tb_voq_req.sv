@@ -31,6 +31,9 @@ module tb_voq_req;
   pmask_t up;
   pmask_t slot_busy = '1;
   vl_t [NUM_PORTS-1:0] chosen;
+  // The choice that the request in M1 was formed on, as the stage registers it
+  vl_t [NUM_PORTS-1:0] chosen_was = '0;
+  always @(posedge clk) chosen_was <= chosen;
   uc_hold_t [NUM_PORTS-1:0] hold;
   flits_t [NUM_PORTS-1:0][NUM_VLS-1:0] reach = '1;
   mc_res_t res;
@@ -129,6 +132,8 @@ module tb_voq_req;
     vl_t head_vl[NUM_VLS];
     vl_t next_vl_of[NUM_VLS];
     uc_req_t in_m1;
+    vl_t chosen_m1;
+    vl_t chosen_now;
     bit free_now;
     bit free_next;
     bit own_before;
@@ -381,6 +386,8 @@ module tb_voq_req;
       // The request in M1 now and the slots of this output, for the look-past VL requests
       // (allocator design, VL requests)
       e.in_m1 = uc_req[o];
+      e.chosen_m1 = chosen_was[o];
+      e.chosen_now = chosen[o];
       e.own_before = deq.valid && !deq.discard && int'(deq.q) < NUM_UCQ &&
           int'(deq.q) / NUM_VLS == o;
       e.one_before = debit[o].num_units == units_t'(CELL_UNITS);
@@ -584,11 +591,11 @@ module tb_voq_req;
     popped_now = e.bypass[q_now % NUM_VLS] && q_now < NUM_VLS;
     ask_any = e.free_now && (popped_now ? m.next : e.own_before ?
         (m.head && e.one_before && m.head_fit_after) : m.head);
-    ask_now = ask_any && (popped_now ? m.next_chosen : m.head_chosen);
+    ask_now = ask_any && (popped_now ? (m.next_outvl == e.chosen_m1) : m.head_chosen);
     one_now = (popped_now ? m.next_cells : m.head_cells) == flits_t'(1);
     q_next = int'(r.vl);
     ask_next = r.head && e.free_next &&
-        ((ask_any && q_next == q_now) ? (r.next && r.next_chosen) :
+        ((ask_any && q_next == q_now) ? (r.next && r.next_outvl == e.chosen_now) :
          (r.head_chosen && (!ask_any || (one_now && r.head_fit_after))));
     foreach (taken[v]) taken[v] = 0;
     if (ask_now && q_now < NUM_VLS) taken[q_now]++;
