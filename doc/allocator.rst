@@ -4,9 +4,10 @@ Allocator
 The allocator matches input ports to output ports once per cycle, one whole packet per grant. Each
 allocation runs two rounds of separable matching. The first round commits its grants in the cycle
 after the requests are registered, and the second runs one cycle later over the ports that the
-first left free, beside the first round of the next allocation. Output holds, credit holds and a
-switch-wide multicast reservation sit on top of the rounds, so that no head waits past its
-lifetime only because the round robin never reached it.
+first left free, beside the first round of the next allocation. Output holds, credit holds, a
+switch-wide multicast reservation and a pending record sit on top of the rounds, and a starving
+multicast head is served copy by copy, so that no head waits past its lifetime only because the
+round robin never reached it.
 
 A grant *commits* in the cycle in which it is written into the dequeue, debit and grant registers
 and into the hold state. A commit is final, and a grant that a round finds but does not commit has
@@ -24,8 +25,8 @@ Stage   Cycle    Work                                           Runs in       Re
 C       t-2      credit per output and VL less the debit        alloc         ``credit_q``, room, link
                  leaving now, room, link state, token hold                    state, token hold
 V       t-2      output VL choice per output                    alloc         ``chosen_vl_q``
-R       t-2      output and credit holds, multicast             alloc         ``hold_q``, ``res_q``
-                 reservation
+R       t-2      output and credit holds, multicast             alloc         ``hold_q``, ``res_q``,
+                 reservation, pending record                                  ``pend_q``
 E       t-1      head judgement, one request per input and      voq           request registers,
                  output, multicast and discard picks, VL                      ``vl_req_q``,
                  requests, starving flags, multicast candidate                ``starve_q``,
@@ -110,10 +111,12 @@ queue and whether it has a fourth. An entry whose output link is down forms no r
 head-of-queue timer, starving flag and load flags, so a head behind a dead link ages out.
 
 A unicast request carries the picked queue, whether its head and next entry are ready and fit,
-``head_fit_after``, the cells and banks of both, their output VLs and the starving bit. E judges
-only the head of a multicast queue and of the discard slot, and forms no such request for a queue
-committed in the cycle before. M1 voids one whose queue was committed in the cycle before M1, so a
-multicast or discard queue is granted at most every third cycle.
+``head_fit_after``, the cells and banks of both, their output VLs and the starving bit. Its ``mc``
+bit names a multicast queue instead, for a copy of a split head (see Split service), and such a
+request has no next entry. M1 works out whether the next entry is on the chosen VL from the
+choice that E saw. E judges only the head of a multicast queue and of the discard slot, and forms
+no such request for a queue committed in the cycle before. M1 voids one whose queue was committed
+in the cycle before M1, so a multicast or discard queue is granted at most every third cycle.
 
 VL requests
 ~~~~~~~~~~~
@@ -320,9 +323,30 @@ three cycles after its wait counter shows full.
 A multicast head waits while another input's unicast hold is on any output of its mask, so no
 reservation is taken over an older hold. R passes over every candidate whose mask holds an output
 under a credit hold, and the credit kind is never set or carried over on an output in the mask of
-the reservation or of any registered candidate, so a reservation and a credit hold never stand on
-one output. A multicast head whose copy lies on an output where claims of other inputs follow each
-other without a gap is never a candidate and waits for every holder in the chain.
+the reservation or of any registered reservation candidate, so a reservation and a credit hold
+never stand on one output.
+
+**Pending record.** A multicast head that is ready and fits on every output of its mask, but meets
+other inputs' claims there, and every one of them is a credit hold on the channel of its own copy,
+is offered to R as a pending candidate (``mc_cand_q.pend``) when its input has no reservation
+candidate and no split head. It needs no wait threshold. R keeps one record in the switch
+(``pend_q``: input, queue and output). When there is none, it records the first pending candidate
+in the order of the reservation, with the lowest output whose channel a credit hold of another
+input bars, and passes ``pend_o`` to every request stage. The recorded input splits the head at
+once, its copies on free outputs go as flagged heads, and its copy on the recorded output flags
+that output while it waits. When the claim there ends, the output's next claim goes to the
+recorded input ahead of the round robin, unless that input holds a credit hold elsewhere. The
+record ends when the copy has that claim or is sent, when the copy stops being ready for any
+reason but the claim (its link, FAULTY, its token gate), or when the head leaves. No record is
+made on an output whose claim came from a record (``rec_claim_q``), so a flagged head there waits
+behind one recorded copy at most. A pending candidate never blocks the credit kind and is never
+reserved.
+
+For example, flagged unicast heads A and B of inputs 7 and 6 wait for credit on (5, VL 0), and A
+holds it. Multicast M of input 4 for outputs 5 and 2 on VL 0 fits but is barred on (5, VL 0). R
+records it for output 5, input 4 splits M, and its copy on output 2 commits at once. When A
+commits and R ends A's claim, output 5 goes to input 4, whose copy becomes a credit hold if it is
+short, and M leaves between A and B.
 
 Starvation reservation
 ----------------------
@@ -478,7 +502,7 @@ input holds:
 
 R copies the report into ``hold_q[o]`` in every cycle, except that it ignores it while
 ``fresh_q[o]`` is set, never sets or keeps the credit kind on an output in the mask of the
-reservation or of a multicast candidate, and lets a new holder keep a handed-over credit hold until
+reservation or of a reservation candidate, and lets a new holder keep a handed-over credit hold until
 its own report is read.
 
 **Bar.** Every request stage decodes from the claims the channels that another input's credit hold
@@ -518,10 +542,51 @@ is still taken off *h*. That covers the debits in flight when the hold starts. H
 soon as its own credit is back, even when its charge equals its reach and another VL commits in
 every cycle.
 
+Split service
+-------------
+
+A multicast head that drop flags, or that the pending record names, is served copy by copy. Each
+input has one split head at most, and its request stage keeps the head's queue, remaining set,
+charge, bank and copy VLs in flops. voq keeps the remaining set in the head's own mask too, so
+drop and the grant descriptor see it. A head that drop flags while another of its input is split
+is not split, keeps its ordinary multicast service, and its head-of-queue timer stands still until
+the split head leaves.
+
+Copies are requested one at a time. A copy is ready when its output is in the remaining set with
+its link up (and not FAULTY for an old packet) and, for a new packet, every channel of the
+remaining set has sent its token. The head asks for the copy on the output that its input holds,
+else for the lowest ready copy whose output no other input claims. That copy takes the ninth place
+beside the eight unicast queues of its output in E's round robin, is flagged there, and is judged
+and arbitrated as a flagged unicast head: it takes an output hold or a credit hold on its own
+channel, and a holder asks only for it there. It commits alone (``ACC_UC``) with its own debit.
+Because an input holds one output at most, the split head holds one output at a time, and no
+claim of it waits on a channel other than its own.
+
+The dequeue decides whether the head stays. In the cycle of ``deq_i``, when the copy set left
+after the committed copy, taken with the links and FAULTY that E uses in that cycle, is not empty,
+the dequeue keeps the head: voq takes the copy off the head's mask and does not pop it, drop sees
+no pop (``pop_o``), the departure FIFO takes no entry, and the grant's ``keep`` bit tells the read
+engine to read without freeing cells, returning credit or reporting a departure. Otherwise the
+commit was the last copy and everything happens as for any packet. E judges the remaining set less
+the committed copy in that same cycle, and M1 voids a split request whose queue was committed in
+the cycle before, so no copy is granted twice. Reads of one input are serial, so the copies never
+interleave, and each read follows the writer as any read does.
+
+A split head whose remaining links all fall after a copy was sent is marked by drop (``trim_o``),
+discarded without an input count, and voq counts its lost copies as DEAD_LINK. A head that reaches
+its lifetime with copies left is discarded as HOQ after any copy read in flight, and the copies
+sent stand.
+
+For example, a 33-cell multicast M for outputs 1 and 3 of the small build, where output 3 returns
+one unit every second cycle to another input's one-cell stream, never fits on output 3. drop flags
+it, its copy on output 1 commits as soon as output 1 is free, and its copy on output 3 takes a
+credit hold on its channel and commits once 66 units are back (``top_mc_short_small`` in
+``make test``: 721 and 793 cycles after arrival, against a mark from 1,025).
+
 Ports
 -----
 
-Every output of gd_alloc is a register. At full size its ports carry 15,891 bits, of which the
+Every output of gd_alloc is a register. At full size its ports carry 15,935 bits, of which the
 largest groups are:
 
 =====================================  ====================  ======
@@ -529,8 +594,8 @@ group                                  bits                  total
 =====================================  ====================  ======
 unicast requests                       256 x 29              7,424
 VL requests per input and output       256 x 8               2,048
+multicast candidates                   16 x 73               1,168
 credit from tx, in cells               16 x 8 x 9            1,152
-multicast candidates                   16 x 71               1,136
 credit seen, per output and VL         16 x 8 x 8            1,024
 discard marks of the requested queues  16 x 34               544
 multicast requests                     16 x 27               432

@@ -120,9 +120,19 @@ A packet with no output left, at its arrival or at the head of its queue, is nev
 counted once as DEAD_OUT on its input port, and its copies are not counted as DEAD_LINK. The same
 holds for a packet discarded at the head for any other cause, such as HOQ.
 
+A packet served copy by copy (see Forwarding) is granted to one output at a time. An output whose
+link falls before its own copy is granted is left out at the grant of the last copy and counted
+there as DEAD_LINK. When the links of every output still to be served have fallen after at least
+one copy was granted, the packet is discarded without a count on its input port, and each copy not
+granted counts once as DEAD_LINK. A packet served copy by copy that reaches HOQ_LIMIT with copies
+left is counted once as HOQ on its input port, its copies already granted leave whole, and the
+others are not counted.
+
 A testbench can therefore account for every packet that passes the arrival checks: it is either
 counted once on its input port, or granted, and every copy in its set at arrival either leaves
-whole on its link, is counted once as DEAD_LINK on its output, or was left out for FAULTY.
+whole on its link, is counted once as DEAD_LINK on its output, or was left out for FAULTY. The
+one exception is a packet counted as HOQ after some of its copies were granted, which has
+delivered any part of its one output set, each copy whole.
 CNT_PKTS_OUT counts a copy when its first flit goes onto the link, so a truncated copy appears in
 both CNT_PKTS_OUT and DEAD_LINK.
 
@@ -301,17 +311,24 @@ Unicast packets of one input channel that go to the same output channel leave in
 and so do its multicast packets. Between a unicast and a multicast packet of one channel the order
 is free, because they wait in different queues. Packets of one input channel to different outputs,
 and packets of different input channels, may leave in any order. A unicast packet may leave on the
-port it arrived on. Multicast copies are granted in one cycle on every output of the copy set.
+port it arrived on. Multicast copies are granted in one cycle on every output of the copy set,
+except for a packet that is served copy by copy. That is a multicast head whose head-of-queue
+timer has reached three quarters of HOQ_LIMIT (see Drops), or one that is ready and fits on every
+output of its set but waits only for another input's credit hold on a channel of its set. Its
+copies are then granted one at a time, each to its own output and in any order, and the packet
+keeps its place at the head of its queue until its last copy is granted. Each copy uses the
+output VL and the bank the packet was routed with, and the packet returns its credit upstream
+once, when its last copy has been read. An input serves one such packet at a time.
 
 A packet starts on its output only when the whole packet fits the downstream credit, and once it
 has started its flits leave without a gap of the switch's own making (the read engine stalls while
 the packet is still arriving, slips a cycle when an arriving flit finds free cells only in the bank
 being read, and waits while the output's backlog has reached a BACKLOG cap, and the copies of a
-multicast packet pause together while any output of their set has no room). An issued flit holds
-its place in the backlog until the link takes it, and with a link that takes it at once the place
-can be used again seven cycles after the issue. The reset BYTES cap of 768 has places for six
-128-byte flits, so an output of the full-size switch takes at most six full flits in every seven
-cycles (0.857 flits per cycle). A link that takes a flit in every cycle therefore sees a one-cycle
+multicast packet granted together pause together while any output of their set has no room). An
+issued flit holds its place in the backlog until the link takes it, and with a link that takes it
+at once the place can be used again seven cycles after the issue. The reset BYTES cap of 768 has
+places for six 128-byte flits, so an output of the full-size switch takes at most six full flits in
+every seven cycles (0.857 flits per cycle). A link that takes a flit in every cycle therefore sees a one-cycle
 gap after every sixth flit of a long packet, even one that has wholly arrived.
 
 Each output chooses among its output VLs by weighted high and low arbitration. VL_HIGH marks the
@@ -426,7 +443,8 @@ other packet are not affected.
 A truncated packet is forwarded with the flits that arrived, ending at the last of them. When that
 flit had already been sent on, the switch closes the packet with one extra flit that has ``eop``
 set and zero data. Outputs in the FAULTY mask are removed from an old packet's output set, and
-outputs whose link is down from every packet's set. A packet is dropped only when nothing is left.
+outputs whose link is down from every packet's set. A packet is dropped only when nothing is left,
+and it is then counted on its input only when none of its copies was granted (see Link state).
 An output removed at arrival is not counted. An output removed at the head because its link fell
 is counted as DEAD_LINK when the packet is granted to its other outputs. An output removed for
 FAULTY is not counted anywhere, at arrival or at the head, because FAULTY is a packet cause
@@ -439,7 +457,10 @@ reconfiguration must not turn into loss.
 A head whose timer has reached three quarters of HOQ_LIMIT (and at least 2 units) while it is
 eligible (gate open, whole-packet credit) is given its output ahead of heads that have not waited
 as long, so that it leaves before HOQ_LIMIT. This holds for HOQ_LIMIT of 4 and above
-within the bound given in the allocator design (Starvation reservation). A head that has reached
+within the bound given in the allocator design (Starvation reservation). A multicast head that
+reaches that point is served copy by copy, and each copy is given its output in the same way, one
+copy at a time. A multicast head that reaches it while another head of the same input is served
+copy by copy keeps its timer still until that head has left. A head that has reached
 that point with its gate open but short of credit keeps the credit that comes back on its output
 channel, and no other packet takes credit that it could use, so it leaves once the downstream has
 returned enough for its charge. The switch does not bound that wait, which is set by the
@@ -477,7 +498,8 @@ A packet granted by then is never held back by FAULTY and leaves whole. Every ot
 that output never reaches it. A unicast packet is discarded at the head of its queue, and a
 multicast packet loses that output from its copy set and is discarded only when no output is left.
 Either way the discard is counted once on the input port, as FAULTY, or as DEAD_OUT when every
-output in its set has its link down at the head. Old packets that arrive later are handled at
+output in its set has its link down at the head, unless a copy of a packet served copy by copy
+was already granted, when the input counts nothing. Old packets that arrive later are handled at
 arrival by the same rule and counted the same way. For example, when input 0 sends 400 one-flit old
 packets to output 1 and the unicast grants of 250 of them commit by *t + 2*, those 250 leave on
 output 1 and FAULTY of port 0 rises by 150. Clearing a bit does not give the output back to a packet

@@ -16,14 +16,11 @@ Failing tests
   cable takes 36 cycles each way, the receiver returns credit 2 cycles after each tail, and the
   downstream pool is 64 units. The small build's buffer of 64 cells cannot cover that credit loop,
   and the target is met at full size.
-* ``alloc_credit_hold_mc_*`` and ``top_credit_hold_mc_*`` expect a multicast head to commit between
-  two credit holds of one output, and it waits for both, because the pending multicast record is
-  not built (Features not yet built). At full size it has not left 1,012 cycles after the
-  receiver's returns restart, because one-cell streams take every returned cell once both heads
-  have gone.
-* ``top_mc_short_*`` and ``alloc_mc_short_*`` (DR23) see a 33-cell multicast whose second output
-  returns one unit every second cycle to another input's stream dropped at its lifetime, because
-  a multicast head short of credit takes no credit claim (Features not yet built).
+* ``top_stress_reconf_small_s2``, ``top_stress_reconf_net_s2``, ``top_stress_reconf_net_s3`` and
+  ``top_stress_flap_full`` count more HOQ drops on an input than packets that left on no output.
+  A multicast head served copy by copy that reaches its lifetime with copies left is counted as HOQ
+  after its other copies left (Drops in the interface specification), and the scoreboard still
+  takes an HOQ count only for a packet that left nowhere.
 * ``top_shallow_same_input_*`` (PR1) see a lone one-cell packet beside its own input's stream of
   2-cell packets leave after 31 to 34 cycles against a bound of 28 at the small and network
   builds, and ``top_shallow_other_input_*`` (PR2) after about 760 cycles against 36, because the
@@ -42,6 +39,11 @@ Failing tests
 
 Missed targets
 --------------
+
+* The request stage synthesized alone (``gd_voq_req`` of ``make synth``) misses setup by 140.8 ps
+  from ``hold_i`` to ``short_q``, against 59.5 ps before split service, because a split head's
+  claims, flags and short report now pass through the choice of its one copy. It has 68,062 cells
+  against 63,563 before, both without the look-past VL requests.
 
 * Under 58-byte permutation traffic the outputs carry 0.9763 packets per port and cycle at full
   size, 0.9863 at the network build and 0.9653 at the small build (``make test``, target 1). With a
@@ -162,6 +164,15 @@ Open checks
 * No test makes the multicast grant that the FAULTY bound allows one cycle after the unicast one,
   and the bounds at a bank swap are not tested.
 
+* The read engine's keep reads of split multicast copies are not in the ibuf proofs, whose
+  harness grants every packet once with keep clear.
+* The reconfiguration pipeline model does not have the two collisions of a split copy's commit
+  with a trim or a lifetime end in one cycle (design review, MS2). They are checked in simulation
+  by the request stage's assertions on the remaining set and keep bit only.
+* No test lets every remaining link of a split head fall after a copy has left, so the discard
+  without an input count and the DEAD_LINK count of its lost copies are not seen in a test of this
+  branch.
+
 Limits of the starvation holds
 ------------------------------
 
@@ -172,11 +183,20 @@ Limits of the starvation holds
   (design review, CR2 and CR4). The per-head reach compare answers both by reasoning.
 * Where a receiver's reserve is below the largest packet of its VL, outside the reserve rule, a
   packet of that VL waits beside another VL's credit hold until the held head commits.
-* The credit kind waits for every multicast candidate and reservation on its output, so a steady
+* The credit kind waits for every reservation candidate and reservation on its output, so a steady
   multicast load can delay it without limit.
-* A multicast head whose copy lies on an output with a chain of claims of other inputs is never a
-  candidate and waits for every holder in the chain, up to its lifetime (design review, XF4). The
-  failing ``alloc_credit_hold_mc_*`` case is a chain of two.
+* A multicast head whose copy lies on an output under another input's output hold is neither a
+  reservation candidate nor recorded, so it waits until drop flags it at three quarters of its
+  lifetime and is then served copy by copy (design review, XF4).
+* A multicast head that drop flags while another head of its input is split keeps its timer still
+  until that head leaves, so it can stay queued for up to two lifetimes.
+* A split head is served one copy at a time from one read engine, and drop flags it with a quarter
+  of its lifetime left. A head with many copies on long packets, each waiting its turn for a claim,
+  can therefore reach its lifetime with copies left and is then dropped as HOQ. No test bounds the
+  time a split head needs against the flag's lead (design review, MS3).
+* The recorded copy takes the next claim of its output only while its flag shows. Its flag follows
+  the split by about three cycles, so a claim that ends in those cycles goes by the round robin.
+  Found by reasoning, not measured.
 * ``pass_q`` closes an output for one cycle after each commit of its holder while another input
   flags it, whatever the claim's kind, so a credit holder's commits on its other VLs each cost one
   cycle. Found by reasoning, not measured.
@@ -193,13 +213,6 @@ Limits of the starvation holds
 Features not yet built
 ----------------------
 
-* The multicast credit claims and the pending multicast record (design review, DR22 and DR23) are
-  not in the RTL. The claims as planned deadlock the 4x4 mesh at full load
-  (``net_mesh4_ud_load100``): a reservation kept while its head waits for credit on one output
-  keeps its other outputs closed, and two such reservations in neighbouring switches each close
-  the output that the other's credit drains through. Two revised rules failed review (MC1 to
-  MC10), and a rule that sends the copies of a starving multicast one at a time is the proposed
-  way forward.
 * The look-past VL requests (DR21) are not in the RTL. A build of them carried 0.9998 and 0.9997
   packets per port and cycle at full and network size on its own, but together with the VL
   choice's turn rule it failed the permutation, shared starvation and watchdog cases.
