@@ -4,9 +4,10 @@ Allocator
 The allocator matches input ports to output ports once per cycle, one whole packet per grant. Each
 allocation runs two rounds of separable matching. The first round commits its grants in the cycle
 after the requests are registered, and the second runs one cycle later over the ports that the
-first left free, beside the first round of the next allocation. Output holds, credit holds and a
-switch-wide multicast reservation sit on top of the rounds, so that no head waits past its
-lifetime only because the round robin never reached it.
+first left free, beside the first round of the next allocation. Output holds, credit holds, a
+switch-wide multicast reservation and a pending record sit on top of the rounds, and a starving
+multicast head is served copy by copy, so that no head waits past its lifetime only because the
+round robin never reached it.
 
 A grant *commits* in the cycle in which it is written into the dequeue, debit and grant registers
 and into the hold state. A commit is final, and a grant that a round finds but does not commit has
@@ -24,8 +25,8 @@ Stage   Cycle    Work                                           Runs in       Re
 C       t-2      credit per output and VL less the debit        alloc         ``credit_q``, room, link
                  leaving now, room, link state, token hold                    state, token hold
 V       t-2      output VL choice per output                    alloc         ``chosen_vl_q``
-R       t-2      output and credit holds, multicast             alloc         ``hold_q``, ``res_q``
-                 reservation
+R       t-2      output and credit holds, multicast             alloc         ``hold_q``, ``res_q``,
+                 reservation, pending record                                  ``pend_q``
 E       t-1      head judgement, one request per input and      voq           request registers,
                  output, multicast and discard picks, VL                      ``vl_req_q``,
                  requests, starving flags, multicast candidate                ``starve_q``,
@@ -70,17 +71,17 @@ VL's figure when alloc marks it free (see Credit hold). ``CREDIT_MAX`` is 255 ce
 at least four MTU packets, so the clamp never fails a compare that the true credit passes.
 
 The only commits that E cannot see are those of *t-1*, which run beside it. The hold rules allow
-exactly one kind of commit on an output in two consecutive cycles: two commits from the same input.
-A request in M1 therefore needs a credit bypass only when its own input committed to the same
-output in *t-1*:
+two commits on an output in consecutive cycles only from the same input, or from two inputs behind
+a single-flit grant (see Holds and the late checks). A request in M1 therefore needs a credit
+bypass only when the output had a commit in *t-1*:
 
 * If its own queue was committed in *t-1*, M1 grants the queue's next entry, which E judged to fit
   after the head (``charge(head) + charge(next) <= credit_e``). This is exact.
-* If another queue of the input took the output in *t-1* with a one-cell packet, the request is
-  granted only if its head fits after one more cell (``head_fit_after``).
+* If another queue of the input, or another input, took the output in *t-1* with a one-cell
+  packet, the request is granted only if its head fits after one more cell (``head_fit_after``).
 * If another queue took the output with a longer packet, or a multicast of the input took it, the
   request is void for this round and is formed again one cycle later.
-* A multicast request is void when its own input committed to any output of its mask in *t-1*.
+* A multicast request is void when any input committed to an output of its mask in *t-1*.
 
 M2 grants only on ports that had no commit in *t-1* or *t*, so E's judgement is exact there
 without a bypass. No compare uses a worst-case MTU margin.
@@ -106,24 +107,57 @@ loads ``SL2VL[1][2][5]`` and ``SL2VL[1][9][5]`` as it becomes head.
 ``deq_o`` is registered, so voq pops a queue one cycle after its commit and ``head_i`` in *c*
 reflects the commits up to *c-2*. For the queue committed in *c-1*, E uses the entry behind the head
 as the head and the third entry as the one behind it, so voq shows three entries of every unicast
-queue. An entry whose output link is down forms no request, but still counts as waiting for its
+queue and whether it has a fourth. An entry whose output link is down forms no request, but still counts as waiting for its
 head-of-queue timer, starving flag and load flags, so a head behind a dead link ages out.
 
 A unicast request carries the picked queue, whether its head and next entry are ready and fit,
-``head_fit_after``, the cells and banks of both, their output VLs and the starving bit. E judges
-only the head of a multicast queue and of the discard slot, and forms no such request for a queue
-committed in the cycle before. M1 voids one whose queue was committed in the cycle before M1, so a
-multicast or discard queue is granted at most every third cycle.
+``head_fit_after``, the cells and banks of both, their output VLs and the starving bit. Its ``mc``
+bit names a multicast queue instead, for a copy of a split head (see Split service), and such a
+request has no next entry. M1 works out whether the next entry is on the chosen VL from the
+choice that E saw. E judges only the head of a multicast queue and of the discard slot, and forms
+no such request for a queue committed in the cycle before. M1 voids one whose queue was committed
+in the cycle before M1, so a multicast or discard queue is granted at most every third cycle.
 
 VL requests
 ~~~~~~~~~~~
 
 For each output, E registers a VL request vector (``vl_req_q``) with a bit for every VL on which
-one of the input's heads for that output is ready and fits, and V chooses from these vectors. The
-pick among the queues of one input for one output is round robin, from a pointer that moves past
-the queue committed in the cycle before, over the heads on the output's chosen VL, or over every
-ready head when none is on it. E judges the head and the entry behind it, and looks no further
-into a queue.
+the input can still give the output a packet when the choice made from it takes effect. V's choice
+reaches E two cycles after the VL requests it was made from, and by then the requests in flight
+have taken their entries, so E looks past them. The request now in M1 takes its queue's head as E
+sees it, and the request formed now takes that queue's head or, behind the first one on the same
+queue, its next entry. A request counts as in flight only when it is on the output's chosen VL
+and its output is free for its slot, because a request off the chosen VL commits only when no
+other input asks on it. A queue whose head is ready and fits then counts on the VL of its first
+entry past those taken: the head, the entry behind it, or the live third entry behind a ready and
+fitting second one. The third entry counts on the second one's VL, and no credit is compared for
+it. Behind a dequeue E knows only that it exists (voq's ``fourth_i``). An input's only queue with
+a ready head for the output counts on its head whatever is in flight, because the choice cannot
+move the output to another head of this input, and a backlogged VL that dropped out would lose its
+turn in V.
+
+For example, input 0's queue A (VL 0) holds a0 and a1 for output 2, queue B (VL 1) holds b0 to b3,
+and V chose VL 0. At *t* E sees a0 in the request in M1 and takes a1 in its own, so it counts only
+VL 1, and V chooses VL 1 for E at *t+2*, which asks for b0 while a1 commits at *t+1*.
+
+A request to an output that is busy for a longer packet does not count, so its VL stays counted
+and the output's choice holds while the head waits. Otherwise a lone one-cell head beside its own
+input's stream of long packets would drop out of the VL requests whenever it is requested, and the
+choice would move back to the stream's VL as the output frees (design review, DR21). alloc
+registers ``slot_busy_o`` for this: the outputs that the packets committed up to the cycle before
+hold past the next cycle (a packet in service then with more than one flit left, or a grant still
+pending then), and those that lack room, link or token state for it. E adds the commit of the
+cycle before from ``debit_i``. A one-cell commit frees its output for its own input in the next
+slot and for every input one slot later, and a longer one holds it for both. E cannot see the
+commits of its own cycle, so a request formed behind another input's commit in that cycle can
+count one cycle early.
+
+The pick among the queues of one input for one output is round robin, from a pointer that moves
+past the queue committed in the cycle before, over the heads on the output's chosen VL, or over
+every ready head when none is on it. A head that the request now in M1 takes, with no ready
+entry behind it, is passed over while another head of the input for that output is ready,
+because a request for it would be void in M1. E never passes over a ready head for any other
+reason, so the order among the eligible heads stays the arbitration's.
 
 Multicast readiness and the grant descriptor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -150,15 +184,17 @@ units, and each commit counts toward its own VL, whichever VL holds the turn.
 V in cycle *c* chooses for M1 in *c+2*, and sees every commit up to *c-1*. Once the output's last
 packet has ended, it can take a commit in each of *c* and *c+1*, so V counts its own two choices of
 *c-2* and *c-1* as one cell each on their VLs. While a longer packet holds the output it counts
-none, and the high units count the two choices only right after a one-cell commit. A turn ends when this count reaches the
-VL's weight, or when the VL asks no more and has no choice or commit in flight. It then passes
-round robin to the next VL of the class that asks. The ending VL's count drops by what V counted
-ahead, so it is back at zero once those two choices have committed. A choice that did not commit
-leaves the count below zero, and a commit of the VL after its turn ended (an uncounted choice, or
-the holder's next packet before a handover) leaves it above, so the next turn is longer or shorter
-by that much and the shares hold over many turns. While the turn's VL lacks a request but still
-has a choice or commit in flight, we keep its turn and choose another VL for that one slot, because
-the request stage shows its next heads only after it has seen those commits.
+none, and the high units count the two choices only right after a one-cell commit. A turn ends when
+this count reaches the VL's weight, or when the VL asks no more and has no choice or commit in
+flight. It then passes round robin to the next VL of the class that asks. The ending VL's count
+drops by what V counted ahead, so it is back at zero once those two choices have committed. Where
+the slot of such a choice passes without a commit of that VL, as at the end of a burst, the cell is
+given back and the count is again zero. A commit of the VL after its turn ended (an uncounted
+choice, or a packet longer than the cell counted) leaves the count above zero, so the next turn is
+shorter by that much and the shares hold over many turns. While the turn's VL lacks a request but
+still has a choice or commit in flight, we keep its turn and give that slot to another VL, round
+robin from the last choice, because the request stage shows its next heads only after it has seen
+those commits.
 
 For example, with weights of 4 and 1 cells and one input streaming one-cell VL 0 packets from *k*,
 V in *k+2* counts the commits of *k* and *k+1* and its choices for *k+2* and *k+3*, so VL 0 has sent
@@ -170,8 +206,10 @@ Rounds (M1 and M2)
 
 A round is a round-robin grant at each output over the inputs that request it on its chosen VL (or
 else on any VL), followed by a round-robin accept at each input. A multicast request is accepted
-only when every output of its mask granted it in the same round. Pointers move on first-round
-commits only.
+only when every output of its mask granted it in the same round. Each output keeps one grant
+pointer per VL and grants from the pointer of its chosen VL, so inputs that stream on one VL take
+turns however the commits of other VLs left the output. A commit moves the pointer of its own VL
+and that of the chosen VL. Pointers move on first-round commits only.
 
 In M1 the discard slot goes first. Round 1 then runs over every input and output that the hold
 state offers, with the bypass above, and outputs reserved for a multicast are open to the holder's
@@ -200,20 +238,29 @@ An input is offered to the rounds only when a commit made now can be taken in th
 its pending slot empty, when its packet in service has at most one flit left (``near_end``) or it
 has none, and with a grant pending, when that grant is taken in this cycle and is a single flit or
 a discard. An output is offered to input *j* when it is held by nobody, only by *j*'s own packets,
-or only by another input's packet in service with ``near_end`` (the early offer). The new
-source's grant is then held back until the old packet's ``done_i``, so an output changes source
-without an idle cycle when the old packet ends on time.
+or only by another input's packet in service with ``near_end`` or single-flit pending grant that
+the read engine can take in this cycle (the early offers). The new source's grant is then held
+back until the old packet's ``done_i``, so an output changes source without an idle cycle when the
+old packet ends on time. Behind a pending grant, the input of that grant keeps the output while it
+asks for it again on the chosen VL with a packet of more than one cell, because E judged that
+packet to fit behind its own commit and a one-cell commit of another input could leave it short.
+The requests it defers count as kept out (see Taking an output from a stream). One-cell packets of
+several inputs take the output in turn, one each.
 
 The late checks kill an accept, after the round and before the commit registers, when:
 
 * its input has a pending grant that is not presented valid on ``grant_o`` in this cycle;
+* one of its outputs has another input's pending grant that is not presented valid in this cycle;
 * one of its outputs has ``out_up_i`` low;
 * it is a data grant of a queue that drop marks (``hoq_discard_i``) in this cycle, also when it is
   for the entry behind a head that leaves;
 * it is a round-2 accept that the filter removes.
 
 The first check applies to the discard slot too. A commit over a grant not yet taken would lose the
-packet behind it, already dequeued and debited. ``a_no_commit_over_pending`` and ``a_pending_kept``
+packet behind it, already dequeued and debited. The second keeps one pending grant per output, in
+commit order, and costs a slot whenever the old grant's read engine slips. Both checks see
+``done_i`` through the take of every input, which lengthens the path from ``done_i`` to the commit
+registers by a NUM_PORTS-wide OR per output and per input. ``a_no_commit_over_pending`` and ``a_pending_kept``
 check that this never happens. A killed accept leaves no trace, and its request is formed again in
 the next E.
 
@@ -222,9 +269,9 @@ Taking an output from a stream
 
 An input that streams packets to one output would keep it, because its own next packet is always
 offered first. Each output therefore has a flag ``refused_q``, set when a request of another input
-on the output's chosen VL was kept out by the hold, and cleared when the output commits to another
-input. While it is set the output is not offered to the holder's own packets, so the other input
-wins it at the next handover.
+on the output's chosen VL was kept out by the hold or deferred behind the holder's single-flit
+grant, and cleared when the output commits to another input. While it is set the output is not
+offered to the holder's own packets, so the other input wins it at the next handover.
 
 When the stream runs off the chosen VL, a third input on the stream's VL could win every handover.
 Each output therefore records the inputs kept out on its chosen VL (``waiting_q``, one bit per
@@ -276,9 +323,30 @@ three cycles after its wait counter shows full.
 A multicast head waits while another input's unicast hold is on any output of its mask, so no
 reservation is taken over an older hold. R passes over every candidate whose mask holds an output
 under a credit hold, and the credit kind is never set or carried over on an output in the mask of
-the reservation or of any registered candidate, so a reservation and a credit hold never stand on
-one output. A multicast head whose copy lies on an output where claims of other inputs follow each
-other without a gap is never a candidate and waits for every holder in the chain.
+the reservation or of any registered reservation candidate, so a reservation and a credit hold
+never stand on one output.
+
+**Pending record.** A multicast head that is ready and fits on every output of its mask, but meets
+other inputs' claims there, and every one of them is a credit hold on the channel of its own copy,
+is offered to R as a pending candidate (``mc_cand_q.pend``) when its input has no reservation
+candidate and no split head. It needs no wait threshold. R keeps one record in the switch
+(``pend_q``: input, queue and output). When there is none, it records the first pending candidate
+in the order of the reservation, with the lowest output whose channel a credit hold of another
+input bars, and passes ``pend_o`` to every request stage. The recorded input splits the head at
+once, its copies on free outputs go as flagged heads, and its copy on the recorded output flags
+that output while it waits. When the claim there ends, the output's next claim goes to the
+recorded input ahead of the round robin, unless that input holds a credit hold elsewhere. The
+record ends when the copy has that claim or is sent, when the copy stops being ready for any
+reason but the claim (its link, FAULTY, its token gate), or when the head leaves. No record is
+made on an output whose claim came from a record (``rec_claim_q``), so a flagged head there waits
+behind one recorded copy at most. A pending candidate never blocks the credit kind and is never
+reserved.
+
+For example, flagged unicast heads A and B of inputs 7 and 6 wait for credit on (5, VL 0), and A
+holds it. Multicast M of input 4 for outputs 5 and 2 on VL 0 fits but is barred on (5, VL 0). R
+records it for output 5, input 4 splits M, and its copy on output 2 commits at once. When A
+commits and R ends A's claim, output 5 goes to input 4, whose copy becomes a credit hold if it is
+short, and M leaves between A and B.
 
 Starvation reservation
 ----------------------
@@ -434,7 +502,7 @@ input holds:
 
 R copies the report into ``hold_q[o]`` in every cycle, except that it ignores it while
 ``fresh_q[o]`` is set, never sets or keeps the credit kind on an output in the mask of the
-reservation or of a multicast candidate, and lets a new holder keep a handed-over credit hold until
+reservation or of a reservation candidate, and lets a new holder keep a handed-over credit hold until
 its own report is read.
 
 **Bar.** Every request stage decodes from the claims the channels that another input's credit hold
@@ -474,10 +542,51 @@ is still taken off *h*. That covers the debits in flight when the hold starts. H
 soon as its own credit is back, even when its charge equals its reach and another VL commits in
 every cycle.
 
+Split service
+-------------
+
+A multicast head that drop flags, or that the pending record names, is served copy by copy. Each
+input has one split head at most, and its request stage keeps the head's queue, remaining set,
+charge, bank and copy VLs in flops. voq keeps the remaining set in the head's own mask too, so
+drop and the grant descriptor see it. A head that drop flags while another of its input is split
+is not split, keeps its ordinary multicast service, and its head-of-queue timer stands still until
+the split head leaves.
+
+Copies are requested one at a time. A copy is ready when its output is in the remaining set with
+its link up (and not FAULTY for an old packet) and, for a new packet, every channel of the
+remaining set has sent its token. The head asks for the copy on the output that its input holds,
+else for the lowest ready copy whose output no other input claims. That copy takes the ninth place
+beside the eight unicast queues of its output in E's round robin, is flagged there, and is judged
+and arbitrated as a flagged unicast head: it takes an output hold or a credit hold on its own
+channel, and a holder asks only for it there. It commits alone (``ACC_UC``) with its own debit.
+Because an input holds one output at most, the split head holds one output at a time, and no
+claim of it waits on a channel other than its own.
+
+The dequeue decides whether the head stays. In the cycle of ``deq_i``, when the copy set left
+after the committed copy, taken with the links and FAULTY that E uses in that cycle, is not empty,
+the dequeue keeps the head: voq takes the copy off the head's mask and does not pop it, drop sees
+no pop (``pop_o``), the departure FIFO takes no entry, and the grant's ``keep`` bit tells the read
+engine to read without freeing cells, returning credit or reporting a departure. Otherwise the
+commit was the last copy and everything happens as for any packet. E judges the remaining set less
+the committed copy in that same cycle, and M1 voids a split request whose queue was committed in
+the cycle before, so no copy is granted twice. Reads of one input are serial, so the copies never
+interleave, and each read follows the writer as any read does.
+
+A split head whose remaining links all fall after a copy was sent is marked by drop (``trim_o``),
+discarded without an input count, and voq counts its lost copies as DEAD_LINK. A head that reaches
+its lifetime with copies left is discarded as HOQ after any copy read in flight, and the copies
+sent stand.
+
+For example, a 33-cell multicast M for outputs 1 and 3 of the small build, where output 3 returns
+one unit every second cycle to another input's one-cell stream, never fits on output 3. drop flags
+it, its copy on output 1 commits as soon as output 1 is free, and its copy on output 3 takes a
+credit hold on its channel and commits once 66 units are back (``top_mc_short_small`` in
+``make test``: 721 and 793 cycles after arrival, against a mark from 1,025).
+
 Ports
 -----
 
-Every output of gd_alloc is a register. At full size its ports carry 15,875 bits, of which the
+Every output of gd_alloc is a register. At full size its ports carry 15,935 bits, of which the
 largest groups are:
 
 =====================================  ====================  ======
@@ -485,8 +594,8 @@ group                                  bits                  total
 =====================================  ====================  ======
 unicast requests                       256 x 29              7,424
 VL requests per input and output       256 x 8               2,048
+multicast candidates                   16 x 73               1,168
 credit from tx, in cells               16 x 8 x 9            1,152
-multicast candidates                   16 x 71               1,136
 credit seen, per output and VL         16 x 8 x 8            1,024
 discard marks of the requested queues  16 x 34               544
 multicast requests                     16 x 27               432
@@ -547,8 +656,9 @@ Known weaknesses
 * The VL choice counts the two commits made beside it as one cell each unless a longer packet
   committed just before, so a single turn can run one packet past its weight or end short of it.
   The difference is carried into the VL's next turn.
-* ``refused_q`` hands an output over at the cost of one idle cycle when two inputs both stream to
-  it.
+* A pending grant that its read engine takes a cycle late, because the read slips or tx's backlog
+  has reached its cap, also kills the accept of the next source on its outputs, so the output
+  loses two slots where the slip costs one (``top_vl_share_full``).
 * A request behind a one-cell commit of another queue of its input can wait one cycle when the
   credit is within one unit of its charge.
 * An input with a pending grant that waits on a stalled packet of another input commits nothing

@@ -44,12 +44,14 @@ module gd_alloc
     output vl_t          [NUM_PORTS-1:0]                chosen_vl_o,
     output uc_hold_t     [NUM_PORTS-1:0]                hold_o,
     output mc_res_t                                     res_o,
+    output mc_pend_t                                    pend_o,
     output slot_t                                       res_ptr_o,
     output alloc_grant_t [NUM_PORTS-1:0]                grant_o,
     output deq_t         [NUM_PORTS-1:0]                deq_o,
     output debit_t       [NUM_PORTS-1:0]                debit_o,
     output pmask_t                                      debit_free_o,
     output pmask_t                                      busy_o,
+    output pmask_t                                      slot_busy_o,
     output logic         [NUM_PORTS-1:0][          1:0] occupancy_o,
     output pmask_t                                      late_old_o
 );
@@ -61,6 +63,7 @@ module gd_alloc
 
   deq_t     [NUM_PORTS-1:0]                deq_q;
   debit_t   [NUM_PORTS-1:0]                debit_q;
+  pmask_t   [NUM_PORTS-1:0]                uc_out_q;
 
   // Stage C
   seen_t    [NUM_PORTS-1:0][  NUM_VLS-1:0] credit_q;
@@ -183,16 +186,21 @@ module gd_alloc
   uc_hold_t [NUM_PORTS-1:0] hold_stage_q;
   uc_hold_t [NUM_PORTS-1:0] hold_next;
   pmask_t                   hold_pass;
+  mc_pend_t                 pend;
+  pmask_t                   rec_claim;
 
   gd_alloc_ucres u_ucres (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .starve_i   (starve_i),
       .deq_i      (deq_q),
+      .uc_out_i   (uc_out_q),
       .short_i    (short_i),
       .res_mask_i (res.mask),
       .mc_cand_i  (mc_cand_i),
+      .pend_i     (pend),
       .hold_o     (uc_hold),
+      .rec_claim_o(rec_claim),
       .hold_next_o(hold_next),
       .pass_o     (hold_pass)
   );
@@ -203,17 +211,21 @@ module gd_alloc
   mc_res_t res_stage_q;
 
   gd_alloc_mcres u_mcres (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .mc_cand_i(mc_cand_i),
-      .deq_i    (deq_q),
-      .hold_i   (uc_hold),
-      .res_o    (res),
-      .res_vl_o (res_vl),
-      .ptr_o    (res_ptr_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .mc_cand_i  (mc_cand_i),
+      .deq_i      (deq_q),
+      .uc_out_i   (uc_out_q),
+      .hold_i     (uc_hold),
+      .rec_claim_i(rec_claim),
+      .pend_o     (pend),
+      .res_o      (res),
+      .res_vl_o   (res_vl),
+      .ptr_o      (res_ptr_o)
   );
 
-  assign res_o = res;
+  assign res_o  = res;
+  assign pend_o = pend;
 
   // Requests, and a copy one cycle older for M2. A multicast request is made only when every copy
   // is on its output's chosen VL, so its copy VLs are the choice of the cycle before.
@@ -272,6 +284,10 @@ module gd_alloc
   pmask_t                  in_offer;
   pmask_t  [NUM_PORTS-1:0] out_offer;
   pmask_t                  in_late;
+  pmask_t                  out_late;
+  pmask_t                  out_after_one;
+  pmask_t  [NUM_PORTS-1:0] lead;
+  pmask_t  [NUM_PORTS-1:0] deferred;
 
   pmask_t                  last_out;
 
@@ -282,41 +298,49 @@ module gd_alloc
       last_out |= last_mask_q[i];
     end
     old_out_busy = old_out_q | last_out;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      out_after_one[o] = debit_q[o].valid && debit_q[o].num_units == units_t'(CELL_UNITS);
+    end
   end
 
   gd_alloc_match u_match (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .uc_req_i      (uc_req),
-      .mc_req_i      (mc_req),
-      .disc_req_i    (disc_req),
-      .uc_old_i      (uc_old_q),
-      .mc_old_i      (mc_old_q),
-      .last_deq_i    (deq_q),
-      .last_mask_i   (last_mask_q),
-      .last_one_i    (last_one_q),
-      .old_in_busy_i (old_in_busy),
-      .old_out_busy_i(old_out_busy),
-      .old_killed_i  (killed_q),
-      .res_i         (res_stage_q),
-      .hold_i        (hold_stage_q),
-      .hold_next_i   (uc_hold),
-      .pass_i        (hold_pass),
-      .in_offer_i    (in_offer),
-      .out_offer_i   (out_offer),
-      .in_late_i     (in_late),
-      .out_open_i    (out_open),
-      .out_up_i      (out_up_i),
-      .uc_mark_i     (uc_mark_i),
-      .uc_old_mark_i (uc_old_mark_i),
-      .mc_mark_i     (mc_mark_i),
-      .mc_old_mark_i (mc_old_mark_i),
-      .want_o        (want),
-      .commit_o      (commit),
-      .use_next_o    (use_next),
-      .from_old_o    (from_old),
-      .killed_o      (killed),
-      .outvl_o       (commit_outvl)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .uc_req_i       (uc_req),
+      .mc_req_i       (mc_req),
+      .disc_req_i     (disc_req),
+      .uc_old_i       (uc_old_q),
+      .mc_old_i       (mc_old_q),
+      .last_deq_i     (deq_q),
+      .last_mask_i    (last_mask_q),
+      .last_one_i     (last_one_q),
+      .old_in_busy_i  (old_in_busy),
+      .old_out_busy_i (old_out_busy),
+      .old_killed_i   (killed_q),
+      .res_i          (res_stage_q),
+      .hold_i         (hold_stage_q),
+      .hold_next_i    (uc_hold),
+      .pass_i         (hold_pass),
+      .in_offer_i     (in_offer),
+      .out_offer_i    (out_offer),
+      .in_late_i      (in_late),
+      .out_late_i     (out_late),
+      .out_after_one_i(out_after_one),
+      .chosen_vl_i    (chosen_old_q),
+      .lead_i         (lead),
+      .out_open_i     (out_open),
+      .out_up_i       (out_up_i),
+      .uc_mark_i      (uc_mark_i),
+      .uc_old_mark_i  (uc_old_mark_i),
+      .mc_mark_i      (mc_mark_i),
+      .mc_old_mark_i  (mc_old_mark_i),
+      .want_o         (want),
+      .deferred_o     (deferred),
+      .commit_o       (commit),
+      .use_next_o     (use_next),
+      .from_old_o     (from_old),
+      .killed_o       (killed),
+      .outvl_o        (commit_outvl)
   );
 
   // Charges of the commits, from the requests. A queue committed in the cycle before gives its
@@ -391,6 +415,8 @@ module gd_alloc
     end
   end
 
+  pmask_t busy_next;
+
   gd_alloc_hold u_hold (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -398,6 +424,7 @@ module gd_alloc
       .commit_flits_i(commit_flits),
       .commit_one_i  (commit_one),
       .want_i        (want),
+      .deferred_i    (deferred),
       .done_i        (done_i),
       .room_i        (room_i),
       .chosen_vl_i   (chosen_old_q),
@@ -410,13 +437,31 @@ module gd_alloc
       .in_offer_o    (in_offer),
       .out_offer_o   (out_offer),
       .in_late_o     (in_late),
-      .busy_o        (busy_o)
+      .out_late_o    (out_late),
+      .lead_o        (lead),
+      .busy_o        (busy_o),
+      .busy_next_o   (busy_next)
   );
+
+  // Outputs that cannot take a commit in the next cycle from packets committed up to the cycle
+  // before, or for want of room, link or token state, for the request stages' VL requests
+  pmask_t slot_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '1;
+    end else begin
+      slot_busy_q <= busy_next | ~room_i | ~out_up_i | tok_hold_i;
+    end
+  end
+
+  assign slot_busy_o = slot_busy_q;
 
   // Dequeue, debit and the commit history that the next stages read
   deq_t   [NUM_PORTS-1:0] deq_d;
   debit_t [NUM_PORTS-1:0] debit_d;
   pmask_t [NUM_PORTS-1:0] last_mask_d;
+  pmask_t [NUM_PORTS-1:0] uc_out_d;
   pmask_t                 last_one_d;
   pmask_t                 old_d;
   pmask_t                 debit_free_d;
@@ -430,6 +475,7 @@ module gd_alloc
       deq_d[i].discard = commit[i].kind == ACC_DISC;
       deq_d[i].q = commit[i].q;
       last_mask_d[i] = data ? commit[i].mask : '0;
+      uc_out_d[i] = (commit[i].kind == ACC_UC) ? commit[i].mask : '0;
       last_one_d[i] = commit[i].kind == ACC_UC && commit_flits[i] == flits_t'(1);
     end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
@@ -499,6 +545,7 @@ module gd_alloc
       debit_q      <= '0;
       debit_free_q <= '0;
       last_mask_q  <= '0;
+      uc_out_q     <= '0;
       last_one_q   <= '0;
       old_in_q     <= '0;
       old_out_q    <= '0;
@@ -513,6 +560,7 @@ module gd_alloc
       debit_q      <= debit_d;
       debit_free_q <= debit_free_d;
       last_mask_q  <= last_mask_d;
+      uc_out_q     <= uc_out_d;
       last_one_q   <= last_one_d;
       killed_q     <= killed;
       old_q        <= old_d;

@@ -2,7 +2,8 @@
 // the read engine is idle or ends its packet, and until every other input's packet in service on
 // its outputs has ended, and then becomes the packet in service. The rounds read only these
 // registers. An output is offered to a new source while the old source's packet has at most one
-// flit left, so the grant can follow the old packet's done_i without an idle cycle.
+// flit left, or its single-flit grant is taken now, so the grant can follow the old packet's
+// done_i without an idle cycle.
 
 `include "gd_assert.svh"
 
@@ -16,6 +17,7 @@ module gd_alloc_hold
     input  flits_t       [NUM_PORTS-1:0] commit_flits_i,
     input  pmask_t                       commit_one_i,
     input  pmask_t       [NUM_PORTS-1:0] want_i,
+    input  pmask_t       [NUM_PORTS-1:0] deferred_i,
     input  logic         [NUM_PORTS-1:0] done_i,
     input  pmask_t                       room_i,
     input  vl_t          [NUM_PORTS-1:0] chosen_vl_i,
@@ -28,7 +30,10 @@ module gd_alloc_hold
     output pmask_t                       in_offer_o,
     output pmask_t       [NUM_PORTS-1:0] out_offer_o,
     output pmask_t                       in_late_o,
-    output pmask_t                       busy_o
+    output pmask_t                       out_late_o,
+    output pmask_t       [NUM_PORTS-1:0] lead_o,
+    output pmask_t                       busy_o,
+    output pmask_t                       busy_next_o
 );
 
   alloc_grant_t [NUM_PORTS-1:0] pend_q;
@@ -56,6 +61,7 @@ module gd_alloc_hold
   pmask_t                       out_free;
   pmask_t                       serv_end;
   pmask_t                       stalled;
+  pmask_t                       leaving;
 
   // Pending grant and packet in service
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
@@ -99,6 +105,10 @@ module gd_alloc_hold
     assign in_offer_o[i] = pend_q[i].valid ? ((!busy_q[i] || serv_end[i]) && pend_one_q[i]) :
         (!busy_q[i] || near_end[i]);
     assign in_late_o[i] = pend_q[i].valid && !take[i];
+
+    // A single-flit pending grant that the read engine can take now leaves its outputs in this
+    // cycle, as the input offer above assumes
+    assign leaving[i] = pend_q[i].valid && pend_one_q[i] && (!busy_q[i] || serv_end[i]);
   end
 
   // Output holders
@@ -113,9 +123,11 @@ module gd_alloc_hold
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         pend_col[o][i] = pend_q[i].valid && pend_q[i].mask[o];
         serv_col[o][i] = serv_mask_q[i][o];
-        hard_col[o][i] = pend_col[o][i] || (serv_col[o][i] && !near_end[i]);
+        hard_col[o][i] = (pend_col[o][i] && !leaving[i]) || (serv_col[o][i] && !near_end[i]);
       end
-      out_free[o] = (pend_col[o] == '0) && (serv_col[o] == '0);
+      out_free[o]   = (pend_col[o] == '0) && (serv_col[o] == '0);
+      out_late_o[o] = (pend_col[o] & in_late_o) != '0;
+      lead_o[o]     = pend_col[o] & leaving;
     end
   end
 
@@ -150,7 +162,7 @@ module gd_alloc_hold
     blocked = '0;
     new_source = '0;
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
-      blocked |= want_i[j] & kept_out[j] & {NUM_PORTS{in_offer_o[j]}};
+      blocked |= (want_i[j] & kept_out[j] & {NUM_PORTS{in_offer_o[j]}}) | deferred_i[j];
       new_source |= commit_i[j].valid ? (commit_i[j].mask & ~own[j]) : '0;
     end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
@@ -221,6 +233,22 @@ module gd_alloc_hold
     busy_o = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       busy_o[o] = !out_free[o];
+    end
+  end
+
+  // Outputs that the packets committed up to the cycle before hold past the next cycle: a
+  // packet in service then with more than one flit left, or a grant still pending then. The
+  // commits of this cycle are left out, so that the figure stays off the commit path. The
+  // request stages add them from deq_o and debit_o.
+  always_comb begin
+    busy_next_o = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      if (busy_d[i] && left_d[i] > flits_t'(1)) begin
+        busy_next_o |= serv_mask_d[i];
+      end
+      if (pend_q[i].valid && !take[i]) begin
+        busy_next_o |= pend_q[i].mask;
+      end
     end
   end
 

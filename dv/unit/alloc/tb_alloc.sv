@@ -24,6 +24,7 @@ module tb_alloc;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] head;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] next;
   qhead_t    [NUM_PORTS-1:0][  NUM_Q-1:0] third;
+  logic      [NUM_PORTS-1:0][NUM_UCQ-1:0] fourth;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] hoq;
   logic      [NUM_PORTS-1:0][  NUM_Q-1:0] starve;
   units_t    [NUM_PORTS-1:0][NUM_VLS-1:0] avail;
@@ -41,6 +42,9 @@ module tb_alloc;
   logic      [NUM_PORTS-1:0][        1:0] occupancy;
   pmask_t                                 late_old;
   uc_hold_t  [NUM_PORTS-1:0]              claim;
+  pmask_t                                 keep;
+  pmask_t    [NUM_PORTS-1:0]              commit_mask;
+  vmask_t    [NUM_PORTS-1:0]              split;
   uc_hold_t  [ HELD_LAG-1:0][NUM_PORTS-1:0] claim_late = '0;
 
   alloc_env                               env;
@@ -55,6 +59,7 @@ module tb_alloc;
       .head_i       (head),
       .next_i       (next),
       .third_i      (third),
+      .fourth_i     (fourth),
       .hoq_discard_i(hoq),
       .starve_i     (starve),
       .avail_i      (avail),
@@ -71,7 +76,10 @@ module tb_alloc;
       .hol_wait_o   (hol_wait),
       .occupancy_o  (occupancy),
       .late_old_o   (late_old),
-      .hold_o       (claim)
+      .hold_o       (claim),
+      .keep_o       (keep),
+      .commit_mask_o(commit_mask),
+      .split_o      (split)
   );
 
   always #5 clk = ~clk;
@@ -87,6 +95,7 @@ module tb_alloc;
     head <= env.now.head;
     next <= env.now.next;
     third <= env.now.third;
+    fourth <= env.now.fourth;
     hoq <= env.now.hoq;
     starve <= env.now.starve;
     avail <= env.now.avail;
@@ -106,6 +115,9 @@ module tb_alloc;
       answer.busy = busy;
       answer.hol_wait = hol_wait;
       answer.late_old = late_old;
+      answer.keep = keep;
+      answer.commit_mask = commit_mask;
+      answer.split = split;
       // tx forms its figures under the claim of HELD_LAG cycles before
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         uc_hold_t late;
@@ -563,16 +575,21 @@ module tb_alloc;
     drain("VL weights", 200);
   endtask
 
+  // Four entries keep a lone input streaming. Its queue holds each packet from the cycle in which
+  // it is added to the second cycle after its commit, so three would carry three packets in four
+  // cycles.
   function automatic void feed_sl(int unsigned i, int unsigned o, int unsigned sl);
-    if (env.queue[i][o*NUM_VLS].size() < 3) begin
+    if (env.queue[i][o*NUM_VLS].size() < 4) begin
       void'(env.add_unicast(i, o, 0, sl_t'(sl), len_t'(58), 1'b0));
     end
   endfunction
 
   // Inputs 1 and 2 stream one-cell packets to output 0 on VL 0 and hand the output to each other,
   // and input 3 shows one packet on VL 1. With weights of one cell, VL 1 takes the turn after
-  // the next VL 0 packet. We allow four stream grants for the choices and commits already under
-  // way, at each phase of the streams' handovers.
+  // the next VL 0 packet. We allow four stream commits from the cycle in which the packet is
+  // added to its own commit, for the choices and commits already under way, at each phase of the
+  // streams' handovers. A stream commit of the cycle before the packet is added is not counted,
+  // though its grant comes after.
   task automatic vl_beside_streams_case();
     int unsigned worst = 0;
     int unsigned waited_most = 0;
@@ -581,14 +598,18 @@ module tb_alloc;
     env.cfg.vl_high = '0;
     env.cfg.high_limit = '0;
     for (int unsigned phase = 0; phase < 6; phase++) begin
-      int unsigned streamed;
+      int unsigned streamed = 0;
       int unsigned waited = 0;
+      int unsigned seen;
+      longint      added;
+      longint      taken = -1;
       for (int unsigned n = 0; n < 20 + phase; n++) begin
         feed_sl(1, 0, 0);
         feed_sl(2, 0, 0);
         step(1);
       end
-      streamed = env.grants_per_input[1] + env.grants_per_input[2];
+      seen  = env.commit_cycle[0].size();
+      added = env.cycle;
       void'(env.add_unicast(3, 0, 0, sl_t'(1), len_t'(58), 1'b0));
       while (env.queue[3][0].size() != 0 && waited < 400) begin
         feed_sl(1, 0, 0);
@@ -598,15 +619,90 @@ module tb_alloc;
       end
       env.check(env.queue[3][0].size() == 0, $sformatf(
                 "VL 1 beside two VL 0 streams: not granted in %0d cycles", waited));
-      streamed = env.grants_per_input[1] + env.grants_per_input[2] - streamed;
+      for (int unsigned k = seen; k < env.commit_cycle[0].size(); k++) begin
+        if (env.commit_input[0][k] == 3 && taken < 0) taken = env.commit_cycle[0][k];
+      end
+      env.check(taken >= 0, "VL 1 beside two VL 0 streams: no commit of input 3 seen");
+      for (int unsigned k = seen; k < env.commit_cycle[0].size(); k++) begin
+        if (env.commit_input[0][k] != 3 && env.commit_cycle[0][k] >= added &&
+            env.commit_cycle[0][k] < taken)
+          streamed++;
+      end
       if (streamed > worst) worst = streamed;
       if (waited > waited_most) waited_most = waited;
     end
-    $display("alloc: VL 1 beside two VL 0 streams: at most %0d stream grants and %0d cycles before it",
+    $display("alloc: VL 1 beside two VL 0 streams: at most %0d stream commits and %0d cycles before it",
              worst, waited_most);
     env.check(worst <= 4, $sformatf(
-              "VL 1 beside two VL 0 streams: %0d stream grants before it", worst));
+              "VL 1 beside two VL 0 streams: %0d stream commits before it", worst));
     drain("VL 1 beside streams", 200);
+  endtask
+
+  // Input 1 sends bursts of one to eight one-cell packets on VL 0, and inputs 2 and 3 stream on
+  // VL 1 and VL 2, with weights of 4, 1 and 1 cells. The bursts end VL 0's requests at every count
+  // of its turn, with its choices still in flight. The rule gives VL 1 and VL 2 turns of one
+  // packet while both ask, so each takes its own turn whenever VL 0's ends, and VL 0 turns of at
+  // most 4 packets. We allow one packet more, as the other VL cases do. A build with two VLs has
+  // VL 1 asking alone between the bursts, and only VL 0's turns are judged there.
+  task automatic vl_after_burst_case();
+    int unsigned vls = (NUM_VLS < 3) ? NUM_VLS : 3;
+    int unsigned longest[3] = '{5, 2, 2};
+    int unsigned worst[3] = '{0, 0, 0};
+    int unsigned bad = 0;
+    int unsigned runs = 0;
+    int unsigned run = 0;
+    int unsigned bursts = 0;
+    env.cfg.vl_weight = '1;
+    env.cfg.vl_weight[0] = 8'(4 * CELL_UNITS);
+    for (int unsigned v = 1; v < vls; v++) env.cfg.vl_weight[v] = 8'(CELL_UNITS);
+    env.cfg.vl_high = '0;
+    env.cfg.high_limit = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned v = 0; v < vls; v++) env.sl2vl[b][0][v] = vl_t'(v);
+    end
+    for (int unsigned n = 0; n < 20; n++) begin
+      for (int unsigned v = 1; v < vls; v++) feed_sl(v + 1, 0, v);
+      step(1);
+    end
+    env.watch_vl.delete();
+    env.watch_cycle.delete();
+    env.watch_out = 0;
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned size = 1; size <= 8; size++) begin
+        int unsigned waited = 0;
+        for (int unsigned k = 0; k < size; k++) begin
+          void'(env.add_unicast(1, 0, 0, sl_t'(0), len_t'(58), 1'b0));
+        end
+        while ((env.queue[1][0].size() != 0 || waited < 12 + round) && waited < 400) begin
+          for (int unsigned v = 1; v < vls; v++) feed_sl(v + 1, 0, v);
+          step(1);
+          waited++;
+        end
+        bursts++;
+      end
+    end
+    env.watch_out = -1;
+
+    // The first and the last run of the window are cut, so only the ones between are judged
+    for (int unsigned k = 1; k < env.watch_vl.size(); k++) begin
+      int unsigned last = env.watch_vl[k-1];
+      run++;
+      if (env.watch_vl[k] == last) continue;
+      if (runs != 0 && (vls == 3 || last == 0)) begin
+        if (run > longest[last]) bad++;
+        if (run > worst[last]) worst[last] = run;
+      end
+      runs++;
+      run = 0;
+    end
+    $display("alloc: VL 0 bursts beside %0d streams: %0d bursts, %0d turns, longest %0d, %0d and %0d packets",
+             vls - 1, bursts, runs, worst[0], worst[1], worst[2]);
+    env.check(runs > 2 * bursts, $sformatf(
+              "VL 0 bursts beside streams: only %0d turns in %0d bursts", runs, bursts));
+    env.check(bad == 0, $sformatf(
+              "VL 0 bursts beside streams: %0d turns longer than the rule allows", bad));
+    env.cfg.vl_weight = '1;
+    drain("VL 0 bursts beside streams", 200);
   endtask
 
   // Every input but 0 keeps two one-cell packets waiting for output 0 on each VL it feeds, so
@@ -680,6 +776,19 @@ module tb_alloc;
     vl_share_case(CELL_UNITS, CELL_UNITS, 1, 0);
     vl_share_case(CELL_UNITS, CELL_UNITS, 1, 2 * CELL_UNITS);
     vl_beside_streams_case();
+    env.sl2vl = '0;
+    env.cfg.vl_high = '0;
+    env.cfg.vl_weight = '1;
+    env.cfg.high_limit = '0;
+    fresh_credit(1024, 0, 1024);
+  endtask
+
+  task automatic test_vl_bursts();
+    quiet_knobs();
+    env.knobs.return_pct = 100;
+    fresh_credit(60000, 0, 60000);
+    env.sl2vl = '0;
+    vl_after_burst_case();
     env.sl2vl = '0;
     env.cfg.vl_high = '0;
     env.cfg.vl_weight = '1;
@@ -833,7 +942,8 @@ module tb_alloc;
 
   // Inputs 0 and 1 both want outputs 0 and 1. Round 1 gives both outputs to input 0, which takes
   // output 0, and leaves input 1 and output 1 free. Beside round 2, the next first round gives
-  // output 1 to input 0, whose request for it still stands, so round 2's grant is dropped.
+  // output 1 to input 0, whose request for it still stands, and output 0, behind input 0's
+  // single-cell packet, to input 1, so round 2's grant is dropped.
   task automatic test_pair_preempted();
     bit req[NUM_PORTS][NUM_PORTS] = '{default: 0};
     req[0][0] = 1;
@@ -1417,11 +1527,14 @@ module tb_alloc;
   endtask
 
   // Every input keeps every VL queue for output 2 three packets deep, of one to the given number
-  // of cells, and a head is flagged once it has waited 16 cycles. Each flagged head must commit
-  // within the bound with every input holding in turn and each hold's heads and the one after it
-  // ahead of it.
+  // of cells, and a head is flagged once it has waited 16 cycles, or half as many cycles as the
+  // output has queues where that is fewer. The small build's output serves each of its eight
+  // queues of one-cell packets within 16 cycles, and no head would be flagged. Each flagged head
+  // must commit within the bound with every input holding in turn and each hold's heads and the
+  // one after it ahead of it.
   task automatic test_starve_backlog(int unsigned cycles, int unsigned longest);
     int unsigned out = 2 % NUM_PORTS;
+    int unsigned flag_after = (NUM_PORTS * NUM_VLS / 2 < 16) ? NUM_PORTS * NUM_VLS / 2 : 16;
     longint      bound = starve_bound(NUM_PORTS * (NUM_VLS + 1), longest, NUM_PORTS, 0, 0);
     longint      worst;
     quiet_knobs();
@@ -1429,7 +1542,7 @@ module tb_alloc;
     fresh_credit(60000, 0, 60000);
     env.clear_starve_log();
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      for (int unsigned v = 0; v < NUM_VLS; v++) env.starve_after[i][out*NUM_VLS+v] = 16;
+      for (int unsigned v = 0; v < NUM_VLS; v++) env.starve_after[i][out*NUM_VLS+v] = flag_after;
     end
     for (int unsigned n = 0; n < cycles; n++) begin
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
@@ -3305,10 +3418,11 @@ module tb_alloc;
   // Multicast M of 33 cells from input m for outputs o1 and o2, both copies on VL 0. o2's
   // receiver reserves one cell per VL and leaves VL 0 a reach of M's charge and eight cells more,
   // VL 0 starts with all of that out, and one unit comes back every second cycle. Input s streams
-  // one-cell VL 0 packets to o2, which take each unit as it comes back. o1 has ample credit. M
-  // must commit before its lifetime, with nothing discarded and no stream head waiting past its
-  // lifetime. Without the stream, as a control, o2 returns nothing until M shows, and M commits
-  // once o2's credit covers it.
+  // one-cell VL 0 packets to o2, which take each unit as it comes back. o1 has ample credit. The
+  // testbench flags M as drop does at the latest, three ticks of 256 cycles after it shows, and
+  // M is then served copy by copy. Both copies must commit before its lifetime, with nothing
+  // discarded and no stream head waiting past its lifetime. Without the stream, as a control, o2
+  // returns nothing until M shows, and M commits once o2's credit covers it.
   task automatic mc_short_case(bit stream);
     int unsigned o1 = (NUM_PORTS >= 8) ? 5 : 1;
     int unsigned o2 = 2 % NUM_PORTS;
@@ -3344,6 +3458,7 @@ module tb_alloc;
       if (env.cycle % 2 == 0) env.credit[o2].give_back(0, 1);
     end
     void'(env.add_multicast(m, mask, 0, '0, len_t'(32 * FLIT_BYTES + MIN_PKT_BYTES), 1'b0));
+    env.starve_after[m][MCQ_BASE] = int'(mc_lifetime() - flag_lifetime()) + 256;
     shown = env.cycle + 1;
     short_at_show = !env.credit[o2].fits(0, charge);
     while (env.queue[m][MCQ_BASE].size() != 0 && waited < lifetime + 60) begin
@@ -3374,7 +3489,8 @@ module tb_alloc;
               "multicast short: the 33-cell multicast %s within its lifetime of %0d cycles%s",
               (at >= 0) ? "was not committed" : "never committed", lifetime,
               stream ? " beside the stream" : " without a stream"));
-    env.check(commit_of(o1, m, shown) == at, "multicast short: the copies did not commit together");
+    env.check(commit_of(o1, m, shown) >= 0 && commit_of(o1, m, shown) - shown < lifetime,
+              "multicast short: the copy on the output with credit did not commit within the lifetime");
     env.check(worst_age < lifetime, $sformatf(
               "multicast short: a unicast head waited %0d cycles, lifetime %0d", worst_age,
               lifetime));
@@ -3382,6 +3498,7 @@ module tb_alloc;
 
     env.credit[o2].give_back(0, 60000);
     env.credit[o2].pool = 60000;
+    env.starve_after[m][MCQ_BASE] = -1;
     drain("multicast short", 2000);
     env.cfg.hoq_limit = '0;
     env.credit[o2] = new(60000, 0, 60000);
@@ -3394,8 +3511,9 @@ module tb_alloc;
   // hold. Thirty cycles later input u's flagged 33-cell head U2 shows on (o2, v2), whose
   // receiver frees one unit every second cycle, while input s streams one-cell packets on
   // (o2, v2) that take each unit as it comes back, so U2 needs a credit hold of its own. M1 is
-  // the older claim, so it must commit after H1 and before U2, and every head, the streams'
-  // included, must commit within its lifetime with nothing discarded (design review, DR22).
+  // recorded and served copy by copy: its copy to o2 is judged like any head beside U2's hold,
+  // and its copy to o1 must commit after H1. Every head, the streams' included, must commit
+  // within its lifetime with nothing discarded (design review, DR22).
   task automatic mc_pending_case();
     int unsigned o1 = (NUM_PORTS >= 8) ? 5 : 1;
     int unsigned o2 = 2 % NUM_PORTS;
@@ -3420,6 +3538,7 @@ module tb_alloc;
     longint      pending = -1;
     longint      h1_at;
     longint      m_at;
+    longint      m_held_at;
     longint      u_at;
     bit          u_short;
     pmask_t      mask = (pmask_t'(1) << o1) | (pmask_t'(1) << o2);
@@ -3479,6 +3598,7 @@ module tb_alloc;
     end
     h1_at = commit_of(o1, h1, 0);
     m_at = (m_shown >= 0) ? commit_of(o2, m, m_shown) : -1;
+    m_held_at = (m_shown >= 0) ? commit_of(o1, m, m_shown) : -1;
     u_at = (u_shown >= 0) ? commit_of(o2, u, u_shown) : -1;
     foreach (env.commit_cycle[o2][n]) begin
       if (env.commit_input[o2][n] == s && m_shown >= 0 && env.commit_cycle[o2][n] >= m_shown &&
@@ -3486,9 +3606,9 @@ module tb_alloc;
         stream_commits++;
       end
     end
-    $display("alloc: pending multicast beside two credit holds: H1 %s %0d cycles after its flag, M1 %0d cycles after it showed, U2 %s %0d cycles after its flag (lifetime %0d); M1 fitted but was barred %0d cycles before U2's flag, %0d stream commits on output %0d in the 30 cycles before U2 showed, longest unicast head wait %0d, %0d discards",
+    $display("alloc: pending multicast beside two credit holds: H1 %s %0d cycles after its flag, M1's copies %0d (held channel) and %0d cycles after it showed, U2 %s %0d cycles after its flag (lifetime %0d); M1 fitted but was barred %0d cycles before U2's flag, %0d stream commits on output %0d in the 30 cycles before U2 showed, longest unicast head wait %0d, %0d discards",
              (h1_at >= 0) ? "committed" : "not committed",
-             h1_at - env.flag_cycle[h1][h1_q], m_at - m_shown,
+             h1_at - env.flag_cycle[h1][h1_q], m_held_at - m_shown, m_at - m_shown,
              (u_at >= 0) ? "committed" : "not committed", (u_at >= 0) ? u_at - env.flag_cycle[u][u_q] : env.cycle - env.flag_cycle[u][u_q],
              lifetime, env.flag_cycle[u][u_q] - pending, stream_commits, o2, worst_age,
              env.disc_grants - discards);
@@ -3502,15 +3622,14 @@ module tb_alloc;
     env.check(u_held, "pending multicast: U2's claim never became a credit hold on its VL");
     env.check(h1_at >= 0 && h1_at - env.flag_cycle[h1][h1_q] <= lifetime,
               "pending multicast: H1 not committed within its lifetime");
-    env.check(m_at >= 0 && m_at - m_shown < mc_life && commit_of(o1, m, m_shown) == m_at,
+    env.check(m_at >= 0 && m_at - m_shown < mc_life && m_held_at >= 0 &&
+              m_held_at - m_shown < mc_life,
               "pending multicast: M1 not committed on both outputs within its lifetime");
-    env.check(m_at < 0 || h1_at < 0 || m_at > h1_at, $sformatf(
-              "pending multicast: M1 committed at %0d, before H1 at %0d on the held channel", m_at,
-              h1_at));
+    env.check(m_held_at < 0 || h1_at < 0 || m_held_at > h1_at, $sformatf(
+              "pending multicast: M1's copy committed at %0d, before H1 at %0d on the held channel",
+              m_held_at, h1_at));
     env.check(u_at >= 0 && u_at - env.flag_cycle[u][u_q] <= lifetime,
               "pending multicast: U2 not committed within its lifetime");
-    env.check(u_at >= 0 && m_at >= 0 && u_at > m_at, $sformatf(
-              "pending multicast: U2 committed at %0d, not after M1 at %0d", u_at, m_at));
     env.check(worst_age < mc_life, $sformatf(
               "pending multicast: a unicast head waited %0d cycles, lifetime %0d", worst_age,
               mc_life));
@@ -3529,8 +3648,8 @@ module tb_alloc;
   endtask
 
   // +CASES=vl_weights runs the VL weight cases alone, +CASES=vl_shares the VL shares over every VL
-  // of an output, +CASES=starve_cells the starvation hold
-  // cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
+  // of an output, +CASES=vl_bursts the VL turns beside bursts of one VL, +CASES=starve_cells the
+  // starvation hold cases whose bound needs one-cell flagged heads committed back to back, +CASES=starve the other
   // starvation hold cases, +CASES=claims the cases of claims meeting on one output,
   // +CASES=between_holds the handover between two holds, +CASES=credit_hold the credit hold,
   // +CASES=credit_hold_mc the multicast between two credit holds of one output,
@@ -3553,7 +3672,7 @@ module tb_alloc;
     end
     if (!$value$plusargs("CASES=%s", cases)) cases = "all";
     if (cases != "all" && cases != "main" && cases != "vl_weights" && cases != "vl_shares" &&
-        cases != "starve" &&
+        cases != "vl_bursts" && cases != "starve" &&
         cases != "starve_cells" && cases != "claims" && cases != "between_holds" &&
         cases != "credit_hold" && cases != "credit_hold_mc" && cases != "mc_after_uc" &&
         cases != "credit_hold_reach" &&
@@ -3605,6 +3724,7 @@ module tb_alloc;
     end
     if (cases == "all" || cases == "vl_weights") test_vl_weights();
     if (cases == "all" || cases == "vl_shares") test_vl_shares();
+    if (cases == "all" || cases == "vl_bursts") test_vl_bursts();
     if (cases == "all" || cases == "claims") begin
       test_two_cell_handover();
       for (int unsigned offset = 1; offset <= 3; offset++) long_after_short_case(offset);
