@@ -99,6 +99,10 @@
   // that was never excused can only have been dropped at its head (sure). One whose outputs
   // were all excused may also have gone as DEAD_OUT, or as DEAD_LINK on the output (open). An
   // adaptive packet may have chosen any member of its group, so one excused member makes it open.
+  // A multicast packet that left on part of its set was dropped as HOQ at its head after some
+  // copies went out, surely when a copy to an output never excused is missing. When every
+  // missing copy's output was excused, those copies may instead have been taken off at the head
+  // and counted as DEAD_LINK, so the drop is open, though never a DEAD_OUT.
   function automatic void stress_missing(ref gd_expect sure[$], ref gd_expect open[$]);
     sure.delete();
     open.delete();
@@ -107,8 +111,13 @@
       pmask_t m;
       e = env.sb.expected[k];
       if (!e.pkt.is_data() || e.pkt.expect_drop || e.may_lose || e.pkt.t_in < 0) continue;
-      if (e.got_ports != '0) continue;
       m = env.sb.out_set_of(e);
+      if (e.got_ports != '0) begin
+        if (e.pkt.kind != KIND_MC || e.got_ports == m) continue;
+        if ((m & ~e.got_ports & ~e.excused) != '0) sure.push_back(e);
+        else open.push_back(e);
+        continue;
+      end
       if (m == '0) continue;
       if (e.adaptive ? (m & e.excused) == '0 : (m & ~e.excused) != '0) sure.push_back(e);
       else open.push_back(e);
@@ -128,6 +137,7 @@
     int unsigned sure_in[NUM_PORTS];
     int unsigned open_in[NUM_PORTS];
     int unsigned truncated[NUM_PORTS];
+    int unsigned dead_out_in[NUM_PORTS];
     int unsigned protected_lost;
     logic [31:0] count[NUM_PORTS][NUM_CAUSES];
     stress_missing(sure, open);
@@ -138,6 +148,8 @@
     end
     foreach (sure[i]) sure_in[sure[i].pkt.port]++;
     foreach (open[i]) open_in[open[i].pkt.port]++;
+    foreach (dead_out_in[p]) dead_out_in[p] = 0;
+    foreach (open[i]) if (open[i].got_ports == '0) dead_out_in[open[i].pkt.port]++;
     foreach (env.sb.expected[k]) begin
       gd_packet p;
       p = env.sb.expected[k].pkt;
@@ -155,9 +167,9 @@
       gd_log::check(input_drops >= sure_in[p] && input_drops <= sure_in[p] + open_in[p], $sformatf(
                     "port %0d HOQ %0d and DEAD_OUT %0d, while %0d of its packets left on no output and %0d more may have",
                     p, count[p][CAUSE_HOQ], count[p][CAUSE_DEAD_OUT], sure_in[p], open_in[p]));
-      gd_log::check(count[p][CAUSE_DEAD_OUT] <= open_in[p], $sformatf(
+      gd_log::check(count[p][CAUSE_DEAD_OUT] <= dead_out_in[p], $sformatf(
                     "port %0d DEAD_OUT %0d, only %0d of its packets had every output down", p,
-                    count[p][CAUSE_DEAD_OUT], open_in[p]));
+                    count[p][CAUSE_DEAD_OUT], dead_out_in[p]));
       for (int c = 0; c < NUM_CAUSES; c++) begin
         int unsigned want;
         cause_e which;
@@ -233,8 +245,15 @@
     end
 
     // The rest of the checks take these drops as given. The open ones stay in the fall
-    // accounting of final_checks, which may count them as DEAD_LINK.
-    foreach (sure[i]) sure[i].pkt.expect_drop = 1;
+    // accounting of final_checks, which may count them as DEAD_LINK, and so does a multicast
+    // drop with an output that fell, whose copy there may have been taken off and counted before
+    // the drop.
+    foreach (sure[i]) begin
+      if (sure[i].pkt.kind == KIND_MC && (env.sb.out_set_of(sure[i]) & sure[i].excused) != '0)
+        sure[i].may_lose = 1;
+      else if (sure[i].got_ports != '0) sure[i].head_drop = 1;
+      else sure[i].pkt.expect_drop = 1;
+    end
     foreach (open[i]) open[i].may_lose = 1;
     $display("stress: %0d packets dropped at the head, %0d more left on no output after a fall",
              sure.size(), open.size());

@@ -7,14 +7,32 @@ class gd_log;
   static bit verbose;
   static int unsigned max_failures = 50;
 
+  // A test that plants a fault names the failure texts it must raise. A failure that contains
+  // one of them is counted as caught instead of failed, and the test checks that it came.
+  static string planted[$];
+  static int unsigned caught;
+
   // Stop at a bound of failed checks, so that a broken run ends early and its log stays short
   static function void check(bit ok, string what);
     checks++;
     if (!ok) fail(what);
   endfunction
 
+  static function bit contains(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++)
+      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    return 0;
+  endfunction
+
   // Failure of a check already counted, such as an assertion's else branch
   static function void fail(string what);
+    foreach (planted[i]) begin
+      if (contains(what, planted[i])) begin
+        caught++;
+        $display("[%0d] planted fault caught: %s", cycle, what);
+        return;
+      end
+    end
     failures++;
     $error("[%0d] check failed: %s", cycle, what);
     if (failures >= max_failures)

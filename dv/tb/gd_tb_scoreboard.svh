@@ -6,6 +6,7 @@ class gd_expect;
   pmask_t      got_ports;
   pmask_t      excused;
   bit          may_lose;
+  bit          head_drop;
   bit          truncated;
   bit          adaptive;
   bit          figures_set;
@@ -28,6 +29,7 @@ class gd_expect;
     got_ports = '0;
     excused = '0;
     may_lose = 0;
+    head_drop = 0;
     truncated = 0;
     t_tail_out = -1;
   endfunction
@@ -256,8 +258,10 @@ class gd_scoreboard;
     link_down[o] = 1'b0;
   endfunction
 
-  // First flit of a copy valid at an output's pins, taken or not. Every copy of a packet is
-  // granted in one cycle, so from here on all of them are past their grant.
+  // First flit of a copy valid at an output's pins, taken or not. The first copy of a packet is
+  // past its grant from here on, and so is the packet's arrival check. A split multicast packet
+  // grants its other copies later, and each of them that is still to go when its output falls
+  // is taken off the packet at the head and counted there.
   function void copy_shown(int unsigned port, int unsigned seq, longint t);
     longint k;
     k = key(port, seq);
@@ -284,8 +288,9 @@ class gd_scoreboard;
   // then left out of the grant and counted there. A fall within ARRIVAL_WINDOW cycles of arrival
   // may come before drop reads the link, which removes the copy uncounted, so such a copy is
   // open, like one of a packet with no seen grant. A copy whose last flit the link took is
-  // neither. The counters must lie between sure and sure plus open, and equal sure when open is
-  // zero.
+  // neither. A copy still to go of a packet dropped at its head is open as well, since its fall
+  // may have come before or after the drop. The counters must lie between sure and sure plus
+  // open, and equal sure when open is zero.
   localparam longint ARRIVAL_WINDOW = 64;
 
   function void fall_losses(output int unsigned sure[NUM_PORTS], output int unsigned open[NUM_PORTS]);
@@ -309,7 +314,7 @@ class gd_scoreboard;
         t_fall = -1;
         fell = 0;
         near = 0;
-        ambiguous = e.adaptive || e.may_lose || e.pkt.t_in < 0 || e.t_granted < 0;
+        ambiguous = e.adaptive || e.may_lose || e.head_drop || e.pkt.t_in < 0 || e.t_granted < 0;
         foreach (t_falls[o][i]) begin
           if (t_falls[o][i] < e.t_sent) continue;
           fell = 1;
@@ -413,6 +418,21 @@ class gd_scoreboard;
         fn = cand;
       end
     end
+    // Every copy of a packet comes from the one function its first copy took
+    if (!matched && e.got_fn >= 0 && loose_function) begin
+      for (int cand = p.fn - 1; cand <= p.fn + 1; cand++) begin
+        pmask_t m;
+        if (cand < 0 || cand >= model.fns.size() || cand == e.got_fn) continue;
+        m = model.fns[cand].out_set(p.kind, p.dst_id, p.port, e.adaptive);
+        if (m[o] && int'(h.vl) == model.out_vl(cand, o, p.sl)) begin
+          gd_log::checks++;
+          gd_log::fail($sformatf(
+                       "%s left on port %0d vl%0d of function %0d's set, after a first copy of function %0d",
+                       who, o, h.vl, cand, e.got_fn));
+          return;
+        end
+      end
+    end
     gd_log::check(matched, $sformatf(
                   "%s left on port %0d vl%0d, not in its output set (fn %0d, first copy fn %0d)",
                   who, o, h.vl, p.fn, e.got_fn));
@@ -420,7 +440,12 @@ class gd_scoreboard;
     e.got_fn = fn;
 
     // Duplicates, and a unicast packet on a second port of its group
-    gd_log::check(!e.got_ports[o], $sformatf("%s duplicated on port %0d", who, o));
+    if (e.got_ports[o]) begin
+      gd_log::checks++;
+      gd_log::fail($sformatf("%s duplicated on port %0d", who, o));
+      return;
+    end
+    gd_log::checks++;
     if (p.kind == KIND_UC)
       gd_log::check(e.got_ports == '0, $sformatf("%s left on port %0d after port mask %b", who, o,
                                                  e.got_ports));
@@ -533,23 +558,75 @@ class gd_scoreboard;
   endfunction
 
   // Delivered on exactly its output set, ignoring some outputs; an adaptive unicast packet on
-  // one port of its group
+  // one port of its group; a multicast packet dropped at its head on any part of its set
   function bit delivered_ok(gd_expect e, pmask_t ignore);
     pmask_t m;
     m = out_set_of(e) & ~ignore;
     if (e.pkt.expect_drop) m = '0;
+    if (e.head_drop) return (e.got_ports & ~out_set_of(e)) == '0;
     if (e.adaptive && m != '0) return $countones(e.got_ports) == 1 && (e.got_ports & ~out_set_of(e)) == '0;
     return (e.got_ports & ~ignore) == m;
   endfunction
 
-  // Every packet that should have left did, on exactly its output set
+  // Multicast packet that left on part of its output set. Its copies leave one by one once it
+  // is split, and a lifetime that ends while some remain drops the packet as HOQ on its input
+  // with the copies sent standing. Whether it was counted is known only from the counters, so
+  // final_check decides it once the switch is drained.
+  function bit partial(gd_expect e, pmask_t ignore);
+    if (e.pkt.kind != KIND_MC || e.pkt.expect_drop || e.may_lose || e.head_drop) return 0;
+    return e.got_ports != '0 && !delivered_ok(e, ignore);
+  endfunction
+
+  function bit any_partial(pmask_t dead_outputs);
+    foreach (expected[k]) if (partial(expected[k], dead_outputs | expected[k].excused)) return 1;
+    return 0;
+  endfunction
+
+  // Partial packets taken as head drops where their input's HOQ count covers them, together
+  // with the packets of that input that left on no output at all. The counts cover a whole
+  // port, so either all partial packets of a port are taken or none.
+  function void accept_head_drops(int unsigned hoq[NUM_PORTS], pmask_t dead_outputs);
+    int unsigned partials[NUM_PORTS];
+    int unsigned others[NUM_PORTS];
+    foreach (partials[p]) begin
+      partials[p] = 0;
+      others[p] = 0;
+    end
+    foreach (expected[k]) begin
+      gd_expect e;
+      pmask_t ignore;
+      e = expected[k];
+      ignore = dead_outputs | e.excused;
+      if (partial(e, ignore)) partials[e.pkt.port]++;
+      else if (e.head_drop) others[e.pkt.port]++;
+      else if (!e.pkt.expect_drop && !e.may_lose && e.got_ports == '0 && !delivered_ok(e, ignore))
+        others[e.pkt.port]++;
+    end
+    foreach (partials[p]) begin
+      if (partials[p] == 0) continue;
+      if (partials[p] + others[p] > hoq[p]) begin
+        $display("scoreboard: %0d multicast packets of port %0d left on part of their set and %0d more on none, against an HOQ count of %0d",
+                 partials[p], p, others[p], hoq[p]);
+        continue;
+      end
+      foreach (expected[k])
+        if (expected[k].pkt.port == p && partial(expected[k], dead_outputs | expected[k].excused))
+          expected[k].head_drop = 1;
+      $display("scoreboard: %0d multicast packets of port %0d left on part of their set, taken as head drops of its HOQ count %0d",
+               partials[p], p, hoq[p]);
+    end
+  endfunction
+
+  // Every packet that should have left did, on exactly its output set. A partial multicast
+  // packet holds upstream credit while any copy of it can still leave, so a drain that waits
+  // for the credit does not count it here.
   function int unsigned pending();
     int unsigned n;
     n = 0;
     foreach (expected[k]) begin
       gd_expect e;
       e = expected[k];
-      if (e.pkt.expect_drop || e.may_lose) continue;
+      if (e.pkt.expect_drop || e.may_lose || partial(e, e.excused)) continue;
       if (!delivered_ok(e, e.excused)) n++;
     end
     return n;
@@ -563,7 +640,7 @@ class gd_scoreboard;
       pmask_t m;
       e = expected[k];
       m = out_set_of(e);
-      if (e.pkt.expect_drop || e.may_lose) continue;
+      if (e.pkt.expect_drop || e.may_lose || partial(e, e.excused)) continue;
       if (delivered_ok(e, e.excused)) continue;
       if (n < limit)
         $display("  pending %s: out %b, seen %b, excused %b", e.pkt.describe(), m, e.got_ports,
@@ -586,14 +663,11 @@ class gd_scoreboard;
       if (!delivered_ok(e, dead_outputs | e.excused)) begin
         lost++;
         if (lost <= 10)
-          $error("%s delivered to %b, expected %b%s", e.pkt.describe(), e.got_ports, m,
-                 e.adaptive ? " (one port of it)" : "");
+          gd_log::fail($sformatf("%s delivered to %b, expected %b%s", e.pkt.describe(),
+                                 e.got_ports, m, e.adaptive ? " (one port of it)" : ""));
       end
     end
-    if (lost > 0) begin
-      gd_log::failures++;
-      $error("%0d packets lost or misdelivered", lost);
-    end
+    if (lost > 10) gd_log::fail($sformatf("%0d packets lost or misdelivered", lost));
   endfunction
 
   function void forget_delivered();

@@ -223,9 +223,23 @@ module tb_top;
   endfunction
 
   task automatic final_checks(pmask_t dead);
+    accept_head_drops(dead);
     env.sb.final_check(dead);
     for (int p = 0; p < NUM_PORTS; p++) env.links[p].check_balance();
     check_fall_losses();
+  endtask
+
+  // Multicast packets that left on part of their set are head drops only as far as the HOQ
+  // counts of their inputs cover them
+  task automatic accept_head_drops(pmask_t dead);
+    int unsigned hoq[NUM_PORTS];
+    if (!env.sb.any_partial(dead)) return;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [31:0] count;
+      env.fw.read_cause(p, CAUSE_HOQ, count);
+      hoq[p] = count;
+    end
+    env.sb.accept_head_drops(hoq, dead);
   endtask
 
   // Every copy past its grant when its output's link fell arrived whole or counts once as
