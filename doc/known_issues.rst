@@ -24,6 +24,10 @@ Failing tests
 * ``top_mc_short_*`` (DR23) see a 33-cell multicast whose second output returns one unit every
   second cycle to another input's stream dropped at its lifetime, because a multicast head short
   of credit takes no credit claim (Features not yet built).
+* ``top_mc_split_short_*``, ``top_mc_split_fall_*``, ``top_mc_split_reconf_*`` and
+  ``top_mc_split_hoq_*`` expect a starving multicast head to be served copy by copy, which is not
+  in the RTL (Features not yet built). Their multicast packet leaves on no output and is dropped
+  as HOQ at its lifetime, before the case they test can form.
 * ``top_shallow_same_input_*`` (PR1) see a lone one-cell packet beside its own input's stream of
   2-cell packets leave after 31 to 34 cycles against a bound of 28 at the small and network
   builds, and ``top_shallow_other_input_*`` (PR2) after about 760 cycles against 36, because the
@@ -129,6 +133,10 @@ Open checks
 * The scoreboard leaves open a copy whose output fell within 64 cycles of its arrival, when drop
   may still have removed it uncounted, and every copy of a packet it never saw granted. Tests
   with such falls, the ``top_stress_flap_*`` runs among them, check DEAD_LINK against a range.
+* The scoreboard takes a multicast packet that left on part of its set as a head drop when the
+  HOQ count of its input covers every such packet of that input and every packet of it that left
+  on no output. The count is per port, so it cannot tell which packet was counted, and a partial
+  delivery beside a unicast HOQ drop of the same input is taken as well.
 * voq tells a copy left out of a multicast grant for FAULTY from one left out for a dead link by
   FAULTY and the current bank in the cycle of the dequeue, two or three cycles after the request
   was judged. A FAULTY write or a bank swap inside that window can count a FAULTY copy as

@@ -913,6 +913,7 @@ module tb_top;
   `include "gd_tb_cases_stress.svh"
   `include "gd_tb_cases_hold.svh"
   `include "gd_tb_cases_alloc.svh"
+  `include "gd_tb_cases_split.svh"
   `include "gd_tb_cases_gaps.svh"
   `include "gd_tb_cases_defects.svh"
 
@@ -970,6 +971,7 @@ module tb_top;
         if (!found) stress_cases(test_name, found);
         if (!found) hold_cases(test_name, found);
         if (!found) alloc_cases(test_name, found);
+        if (!found) split_cases(test_name, found);
         if (!found) gap_cases(test_name, found);
         if (!found) defect_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
