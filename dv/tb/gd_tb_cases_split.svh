@@ -206,11 +206,13 @@
   endtask
 
   // As mc_split_short at HOQ_LIMIT 8. Once K's first copy has shown, slow's receiver returns
-  // nothing. Once that copy has left, the link of an output whose copy of K has not shown falls
-  // for 100 cycles and comes back. K's copy there is taken off the split packet and counted once as DEAD_LINK on
-  // that output, K's other copies leave once slow returns credit again, K2 leaves on all three
-  // outputs after K, and every credit comes home. Returns stay off until the link is back, so
-  // that K2 becomes head with all three outputs up.
+  // nothing. Once that copy has left, the link of an output whose copy of K has not shown falls,
+  // and slow's returns start again, so K's copy to slow commits while that link is down. The
+  // link state at a commit decides whether a copy still to go is left out (interface
+  // specification, Link state), so K's copy to the fallen output is taken off the split packet
+  // then and counted once as DEAD_LINK there. The link comes back as soon as K's copy to slow
+  // has shown, before K leaves its queue with that copy's read, so K2 becomes head with all
+  // three outputs up and leaves on all of them after K, and every credit comes home.
   task automatic test_mc_split_fall();
     string name;
     int unsigned m;
@@ -248,19 +250,24 @@
       if (copies[o] && o != int'(slow) && o != int'(s) && shown_at(o, k[0]) < 0) victim = o;
     $display("%s: %s first left on %b, %0d cycles after its arrival, shown on %b, falling port %0d",
              name, k[0].describe(), first, env.now - k[0].t_in, shown_ports(k[0]), victim);
-    gd_log::check(first != '0 && first != copies && victim >= 0, $sformatf(
-                  "%s: %s not split before its lifetime: left on %b, shown on %b, of %b", name,
-                  k[0].describe(), first, shown_ports(k[0]), copies));
-    if (first == '0 || first == copies || victim < 0) return;
+    gd_log::check(first != '0 && first != copies && !first[slow] && victim >= 0, $sformatf(
+                  "%s: %s not split before its lifetime, or its copy to port %0d went first: left on %b, shown on %b, of %b",
+                  name, k[0].describe(), slow, first, shown_ports(k[0]), copies));
+    if (first == '0 || first == copies || first[slow] || victim < 0) return;
 
-    // Fall while split, and back
+    // Fall while split, a commit on slow, and back
     env.links[victim].enable = 0;
     env.sb.output_down(victim);
     t_fall = env.now;
     for (int n = 0; n < 500 && env.links[victim].link_up; n++) split_feed(s, 1);
     gd_log::check(!env.links[victim].link_up, $sformatf("%s: port %0d link did not fall", name,
                                                         victim));
-    split_feed(s, 100);
+    split_feed(s, 20);
+    env.links[slow].return_every = 2;
+    for (int n = 0; n < 2000 && shown_at(slow, k[0]) < 0; n++) split_feed(s, 1);
+    gd_log::check(shown_at(slow, k[0]) >= 0 && !env.links[victim].link_up, $sformatf(
+                  "%s: %s not at port %0d while port %0d was down", name, k[0].describe(), slow,
+                  victim));
     env.links[victim].enable = 1;
     for (int n = 0; n < 2000 && !(env.links[victim].link_up &&
                                   env.links[victim].mirror_have_pool); n++)
@@ -269,12 +276,9 @@
                   "%s: port %0d got no advertisement after its link came back", name, victim));
     split_feed(s, 40);
     env.sb.output_up(victim);
-    gd_log::check(got_ports(k[1]) == '0, $sformatf("%s: %s left on %b before %s", name,
-                                                   k[1].describe(), got_ports(k[1]),
-                                                   k[0].describe()));
-    $display("%s: port %0d down from cycle %0d for %0d cycles, %s shown on %b", name, victim,
-             t_fall, env.now - t_fall, k[0].describe(), shown_ports(k[0]));
-    env.links[slow].return_every = 2;
+    $display("%s: port %0d down from cycle %0d for %0d cycles, %s at port %0d in cycle %0d, shown on %b",
+             name, victim, t_fall, env.now - t_fall, k[0].describe(), slow, shown_at(slow, k[0]),
+             shown_ports(k[0]));
 
     kept = copies;
     kept[victim] = 1'b0;
