@@ -409,9 +409,10 @@
 
   // Multicast packet K for three outputs, of which the highest, slow, advertises one cell of
   // reach less than K's charge, so K's copy there can never start. K is flagged and split, its
-  // other copies may leave, and its lifetime ends with the copy to slow still to go. K is
-  // counted once as HOQ on its input and nothing else counts. The copies sent stand, and the
-  // scoreboard takes K as a head drop on the strength of that count.
+  // two other copies go first because their outputs are lower and must leave whole, and its
+  // lifetime ends with the copy to slow still to go. K is counted once as HOQ on its input and
+  // nothing else counts. The copies sent stand, and the scoreboard takes K as a head drop on the
+  // strength of that count.
   task automatic test_mc_split_hoq();
     string name;
     int unsigned m;
@@ -421,6 +422,7 @@
     int unsigned s;
     int unsigned want[NUM_PORTS];
     pmask_t copies;
+    pmask_t kept;
     gd_packet k;
     longint t_drop;
     logic [31:0] count;
@@ -443,9 +445,11 @@
     gd_log::check(t_drop >= 0 && t_drop - k.t_in >= mark_earliest(STARVE_HOQ_LIMIT), $sformatf(
                   "%s: %s counted as HOQ in cycle %0d, %0d cycles after its arrival, lifetime from %0d",
                   name, k.describe(), t_drop, t_drop - k.t_in, mark_earliest(STARVE_HOQ_LIMIT)));
-    gd_log::check(got_ports(k) != '0 && !got_ports(k)[slow], $sformatf(
-                  "%s: %s left on %b before its drop, a part of %b without port %0d wanted", name,
-                  k.describe(), got_ports(k), copies, slow));
+    kept = copies;
+    kept[slow] = 1'b0;
+    gd_log::check(got_ports(k) == kept, $sformatf(
+                  "%s: %s left on %b before its drop, %b wanted", name, k.describe(),
+                  got_ports(k), kept));
 
     drain(20000);
     final_checks('0);
