@@ -224,24 +224,27 @@
       int unsigned on_slow;
       int unsigned multicast;
       int unsigned multicast_prompt;
+      int unsigned multicast_part;
       on_hot = 0;
       on_slow = 0;
       multicast = 0;
       multicast_prompt = 0;
+      multicast_part = 0;
       foreach (sure[i]) begin
         pmask_t m;
         m = env.sb.out_set_of(sure[i]);
         if (sure[i].pkt.kind == KIND_MC) begin
           multicast++;
           if ((m & stress_slow) == '0) multicast_prompt++;
+          if (sure[i].got_ports != '0) multicast_part++;
         end else if ((m & stress_slow) != '0) begin
           on_slow++;
         end else if ((m & stress_hot) != '0) begin
           on_hot++;
         end
       end
-      $display("stress: head drops of unicast packets for slow outputs %0d, for hot outputs with prompt credit %0d, of multicast packets %0d (%0d with no slow output)",
-               on_slow, on_hot, multicast, multicast_prompt);
+      $display("stress: head drops of unicast packets for slow outputs %0d, for hot outputs with prompt credit %0d, of multicast packets %0d (%0d with no slow output, %0d after some copies left)",
+               on_slow, on_hot, multicast, multicast_prompt, multicast_part);
     end
 
     // The rest of the checks take these drops as given. The open ones stay in the fall
