@@ -131,6 +131,10 @@ Open checks
 * The scoreboard leaves open a copy whose output fell within 64 cycles of its arrival, when drop
   may still have removed it uncounted, and every copy of a packet it never saw granted. Tests
   with such falls, the ``top_stress_flap_*`` runs among them, check DEAD_LINK against a range.
+* The scoreboard takes a multicast packet that left on part of its set as a head drop when the
+  HOQ count of its input covers every such packet of that input and every packet of it that left
+  on no output. The count is per port, so it cannot tell which packet was counted, and a partial
+  delivery beside a unicast HOQ drop of the same input is taken as well.
 * voq tells a copy left out of a multicast grant for FAULTY from one left out for a dead link by
   FAULTY and the current bank in the cycle of the dequeue, two or three cycles after the request
   was judged. A FAULTY write or a bank swap inside that window can count a FAULTY copy as
