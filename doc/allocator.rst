@@ -190,8 +190,8 @@ given back and the count is again zero. A commit of the VL after its turn ended 
 choice, or a packet longer than the cell counted) leaves the count above zero, so the next turn is
 shorter by that much and the shares hold over many turns. While the turn's VL lacks a request but
 still has a choice or commit in flight, we keep its turn and give that slot to another VL, round
-robin from the last choice, because the request stage shows its next heads only after it has seen
-those commits.
+robin from the last choice, because the request stage drops a VL as soon as the requests in
+flight take its last entries, and a packet that arrives behind them shows only later.
 
 For example, with weights of 4 and 1 cells and one input streaming one-cell VL 0 packets from *k*,
 V in *k+2* counts the commits of *k* and *k+1* and its choices for *k+2* and *k+3*, so VL 0 has sent
