@@ -601,3 +601,7 @@ Known weaknesses
 * A multicast head waits for its reservation while another input's unicast hold is on any output of
   its mask, so its wait is bounded by the flagged heads on its outputs, not by ``MC_WAIT_CYCLES``.
 * A recorded input whose request disappears still steers the handover for one cycle.
+* A VL request counts a queue's third entry without a credit compare and on the VL of the entry
+  ahead of it, so V can choose a VL whose next head does not fit. E then asks on another VL.
+* A request off the chosen VL never counts as in flight, so its VL stays counted while its last
+  entry commits, and V can choose that VL for a slot in which E finds no head on it.

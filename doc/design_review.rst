@@ -631,9 +631,11 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - With look-past VL requests, a lone one-cell VL 0 packet is counted as in flight while its
        output carries the input's VL 1 stream, and the VL choice locks into a phase that starves
        it.
-     - Not in the RTL. A build of this rule carried the permutation target at full and network
-       size on its own, but beside the VL choice's turn rule it failed the permutation, shared
-       starvation and watchdog cases, and the cause is not yet found.
+     - A request counts as in flight only where its output is free for its slot (alloc's busy
+       outputs and the debit of the cycle before) and it is on the chosen VL, so the lone
+       packet's VL stays counted while the output carries the stream. An input's only queue with
+       an eligible head counts on its head, because a shallow backlogged VL that dropped out of
+       its requests lost its turn in the VL choice.
      - top_lone_head_*, top_shallow_*, top_perm58_* (the last two listed known failures)
    * - DR22
      - high

@@ -203,9 +203,5 @@ Features not yet built
   the output that the other's credit drains through. Two revised rules failed review (MC1 to
   MC10), and a rule that sends the copies of a starving multicast one at a time is the proposed
   way forward.
-* The look-past VL requests (DR21) are not in the RTL. A build of them carried 0.9998 and 0.9997
-  packets per port and cycle at full and network size on its own, but together with the VL
-  choice's turn rule it failed the permutation, shared starvation and watchdog cases.
-
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
