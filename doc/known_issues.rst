@@ -29,16 +29,21 @@ Failing tests
   builds, and ``top_shallow_other_input_*`` (PR2) after about 760 cycles against 36, because the
   VL requests do not look past the requests in flight (DR21). ``top_shallow_same_input_full`` is
   listed with them and passes at 27 cycles.
-* ``top_vl_share_*`` and ``top_vl_share_one_vl_*`` get each VL's share within 0.03 of the weighted
-  arbitration rule, but output 0 carries 1,206 packets (1,394 with one VL per input) at full size and 1,425 (1,323)
-  at the small build in 2,000 cycles against the 1,998 expected
-  while every VL has packets waiting (``make test``). The output idles when it hands over between
-  inputs that stream on the same VL.
-* ``alloc_vl_*`` find idle cycles inside VL 0's turns at weights of 4 and 1 cells. A lone input fed
-  three packets deep idles one cycle in four, and VL 0's turns now run to the rule's 4 packets.
-* ``alloc_kept_out_*`` see the VL 1 input of the three-input case wait 3 grants against a bound of
-  2. At weights of one cell the output's holder commits one more packet of the old VL after each
-  change of VL, and that packet counts toward its VL's next turn.
+* ``alloc_between_holds_*`` fail on their set-up, not on the holds. The case waits for input 0's
+  one-cell head to be flagged 1 to 7 cycles after it shows, beside a stream of one-cell packets.
+  The output now takes such a head in turn within two cycles, before its flag, so the case finds
+  no second flagged commit for offsets of 1 and more.
+* ``top_starve_cells_shared_*`` see 6 VL 0 stream packets leave between the two heads of input 2
+  against a bound of 4. The second head, on VL 1, shows its request only once tx forms VL 1's
+  figure again, four cycles after the credit hold on VL 0 ends, and until then the output serves
+  VL 0 in every cycle. It used to lose two of those cycles to handovers between the streams.
+* ``top_vl_share_full`` and ``top_vl_share_one_vl_full`` get each VL's share within 0.03 of the
+  weighted arbitration rule, but output 0 carries 1,992 packets (1,994 with one VL per input) in
+  2,000 cycles against the 1,998 expected while every VL has packets waiting (``make test``). Each
+  idle comes from tx's backlog cap. The test's flits of 58 to 128 bytes now and then fill the
+  768 bytes of the reset BYTES cap, the read engine of the packet in service waits a cycle, the
+  next source's grant is taken a cycle late, and the accept behind it is killed, so each such event
+  costs two slots. With one slot each the output would still carry about 1,996 packets.
 
 Missed targets
 --------------
@@ -84,9 +89,12 @@ Open checks
   testbench wait that the event simulator accepts, and the rewritten wait has been run there on
   five tests only.
 * Mutant rows m54 and m61 in the VL choice's turn rule survive every allocator and VL share test
-  tried, so no test keeps a turn whose VL drops its request with a choice in flight at exactly its
-  weight, or forces a VL choice by an output hold while no VL requests the output. Both are listed
-  as open in the mutant table.
+  tried, ``alloc_vl_bursts_*`` included, and neither is equivalent to the VL choice on its own (a
+  SymbiYosys miter of ``gd_alloc_vlarb`` finds a difference in 2 and 4 steps). m54 keeps a turn
+  that has reached its weight while its VL's choices are in flight, and the slots it cannot use then
+  go round robin from the last choice, as the turn would pass. m61 leaves a forced choice out of
+  the count ahead, which moves one turn after a reservation by at most one cell, within the one
+  packet that the VL cases allow. Both are listed as open in the mutant table.
 * ``top_watchdog_full`` failed once, on the token repair alone, with its second reconfiguration
   at 40% load past the 3,000-cycle watchdog limit. It passes on the current RTL, and the cause of
   the one failure was not found.
