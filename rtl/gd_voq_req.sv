@@ -263,8 +263,8 @@ module gd_voq_req
         logic                      sole;
         logic                      next_ok;
         logic                      third_ok;
-        logic        [VL_SPAN-1:0] head_vl;
-        logic        [VL_SPAN-1:0] next_vl;
+        logic        [VL_SPAN-1:0] head_bit;
+        logic        [VL_SPAN-1:0] next_bit;
         logic        [VL_SPAN-1:0] one_taken;
         logic        [VL_SPAN-1:0] two_taken;
         q = o * NUM_VLS + v;
@@ -272,14 +272,14 @@ module gd_voq_req
         next_ok = uc_next_up[q].ready && uc_next_up[q].fit;
         third_ok = next_ok && (popped[q] ? fourth_i[q] :
                                (third_i[q].valid && !third_i[q].desc.discard));
-        head_vl = head_ok[v] ? (VL_SPAN'(1) << uc_head_up[q].outvl) : '0;
-        next_vl = (head_ok[v] && next_ok) ? (VL_SPAN'(1) << uc_next_up[q].outvl) : '0;
-        one_taken = sole ? head_vl : next_vl;
-        two_taken = sole ? head_vl : third_ok ? next_vl : '0;
+        head_bit = head_ok[v] ? (VL_SPAN'(1) << uc_head_up[q].outvl) : '0;
+        next_bit = (head_ok[v] && next_ok) ? (VL_SPAN'(1) << uc_next_up[q].outvl) : '0;
+        one_taken = sole ? head_bit : next_bit;
+        two_taken = sole ? head_bit : third_ok ? next_bit : '0;
         if (uc_pick[o][v] && counts_if_picked[q]) begin
           vl_req_wide[o] |= taken_now[q] ? two_taken : one_taken;
         end else begin
-          vl_req_wide[o] |= taken_now[q] ? one_taken : head_vl;
+          vl_req_wide[o] |= taken_now[q] ? one_taken : head_bit;
         end
         if (mc_head_open[v].ready && mc_head[v].mask[o]) begin
           vl_req_wide[o][mc_head[v].outvl[o]] = 1'b1;
