@@ -1,7 +1,7 @@
 // Register file of the csr block: identification, status, reconfiguration control, the
 // configuration broadcast to every unit, the dependency masks and the watchdog's stuck vectors.
 // A write is decoded and applied in the cycle it arrives from the AXI slave, and its outcome
-// (hit, refused) is returned in that cycle. A read is answered one cycle after its request from
+// (hit, refused) is returned in that cycle. A bank swap reaches reconf a cycle later. A read is answered one cycle after its request from
 // the state of the request cycle.
 
 `include "gd_assert.svh"
@@ -60,15 +60,13 @@ module gd_csr_regs
   logic [31:0] read_data_q;
 
   // Switch empty, from every unit's registered flag
-  logic empty_q;
+  logic empty;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      empty_q <= 1'b0;
-    end else begin
-      empty_q <= &empty_i;
-    end
-  end
+  assign empty = &empty_i;
+
+  // Bank swap, handed to reconf from a register
+  logic swap_d;
+  logic swap_q;
 
   // Array address decode
   function automatic logic is_dep_mask(reg_addr_t addr);
@@ -114,7 +112,7 @@ module gd_csr_regs
     write_error = 1'b0;
     start_o = '0;
     epoch_set_o = '0;
-    swap_o = 1'b0;
+    swap_d = 1'b0;
 
     case (write_addr)
       REG_ID, REG_VERSION, REG_BUILD, REG_BUILD_TABLES, REG_STATUS, REG_LINK_UP: begin
@@ -132,11 +130,11 @@ module gd_csr_regs
       end
       REG_BANK_SWAP: begin
         // Swap only with every port off and the switch empty, because a queued packet takes its
-        // output VL and its old or new class from the bank it was routed with. empty_q shows the
-        // units two cycles back, and a flit that reached rx since then is looked up after the
-        // swap, so it is routed with the new bank.
-        write_error = rc_i.active || tbl_busy_i || (cfg_q.port_en != '0) || !empty_q;
-        swap_o = write_valid && !write_error;
+        // output VL and its old or new class from the bank it was routed with. The flags show the
+        // units a cycle back and the banks move two cycles after the write, so a flit that
+        // reached rx since the flags were taken is looked up after the swap, with the new bank.
+        write_error = rc_i.active || tbl_busy_i || (cfg_q.port_en != '0) || !empty;
+        swap_d = write_valid && !write_error;
       end
       REG_PORT_EN: cfg_d.port_en = write_data[NUM_PORTS-1:0];
       REG_FAULTY: cfg_d.faulty = write_data[NUM_PORTS-1:0];
@@ -247,7 +245,7 @@ module gd_csr_regs
         read_data_d[STATUS_CUR_BANK_LSB+:STATUS_CUR_BANK_WIDTH] = rc_i.cur_bank;
         read_data_d[STATUS_TBL_BUSY_LSB+:STATUS_TBL_BUSY_WIDTH] = tbl_busy_i;
         read_data_d[STATUS_IRQ_LSB+:STATUS_IRQ_WIDTH] = irq_i;
-        read_data_d[STATUS_EMPTY_LSB+:STATUS_EMPTY_WIDTH] = empty_q;
+        read_data_d[STATUS_EMPTY_LSB+:STATUS_EMPTY_WIDTH] = empty;
       end
       REG_LINK_UP: read_data_d[NUM_PORTS-1:0] = link_up_i;
       REG_EPOCH: begin
@@ -299,19 +297,23 @@ module gd_csr_regs
     if (!rst_ni) begin
       read_hit_q  <= 1'b0;
       read_data_q <= '0;
+      swap_q      <= 1'b0;
     end else begin
       read_hit_q  <= read_hit_d;
       read_data_q <= read_data_d;
+      swap_q      <= swap_d;
     end
   end
 
-  assign rd_hit_o  = read_hit_q;
+  assign swap_o = swap_q;
+
+  assign rd_hit_o = read_hit_q;
   assign rd_data_o = read_data_q;
 
   `GD_ASSERT(a_mtu_in_range, (cfg_q.mtu >= LEN_W'(MTU_MIN)) && (cfg_q.mtu <= LEN_W'(MTU_MAX)))
   `GD_ASSERT(a_active_vls_in_range,
              (cfg_q.active_vls != '0) && (cfg_q.active_vls <= VLCNT_W'(NUM_VLS)))
-  `GD_ASSERT(a_swap_only_idle, swap_o |-> !rc_i.active && cfg_q.port_en == '0 && empty_q)
+  `GD_ASSERT(a_swap_only_idle, swap_d |-> !rc_i.active && cfg_q.port_en == '0 && empty)
   `GD_ASSERT(a_epoch_set_only_idle, epoch_set_o.valid |-> !rc_i.active && cfg_q.port_en == '0)
   `GD_ASSERT(a_masks_frozen_active, rc_i.active |=> $stable(dep_q))
 

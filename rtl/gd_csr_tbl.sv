@@ -64,6 +64,19 @@ module gd_csr_tbl
   logic read_hit_q;
   logic [31:0] read_data_q;
 
+  // The end of the sweep is taken into a register before a table access may issue, so that no
+  // path runs from the units' sweep flags through csr into route within one cycle. The flags
+  // never fall again after reset.
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done_i;
+    end
+  end
+
   function automatic logic index_in_range(tbl_e table_sel, logic [11:0] index);
     logic result;
     case (table_sel)
@@ -103,8 +116,8 @@ module gd_csr_tbl
   assign wr_defer_o = wreq_i.valid && is_ctrl && go && !busy_o && !ctrl_error;
 
   // Issue, once the sweep is done; a write found ACTIVE is refused and changes nothing
-  assign issue = pending_q && init_done_i && !(ctrl_q.write && rc_i.active);
-  assign refuse = pending_q && init_done_i && ctrl_q.write && rc_i.active;
+  assign issue = pending_q && init_done_q && !(ctrl_q.write && rc_i.active);
+  assign refuse = pending_q && init_done_q && ctrl_q.write && rc_i.active;
   assign done_o.valid = issue || refuse;
   assign done_o.error = refuse;
 

@@ -155,6 +155,9 @@ module gd_switch
 
   assign init_done = &route_init_done & &ibuf_init_done;
 
+  // csr takes the end of the sweep a cycle late, which holds only while it never falls again
+  `GD_ASSERT(a_init_done_stays, init_done |=> init_done)
+
   // Input side, one slice per port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
 
@@ -478,9 +481,10 @@ module gd_switch
   );
 
   // tx tags each issued flit with the output VL of its packet's debit, which holds only while
-  // issues to an output come from the packets that hold it
+  // issues to an output come from the packets that hold it. The crossbar hands each issue on a
+  // cycle late.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
-    `GD_ASSERT(a_issue_in_connection, xb_issue[p].valid |-> out_busy[p])
+    `GD_ASSERT(a_issue_in_connection, xb_issue[p].valid |-> $past(out_busy[p]))
   end
 
 endmodule

@@ -48,7 +48,7 @@ module gd_tx
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1) + 1;
 
-  // Issued flits on their way through the read engine and the crossbar (5 cycles)
+  // Issued flits on their way through the read engine and the crossbar (4 cycles from issue_i)
   localparam int unsigned TRANSIT_DEPTH = 8;
   localparam int unsigned TRANSIT_PTR_W = $clog2(TRANSIT_DEPTH);
   localparam int unsigned TRANSIT_CNT_W = $clog2(TRANSIT_DEPTH + 1);
@@ -520,7 +520,11 @@ module gd_tx
   assign tok_sent_o   = tok_sent_q;
   assign start_sent_o = start_sent_q;
 
-  // Backlog from issue to the link, kept on the unregistered issue so that room_o is exact
+  // Backlog from issue to the link, kept on the unregistered issue. The crossbar hands an issue
+  // on a cycle after the read engine made it, so a flit may already have been issued on the room
+  // shown in this cycle. The room of the next cycle therefore counts one full flit more whenever
+  // room is shown, which keeps the backlog within the caps and costs nothing while a packet
+  // streams.
   logic [TRANSIT_CNT_W-1:0] transit_count_d;
   logic [BACKLOG_BYTES_W-1:0] transit_sum_d;
   logic [BACKLOG_BYTES_W-1:0] fifo_sum_d;
@@ -552,17 +556,20 @@ module gd_tx
   end
 
   // Room with the FIFO as it stands and with the FIFO flushed, chosen by the link state last
+  logic [BACKLOG_FLITS_W-1:0] need_flits;
+  logic [BACKLOG_BYTES_W-1:0] need_bytes;
   logic room_up;
   logic room_down;
 
-  assign room_up = (backlog_flits_d + BACKLOG_FLITS_W'(ROOM_FLITS) <=
-                    BACKLOG_FLITS_W'(cfg_i.backlog_flits)) &&
-                   (backlog_bytes_d + BACKLOG_BYTES_W'(ROOM_FLITS * FLIT_BYTES) <=
-                    BACKLOG_BYTES_W'(cfg_i.backlog_bytes));
-  assign room_down = (BACKLOG_FLITS_W'(transit_count_d) + BACKLOG_FLITS_W'(ROOM_FLITS) <=
+  assign need_flits = BACKLOG_FLITS_W'(ROOM_FLITS) + BACKLOG_FLITS_W'(room_q);
+  assign need_bytes = BACKLOG_BYTES_W'(ROOM_FLITS * FLIT_BYTES) +
+      (room_q ? BACKLOG_BYTES_W'(FLIT_BYTES) : '0);
+
+  assign room_up = (backlog_flits_d + need_flits <= BACKLOG_FLITS_W'(cfg_i.backlog_flits)) &&
+                   (backlog_bytes_d + need_bytes <= BACKLOG_BYTES_W'(cfg_i.backlog_bytes));
+  assign room_down = (BACKLOG_FLITS_W'(transit_count_d) + need_flits <=
                       BACKLOG_FLITS_W'(cfg_i.backlog_flits)) &&
-                     (transit_sum_d + BACKLOG_BYTES_W'(ROOM_FLITS * FLIT_BYTES) <=
-                      BACKLOG_BYTES_W'(cfg_i.backlog_bytes));
+                     (transit_sum_d + need_bytes <= BACKLOG_BYTES_W'(cfg_i.backlog_bytes));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

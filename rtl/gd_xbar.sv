@@ -1,7 +1,8 @@
 // Crossbar from the read engines to the tx units. Each output takes the flit of the one input
 // whose read mask names it, so a multicast flit simply feeds several outputs. The flit path has
-// three register stages (input, after the select, output) to cover the wire run across the die,
-// while the issue path is a plain combinational OR that tx uses for its backlog count.
+// three register stages (input, after the select, output) to cover the wire run across the die.
+// The issue path is the same AND-OR select with one register behind it, so tx counts each issue
+// a cycle after the read engine made it.
 
 `include "gd_assert.svh"
 
@@ -37,6 +38,11 @@ module gd_xbar
   logic       [NUM_PORTS-1:0]                out_eop_q;
   logic       [NUM_PORTS-1:0]                out_bank_q;
   flit_data_t [NUM_PORTS-1:0]                out_data_q;
+
+  xb_issue_t  [NUM_PORTS-1:0]                issue_d;
+  logic       [NUM_PORTS-1:0]                issue_valid_q;
+  logic       [NUM_PORTS-1:0]                issue_sop_q;
+  fbytes_t    [NUM_PORTS-1:0]                issue_bytes_q;
 
   // Output selects, one-hot over inputs
   logic       [NUM_PORTS-1:0][NUM_PORTS-1:0] sel_in;
@@ -126,17 +132,43 @@ module gd_xbar
     end
   end
 
-  // Issue path, same cycle
+  // Issue path. The register ends the path from ibuf here, because a path on into tx would cross
+  // two combinational borders in one cycle. tx allows in its room for the issue it cannot see yet.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      issue_o[o] = '0;
+      issue_d[o] = '0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         if (sel_issue[o][i]) begin
-          issue_o[o].valid = 1'b1;
-          issue_o[o].sop   = issue_o[o].sop | issue_i[i].sop;
-          issue_o[o].bytes = issue_o[o].bytes | issue_i[i].bytes;
+          issue_d[o].valid = 1'b1;
+          issue_d[o].sop   = issue_d[o].sop | issue_i[i].sop;
+          issue_d[o].bytes = issue_d[o].bytes | issue_i[i].bytes;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= '0;
+    end else begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        issue_valid_q[o] <= issue_d[o].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      issue_sop_q[o]   <= issue_d[o].sop;
+      issue_bytes_q[o] <= issue_d[o].bytes;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      issue_o[o].valid = issue_valid_q[o];
+      issue_o[o].sop   = issue_sop_q[o];
+      issue_o[o].bytes = issue_bytes_q[o];
     end
   end
 
@@ -155,7 +187,8 @@ module gd_xbar
     if (!rst_ni) begin
       empty_q <= 1'b1;
     end else begin
-      empty_q <= !rd_any && (in_valid_q == '0) && (mux_valid_q == '0) && (out_valid_q == '0);
+      empty_q <= !rd_any && (in_valid_q == '0) && (mux_valid_q == '0) && (out_valid_q == '0) &&
+          (issue_valid_q == '0);
     end
   end
 

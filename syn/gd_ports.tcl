@@ -161,7 +161,7 @@ set port_kind {
     rst_ni register
     empty_o register
     flit_o register
-    issue_o combinational
+    issue_o register
   }
   gd_tx {
     cfg_i register
@@ -171,7 +171,7 @@ set port_kind {
     held_i combinational
     held_vl_i register
     hold_i register
-    issue_i combinational
+    issue_i register
     link_up_i external
     port_en_i combinational
     rst_ni register
@@ -194,7 +194,7 @@ set port_kind {
   gd_reconf {
     cfg_i register
     csr_start_i combinational
-    csr_swap_i combinational
+    csr_swap_i register
     dep_mask_i register
     epoch_set_i combinational
     link_up_i external
@@ -253,7 +253,7 @@ set port_kind {
     s_axi_wready_o external
     sl2vl_o register
     start_o combinational
-    swap_o combinational
+    swap_o register
     tbl_o combinational
   }
 }
@@ -266,7 +266,6 @@ set port_kind {
 #   gd_csr.cfg_o->gd_tx.port_en_i: the top gates each port enable with the end of initialization
 #   gd_csr.epoch_set_o->gd_reconf.epoch_set_i: a register write is handed on in the cycle it is accepted
 #   gd_csr.start_o->gd_reconf.csr_start_i: a register write is handed on in the cycle it is accepted
-#   gd_csr.swap_o->gd_reconf.csr_swap_i: a register write is handed on in the cycle it is accepted
 #   gd_csr.tbl_o->gd_route.tbl_i: a table access is handed on in the cycle it is accepted
 #   gd_drop.cause_o->gd_csr.cause_i: the top merges the drop causes of every unit into one vector
 #   gd_ibuf.cause_o->gd_csr.cause_i: the top merges the drop causes of every unit into one vector
@@ -274,7 +273,7 @@ set port_kind {
 #   gd_ibuf.done_o->gd_alloc.done_i: the end of a read is reported in the cycle the read engine finishes the packet
 #   gd_ibuf.init_done_o->gd_csr.init_done_i: the top joins the initialization flags of every input
 #   gd_ibuf.init_done_o->gd_tx.port_en_i: the top gates each port enable with the end of initialization
-#   gd_ibuf.issue_o->gd_xbar.issue_i: the issue path reaches tx in the cycle of the read, for its backlog count
+#   gd_ibuf.issue_o->gd_xbar.issue_i: the issue of a read reaches the crossbar's issue register in its own cycle
 #   gd_reconf.swap_o->gd_route.swap_i: the bank swap is decoded from the reconfiguration state in the same cycle
 #   gd_reconf.swap_o->gd_voq.swap_i: the bank swap is decoded from the reconfiguration state in the same cycle
 #   gd_route.init_done_o->gd_csr.init_done_i: the top joins the initialization flags of every input
@@ -291,4 +290,3 @@ set port_kind {
 #   gd_voq.tok_ret_o->gd_ibuf.tok_ret_i: the token return is formed from its arrival and return flags
 #   gd_voq.uc_mark_o->gd_alloc.uc_mark_i: a select of registers by registers, as the allocator's rounds need it in the cycle
 #   gd_voq.uc_old_mark_o->gd_alloc.uc_old_mark_i: a select of registers by registers, as the allocator's rounds need it in the cycle
-#   gd_xbar.issue_o->gd_tx.issue_i: the issue path reaches tx in the cycle of the read, for its backlog count
