@@ -7,6 +7,10 @@ A port between units is a register port when every bit of it leaves a register o
 unit and reaches the other unit through wires alone. Anything else between units is a
 combinational crossing, and each such crossing must be listed with its reason in
 syn/gd_crossings.txt. Ports that reach the switch's own ports are external.
+
+A path inside a unit from the far end of one crossing to the near end of another has two
+budgets of 55% around it and cannot meet the period. Each such path must be listed in
+syn/gd_crossings.txt as UNIT.INPUT->UNIT.OUTPUT, with its reason.
 """
 
 import argparse
@@ -96,6 +100,39 @@ def output_kinds(module):
                 registered = False
         kinds[name] = registered
     return kinds
+
+
+def through_paths(module, inputs, outputs):
+    """Pairs of an input and an output port that a path of logic without a register joins."""
+    fanout = defaultdict(set)
+    for cell in module["cells"].values():
+        if is_register(cell):
+            continue
+        ins, outs = [], []
+        for pin, direction in cell.get("port_directions", {}).items():
+            bits = [bit for bit in cell["connections"][pin] if not isinstance(bit, str)]
+            (ins if direction == "input" else outs).extend(bits)
+        for bit in ins:
+            fanout[bit].update(outs)
+    port_of = {}
+    for name in outputs:
+        for bit in module["ports"][name]["bits"]:
+            if not isinstance(bit, str):
+                port_of[bit] = name
+    pairs = set()
+    for name in inputs:
+        start = [bit for bit in module["ports"][name]["bits"] if not isinstance(bit, str)]
+        seen = set(start)
+        stack = list(start)
+        while stack:
+            bit = stack.pop()
+            if bit in port_of:
+                pairs.add((name, port_of[bit]))
+            for nxt in fanout[bit]:
+                if nxt not in seen:
+                    seen.add(nxt)
+                    stack.append(nxt)
+    return pairs
 
 
 def main():
@@ -207,13 +244,28 @@ def main():
             pair, reason = line.split(None, 1)
             listed[pair] = reason.strip()
     derived = {f"{a[0]}.{a[1]}->{b[0]}.{b[1]}": logic for (a, b), logic in crossings.items()}
+
+    # Paths through a unit from one crossing to another
+    crossing_in = defaultdict(set)
+    crossing_out = defaultdict(set)
+    for (a, b) in crossings:
+        crossing_out[a[0]].add(a[1])
+        crossing_in[b[0]].add(b[1])
+    for name, module in modules.items():
+        unit = unit_of(name)
+        if unit and crossing_in[unit] and crossing_out[unit]:
+            for port_in, port_out in through_paths(module, crossing_in[unit], crossing_out[unit]):
+                derived[f"{unit}.{port_in}->{unit}.{port_out}"] = True
+
     failed = False
     for pair in sorted(set(derived) - set(listed)):
-        print(f"gd_port_kinds: combinational crossing {pair} has no reason in gd_crossings.txt",
-              file=sys.stderr)
+        source, sink = pair.split("->")
+        what = "path through two crossings" if source.split(".")[0] == sink.split(".")[0] \
+            else "combinational crossing"
+        print(f"gd_port_kinds: {what} {pair} has no reason in gd_crossings.txt", file=sys.stderr)
         failed = True
     for pair in sorted(set(listed) - set(derived)):
-        print(f"gd_port_kinds: {pair} in gd_crossings.txt is not a combinational crossing",
+        print(f"gd_port_kinds: {pair} in gd_crossings.txt is no longer combinational",
               file=sys.stderr)
         failed = True
 

@@ -259,6 +259,7 @@ set port_kind {
 }
 
 # Combinational crossings
+#   gd_alloc.done_i->gd_alloc.grant_o: the pending grant's valid waits on the end of the read in the same cycle, so the path from ibuf through alloc back to ibuf misses its budgets
 #   gd_alloc.grant_o->gd_ibuf.grant_i: the pending grant's valid waits for the commit of the same cycle
 #   gd_alloc.grant_o->gd_voq.grant_mask_i: only the grant's valid is combinational, and voq takes the mask field, which leaves a register
 #   gd_alloc.hold_o->gd_tx.held_i: the top takes the valid, credit and room bits of the hold together
