@@ -64,8 +64,11 @@ module gd_tx
 
   // Debited packets whose first flit has not been issued. The allocator hands an output on no
   // earlier than the last flit of the packet in service, and one more packet at most waits for
-  // its first issue beside it, so two is the most.
-  localparam int unsigned DEBIT_DEPTH = 2;
+  // its first issue beside it. The pop follows the issue by two cycles, so the debit of the
+  // packet after that can arrive before the pop, and three is the most. The queue holds four,
+  // because its pointers wrap at a power of two.
+  localparam int unsigned DEBIT_MOST = 3;
+  localparam int unsigned DEBIT_DEPTH = 4;
   localparam int unsigned DEBIT_PTR_W = $clog2(DEBIT_DEPTH);
   localparam int unsigned DEBIT_CNT_W = $clog2(DEBIT_DEPTH + 1);
 
@@ -712,6 +715,7 @@ module gd_tx
   `GD_ASSERT(a_arrival_vl, accept && flit_i.sop |-> (flit_hdr.vl == arrive_entry.vl))
   `GD_ASSERT(a_debit_no_overflow, debit_push |-> (32'(debit_fill_q) < DEBIT_DEPTH || debit_pop))
   `GD_ASSERT(a_issue_was_debited, debit_pop |-> (debit_fill_q != '0))
+  `GD_ASSERT(a_debit_most, 32'(debit_fill_q) <= DEBIT_MOST)
   `GD_ASSERT(a_debited_by_vl, debited_sum == 32'(debit_fill_q))
   `GD_ASSERT(a_header_was_granted, arrive_head |-> (granted_q != '0))
   `GD_ASSERT(a_granted_no_overflow, debit_i.valid |-> (granted_q != '1 || arrive_head))
