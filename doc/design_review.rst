@@ -188,8 +188,9 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - high
      - A per-VL count in tx from crossbar arrival misses an old tail still in the read engine or
        crossbar, so the token could pass it.
-     - The count is raised when the read engine issues the flit and lowered when the flit leaves on
-       the link.
+     - The count is raised from the read engine's issue and lowered when the flit leaves on the
+       link. tx sees the issue two cycles after it, and the processed event of a tail reaches
+       the token choice no earlier than four cycles after the tail's issue.
      - top_token_last_tail_*, the scoreboard's per-channel order check
    * - T1
      - high
@@ -741,6 +742,9 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - The port budgets give a combinational crossing 55% of the period on each side, so a path
        through two crossings (the bank swap from csr through reconf to route and voq, and the
        issue from ibuf through the crossbar to tx) has less than nothing left in the middle unit.
-     - Not fixed. A register on each such path, or a budget rule for a unit between two crossings,
-       is needed.
-     - make pnr of gd_reconf and gd_xbar (listed misses)
+     - The crossbar registers the issue, and csr registers the bank swap and the end of the
+       initialization sweep, whose path into route's table port was a third such path. tx counts
+       a flit in flight in its room and queues three debits. The port check fails on any path
+       through a unit from one crossing to another that is not listed. The allocator's pending
+       grant (done_i to grant_o) is listed and not fixed.
+     - make lint, make pnr of gd_reconf, gd_xbar and gd_csr, top_starve_cells_*

@@ -61,8 +61,8 @@ xbar, tx
 Every signal between voq and the allocator, and from the allocator to route, leaves its unit from
 a register. The discard marks and the candidate's ready bit leave voq as a select of registers by
 registers, so no path crosses voq, the allocator and route through more than that select.
-csr ANDs the empty flags into a register of its own, and route copies FAULTY into a register
-before its adaptive choice reads it.
+csr ANDs the empty flags into its BANK_SWAP decision and hands the swap to reconf from a
+register, and route copies FAULTY into a register before its adaptive choice reads it.
 
 Synthesis
 ---------
@@ -114,10 +114,16 @@ of it leaves a register and crosses the top as plain wires. Any other port betwe
 combinational crossing, and each crossing is listed with its reason in ``syn/gd_crossings.txt``.
 ``make lint`` fails when the table or the list no longer matches the RTL, and ``make port-kinds``
 writes the table again. A port that meets crossings of several kinds takes the largest delay
-among them. Two paths run through a unit from one combinational crossing to another (``csr`` to
-``reconf`` to ``route`` and ``voq`` by ``swap_o``, and ``ibuf`` to ``xbar`` to ``tx`` by
-``issue_o``). Their two budgets of 55% leave less than nothing inside the middle unit, so these
-paths miss in every run of ``reconf`` and ``xbar``.
+among them.
+
+A path of logic through a unit from one combinational crossing to another has two budgets of 55%
+around it, which leave less than nothing inside that unit. A register therefore ends each such
+path. The crossbar registers the issue of each output after its select, csr registers the bank
+swap, and csr takes the end of the initialization sweep into a register before a table access
+may issue. ``syn/gd_port_kinds.py`` traces the logic inside each unit from every crossing, and
+``make lint`` fails on such a path unless ``syn/gd_crossings.txt`` lists it. The one listed is
+the allocator's pending grant, whose valid waits on ``done_i`` from ibuf in the same cycle
+(``done_i`` to ``grant_o``).
 
 The far side of an external port is taken to clock its registers behind a tree of 230 ps. The
 far side of a port between units is taken to clock as deep as the unit's own tree, because the

@@ -312,7 +312,10 @@ its place in the backlog until the link takes it, and with a link that takes it 
 can be used again seven cycles after the issue. The reset BYTES cap of 768 has places for six
 128-byte flits, so an output of the full-size switch takes at most six full flits in every seven
 cycles (0.857 flits per cycle). A link that takes a flit in every cycle therefore sees a one-cycle
-gap after every sixth flit of a long packet, even one that has wholly arrived.
+gap after every sixth flit of a long packet, even one that has wholly arrived. An output learns of
+an issue a cycle after it, so in every cycle in which it offers room it counts one full flit more
+for the next cycle. After a cycle in which it offered room and got no flit, the read engine can
+therefore wait one cycle with the backlog a flit below a cap.
 
 Each output chooses among its output VLs by weighted high and low arbitration. VL_HIGH marks the
 high VLs, and VL_WEIGHT gives each VL a weight in 64-byte units. High VLs are served while the high

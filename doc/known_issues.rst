@@ -39,6 +39,11 @@ Failing tests
 * ``alloc_kept_out_*`` see the VL 1 input of the three-input case wait 3 grants against a bound of
   2. At weights of one cell the output's holder commits one more packet of the old VL after each
   change of VL, and that packet counts toward its VL's next turn.
+* ``top_watchdog_full`` fails (``make test``), because its second reconfiguration at 40% load
+  takes 3,750 cycles, and the case expects it to stay under the 3,000-cycle watchdog limit. The
+  limit leaves no room for the spread between traffic patterns, since the RTL before the
+  crossbar's issue register also took 3,726 cycles with seed 2. The case is not marked as a known
+  failure.
 
 Missed targets
 --------------
@@ -51,21 +56,15 @@ Missed targets
   another queue of the input has a ready head, and the VL choice's turn rule, which now runs each
   turn to its weight, costs about 0.017 at full size against the rule it replaced. The look-past VL
   requests (DR21) are meant to close this (Features not yet built).
-* The implementation figures below come from ``make synth`` and ``make pnr`` runs with the port
-  budgets by kind, on the RTL before the VL choice's turn rule, the token repair, the empty flags,
-  the count of left-out multicast copies and the credit hold's debit rule. No unit has been
-  synthesized or laid out on the current RTL.
-* The linked switch misses setup at WC by 518.9 ps inside the allocator (``u_hold.pend_q`` to
-  ``debit_q``) in ``make synth``. That run times setup and recovery at WC only, so hold and
-  removal between units are timed only in the unit layouts.
-* In ``make pnr`` gd_rx passes (setup at WC 86.8 ps, hold at BC 26.7 ps). gd_ibuf misses hold at BC
-  by 4.4 ps into ``skid_q``. gd_reconf misses setup by 400.0 ps (``csr_swap_i`` to ``swap_o``) and
-  gd_xbar by 599.3 ps (``issue_i`` to ``issue_o``), on paths through two combinational crossings,
-  which the port budgets cannot meet (design review, PB1). All four were proved equal to their RTL.
-  gd_route, gd_drop, gd_tx, gd_voq, gd_csr and gd_alloc have not been laid out with the port
-  budgets by kind.
-* In unit synthesis csr misses by 321.7 ps on ``init_done_i`` to ``tbl_o``, also a path through two
-  crossings.
+* gd_xbar has not been laid out on the current RTL.
+* gd_drop, gd_ibuf, gd_voq and gd_alloc have not been laid out on the current RTL. In its last
+  layout, on older RTL, gd_ibuf missed hold at BC by 4.4 ps into ``skid_q``.
+* The allocator's pending grant waits on ``done_i`` from ibuf in the same cycle, so a path runs
+  from ibuf through the allocator back to ibuf across two combinational crossings, which the port
+  budgets cannot meet (design review, PB1). The port check lists it, so ``make lint`` passes.
+* The linked switch missed setup at WC by 518.9 ps inside the allocator (``u_hold.pend_q`` to
+  ``debit_q``) in the last ``make synth``, on older RTL. That run times setup and recovery at WC
+  only, so hold and removal between units are timed only in the unit layouts.
 
 Open checks
 -----------
@@ -74,9 +73,9 @@ Open checks
   flip-flop, against trees with 80 to 190 ps of internal skew, costs many hold buffers (101,617 in
   gd_xbar and 6,379 in gd_ibuf in ``make pnr``).
 * The port kinds of the SDC are derived from the small build and taken as the same at every size.
-* BANK_SWAP decides on empty flags two cycles old, and a flit that reaches rx after that point is
-  looked up with the new bank, so no packet is missed, but the margin is zero and no assertion
-  checks it. STATUS.EMPTY does not wait for reconfiguration tokens in the header path, so a token
+* BANK_SWAP decides on empty flags one cycle old, and the banks move two cycles after the write,
+  so a flit that reaches rx after the flags were taken is looked up with the new bank. No packet
+  is missed, but the margin is zero and no assertion checks it. STATUS.EMPTY does not wait for reconfiguration tokens in the header path, so a token
   arriving on a disabled port whose link is still up can set its channel's bank select after the
   swap.
 * The line and branch coverage of the current RTL has no recorded figure. Its last full run of
@@ -87,9 +86,6 @@ Open checks
   tried, so no test keeps a turn whose VL drops its request with a choice in flight at exactly its
   weight, or forces a VL choice by an output hold while no VL requests the output. Both are listed
   as open in the mutant table.
-* ``top_watchdog_full`` failed once, on the token repair alone, with its second reconfiguration
-  at 40% load past the 3,000-cycle watchdog limit. It passes on the current RTL, and the cause of
-  the one failure was not found.
 * voq routes clean only with its macros placed by hand at one phase to the M5 track grid, and why
   that phase matters is not understood. A change to its pins or die must be laid out again before
   the placement is trusted.

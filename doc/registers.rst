@@ -319,8 +319,8 @@ Reconfiguration control
 
 A write to RECONF_START hands its epoch to reconf in the cycle the write takes effect, whatever the
 state, and reconf judges it as described under Reconfiguration. A write to BANK_SWAP swaps the
-banks in that cycle when the switch is IDLE, no table read is out, PORT_EN is zero and
-STATUS.EMPTY is set, and is refused with SLVERR otherwise. PORT_EN bits past ``NUM_PORTS`` are not
+banks one cycle after it takes effect when the switch is IDLE, no table read is out, PORT_EN is
+zero and STATUS.EMPTY is set, and is refused with SLVERR otherwise. PORT_EN bits past ``NUM_PORTS`` are not
 stored, so they never block a swap. A packet queued at the swap was routed with one bank and would
 take its output VLs and its class from the other, which is why the switch must be empty.
 
