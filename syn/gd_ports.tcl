@@ -295,6 +295,8 @@ set port_kind {
 #   gd_tx.dead_link_o->gd_csr.cause_i: the top merges the drop causes of every unit into one vector
 #   gd_voq.grant_desc_o->gd_ibuf.grant_i: the descriptor follows a dequeue of the same cycle
 #   gd_voq.grant_keep_o->gd_ibuf.grant_i: the keep bit follows a dequeue of the same cycle
+#   gd_voq.grant_mask_i->gd_voq.grant_keep_o: voq reads only the grant's mask, which leaves a register in alloc, so the keep bit's path starts at that register
+#   gd_voq.grant_mask_i->gd_voq.pop_o: voq reads only the grant's mask, which leaves a register in alloc, so the pop's path starts at that register
 #   gd_voq.mc_cand_o->gd_alloc.mc_cand_i: a select of registers by registers, as the allocator's rounds need it in the cycle
 #   gd_voq.mc_mark_o->gd_alloc.mc_mark_i: a select of registers by registers, as the allocator's rounds need it in the cycle
 #   gd_voq.mc_old_mark_o->gd_alloc.mc_old_mark_i: a select of registers by registers, as the allocator's rounds need it in the cycle
