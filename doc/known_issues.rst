@@ -29,6 +29,11 @@ Failing tests
   builds, and ``top_shallow_other_input_*`` (PR2) after about 760 cycles against 36, because the
   VL requests do not look past the requests in flight (DR21). ``top_shallow_same_input_full`` is
   listed with them and passes at 27 cycles.
+* ``alloc_vl_bursts_full`` sees VL 0 turns of 6 packets against the rule's 4 and the one packet
+  allowed beside it. When a burst of VL 0 ends, the two choices V counted ahead find no packet,
+  the count stays two cells below zero, and VL 0's next turn runs two cells long. Giving those
+  cells back when their slots pass cured this, but took the small build's mixed-VL permutation
+  rate from 0.9151 to 0.8898.
 * ``alloc_between_holds_*`` fail on their set-up, not on the holds. The case waits for input 0's
   one-cell head to be flagged 1 to 7 cycles after it shows, beside a stream of one-cell packets.
   The output now takes such a head in turn within two cycles, before its flag, so the case finds
