@@ -153,13 +153,14 @@ packet has ended, it can take a commit in each of *c* and *c+1*, so V counts its
 none, and the high units count the two choices only right after a one-cell commit. A turn ends when
 this count reaches the VL's weight, or when the VL asks no more and has no choice or commit in
 flight. It then passes round robin to the next VL of the class that asks. The ending VL's count
-drops by what V counted ahead, so it is back at zero once those two choices have committed. A choice
-that did not commit leaves the count below zero, and a commit of the VL after its turn ended (an
-uncounted choice, or the holder's next packet before a handover) leaves it above, so the next turn
-is longer or shorter by that much and the shares hold over many turns. While the turn's VL lacks a
-request but still has a choice or commit in flight, we keep its turn and give that slot to another
-VL, round robin from the last choice, because the request stage shows its next heads only after it
-has seen those commits.
+drops by what V counted ahead, so it is back at zero once those two choices have committed. Where
+the slot of such a choice passes without a commit of that VL, as at the end of a burst, the cell is
+given back and the count is again zero. A commit of the VL after its turn ended (an uncounted
+choice, or a packet longer than the cell counted) leaves the count above zero, so the next turn is
+shorter by that much and the shares hold over many turns. While the turn's VL lacks a request but
+still has a choice or commit in flight, we keep its turn and give that slot to another VL, round
+robin from the last choice, because the request stage shows its next heads only after it has seen
+those commits.
 
 For example, with weights of 4 and 1 cells and one input streaming one-cell VL 0 packets from *k*,
 V in *k+2* counts the commits of *k* and *k+1* and its choices for *k+2* and *k+3*, so VL 0 has sent

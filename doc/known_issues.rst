@@ -29,11 +29,6 @@ Failing tests
   builds, and ``top_shallow_other_input_*`` (PR2) after about 760 cycles against 36, because the
   VL requests do not look past the requests in flight (DR21). ``top_shallow_same_input_full`` is
   listed with them and passes at 27 cycles.
-* ``alloc_vl_bursts_full`` sees VL 0 turns of 6 packets against the rule's 4 and the one packet
-  allowed beside it. When a burst of VL 0 ends, the two choices V counted ahead find no packet,
-  the count stays two cells below zero, and VL 0's next turn runs two cells long. Giving those
-  cells back when their slots pass cured this, but took the small build's mixed-VL permutation
-  rate from 0.9151 to 0.8898.
 * ``alloc_between_holds_*`` fail on their set-up, not on the holds. The case waits for input 0's
   one-cell head to be flagged 1 to 7 cycles after it shows, beside a stream of one-cell packets.
   The output now takes such a head in turn within two cycles, before its flag, so the case finds
@@ -53,14 +48,14 @@ Failing tests
 Missed targets
 --------------
 
-* Under 58-byte permutation traffic the outputs carry 0.9763 packets per port and cycle at full
-  size, 0.9863 at the network build and 0.9653 at the small build (``make test``, target 1). With a
-  random VL in and out for every packet (``top_perm_mixed_*``) they carry 0.9663, 0.9863 and 0.9151,
-  and the worst ports 2,784, 2,938 and 17,873 packets in windows of 3,000, 3,000 and 20,000 cycles.
-  An output idles when its input's request names a queue whose entries are already in flight while
-  another queue of the input has a ready head, and the VL choice's turn rule, which now runs each
-  turn to its weight, costs about 0.017 at full size against the rule it replaced. The look-past VL
-  requests (DR21) are meant to close this (Features not yet built).
+* Under 58-byte permutation traffic the outputs carry 0.9944 packets per port and cycle at full
+  size, 0.9924 at the network build and 0.9879 at the small build (``make test``, target 1). With a
+  random VL in and out for every packet (``top_perm_mixed_*``) they carry 0.9944, 0.9910 and 0.8898,
+  and the worst ports 2,965, 2,964 and 17,308 packets in windows of 3,000, 3,000 and 20,000 cycles.
+  The small build's mixed figure fell from 0.9151 when V began to give back the cells of choices
+  that find no packet, which raised the five others. An output idles when its input's request
+  names a queue whose entries are already in flight while another queue of the input has a ready
+  head. The look-past VL requests (DR21) are meant to close this (Features not yet built).
 * The implementation figures below come from ``make synth`` and ``make pnr`` runs with the port
   budgets by kind, on the RTL before the VL choice's turn rule, the token repair, the empty flags,
   the count of left-out multicast copies and the credit hold's debit rule. No unit has been
@@ -95,7 +90,7 @@ Open checks
   five tests only.
 * Mutant rows m54 and m61 in the VL choice's turn rule survive every allocator and VL share test
   tried, ``alloc_vl_bursts_*`` included, and neither is equivalent to the VL choice on its own (a
-  SymbiYosys miter of ``gd_alloc_vlarb`` finds a difference in 2 and 4 steps). m54 keeps a turn
+  SymbiYosys miter of ``gd_alloc_vlarb`` finds a difference in 2 steps for each). m54 keeps a turn
   that has reached its weight while its VL's choices are in flight, and the slots it cannot use then
   go round robin from the last choice, as the turn would pass. m61 leaves a forced choice out of
   the count ahead, which moves one turn after a reservation by at most one cell, within the one

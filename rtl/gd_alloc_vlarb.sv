@@ -48,6 +48,13 @@ module gd_alloc_vlarb
   logic                  vl_live_q;
   vl_idx_t               vl_old_q;
   logic                  vl_old_live_q;
+  logic                  refund_near_q;
+  vl_idx_t               refund_near_vl_q;
+  logic                  refund_far_q;
+  vl_idx_t               refund_far_vl_q;
+  logic                  refund_near_d;
+  vl_idx_t               refund_near_vl_d;
+  logic                  refund_now;
 
   sent_t   [NUM_VLS-1:0] seen;
   sent_t   [NUM_VLS-1:0] ahead;
@@ -77,6 +84,8 @@ module gd_alloc_vlarb
   vmask_t                fill_rotated;
   vl_idx_t               fill_ptr;
   vl_idx_t               fill;
+  logic                  ahead_old;
+  logic                  ahead_new;
   vl_t                   choice;
   logic                  choice_live;
 
@@ -93,15 +102,23 @@ module gd_alloc_vlarb
   endfunction
 
   assign grant_vl = grant_vl_i[VL_IDX_W-1:0];
-  assign charge   = (units_i > units_t'(SENT_MAX)) ? SENT_MAX : sent_t'(units_i);
+  assign charge = (units_i > units_t'(SENT_MAX)) ? SENT_MAX : sent_t'(units_i);
 
   // Every commit counts toward the VL that sent it, whether or not that VL holds its turn. The
   // counts include every commit up to the cycle before, from the debit register.
+  // A turn that ended took the two choices counted ahead off its count. Where the slot of such a
+  // choice passes without a commit of that VL, the cell goes back, so a choice that found no packet
+  // does not lengthen the VL's next turn.
+  assign refund_now = refund_near_q && !(grant_i && grant_vl == refund_near_vl_q);
+
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
       seen[v] = sent_q[v];
       if (grant_i && 32'(grant_vl) == v) begin
         seen[v] = sent_add(sent_q[v], charge);
+      end
+      if (refund_now && 32'(refund_near_vl_q) == v) begin
+        seen[v] = sent_add(seen[v], sent_t'(CELL_UNITS));
       end
     end
     high_run_seen = high_run_q;
@@ -125,6 +142,9 @@ module gd_alloc_vlarb
 
   // The high units count the two choices only right after a one-cell commit
   assign high_streaming = open_i && grant_i && (units_i == units_t'(CELL_UNITS));
+
+  assign ahead_old = streaming && vl_old_live_q;
+  assign ahead_new = streaming && vl_live_q;
 
   always_comb begin
     ahead = seen;
@@ -233,6 +253,16 @@ module gd_alloc_vlarb
     end
   end
 
+  // Choices taken off the ending turn's count, by the slot whose commit shows next
+  always_comb begin
+    refund_near_d = refund_far_q;
+    refund_near_vl_d = refund_far_vl_q;
+    if (leave && ahead_old && vl_old_q == turn_vl) begin
+      refund_near_d = 1'b1;
+      refund_near_vl_d = turn_vl;
+    end
+  end
+
   assign vl_q_o = vl_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,6 +275,10 @@ module gd_alloc_vlarb
       vl_live_q <= 1'b0;
       vl_old_q <= '0;
       vl_old_live_q <= 1'b0;
+      refund_near_q <= 1'b0;
+      refund_near_vl_q <= '0;
+      refund_far_q <= 1'b0;
+      refund_far_vl_q <= '0;
     end else begin
       turn_q <= turn_d;
       sent_q <= sent_d;
@@ -254,6 +288,10 @@ module gd_alloc_vlarb
       vl_live_q <= choice_live;
       vl_old_q <= vl_q[VL_IDX_W-1:0];
       vl_old_live_q <= vl_live_q;
+      refund_near_q <= refund_near_d;
+      refund_near_vl_q <= refund_near_vl_d;
+      refund_far_q <= leave && ahead_new && vl_q[VL_IDX_W-1:0] == turn_vl;
+      refund_far_vl_q <= turn_vl;
     end
   end
 
