@@ -102,7 +102,7 @@ Open checks
   five tests only.
 * Mutant rows m54 and m61 in the VL choice's turn rule survive every allocator and VL share test
   tried, ``alloc_vl_bursts_*`` included, and neither is equivalent to the VL choice on its own (a
-  SymbiYosys miter of ``gd_alloc_vlarb`` finds a difference in 2 and 4 steps). m54 keeps a turn
+  SymbiYosys miter of ``gd_alloc_vlarb`` finds a difference in 2 steps for each). m54 keeps a turn
   that has reached its weight while its VL's choices are in flight, and the slots it cannot use then
   go round robin from the last choice, as the turn would pass. m61 leaves a forced choice out of
   the count ahead, which moves one turn after a reservation by at most one cell, within the one
