@@ -56,7 +56,6 @@ Missed targets
   another queue of the input has a ready head, and the VL choice's turn rule, which now runs each
   turn to its weight, costs about 0.017 at full size against the rule it replaced. The look-past VL
   requests (DR21) are meant to close this (Features not yet built).
-* gd_xbar has not been laid out on the current RTL.
 * gd_drop, gd_ibuf, gd_voq and gd_alloc have not been laid out on the current RTL. In its last
   layout, on older RTL, gd_ibuf missed hold at BC by 4.4 ps into ``skid_q``.
 * The allocator's pending grant waits on ``done_i`` from ibuf in the same cycle, so a path runs
@@ -70,7 +69,7 @@ Open checks
 -----------
 
 * Taking the earliest change of an input between units as 50 ps before the unit's earliest
-  flip-flop, against trees with 80 to 190 ps of internal skew, costs many hold buffers (101,617 in
+  flip-flop, against trees with 80 to 190 ps of internal skew, costs many hold buffers (108,189 in
   gd_xbar and 6,379 in gd_ibuf in ``make pnr``).
 * The port kinds of the SDC are derived from the small build and taken as the same at every size.
 * BANK_SWAP decides on empty flags one cycle old, and the banks move two cycles after the write,
