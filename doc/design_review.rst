@@ -587,9 +587,9 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - high
      - Keeping a multicast head a candidate beside a credit hold and letting it go ahead at the
        handover (C2) does not give CH3, because the new holder's claim takes it out again.
-     - C2 is not built. The proposed fix is a pending multicast record in R, taken ahead of the
-       pointer once no credit hold stands on its mask.
-     - alloc_credit_hold_mc_*, a listed known failure
+     - C2 is not built. A pending multicast record in R splits the head, and its copy takes the
+       held output's next claim (MS1 to MS8).
+     - alloc_credit_hold_mc_*, top_credit_hold_mc_*
    * - CR6
      - high
      - C2 ties two outputs through the candidate's input, so its own short head on another output
@@ -642,18 +642,19 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - high
      - A pending multicast record that waits for a credit hold on one output keeps a flagged head
        on its other output from its own credit hold, and that head ages out.
-     - Not built, with the pending record of CR5, because it depends on the multicast claims of
-       DR23 (MC8).
-     - top_credit_hold_mc_*, a listed known failure
+     - Replaced. The record bars no claim on any output, and its head is split, so the flagged
+       head takes its own credit hold (MS4 to MS6).
+     - alloc_mc_pending_*, top_credit_hold_mc_*
    * - DR23
      - high
      - A multicast head short of credit is never eligible, never counts toward its wait and is
        never flagged, so it is discarded at its lifetime with every multicast packet behind it.
-     - Not built. The planned fix (a reservation that also takes each short channel's returns)
-       stopped the 4x4 mesh at full load: two reservations in neighbouring switches each closed an
-       output that the other's missing credit drained through. Two revisions failed review (MC1 to
-       MC10).
-     - top_mc_short_*, a listed known failure
+     - The planned fix (a reservation that also takes each short channel's returns) stopped the
+       4x4 mesh at full load, because two reservations in neighbouring switches each closed an
+       output that the other's missing credit drained through, and two revisions failed review
+       (MC1 to MC10). drop now flags multicast heads, and a flagged head is served copy by copy,
+       each copy claiming only its own output channel (MS1 to MS8).
+     - alloc_mc_short_*, top_mc_short_*, top_mc_split_short_*, net_mesh4_ud_load100
    * - DR24
      - high
      - Port budgets of 80% out and 20% in leave no time for the wire between units, and a register
@@ -750,3 +751,63 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
        through a unit from one crossing to another that is not listed. The allocator's pending
        grant (done_i to grant_o) is listed and not fixed.
      - make lint, make pnr of gd_reconf, gd_xbar and gd_csr, top_starve_cells_*
+   * - MS1
+     - high
+     - Split service. A one-cell split copy committed in one cycle is still named by the request
+       registered before that commit, and since a copy moves no queue head the bypass lets the
+       allocator commit it again.
+     - A copy committed in the cycle before, by either stage, is taken off the remaining set that
+       E judges, M1 voids a split request whose copy was committed then, and a split request names
+       no entry behind it.
+     - a_keep_within_rem and a_split_no_next in every simulation, alloc_mc_short_*, top_mc_split_short_*
+   * - MS2
+     - high
+     - Split service. A trim or lifetime end in the cycle of a copy commit can leave a packet with
+       no copy left and no last read (its cells, credit and old count leak, and the
+       reconfiguration never completes), or end it twice (credit returned twice, the old count
+       falls twice and a token can pass an old packet).
+     - Each packet has exactly one end. The commit that empties the remaining set is the last
+       copy, and its read is the departure. A trim or lifetime end that empties the set, or a
+       lifetime end with copies left, sends the packet to the discard slot after any copy read in
+       flight. A commit and a trim of one cycle are applied to one state, commit first.
+     - top_mc_split_fall_*, top_mc_split_hoq_*, top_mc_split_reconf_*
+   * - MS3
+     - medium
+     - Split service. A split head that takes an output hold on every copy at once keeps the
+       outputs of its later copies idle while its one read engine sends the earlier ones (about
+       676 cycles for 15 copies at MTU 4096).
+     - A split head requests one copy at a time and holds at most one output.
+     - alloc_mc_short_*, top_mc_split_short_*
+   * - MS4
+     - medium
+     - Pending record. Multicast heads recorded one after another on one output channel each go
+       ahead of the same flagged head, up to 33 times at MTU 4096.
+     - No record is made on an output channel whose current claim came from a record.
+     - none
+   * - MS5
+     - medium
+     - Pending record. A recorded copy trimmed by a link fall or FAULTY leaves the switch-wide
+       record standing on a copy that no longer exists.
+     - The record ends when its copy leaves the remaining set.
+     - none
+   * - MS6
+     - low
+     - Readiness was defined for the whole head, so a recorded head, which meets a claim by
+       definition, ended its record in the cycle it was made.
+     - Readiness is per copy, and the record ends when its copy stops being ready for any reason
+       other than the awaited hold.
+     - alloc_credit_hold_mc_*, alloc_mc_pending_*
+   * - MS7
+     - medium
+     - Split requests for every multicast queue of every input would add about 348,000 cells,
+       past the 1,300,000-cell budget of the request stages and allocator.
+     - One split head per input at a time, held in flops. A multicast head flagged while another
+       of its input is split pauses its timer until that head leaves.
+     - make synth
+   * - MS8
+     - low
+     - Nothing said how a packet with some copies sent and the rest dropped is counted or checked.
+     - Every copy uses the bank the packet was routed with. A packet dropped as HOQ after some
+       copies left counts once on its input, and the copies sent stand whole. A trim counts per
+       output by its cause.
+     - top_mc_split_hoq_*, top_mc_split_plant_*_small
