@@ -8,74 +8,36 @@ so they run but do not fail the suite.
 Failing tests
 -------------
 
-* ``top_perm58_*`` and ``top_perm_mixed_*`` fail on the permutation rate, which is a missed target
-  (below).
 * ``top_uniform90_small`` accepts 0.8332 of the offered load (``make test``). The test offers 90 %
   of the link rate in 276-byte packets (256-byte payloads) spread over both VLs. Its links carry
   625/1152 of a flit per cycle, which is 200 Gb/s at full size but 100 Gb/s at the small build. The
   cable takes 36 cycles each way, the receiver returns credit 2 cycles after each tail, and the
   downstream pool is 64 units. The small build's buffer of 64 cells cannot cover that credit loop,
   and the target is met at full size.
-* ``top_stress_reconf_small_s2``, ``top_stress_reconf_net_s2``, ``top_stress_reconf_net_s3`` and
-  ``top_stress_flap_full`` count more HOQ drops on an input than packets that left on no output.
-  A multicast head served copy by copy that reaches its lifetime with copies left is counted as HOQ
-  after its other copies left (Drops in the interface specification), and the scoreboard still
-  takes an HOQ count only for a packet that left nowhere.
-* ``top_shallow_same_input_*`` (PR1) see a lone one-cell packet beside its own input's stream of
-  2-cell packets leave after 31 to 34 cycles against a bound of 28 at the small and network
-  builds, and ``top_shallow_other_input_*`` (PR2) after about 760 cycles against 36, because the
-  VL requests do not look past the requests in flight (DR21). ``top_shallow_same_input_full`` is
-  listed with them and passes at 27 cycles.
-* ``alloc_between_holds_*`` fail on their set-up, not on the holds. The case waits for input 0's
-  one-cell head to be flagged 1 to 7 cycles after it shows, beside a stream of one-cell packets.
-  The output now takes such a head in turn within two cycles, before its flag, so the case finds
-  no second flagged commit for offsets of 1 and more.
-* ``top_starve_cells_shared_*`` see 6 VL 0 stream packets leave between the two heads of input 2
-  against a bound of 4. The second head, on VL 1, shows its request only once tx forms VL 1's
-  figure again, four cycles after the credit hold on VL 0 ends, and until then the output serves
-  VL 0 in every cycle. It used to lose two of those cycles to handovers between the streams.
+* ``top_shallow_same_input_small`` and ``_net`` (PR1) see a lone one-cell packet beside its own
+  input's stream of 2-cell packets leave after 32 to 36 cycles against a bound of 28. It commits
+  12 cycles after arrival and then waits about 23 cycles in tx's flit FIFO behind stream packets
+  at the half-rate link, where the bound allows for two packets ahead.
+* ``top_shallow_other_input_*`` (PR2) see the lone packet leave after about 760 cycles against 36.
+  The input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
+  output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a
+  hand-over. The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
 * ``top_vl_share_full`` and ``top_vl_share_one_vl_full`` get each VL's share within 0.03 of the
   weighted arbitration rule, but output 0 carries 1,992 packets (1,994 with one VL per input) in
   2,000 cycles against the 1,998 expected while every VL has packets waiting (``make test``). Each
   idle comes from tx's backlog cap. The test's flits of 58 to 128 bytes now and then fill the
   768 bytes of the reset BYTES cap, the read engine of the packet in service waits a cycle, the
   next source's grant is taken a cycle late, and the accept behind it is killed, so each such event
-  costs two slots. With one slot each the output would still carry about 1,996 packets.
-@@TIMING@@
-* ``top_vl_share_*`` and ``top_vl_share_one_vl_*`` get each VL's share within 0.03 of the weighted
-  arbitration rule, but output 0 carries 1,206 packets (1,394 with one VL per input) at full size and 1,425 (1,323)
-  at the small build in 2,000 cycles against the 1,998 expected
-  while every VL has packets waiting (``make test``). The output idles when it hands over between
-  inputs that stream on the same VL.
-* ``alloc_vl_*`` find idle cycles inside VL 0's turns at weights of 4 and 1 cells. A lone input fed
-  three packets deep idles one cycle in four, and VL 0's turns now run to the rule's 4 packets.
-* ``alloc_kept_out_*`` see the VL 1 input of the three-input case wait 3 grants against a bound of
-  2. At weights of one cell the output's holder commits one more packet of the old VL after each
-  change of VL, and that packet counts toward its VL's next turn.
-* ``top_watchdog_full`` fails (``make test``), because its second reconfiguration at 40% load
-  takes 3,750 cycles, and the case expects it to stay under the 3,000-cycle watchdog limit. The
-  limit leaves no room for the spread between traffic patterns, since the RTL before the
-  crossbar's issue register also took 3,726 cycles with seed 2. The case is not marked as a known
-  failure.
+  costs two slots.
 
 Missed targets
 --------------
 
-* The request stage synthesized alone (``gd_voq_req`` of ``make synth``) misses setup by 140.8 ps
-  from ``hold_i`` to ``short_q``, against 59.5 ps before split service, because a split head's
-  claims, flags and short report now pass through the choice of its one copy. It has 68,062 cells
-  against 63,563 before, both without the look-past VL requests.
-
-* Under 58-byte permutation traffic the outputs carry 0.9763 packets per port and cycle at full
-  size, 0.9863 at the network build and 0.9653 at the small build (``make test``, target 1). With a
-  random VL in and out for every packet (``top_perm_mixed_*``) they carry 0.9663, 0.9863 and 0.9151,
-  and the worst ports 2,784, 2,938 and 17,873 packets in windows of 3,000, 3,000 and 20,000 cycles.
-  An output idles when its input's request names a queue whose entries are already in flight while
-  another queue of the input has a ready head, and the VL choice's turn rule, which now runs each
-  turn to its weight, costs about 0.017 at full size against the rule it replaced. The look-past VL
-  requests (DR21) are meant to close this (Features not yet built).
-* gd_drop, gd_ibuf, gd_voq and gd_alloc have not been laid out on the current RTL. In its last
-  layout, on older RTL, gd_ibuf missed hold at BC by 4.4 ps into ``skid_q``.
+* The request stages and the allocator have not been synthesized together on the current RTL.
+  @@SYNTH@@
+* gd_drop, gd_ibuf, gd_voq, gd_xbar and gd_alloc have not been laid out on the current RTL. In its
+  last layout, on older RTL, gd_ibuf missed hold at BC by 4.4 ps into ``skid_q``, and gd_alloc
+  missed setup at WC.
 * The allocator's pending grant waits on ``done_i`` from ibuf in the same cycle, so a path runs
   from ibuf through the allocator back to ibuf across two combinational crossings, which the port
   budgets cannot meet (design review, PB1). The port check lists it, so ``make lint`` passes.
@@ -92,9 +54,9 @@ Open checks
 * The port kinds of the SDC are derived from the small build and taken as the same at every size.
 * BANK_SWAP decides on empty flags one cycle old, and the banks move two cycles after the write,
   so a flit that reaches rx after the flags were taken is looked up with the new bank. No packet
-  is missed, but the margin is zero and no assertion checks it. STATUS.EMPTY does not wait for reconfiguration tokens in the header path, so a token
-  arriving on a disabled port whose link is still up can set its channel's bank select after the
-  swap.
+  is missed, but the margin is zero and no assertion checks it. STATUS.EMPTY does not wait for
+  reconfiguration tokens in the header path, so a token arriving on a disabled port whose link is
+  still up can set its channel's bank select after the swap.
 * The line and branch coverage of the current RTL has no recorded figure. Its last full run of
   ``make coverage`` stopped because the coverage simulator aborted every top-level test in a
   testbench wait that the event simulator accepts, and the rewritten wait has been run there on
@@ -106,13 +68,6 @@ Open checks
   go round robin from the last choice, as the turn would pass. m61 leaves a forced choice out of
   the count ahead, which moves one turn after a reservation by at most one cell, within the one
   packet that the VL cases allow. Both are listed as open in the mutant table.
-* ``top_watchdog_full`` failed once, on the token repair alone, with its second reconfiguration
-  at 40% load past the 3,000-cycle watchdog limit. It passes on the current RTL, and the cause of
-  the one failure was not found.
-@@TIMING@@
-  tried, so no test keeps a turn whose VL drops its request with a choice in flight at exactly its
-  weight, or forces a VL choice by an output hold while no VL requests the output. Both are listed
-  as open in the mutant table.
 * voq routes clean only with its macros placed by hand at one phase to the M5 track grid, and why
   that phase matters is not understood. A change to its pins or die must be laid out again before
   the placement is trusted.
@@ -195,8 +150,10 @@ Open checks
   with a trim or a lifetime end in one cycle (design review, MS2). They are checked in simulation
   by the request stage's assertions on the remaining set and keep bit only.
 * No test lets every remaining link of a split head fall after a copy has left, so the discard
-  without an input count and the DEAD_LINK count of its lost copies are not seen in a test of this
-  branch.
+  without an input count and the DEAD_LINK count of its lost copies are not seen in any test.
+* No test records two multicast heads one after the other on one output channel (design review,
+  MS4) or trims a recorded copy by a link fall or FAULTY (MS5), so those two rules of the pending
+  record are not seen in any test.
 
 Limits of the starvation holds
 ------------------------------
@@ -237,10 +194,6 @@ Limits of the starvation holds
 
 Features not yet built
 ----------------------
-
-* The look-past VL requests (DR21) are not in the RTL. A build of them carried 0.9998 and 0.9997
-  packets per port and cycle at full and network size on its own, but together with the VL
-  choice's turn rule it failed the permutation, shared starvation and watchdog cases.
 
 * Source-routed packets, overlapping reconfigurations tracked by epoch, congestion marking with an
   injection-throttle interface, partition-key enforcement and link-level retry are later work.
