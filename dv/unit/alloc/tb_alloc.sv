@@ -2085,6 +2085,8 @@ module tb_alloc;
     drain("two reservations", 400);
   endtask
 
+  localparam int unsigned BLOCKER_FLITS = 8;
+
   // Input 1's flagged one-cell head for output 2 commits, and input 0's head there is flagged
   // the given number of cycles after input 1's, while input 3 streams one-cell packets to the
   // output. A hold that ends and its next holder are decided in the same cycle, and R reads the
@@ -2095,6 +2097,7 @@ module tb_alloc;
     int unsigned out = 2 % NUM_PORTS;
     int unsigned head_in[2] = '{1, 0};
     int unsigned streamer = 3 % NUM_PORTS;
+    int unsigned blocker = 2 % NUM_PORTS;
     int unsigned q = out * NUM_VLS;
     int unsigned waited = 0;
     int unsigned unflagged = 0;
@@ -2113,6 +2116,17 @@ module tb_alloc;
       stream_to(streamer, out, 1);
       step(1);
     end
+
+    // The output takes an unflagged one-cell head within two cycles, before its flag. Input 2's
+    // long packet keeps it busy while the heads show, so that their flags come first.
+    void'(env.add_unicast(blocker, out, 0, '0, len_t'(BLOCKER_FLITS * FLIT_BYTES), 1'b0));
+    while (env.queue[blocker][q].size() != 0 && waited < 100) begin
+      stream_to(streamer, out, 1);
+      step(1);
+      waited++;
+    end
+    env.check(env.queue[blocker][q].size() == 0, "between two holds: long packet not committed");
+    waited = 0;
     foreach (head_in[k]) begin
       void'(env.add_unicast(head_in[k], out, 0, '0, len_t'(58), 1'b0));
       env.flag_cycle[head_in[k]][q] = -1;
@@ -2134,6 +2148,11 @@ module tb_alloc;
     first_at = (at[0] < at[1]) ? at[0] : at[1];
     second_at = (at[0] < at[1]) ? at[1] : at[0];
     second_flag = (at[0] < at[1]) ? flag[1] : flag[0];
+
+    // A commit within a cycle of the flag went through the ordinary rounds, before any hold
+    env.check(at[0] >= flag[0] + 2, $sformatf(
+              "between two holds: input %0d committed %0d cycles after its flag, before its hold",
+              head_in[0], at[0] - flag[0]));
     from = (second_flag <= first_at) ? first_at + 1 : second_flag + 4;
     foreach (env.commit_cycle[out][k]) begin
       if (env.commit_cycle[out][k] >= from && env.commit_cycle[out][k] < second_at &&
