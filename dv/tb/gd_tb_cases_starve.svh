@@ -285,11 +285,15 @@
 
       // The interface specification does not say whether two packets of one input channel for
       // two VLs of one output share a queue, so the starvation bound is not applied to them.
-      // VL 1 then takes the turn after every VL 0 packet, since each one-cell packet is the
-      // whole weight of one unit, and we allow four VL 0 packets for the choices and commits
-      // already under way when the second head reaches the front.
+      // VL 1 takes the turn after every VL 0 packet, since each one-cell packet is the whole
+      // weight of one unit, but the second head can ask only on a plain figure. With the first
+      // head's commit in M1 at c, R ends the credit hold on VL 0 at c+2, so E bars the streams up
+      // to c+2 and their first commit is at c+4. tx forms VL 1's figure plain at c+5, two cycles
+      // after the claim it reads, C registers it at c+6 and E forms the VL 1 request at c+7. V
+      // chooses VL 1 at c+8 for M1 at c+10, and until then the streams can commit in each of
+      // c+4 to c+9, which allows six VL 0 packets between the heads.
       if (shared)
-        gd_log::check(between <= 4, $sformatf(
+        gd_log::check(between <= 6, $sformatf(
                       "%0d packets of other inputs on vl0 left between the two heads of input %0d",
                       between, x));
     end
