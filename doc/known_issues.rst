@@ -29,13 +29,20 @@ Failing tests
   768 bytes of the reset BYTES cap, the read engine of the packet in service waits a cycle, the
   next source's grant is taken a cycle late, and the accept behind it is killed, so each such event
   costs two slots.
+* ``top_watchdog_full`` sees its second reconfiguration at 40 % load take 3,322 cycles against the
+  3,000-cycle watchdog limit that the case expects it to stay under. The case starts it while
+  about 2,000 packets are still pending from the load before, and waiting for them does not help,
+  because at full size several hundred packets stay in flight at that load for 50,000 cycles.
+  Whether that is the load the new routing function puts on some output or a rate fault of the
+  switch has not been found.
 
 Missed targets
 --------------
 
-* The request stages and the allocator have not been synthesized together on the current RTL.
-  @@SYNTH@@
-* gd_drop, gd_ibuf, gd_voq, gd_xbar and gd_alloc have not been laid out on the current RTL. In its
+* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 607.3 ps (133,038 cells) and
+  the request stage gd_voq_req by 26.4 ps (72,760 cells). The 16 request stages and the allocator
+  come to 1,297,198 cells against 1,300,000. The linked switch has not been timed on this RTL.
+* gd_drop, gd_ibuf, gd_voq and gd_alloc have not been laid out on the current RTL. In its
   last layout, on older RTL, gd_ibuf missed hold at BC by 4.4 ps into ``skid_q``, and gd_alloc
   missed setup at WC.
 * The allocator's pending grant waits on ``done_i`` from ibuf in the same cycle, so a path runs
