@@ -286,6 +286,48 @@ VL 1 packets, with weights of one cell. While input 3 streams, V turns to VL 0 a
 are recorded. Input 0 wins the handover and input 1 keeps its place. While input 0 streams, V turns
 to VL 1 and input 3 is recorded beside input 1, so the next two handovers go to 1 and 3.
 
+Both rules close the output to the holder as a whole, but the holder can also have a packet that
+was kept out. When the chosen VL differs from the VL of the output's last commit, which is the
+holder's own last packet, the holder's unicast requests on the chosen VL are offered as though the
+holder had been kept out on that VL (the turn offer). They are offered over ``refused_q`` and beside
+the recorded inputs, and they take their place in the chosen VL's round robin like any other
+request. The holder's requests off the chosen VL, those on the VL of its last packet and its
+multicast requests stay closed. Both rounds apply the turn offer.
+
+A stream on one VL never gets the turn offer, because its next packet is either off the chosen VL
+or on the VL of the last commit, so ``refused_q`` hands such a stream over as before. A holder that
+sends on several VLs wins at most its place in each VL's round robin, because its commit moves that
+VL's pointer past it, and a third input on the stream's VL is still offered nothing while a
+recorded input is offered.
+
+For example, input 2 streams 2-cell VL 1 packets to output 3 and input 0 streams 2-cell VL 0
+packets to it, with weights of one cell, and a lone one-cell VL 0 packet L joins input 2's VL 0
+queue. The two inputs take turns at the handovers. When input 0's packet ends, V has given the turn
+to VL 1 and input 2 takes the output with a VL 1 packet. When that packet ends, V has chosen VL 0
+and E asks for L. Without the turn offer input 2 would be refused there and only the recorded input
+0 offered, and at input 2's next turn V would again have chosen VL 1, so L would wait for its
+starving flag, more than 500 cycles. With it, L competes with input 0 on VL 0, whose pointer stands
+past input 0 after its last commit, and L commits at that handover. Input 0 keeps its record and
+wins the handover after input 2's next VL 1 packet.
+
+Wait on a free output
+~~~~~~~~~~~~~~~~~~~~~
+
+The rules above bound the wait of a ready unicast head by the VL arbitration. Take a head H of
+input *j* on VL *v* for output *o* that stays ready and fits, where no hold, reservation or pending
+record stands on *o*, and *j* has no discard pending and sends to no other output. H commits at the
+first handover of *o* at which V has chosen *v* and no input ahead of *j* on *v*'s pointer asks on
+*v*. Counted from the cycle in which E first sees H, *o* therefore starts at most
+
+   B = 2 + K + (K + 1) A
+
+other packets before H. The 2 covers the packet in service and the one committed behind it, *K* is
+the number of other inputs asking for *o* on *v*, each of which wins *v* at most once before *j*,
+and *A* is the number of packets that the weighted rule of the interface specification sends on
+other VLs between two turns of *v*. *j*'s own packets ahead of H in its queue are not counted. With
+two VLs of weight one cell and packets of two cells or more, *A* is 1, so B is 3 for a lone head
+and 5 beside one other input on *v*.
+
 Discard slot
 ------------
 
