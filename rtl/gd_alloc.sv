@@ -286,6 +286,10 @@ module gd_alloc
   vl_t     [NUM_PORTS-1:0] commit_outvl;
   pmask_t                  in_offer;
   pmask_t  [NUM_PORTS-1:0] out_offer;
+  pmask_t  [NUM_PORTS-1:0] out_own;
+  pmask_t  [NUM_PORTS-1:0] kept_out;
+  pmask_t  [NUM_PORTS-1:0] out_base;
+  vl_t     [NUM_PORTS-1:0] last_vl;
   pmask_t                  in_late;
   pmask_t                  out_late;
   pmask_t                  out_after_one;
@@ -331,6 +335,10 @@ module gd_alloc
       .pass_i         (hold_pass),
       .in_offer_i     (in_offer),
       .out_offer_i    (out_offer),
+      .own_i          (out_own),
+      .kept_out_i     (kept_out),
+      .out_base_i     (out_base),
+      .last_vl_i      (last_vl),
       .in_late_i      (in_late),
       .out_late_i     (out_late),
       .out_after_one_i(out_after_one),
@@ -448,7 +456,11 @@ module gd_alloc
       .out_late_o    (out_late),
       .lead_o        (lead),
       .busy_o        (busy_o),
-      .busy_next_o   (busy_next)
+      .busy_next_o   (busy_next),
+      .own_o         (out_own),
+      .kept_out_o    (kept_out),
+      .out_base_o    (out_base),
+      .last_vl_o     (last_vl)
   );
 
   // Outputs that cannot take a commit in the next cycle from packets committed up to the cycle

@@ -33,7 +33,11 @@ module gd_alloc_hold
     output pmask_t                       out_late_o,
     output pmask_t       [NUM_PORTS-1:0] lead_o,
     output pmask_t                       busy_o,
-    output pmask_t                       busy_next_o
+    output pmask_t                       busy_next_o,
+    output pmask_t       [NUM_PORTS-1:0] own_o,
+    output pmask_t       [NUM_PORTS-1:0] kept_out_o,
+    output pmask_t       [NUM_PORTS-1:0] out_base_o,
+    output vl_t          [NUM_PORTS-1:0] last_vl_o
 );
 
   alloc_grant_t [NUM_PORTS-1:0] pend_q;
@@ -157,6 +161,20 @@ module gd_alloc_hold
       end
     end
   end
+
+  // The rounds add the turn offer to the offer below and apply the kept-out term last, as it is
+  // the latest of these terms
+  always_comb begin
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        out_base_o[j][o] = !(refused_q[o] && own[j][o]) && !(handover_kept[o] && !waiting_q[o][j]);
+      end
+    end
+  end
+
+  assign own_o      = own;
+  assign kept_out_o = kept_out;
+  assign last_vl_o  = last_vl_q;
 
   always_comb begin
     blocked = '0;

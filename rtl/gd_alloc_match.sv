@@ -33,6 +33,10 @@ module gd_alloc_match
     // Hold state and live checks
     input  pmask_t                                   in_offer_i,
     input  pmask_t    [NUM_PORTS-1:0]                out_offer_i,
+    input  pmask_t    [NUM_PORTS-1:0]                own_i,
+    input  pmask_t    [NUM_PORTS-1:0]                kept_out_i,
+    input  pmask_t    [NUM_PORTS-1:0]                out_base_i,
+    input  vl_t       [NUM_PORTS-1:0]                last_vl_i,
     input  pmask_t                                   in_late_i,
     input  pmask_t                                   out_late_i,
     input  pmask_t                                   out_after_one_i,
@@ -155,6 +159,22 @@ module gd_alloc_match
     end
   end
 
+  // Turn offer. While the chosen VL differs from the VL of the output's last commit, the holder's
+  // unicast request on the chosen VL is offered over the refusal and the record. M2 takes the
+  // comparison of its own allocation's cycle, because its requests were judged against that
+  // choice. The holder gets no turn offer in M1 where its long request would keep the output
+  // behind its own single-flit grant, as the keep would then defer every other input on the VL.
+  pmask_t                 off_turn;
+  pmask_t                 off_turn_q;
+  pmask_t [NUM_PORTS-1:0] turn1;
+  pmask_t [NUM_PORTS-1:0] turn2;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      off_turn[o] = chosen_vl_i[o] != last_vl_i[o];
+    end
+  end
+
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_m1
     assign disc_live[i] = disc_req_i[i].valid && in_offer_i[i] &&
         !(last_deq_i[i].valid && last_deq_i[i].q == disc_req_i[i].q);
@@ -196,8 +216,10 @@ module gd_alloc_match
       assign ask = repeat1[i][o] ? req.next :
           own_before ? (req.head && last_one_i[i] && req.head_fit_after) :
           other_before ? (req.head && out_after_one_i[o] && req.head_fit_after) : req.head;
-      assign open = in_open1[i] && out_offer_i[i][o] && out_open_i[o] && !res_i.mask[o] &&
-          !shut1[i][o];
+      assign turn1[i][o] = own_i[i][o] && off_turn[o] && uc_chosen1[i][o] &&
+          !(lead_i[o][i] && long1[i][o]);
+      assign open = in_open1[i] && out_open_i[o] && !res_i.mask[o] && !shut1[i][o] &&
+          (out_base_i[i][o] || turn1[i][o]) && !kept_out_i[i][o];
       assign uc_want[i][o] = ask && !pass1[i][o];
       assign uc_chosen1[i][o] = repeat1[i][o] ? (req.next_outvl == chosen_vl_i[o]) : req.head_chosen;
       assign outvl1[i][o] = repeat1[i][o] ? req.next_outvl : req.head_outvl;
@@ -240,8 +262,9 @@ module gd_alloc_match
     pmask_t base2;
     pmask_t keep2;
     logic   held_live2;
-    assign open2 = out_offer_i[i] & out_open_i & ~old_out_busy_i & ~old_killed_i[i] & ~res_i.mask &
-        ~shut2[i];
+    assign turn2[i] = own_i[i] & off_turn_q & uc_chosen2[i];
+    assign open2 = out_open_i & ~old_out_busy_i & ~old_killed_i[i] & ~res_i.mask & ~shut2[i] &
+        (out_base_i[i] | turn2[i]) & ~kept_out_i[i];
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       assign keep2[o] = uc_old_i[i][o].head && !old_in_busy_i[i] && in_offer_i[i] && open2[o];
@@ -454,11 +477,13 @@ module gd_alloc_match
       prev_holder_q <= '0;
       passed_q      <= '0;
       repeated_q    <= '0;
+      off_turn_q    <= '0;
     end else begin
       out_ptr_q  <= out_ptr_d;
       in_ptr_q   <= in_ptr_d;
       passed_q   <= pass1;
       repeated_q <= repeat1;
+      off_turn_q <= off_turn;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         prev_held_q[o]   <= hold_i[o].valid;
         prev_holder_q[o] <= hold_i[o].port;
@@ -485,11 +510,28 @@ module gd_alloc_match
     `GD_ASSERT(a_in_ptr_in_range, 32'(in_ptr_q[i]) < NUM_PORTS)
     `GD_ASSERT(a_out_ptr_in_range, 32'(out_ptr[i]) < NUM_PORTS)
     `GD_ASSERT(a_commit_on_offered_input, (commit_o[i].kind != ACC_NONE) |-> in_offer_i[i])
-    `GD_ASSERT(a_commit_on_offered_outputs, (commit_o[i].mask & ~out_offer_i[i]) == '0)
+    `GD_ASSERT(a_commit_on_offered_outputs,
+               (commit_o[i].mask & ~out_offer_i[i] & ~(from_old[i] ? turn2[i] : turn1[i])) == '0)
     `GD_ASSERT(a_uc_commit_one_output, (commit_o[i].kind == ACC_UC) |-> $onehot(commit_o[i].mask))
     `GD_ASSERT(a_old_commit_on_quiet_input, from_old[i] |-> !old_in_busy_i[i])
     `GD_ASSERT(a_old_commit_on_quiet_outputs,
                from_old[i] |-> ((commit_o[i].mask & old_out_busy_i) == '0))
+  end
+
+  // A commit that only the turn offer opened is a unicast on the chosen VL, off the VL of the
+  // output's last commit, and never takes the output while the keep defers another input there
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_turn_check
+    pmask_t deferred_col;
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+      logic by_turn;
+      assign deferred_col[i] = deferred_o[i][o];
+      assign by_turn = commit_o[i].mask[o] && !out_offer_i[i][o];
+      `GD_ASSERT(a_turn_commit_unicast, by_turn |-> commit_o[i].kind == ACC_UC)
+      `GD_ASSERT(a_turn_commit_new_vl, by_turn |-> outvl_o[o] != last_vl_i[o])
+      `GD_ASSERT(a_turn_commit_chosen_vl,
+                 (by_turn && !from_old[i]) |-> outvl_o[o] == chosen_vl_i[o])
+      `GD_ASSERT(a_turn_commit_not_kept, by_turn |-> ((deferred_col & ~(pmask_t'(1) << i)) == '0))
+    end
   end
 
   // A held output goes only to its holder, or to the multicast holder's multicast, in a round

@@ -3456,6 +3456,195 @@ module tb_alloc;
     env.sl2vl = '0;
   endtask
 
+  // Turn offer
+
+  localparam int unsigned TURN_OUT = 3;
+  localparam int unsigned TURN_HOLDER = 2;
+  localparam int unsigned TURN_RIVAL = 0;
+  localparam int unsigned TURN_OTHER = 1;
+  localparam int unsigned TURN_CYCLES = 1500;
+  localparam int unsigned TURN_STREAM_FLITS = 4;
+  localparam int unsigned TURN_STREAM_WEIGHTS[3] = '{1, 4, 8};
+  localparam int unsigned TURN_OTHER_FLITS[4] = '{1, 2, 3, 5};
+  localparam int unsigned TURN_STALLS[3] = '{10, 30, 60};
+
+  // Counters of the turn offer cases, kept by the monitor below from the rounds' commits and the
+  // hold state of output TURN_OUT
+  bit          turn_watch = 1'b0;
+  int          turn_last_vl = -1;
+  int unsigned turn_m2_windows = 0;
+  int unsigned turn_m2_commits = 0;
+  int unsigned turn_m2_bad = 0;
+  int unsigned turn_bad = 0;
+  int unsigned turn_keeps = 0;
+  int unsigned turn_keep_bad = 0;
+  int unsigned turn_keep_rival = 0;
+  bit          turn_keep_open = 1'b0;
+  int          turn_chosen_before = -1;
+
+  // The holder is closed by the refusal while another input is kept out, and the document offers
+  // it only its request on the chosen VL while that VL differs from the VL of the output's last
+  // commit. The monitor keeps that last VL from the commits it sees, apart from the RTL's own
+  // register. It also watches the keep behind the holder's single-flit grant: where the holder
+  // asks there with a long packet on the chosen VL while the rival asks on that VL too, the
+  // rival must commit before the holder's next packet on that VL.
+  always @(negedge clk) begin
+    if (rst_n && turn_watch) begin
+      logic   refused;
+      logic   own;
+      logic   committed;
+      logic   from_old;
+      int     vl;
+      int     chosen;
+      logic   rival_committed;
+      refused = u_dut.u_alloc.u_hold.refused_q[TURN_OUT];
+      own = u_dut.u_alloc.u_hold.own[TURN_HOLDER][TURN_OUT];
+      committed = u_dut.u_alloc.commit[TURN_HOLDER].mask[TURN_OUT];
+      rival_committed = 1'b0;
+      from_old = u_dut.u_alloc.from_old[TURN_HOLDER];
+      vl = int'(u_dut.u_alloc.commit_outvl[TURN_OUT]);
+      chosen = int'(u_dut.u_alloc.chosen_old_q[TURN_OUT]);
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (i != TURN_HOLDER && u_dut.u_alloc.commit[i].mask[TURN_OUT]) begin
+          rival_committed = 1'b1;
+        end
+      end
+
+      // M2 in a cycle whose choice differs from that of its own allocation
+      if (refused && own && !u_dut.u_alloc.old_out_busy[TURN_OUT] &&
+          u_dut.u_alloc.uc_old_q[TURN_HOLDER][TURN_OUT].head &&
+          u_dut.u_alloc.uc_old_q[TURN_HOLDER][TURN_OUT].head_chosen &&
+          turn_chosen_before >= 0 && chosen != turn_chosen_before) begin
+        turn_m2_windows++;
+      end
+      if (committed && from_old) turn_m2_commits++;
+      if (committed && refused && own && vl == turn_last_vl) begin
+        turn_bad++;
+        if (from_old) turn_m2_bad++;
+      end
+
+      if (turn_keep_open && rival_committed) turn_keep_open = 1'b0;
+      if (turn_keep_open && committed && vl == 0) begin
+        turn_keep_bad++;
+        turn_keep_open = 1'b0;
+      end
+      if (!turn_keep_open && refused && own &&
+          u_dut.u_alloc.lead[TURN_OUT][TURN_HOLDER] && !u_dut.u_alloc.out_late[TURN_OUT] &&
+          !u_dut.u_alloc.in_late[TURN_RIVAL] &&
+          u_dut.u_alloc.u_match.uc_want[TURN_HOLDER][TURN_OUT] &&
+          u_dut.u_alloc.u_match.uc_chosen1[TURN_HOLDER][TURN_OUT] &&
+          u_dut.u_alloc.u_match.long1[TURN_HOLDER][TURN_OUT] && chosen != turn_last_vl &&
+          u_dut.u_alloc.in_offer[TURN_RIVAL] &&
+          u_dut.u_alloc.u_match.uc_want[TURN_RIVAL][TURN_OUT] &&
+          u_dut.u_alloc.u_match.uc_chosen1[TURN_RIVAL][TURN_OUT]) begin
+        turn_keeps++;
+        if (rival_committed) begin
+          turn_keep_rival++;
+        end else if (committed && vl == 0) begin
+          turn_keep_bad++;
+        end else begin
+          turn_keep_open = 1'b1;
+        end
+      end
+
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        if (u_dut.u_alloc.commit[i].mask[TURN_OUT]) turn_last_vl = vl;
+      end
+      turn_chosen_before = chosen;
+    end
+  end
+
+  function automatic void turn_setup();
+    hold_case_setup(TURN_OUT);
+    starve_off();
+    env.cfg.vl_high = '0;
+    env.cfg.high_limit = '0;
+    for (int unsigned v = 0; v < NUM_VLS; v++) env.cfg.vl_weight[v] = 8'd1;
+    turn_last_vl = -1;
+    turn_chosen_before = -1;
+    turn_keep_open = 1'b0;
+  endfunction
+
+  // The holder streams 4-cell VL 1 packets to the output at the given VL 1 weight, and the rival
+  // asks for it with 2-cell VL 0 packets while it streams packets of the given length to another
+  // output, which it can accept in place of the output in M1. Where M1 leaves the output
+  // unmatched and V's choice turns to VL 0 in the next cycle, M2 must not commit the holder's
+  // VL 1 stream over the refusal. A third input streams to the other output, and read engine
+  // stalls and slow credit returns vary the phases.
+  task automatic turn_m2_case(int unsigned stream_weight, int unsigned other_flits);
+    turn_setup();
+    env.cfg.vl_weight[1] = 8'(stream_weight);
+    env.knobs.stall_pct = 30;
+    env.knobs.return_pct = 50;
+    turn_m2_windows = 0;
+    turn_m2_commits = 0;
+    turn_m2_bad = 0;
+    turn_bad = 0;
+    turn_watch = 1'b1;
+    for (int unsigned n = 0; n < TURN_CYCLES; n++) begin
+      stream_vl(TURN_HOLDER, TURN_OUT, 1, 1, TURN_STREAM_FLITS);
+      stream_vl(TURN_RIVAL, TURN_OUT, 0, 0, 2);
+      stream_vl(TURN_RIVAL, TURN_OTHER, 0, 0, other_flits);
+      stream_vl(TURN_OUT, TURN_OTHER, 0, 0, 1 + n % 3);
+      step(1);
+    end
+    turn_watch = 1'b0;
+    $display("alloc: turn offer in M2, stream VL weight %0d, %0d-flit packets elsewhere: %0d windows, %0d M2 commits of the holder, %0d on its last VL over the refusal (%0d in either round)",
+             stream_weight, other_flits, turn_m2_windows, turn_m2_commits, turn_m2_bad, turn_bad);
+    env.check(turn_bad == 0, $sformatf(
+              "turn offer in M2: %0d commits of the holder on its last VL over the refusal",
+              turn_bad));
+    drain("turn offer in M2", 800);
+  endtask
+
+  // The holder has one-cell VL 1 packets and 2-cell VL 0 packets for the output, and the rival
+  // 2-cell VL 0 packets. Read engine stalls leave the output idle now and then, so V counts a
+  // one-cell VL 1 commit and turns to VL 0 while that grant is still pending. Where the holder
+  // then asks behind its own single-flit grant with its VL 0 packet and the rival asks on VL 0,
+  // the rival must commit first.
+  task automatic turn_keep_case(int unsigned stall_pct);
+    turn_setup();
+    env.knobs.stall_pct = stall_pct;
+    turn_keeps = 0;
+    turn_keep_bad = 0;
+    turn_keep_rival = 0;
+    turn_watch = 1'b1;
+    for (int unsigned n = 0; n < TURN_CYCLES; n++) begin
+      stream_vl(TURN_HOLDER, TURN_OUT, 1, 1, 1);
+      stream_vl(TURN_HOLDER, TURN_OUT, 0, 0, 2);
+      stream_vl(TURN_RIVAL, TURN_OUT, 0, 0, 2);
+      step(1);
+    end
+    turn_watch = 1'b0;
+    $display("alloc: turn offer behind a single-flit grant, stalls %0d%%: %0d keeps seen, rival first at %0d in the same cycle, holder's VL 0 packet first at %0d",
+             stall_pct, turn_keeps, turn_keep_rival, turn_keep_bad);
+    env.check(turn_keep_bad == 0, $sformatf(
+              "turn offer behind a single-flit grant: the holder's VL 0 packet went first %0d times",
+              turn_keep_bad));
+    drain("turn offer behind a single-flit grant", 800);
+  endtask
+
+  // Each case must meet its situation at least once, or it shows nothing
+  task automatic test_turn_m2();
+    int unsigned windows = 0;
+    foreach (TURN_STREAM_WEIGHTS[h]) begin
+      foreach (TURN_OTHER_FLITS[k]) begin
+        turn_m2_case(TURN_STREAM_WEIGHTS[h], TURN_OTHER_FLITS[k]);
+        windows += turn_m2_windows;
+      end
+    end
+    env.check(windows > 0, "turn offer in M2: the choice never turned between M1 and M2");
+  endtask
+
+  task automatic test_turn_keep();
+    int unsigned keeps = 0;
+    foreach (TURN_STALLS[k]) begin
+      turn_keep_case(TURN_STALLS[k]);
+      keeps += turn_keeps;
+    end
+    env.check(keeps > 0, "turn offer behind a single-flit grant: the keep never met the rival");
+  endtask
+
   // Multicast short of credit and the pending multicast
 
   // Cycles a multicast head may wait at the head before drop can mark it, at the testbench's
@@ -3721,7 +3910,8 @@ module tb_alloc;
   // holder's commits on other outputs, +CASES=lone_head, shallow_same_input and
   // shallow_other_input the lone one-cell heads beside streams, +CASES=mc_pending the multicast
   // that waits for a credit hold while a later head takes one on its other output,
-  // +CASES=mc_short the multicast short of credit, and +CASES=main every other case, so
+  // +CASES=mc_short the multicast short of credit, +CASES=turn_m2 and turn_keep the turn offer in
+  // M2 and behind the holder's single-flit grant, and +CASES=main every other case, so
   // that each group can stand as a known failure apart from the rest
   initial begin
     int unsigned seed;
@@ -3740,7 +3930,8 @@ module tb_alloc;
         cases != "hold_skip" &&
         cases != "kept_out" && cases != "hold_count" && cases != "lone_head" &&
         cases != "shallow_same_input" && cases != "shallow_other_input" &&
-        cases != "mc_pending" && cases != "mc_short") begin
+        cases != "mc_pending" && cases != "mc_short" && cases != "turn_m2" &&
+        cases != "turn_keep") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -3834,6 +4025,8 @@ module tb_alloc;
       mc_short_case(1'b0);
       mc_short_case(1'b1);
     end
+    if (cases == "all" || cases == "turn_m2") test_turn_m2();
+    if (cases == "all" || cases == "turn_keep") test_turn_keep();
     if (cases == "all" || cases == "main") test_random(4000);
 
     if (env.errors == 0) begin
