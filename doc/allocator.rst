@@ -292,7 +292,15 @@ holder's own last packet, the holder's unicast requests on the chosen VL are off
 holder had been kept out on that VL (the turn offer). They are offered over ``refused_q`` and beside
 the recorded inputs, and they take their place in the chosen VL's round robin like any other
 request. The holder's requests off the chosen VL, those on the VL of its last packet and its
-multicast requests stay closed. Both rounds apply the turn offer.
+multicast requests stay closed. Both rounds apply the turn offer. M2 compares the choice and the
+last VL of its own allocation's cycle (*t*), because its requests were judged against that choice.
+The last VL cannot have changed by *t+1*, as M2 only takes ports with no commit in *t-1* or *t*.
+
+M1 gives no turn offer while the holder's single-flit grant leaves and the holder asks again on the
+chosen VL with a packet of more than one cell. The turn offer would then open the keep behind that
+grant, which defers every other input on the VL, and the holder would win the VL's turn with no
+round robin. The holder is refused in that cycle as before, the other inputs on the VL take the
+output, and the holder meets them at the next early offer.
 
 A stream on one VL never gets the turn offer, because its next packet is either off the chosen VL
 or on the VL of the last commit, so ``refused_q`` hands such a stream over as before. A holder that
@@ -307,26 +315,46 @@ to VL 1 and input 2 takes the output with a VL 1 packet. When that packet ends, 
 and E asks for L. Without the turn offer input 2 would be refused there and only the recorded input
 0 offered, and at input 2's next turn V would again have chosen VL 1, so L would wait for its
 starving flag, more than 500 cycles. With it, L competes with input 0 on VL 0, whose pointer stands
-past input 0 after its last commit, and L commits at that handover. Input 0 keeps its record and
-wins the handover after input 2's next VL 1 packet.
+past input 0 after its last commit, and L commits at that handover. V chose for the cycle after L
+while input 2's 2-cell packet still held the output, so that choice counts nothing and stays on
+VL 0, which is now also the last VL. Input 2 gets no turn offer and asks only with its VL 1 stream,
+which the refusal closes, and input 0 takes the output directly behind L's single-flit grant. Input
+0 thus gives up one packet for L.
 
 Wait on a free output
 ~~~~~~~~~~~~~~~~~~~~~
 
 The rules above bound the wait of a ready unicast head by the VL arbitration. Take a head H of
 input *j* on VL *v* for output *o* that stays ready and fits, where no hold, reservation or pending
-record stands on *o*, and *j* has no discard pending and sends to no other output. H commits at the
-first handover of *o* at which V has chosen *v* and no input ahead of *j* on *v*'s pointer asks on
-*v*. Counted from the cycle in which E first sees H, *o* therefore starts at most
+multicast record stands on *o*, and *j* has no discard pending and sends to no other output. *K* is
+the number of other inputs asking for *o* on *v*, and *A* the number of packets that the weighted
+rule of the interface specification sends on other VLs between two turns of *v*. Packets are
+counted from the cycle in which E first sees H, and *j*'s own packets ahead of H in its queue are
+not counted.
 
-   B = 2 + K + (K + 1) A
+H commits at a handover at which V has chosen *v* and no input ahead of *j* on *v*'s pointer asks
+on *v*, unless the output is offered to the recorded inputs alone and *j* is not among them. That
+happens when the last commit was on *v* as well, because *j* is then kept out without being
+recorded, and an input recorded earlier on another VL takes the output. Its commit moves *v*'s
+pointer past it, which can put every other input on *v* ahead of *j* again. The last VL then
+differs from *v* until the next commit on *v*, and V chooses *v* again while a packet of more than
+one cell still holds the output, so *j* is recorded before that commit and no such handover can
+pass it again. With packets of more than one cell on the other VLs this therefore happens at most
+once in a wait. With one-cell packets *j* may not be kept out while such a packet holds, and each
+recorded input can take one such handover.
 
-other packets before H. The 2 covers the packet in service and the one committed behind it, *K* is
-the number of other inputs asking for *o* on *v*, each of which wins *v* at most once before *j*,
-and *A* is the number of packets that the weighted rule of the interface specification sends on
-other VLs between two turns of *v*. *j*'s own packets ahead of H in its queue are not counted. With
-two VLs of weight one cell and packets of two cells or more, *A* is 1, so B is 3 for a lone head
-and 5 beside one other input on *v*.
+Without that handover, *o* starts at most 2 + K + (K + 1) A other packets before H. The 2 covers
+the packet in service and the one committed behind it, each other input on *v* wins *v* at most
+once before *j*, and at most *K* + 1 gaps between turns of *v* pass. The handover adds its own
+packet, *K* more wins on *v* and *K* + 1 more gaps, so
+
+   B = 3 + 2 K + 2 (K + 1) A
+
+other packets start before H. With two VLs of weight one cell and packets of two cells or more,
+*A* is 1, so B is 5 for a lone head and 9 beside one other input on *v*. The bound is loose. For
+example, VL 0 has a weight of two 2-cell packets and VL 1 of one, input 1 streams VL 0, inputs 0
+and 3 stream VL 1, and input 2 gets one VL 0 head. Input 0 takes a VL 0 handover while input 2
+stands first on VL 0, input 1 then wins VL 0 again, and the head commits after 5 other packets.
 
 Discard slot
 ------------
