@@ -625,8 +625,46 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - medium
      - Under the same rule a stream of another input sets a phase in which the lone packet's input
        gets no grant until its starvation hold.
-     - As PR1.
-     - none
+     - The refusal and the record closed the holder at every handover where its lone packet's VL
+       was chosen. The holder's request on the chosen VL is now offered while that VL differs
+       from the VL of the output's last commit (the turn offer).
+     - alloc_shallow_other_input_*, top_shallow_other_input_* (small and network builds listed
+       known failures)
+   * - TO1
+     - medium
+     - The wait bound on a free output assumed that the head commits at the first handover with
+       its VL chosen and its input first on the VL's pointer. With the VL's turn going on, the
+       head's input is kept out without a record, and an input recorded on another VL takes the
+       handover alone and moves the pointer, so the stated figure of 5 was reached with no margin.
+     - The derivation allows one such handover in a wait, with its pointer move, and the bound
+       is now 3 + 2K + 2(K + 1)A. The test figures are unchanged.
+     - alloc_lone_head_*, alloc_shallow_*, top_lone_head_*, top_shallow_* check the test figures
+       of 2 and 4 packets. No test drives the case's weights, and the bound was worked by hand.
+   * - TO2
+     - low
+     - M2 took the turn offer's VL comparison of its own cycle but the requests of the cycle
+       before, so a holder's stream on one VL could commit in M2 over the refusal when the VL
+       choice turned between the two cycles.
+     - M2 uses the comparison registered in its allocation's M1 cycle. An assertion checks that
+       a commit opened only by the turn offer is off the last VL.
+     - alloc_turn_m2_*
+   * - TO3
+     - low
+     - Behind the holder's single-flit grant, the turn offer opened the holder's long request on
+       the chosen VL, whose keep deferred every other input, so the holder won the VL's turn with
+       no round robin.
+     - M1 gives no turn offer where the holder's request would keep the output behind its own
+       single-flit grant. An assertion checks that no turn-offer commit lands while another
+       input is deferred.
+     - alloc_turn_keep_*
+   * - TO4
+     - low
+     - The allocator design's example of the turn offer had input 0 win the handover after the
+       holder's next VL 1 packet, but V's choice for the slot behind the lone packet stays on
+       VL 0, so input 0 goes directly behind it.
+     - Example corrected.
+     - alloc_shallow_other_input_*, top_shallow_other_input_* check the lone packet's wait. No
+       test checks the source behind it.
    * - DR21
      - high
      - With look-past VL requests, a lone one-cell VL 0 packet is counted as in flight while its

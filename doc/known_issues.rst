@@ -18,10 +18,11 @@ Failing tests
   input's stream of 2-cell packets leave after 31 to 35 cycles against a bound of 28. It commits
   12 cycles after arrival and then waits about 23 cycles in tx's flit FIFO behind stream packets
   at the half-rate link, where the bound allows for two packets ahead.
-* ``top_shallow_other_input_*`` (PR2) see the lone packet leave after about 760 cycles against 36.
-  The input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
-  output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a
-  hand-over. The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
+* ``top_shallow_other_input_small`` and ``_net`` (PR2) see one of 12 lone packets leave after 37
+  cycles against a bound of 36, with 10 packets started at the output in between where the bound
+  allows for four. On the small build it commits 15 cycles after arrival, one packet after the
+  holder's VL 1 packet, and then waits 22 cycles in tx's flit FIFO behind stream packets at the
+  half-rate link, as in the same-input case.
 * ``top_vl_share_full`` and ``top_vl_share_one_vl_full`` get each VL's share within 0.03 of the
   weighted arbitration rule, but output 0 carries 1,960 packets (1,950 with one VL per input) in
   2,000 cycles against the 1,998 expected while every VL has packets waiting (``make test``). Each
