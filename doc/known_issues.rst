@@ -14,14 +14,11 @@ Failing tests
   cable takes 36 cycles each way, the receiver returns credit 2 cycles after each tail, and the
   downstream pool is 64 units. The small build's buffer of 64 cells cannot cover that credit loop,
   and the target is met at full size.
-* ``top_shallow_same_input_small`` and ``_net`` (PR1) see a lone one-cell packet beside its own
-  input's stream of 2-cell packets leave after 31 to 35 cycles against a bound of 28. It commits
-  12 cycles after arrival and then waits about 23 cycles in tx's flit FIFO behind stream packets
-  at the half-rate link, where the bound allows for two packets ahead.
-* ``top_shallow_other_input_*`` (PR2) see the lone packet leave after about 760 cycles against 36.
-  The input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
-  output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a
-  hand-over. The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
+* ``top_shallow_other_input_*`` (PR2) see the lone packet leave after up to about 760 cycles at the
+  small and network builds against a bound of 37.8, and after up to 56 at full size against 36. The
+  input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
+  output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a hand-over.
+  The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
 * ``top_vl_share_full`` and ``top_vl_share_one_vl_full`` get each VL's share within 0.03 of the
   weighted arbitration rule, but output 0 carries 1,960 packets (1,950 with one VL per input) in
   2,000 cycles against the 1,998 expected while every VL has packets waiting (``make test``). Each

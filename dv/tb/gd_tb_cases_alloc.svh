@@ -12,6 +12,12 @@
     for (int v = 0; v < NUM_VLS; v++) env.fw.write(REG_VL_WEIGHT + 16'(4 * v), 1);
   endtask
 
+  // Full flits that the reset BACKLOG caps let wait at an output in front of a full flit that
+  // it takes from the read engine
+  localparam int unsigned LONE_PLACES =
+      (BACKLOG_FLITS_RESET < BACKLOG_BYTES_RESET / FLIT_BYTES) ?
+      BACKLOG_FLITS_RESET - 1 : BACKLOG_BYTES_RESET / FLIT_BYTES - 1;
+
   // Bound on the header-in to header-out time of a lone head that the VL arbitration picks
   // next. When its request meets the output, the output may be sending one packet of the stream
   // and may have committed the next one. The arbitration then hands the output to the lone head's
@@ -20,8 +26,20 @@
   // lets in first is counted in ahead. The idle latency covers the pipeline, and each packet
   // ahead holds the output for its flits at the 200 Gb/s link rate, rounded up to whole cycles
   // because the link takes a flit only in a cycle in which it has room for the whole flit.
+  //
+  // The read engine outruns the link, so a stream also keeps a backlog of issued flits in the
+  // output. The output takes the lone head's flit only while the flits issued and not yet taken
+  // by the link, plus that flit, are within both caps, so at most LONE_PLACES flits are in front
+  // of it: 9 at reset in the small and network builds, 5 of 128 bytes at full size. The packets
+  // ahead are issued just before it and are among them, so only the rest, flits of earlier
+  // stream packets, add one flit time each at the link rate.
+  function automatic int unsigned lone_backlog(int unsigned ahead, int unsigned cells);
+    return (LONE_PLACES > ahead * cells) ? LONE_PLACES - ahead * cells : 0;
+  endfunction
+
   function automatic real lone_bound(int unsigned ahead, int unsigned cells);
-    return real'(IDLE_LATENCY) + real'(ahead) * $ceil(real'(cells) * CELL_CYCLES);
+    return real'(IDLE_LATENCY) + real'(ahead) * $ceil(real'(cells) * CELL_CYCLES) +
+        real'(lone_backlog(ahead, cells)) * CELL_CYCLES;
   endfunction
 
   // Packets that started on output o after lone packet k arrived and before k started
@@ -86,6 +104,9 @@
     env.links[o].recv_rate = link_rate_fixed(100);
     ahead = rival ? 4 : 2;
     bound = lone_bound(ahead, rival ? 2 : stream_cells);
+    $display("%s: bound %0.1f cycles, %0d idle, %0d packets ahead of %0.0f cycles and %0d backlog flits of %0.2f",
+             name, bound, IDLE_LATENCY, ahead, $ceil(real'(rival ? 2 : stream_cells) * CELL_CYCLES),
+             lone_backlog(ahead, rival ? 2 : stream_cells), CELL_CYCLES);
 
     // Streams until a's queue for o is backlogged
     for (int n = 0; n < 400; n++) begin

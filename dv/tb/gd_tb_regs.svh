@@ -41,6 +41,18 @@ localparam logic [31:0] IRQ_ALL = 32'h7;
 
 localparam int unsigned TBL_CTRL_GO = 31;
 
+// BACKLOG fields and their reset values
+localparam int unsigned BACKLOG_FLITS_RESET = 10;
+localparam int unsigned BACKLOG_BYTES_RESET = 768;
+
+function automatic logic [31:0] backlog_caps(int unsigned flits, int unsigned bytes);
+  logic [31:0] w;
+  w = '0;
+  w[3:0] = 4'(flits);
+  w[26:16] = 11'(bytes);
+  return w;
+endfunction
+
 function automatic logic [31:0] tbl_ctrl(tbl_e which, int unsigned index, bit write, bit shadow);
   logic [31:0] w;
   w = '0;
