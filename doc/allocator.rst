@@ -658,7 +658,9 @@ Known weaknesses
   The difference is carried into the VL's next turn.
 * A pending grant that its read engine takes a cycle late, because the read slips or tx's backlog
   has reached its cap, also kills the accept of the next source on its outputs, so the output
-  loses two slots where the slip costs one (``top_vl_share_full``).
+  loses two slots where the slip costs one. It shows wherever the backlog reaches a cap on a link
+  that takes a flit in every cycle, such as one-flit packets of more than 106 bytes at the reset
+  caps of the full-size switch.
 * A request behind a one-cell commit of another queue of its input can wait one cycle when the
   credit is within one unit of its charge.
 * An input with a pending grant that waits on a stalled packet of another input commits nothing

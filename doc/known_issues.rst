@@ -19,13 +19,6 @@ Failing tests
   input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
   output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a hand-over.
   The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
-* ``top_vl_share_full`` and ``top_vl_share_one_vl_full`` get each VL's share within 0.03 of the
-  weighted arbitration rule, but output 0 carries 1,960 packets (1,950 with one VL per input) in
-  2,000 cycles against the 1,998 expected while every VL has packets waiting (``make test``). Each
-  idle comes from tx's backlog cap. The test's flits of 58 to 128 bytes now and then fill the
-  768 bytes of the reset BYTES cap, the read engine of the packet in service waits a cycle, the
-  next source's grant is taken a cycle late, and the accept behind it is killed, so each such event
-  costs two slots.
 * ``top_watchdog_full`` sees its second reconfiguration at 40 % load take 3,322 cycles against the
   3,000-cycle watchdog limit that the case expects it to stay under. The case starts it while
   about 900 packets are still pending from the held reconfiguration before, and that backlog

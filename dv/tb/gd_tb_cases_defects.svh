@@ -86,8 +86,9 @@
   // VL weight share
 
   // Inputs 1 and up keep one-cell packets waiting for output 0, either two on every active VL
-  // or on one VL each. Output 0 never runs short of credit, so each VL must get its weight in
-  // whole cells over the sum, and the output must carry a packet in every cycle.
+  // or on one VL each. Output 0 never runs short of credit and its BACKLOG caps are set for its
+  // link, so each VL must get its weight in whole cells over the sum, and the output must carry
+  // a packet in every cycle.
   task automatic test_vl_share(bit one_vl);
     int unsigned o;
     int unsigned vls;
@@ -128,6 +129,13 @@
     env.fw.write(REG_VL_HIGH, 0);
     env.fw.write(REG_HIGH_LIMIT, 0);
     for (int v = 0; v < NUM_VLS; v++) env.fw.write(REG_VL_WEIGHT + 16'(4 * v), weight[v]);
+
+    // Backlog caps for a link that takes a flit in every cycle. There a flit holds its place for
+    // seven cycles from its issue, so the output holds at most six flits when it takes the next,
+    // and caps of 7 flits and 7 x FLIT_BYTES bytes (896 at full size) never stop it. The reset
+    // cap of 768 bytes holds six full flits, which limits the full-size switch to six in seven
+    // cycles whenever six flits in a row carry more than 640 bytes.
+    env.fw.write(REG_BACKLOG, backlog_caps(7, 7 * FLIT_BYTES));
 
     // The rule's shares, from the arbitration reference of the VL cases, at one cell a packet
     arb_shares(vls, '0, weight, 0, CELL_UNITS, want);
