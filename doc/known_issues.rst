@@ -19,14 +19,16 @@ Failing tests
   input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
   output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a hand-over.
   The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
-* ``top_watchdog_full`` sees its second reconfiguration at 40 % load take 3,322 cycles against the
-  3,000-cycle watchdog limit that the case expects it to stay under. The case starts it while
-  about 900 packets are still pending from the held reconfiguration before, and that backlog
-  drains slowly because the switch loses multicast rate to the room rule of the registered
-  crossbar issue. tx counts one full flit more in its room in every cycle after it showed room
-  (see Forwarding in the interface specification), and multicast copies granted together pause
-  while any output of their set lacks room. Without that flit the backlog clears, but nothing
-  then keeps the backlog within its caps, so the rule needs a new design.
+* ``top_watchdog_full`` expects its second reconfiguration at 40 % load to finish within the
+  3,000-cycle watchdog limit, and it takes longer (``make test``). The case starts it while about
+  900 packets are still pending from the held reconfiguration before, and that backlog drains
+  slowly because multicast copies granted together pause while any output of their set lacks
+  room. Two causes share the loss. tx counts one full flit more in its room in every cycle after
+  it showed room (see Forwarding in the interface specification), and the reset BYTES cap lets an
+  output hold six full flits in seven cycles. A room rule that sees the issues of the cycle before
+  exactly was emulated in a copy of the RTL and still took about 3,100 cycles on seed 1, so
+  changing the room rule alone does not meet the case, and its cost (about 8,000 cells and a
+  deeper path into ``done_o``) was not taken on.
 
 Missed targets
 --------------
