@@ -60,6 +60,17 @@ Missed targets
 Open checks
 -----------
 
+* ``top_wait_weighted_*`` never reach the bound of the allocator design (Wait on a free output)
+  on the current RTL. Their worst lone packet follows 4 counted packets at the small build and 3 at
+  full size against 5, so a design that waits one packet longer at the small build, or two at full
+  size, still passes. At the small build VL 0's weight covers two packets, so the rival's packet
+  and the lone packet can share one VL 0 turn. Why full size stays two short was not found.
+* The VL turns of ``top_wait_weighted_*`` are longer than the weighted rule of the interface
+  specification gives, and nothing checks them there. With one input on VL 0 and two on VL 1, all
+  with 2-cell packets, and weights of 4 and 1 units, output 3 sends four VL 0 packets and then two
+  VL 1 packets at the small build, where the rule gives two and one, and two VL 0 packets and one
+  VL 1 packet at full size, where it gives one and one. At full size VL 1 then gets 0.35 of the
+  packets against 0.5. The cause was not looked for.
 * Taking the earliest change of an input between units as 50 ps before the unit's earliest
   flip-flop, against trees with 80 to 190 ps of internal skew, costs many hold buffers (108,189 in
   gd_xbar and 5,348 in gd_ibuf in ``make pnr``).

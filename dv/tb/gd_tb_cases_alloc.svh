@@ -176,6 +176,198 @@
     check_no_drops();
   endtask
 
+  // Lone head at weighted VL turns
+
+  localparam int unsigned WAIT_PORT = 3;
+  localparam int unsigned WAIT_LONE = 2;
+  localparam int unsigned WAIT_RIVAL = 1;
+  localparam int unsigned WAIT_PROBES = 16;
+  localparam int unsigned WAIT_SETTLE = 40;
+
+  // Packets that output o may start before a ready unicast head H on a free output, counted from
+  // the cycle in which the request stage first sees H (allocator design, Wait on a free output):
+  // B = 2 + K + (K + 1) A. One other input asks on H's VL (K = 1). VL 1 ends its turn with each
+  // 2-cell packet, since its weight is one unit, so one packet of another VL runs between two
+  // turns of VL 0 (A = 1).
+  localparam int unsigned WAIT_BOUND = 5;
+
+  // Packets on output o that started after k arrived but whose last flit the read engine issued
+  // before the request stage first saw k. B leaves these out, because they were neither in
+  // service nor committed behind it then. On an idle switch k is seen in cycle h, commits in h+1
+  // and has its first flit issued in h+3, which shows at the pins idle cycles after arrival.
+  // Input WAIT_LONE sends nothing else, so h is as far from the arrival under load as when idle.
+  // The link takes a flit in every cycle, so each flit shows at the pins a fixed time after its
+  // issue, and a last flit issued by h-1 shows by arrival + idle - 4.
+  function automatic int unsigned ended_before_seen(int unsigned o, gd_packet k, longint t,
+                                                    longint idle);
+    int unsigned n;
+    n = 0;
+    foreach (env.links[o].arrival_log[i])
+      if (env.links[o].arrival_log[i].t_sop > k.t_in && env.links[o].arrival_log[i].t_sop < t &&
+          env.links[o].arrival_log[i].t_eop <= k.t_in + idle - 4)
+        n++;
+    return n;
+  endfunction
+
+  // Start of a VL 0 turn at output o: the sop of a VL 0 packet right after a VL 1 packet, among
+  // the log entries from index from on, or -1
+  function automatic longint turn_start(int unsigned o, ref int unsigned from);
+    longint r;
+    r = -1;
+    for (; from < env.links[o].arrival_log.size(); from++)
+      if (from > 0 && env.links[o].arrival_log[from].header().vl == 0 &&
+          env.links[o].arrival_log[from - 1].header().vl == 1)
+        r = env.links[o].arrival_log[from].t_sop;
+    return r;
+  endfunction
+
+  function automatic void feed_weighted(int unsigned dst, int unsigned sl0, int unsigned sl1);
+    keep_fed(WAIT_RIVAL, 4, 2 * FLIT_BYTES, dst, sl0);
+    keep_fed(0, 4, 2 * FLIT_BYTES, dst, sl1);
+    keep_fed(WAIT_PORT, 4, 2 * FLIT_BYTES, dst, sl1);
+  endfunction
+
+  // Output 3 sends at the flit rate with VL 0 weighted 4 units and VL 1 one unit, no high VL.
+  // Input 1 streams 2-cell VL 0 packets to it, inputs 0 and 3 stream 2-cell VL 1 packets, and
+  // input 2 sends one lone one-cell VL 0 packet at a time. Each probe arrives one cycle later
+  // after the start of a VL 0 turn than the one before, so the probes sweep more than a whole
+  // round of turns. Each must leave with at most B packets started on output 3 between its
+  // arrival and its own start, beside those that had left the read engine before it was seen.
+  task automatic test_wait_weighted();
+    string name;
+    int unsigned o;
+    int dst;
+    int sl0;
+    int sl1;
+    gd_packet k0;
+    longint idle;
+    longint t_from;
+    int unsigned seen;
+    int unsigned first_offset;
+    int unsigned worst;
+    int unsigned worst_probe;
+    int unsigned places;
+    int unsigned flits;
+    int unsigned from_input[NUM_PORTS];
+    real capacity;
+    name = "wait_weighted";
+    o = WAIT_PORT;
+    start_advertised(o, reserve_for(1024), BUF_UNITS);
+    env.fw.write(REG_VL_HIGH, 0);
+    env.fw.write(REG_HIGH_LIMIT, 0);
+    for (int v = 0; v < NUM_VLS; v++)
+      env.fw.write(REG_VL_WEIGHT + 16'(4 * v), (v == 0) ? 4 : 1);
+    dst = dst_to(0, o);
+    sl0 = sl_to(0, o, 0);
+    sl1 = sl_to(0, o, 1);
+    gd_log::check(dst >= 0 && sl0 >= 0 && sl1 >= 0 && env.model.nic_vl(sl0) == 0 &&
+                  env.model.nic_vl(sl1) == 1,
+                  $sformatf("%s: no destination or SL to port %0d vl0 and vl1", name, o));
+    if (dst < 0 || sl0 < 0 || sl1 < 0) return;
+
+    // Idle latency of the lone packet
+    k0 = directed(WAIT_LONE, FLIT_BYTES, dst, sl0);
+    env.links[WAIT_LONE].push(k0);
+    for (int n = 0; n < 200 && shown_at(o, k0) < 0; n++) step(1);
+    idle = (shown_at(o, k0) >= 0 && k0.t_in >= 0) ? shown_at(o, k0) - k0.t_in : -1;
+    gd_log::check(idle >= 0 && idle <= IDLE_LATENCY, $sformatf(
+                  "%s: idle header-in to header-out %0d cycles, at most %0d", name, idle,
+                  IDLE_LATENCY));
+    if (idle < 0) return;
+
+    // Streams until every queue for o is backlogged
+    for (int n = 0; n < 400; n++) begin
+      feed_weighted(dst, sl0, sl1);
+      step(1);
+    end
+
+    // Probes
+    env.links[o].arrival_log.delete();
+    env.links[o].log_arrivals = 1;
+    t_from = env.now;
+    seen = 0;
+    worst = 0;
+    worst_probe = 0;
+    first_offset = 0;
+    for (int i = 0; i < WAIT_PROBES; i++) begin
+      gd_packet k;
+      longint r;
+      longint t;
+      int unsigned between;
+      int unsigned early;
+      for (int n = 0; n < WAIT_SETTLE; n++) begin
+        feed_weighted(dst, sl0, sl1);
+        step(1);
+      end
+      void'(turn_start(o, seen));
+      r = -1;
+      for (int n = 0; n < 200 && r < 0; n++) begin
+        feed_weighted(dst, sl0, sl1);
+        step(1);
+        r = turn_start(o, seen);
+      end
+      gd_log::check(r >= 0, $sformatf("%s: no VL 0 turn started on port %0d", name, o));
+      if (r < 0) break;
+      for (int n = 0; n < i; n++) begin
+        feed_weighted(dst, sl0, sl1);
+        step(1);
+      end
+      k = directed(WAIT_LONE, FLIT_BYTES, dst, sl0);
+      env.links[WAIT_LONE].push(k);
+      for (int n = 0; n < MARK_EARLIEST + HOQ_TICK && shown_at(o, k) < 0; n++) begin
+        feed_weighted(dst, sl0, sl1);
+        step(1);
+      end
+      t = shown_at(o, k);
+      gd_log::check(k.t_in >= 0 && t >= 0, $sformatf("%s: %s not at port %0d", name,
+                                                     k.describe(), o));
+      if (k.t_in < 0 || t < 0) break;
+
+      // One cycle later in the phase than the probe before
+      if (i == 0) first_offset = k.t_in - r;
+      gd_log::check(k.t_in - r == first_offset + i, $sformatf(
+                    "%s: probe %0d arrived %0d cycles after a VL 0 turn started, %0d planned", name,
+                    i, k.t_in - r, first_offset + i));
+
+      between = started_between(o, k, t);
+      early = ended_before_seen(o, k, t, idle);
+      $display("%s: probe %0d in at %0d, %0d after a VL 0 turn start, out after %0d cycles, %0d packets started in between, %0d of them read before it was seen",
+               name, i, k.t_in, k.t_in - r, t - k.t_in, between, early);
+      gd_log::check(between <= WAIT_BOUND + early, $sformatf(
+                    "%s: %s arrived %0d cycles after a VL 0 turn start and left after %0d cycles with %0d packets started on port %0d in between, %0d of them read before it was seen, bound %0d more",
+                    name, k.describe(), k.t_in - r, t - k.t_in, between, o, early, WAIT_BOUND));
+      if (between - early > worst) begin
+        worst = between - early;
+        worst_probe = i;
+      end
+    end
+
+    // The streams were real: o busy most of the window, with every stream input served
+    places = (BACKLOG_FLITS_RESET < BACKLOG_BYTES_RESET / FLIT_BYTES) ? BACKLOG_FLITS_RESET :
+        BACKLOG_BYTES_RESET / FLIT_BYTES;
+    capacity = real'(env.now - t_from) * ((places < 7) ? real'(places) / 7.0 : 1.0);
+    flits = 0;
+    foreach (from_input[p]) from_input[p] = 0;
+    foreach (env.links[o].arrival_log[i]) begin
+      flits += env.links[o].arrival_log[i].flits.size();
+      if (env.links[o].arrival_log[i].tag_port() < NUM_PORTS)
+        from_input[env.links[o].arrival_log[i].tag_port()]++;
+    end
+    env.links[o].log_arrivals = 0;
+    $display("%s: idle latency %0d, worst %0d packets counted against the bound %0d (probe %0d); port %0d carried %0d flits in %0d cycles, room for %0.1f (%0.3f); packets from inputs 0 to 3: %0d %0d %0d %0d",
+             name, idle, worst, WAIT_BOUND, worst_probe, o, flits, env.now - t_from, capacity,
+             real'(flits) / capacity, from_input[0], from_input[1], from_input[2], from_input[3]);
+    gd_log::check(real'(flits) > 0.5 * capacity, $sformatf(
+                  "%s: port %0d carried %0d flits in %0d cycles, more than %0.1f wanted", name, o,
+                  flits, env.now - t_from, 0.5 * capacity));
+    gd_log::check(from_input[0] > 0 && from_input[WAIT_RIVAL] > 0 && from_input[WAIT_PORT] > 0,
+                  $sformatf("%s: a stream input sent nothing on port %0d", name, o));
+
+    drain(20000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
   // Head at its reach
 
   // Output o's receiver reserves one cell per VL and advertises a pool that leaves VL 0 a reach
@@ -475,6 +667,7 @@
       "reach_flagged": test_reach_flagged();
       "reach_held": test_reach_held();
       "mc_short": test_mc_short();
+      "wait_weighted": test_wait_weighted();
       default: found = 0;
     endcase
   endtask
