@@ -14,30 +14,21 @@ Failing tests
   cable takes 36 cycles each way, the receiver returns credit 2 cycles after each tail, and the
   downstream pool is 64 units. The small build's buffer of 64 cells cannot cover that credit loop,
   and the target is met at full size.
-* ``top_shallow_same_input_small`` and ``_net`` (PR1) see a lone one-cell packet beside its own
-  input's stream of 2-cell packets leave after 31 to 35 cycles against a bound of 28. It commits
-  12 cycles after arrival and then waits about 23 cycles in tx's flit FIFO behind stream packets
-  at the half-rate link, where the bound allows for two packets ahead.
-* ``top_shallow_other_input_small`` and ``_net`` (PR2) see one of 12 lone packets leave after 37
-  cycles against a bound of 36, with 10 packets started at the output in between where the bound
-  allows for four. On the small build it commits 15 cycles after arrival, one packet after the
-  holder's VL 1 packet, and then waits 22 cycles in tx's flit FIFO behind stream packets at the
-  half-rate link, as in the same-input case.
-* ``top_vl_share_full`` and ``top_vl_share_one_vl_full`` get each VL's share within 0.03 of the
-  weighted arbitration rule, but output 0 carries 1,960 packets (1,950 with one VL per input) in
-  2,000 cycles against the 1,998 expected while every VL has packets waiting (``make test``). Each
-  idle comes from tx's backlog cap. The test's flits of 58 to 128 bytes now and then fill the
-  768 bytes of the reset BYTES cap, the read engine of the packet in service waits a cycle, the
-  next source's grant is taken a cycle late, and the accept behind it is killed, so each such event
-  costs two slots.
-* ``top_watchdog_full`` sees its second reconfiguration at 40 % load take 3,322 cycles against the
-  3,000-cycle watchdog limit that the case expects it to stay under. The case starts it while
-  about 900 packets are still pending from the held reconfiguration before, and that backlog
-  drains slowly because the switch loses multicast rate to the room rule of the registered
-  crossbar issue. tx counts one full flit more in its room in every cycle after it showed room
-  (see Forwarding in the interface specification), and multicast copies granted together pause
-  while any output of their set lacks room. Without that flit the backlog clears, but nothing
-  then keeps the backlog within its caps, so the rule needs a new design.
+* ``top_shallow_other_input_*`` (PR2) see the lone packet leave after up to about 760 cycles at the
+  small and network builds against a bound of 37.8, and after up to 56 at full size against 36. The
+  input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
+  output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a hand-over.
+  The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
+* ``top_watchdog_full`` expects its second reconfiguration at 40 % load to finish within the
+  3,000-cycle watchdog limit, and it takes longer (``make test``). The case starts it while about
+  900 packets are still pending from the held reconfiguration before, and that backlog drains
+  slowly because multicast copies granted together pause while any output of their set lacks
+  room. Two causes share the loss. tx counts one full flit more in its room in every cycle after
+  it showed room (see Forwarding in the interface specification), and the reset BYTES cap lets an
+  output hold six full flits in seven cycles. A room rule that sees the issues of the cycle before
+  exactly was emulated in a copy of the RTL and still took about 3,100 cycles on seed 1, so
+  changing the room rule alone does not meet the case, and its cost (about 8,000 cells and a
+  deeper path into ``done_o``) was not taken on.
 
 Missed targets
 --------------
@@ -71,6 +62,17 @@ Missed targets
 Open checks
 -----------
 
+* ``top_wait_weighted_*`` never reach the bound of the allocator design (Wait on a free output)
+  on the current RTL. Their worst lone packet follows 4 counted packets at the small build and 3 at
+  full size against 5, so a design that waits one packet longer at the small build, or two at full
+  size, still passes. At the small build VL 0's weight covers two packets, so the rival's packet
+  and the lone packet can share one VL 0 turn. Why full size stays two short was not found.
+* The VL turns of ``top_wait_weighted_*`` are longer than the weighted rule of the interface
+  specification gives, and nothing checks them there. With one input on VL 0 and two on VL 1, all
+  with 2-cell packets, and weights of 4 and 1 units, output 3 sends four VL 0 packets and then two
+  VL 1 packets at the small build, where the rule gives two and one, and two VL 0 packets and one
+  VL 1 packet at full size, where it gives one and one. At full size VL 1 then gets 0.35 of the
+  packets against 0.5. The cause was not looked for.
 * Taking the earliest change of an input between units as 50 ps before the unit's earliest
   flip-flop, against trees with 80 to 190 ps of internal skew, costs many hold buffers (108,189 in
   gd_xbar and 5,348 in gd_ibuf in ``make pnr``).
@@ -170,11 +172,26 @@ Open checks
   interface specification for that cycle is checked in the RTL only by those assertions.
 * No test lets every remaining link of a split head fall after a copy has left, so the discard
   without an input count and the DEAD_LINK count of its lost copies are not seen in any test.
-* The pending record's cases of two heads recorded one after the other (design review, MS4) and
-  of a recorded copy trimmed by FAULTY or a link fall (MS5) are checked only from the ports, by
-  the order in which the copies leave (``top_pending_twice_*``, ``top_pending_trim_full``,
-  ``top_pending_trim_fall_full``). No fault planted in the record has been run against them, and
-  the trim cases need 16 ports, so they run at full size only.
+* The pending record is checked from the ports only, by the order in which the copies leave
+  (``top_pending_twice_*``, ``top_pending_trim_full``, ``top_pending_trim_fall_full``, and
+  ``top_pending_kept_full`` as the untrimmed case), and the trim cases need 16 ports, so they run
+  at full size only. Of the one-line faults planted in a copy of the record, all but two fail at
+  least one of these tests, but several fail one test alone.
+* A record made on an output whose claim came from a record (design review, MS4), and a pending
+  candidate that keeps the credit kind off its outputs (DR22), fail ``top_pending_twice_small``
+  only. At full size the first fault moves the second multicast's copy on the other output but
+  not its place between the heads, which is all that the test checks.
+* A new record written over a standing one fails ``top_pending_kept_full`` only.
+* No test fails when a pending head has to wait out the multicast wait threshold before it is
+  recorded. A case whose held head commits within that threshold of the multicast fitting would
+  show it.
+* No test fails when every multicast head of an input, flagged or not, pauses its timer while
+  another head of that input is split, because no case has a second multicast head behind a split
+  one at the same input.
+* ``alloc_mc_pending_*`` passes with no record made at all, because its recorded copy meets no
+  other claimant when the credit hold ends. It checks the lifetimes of DR22, not the record.
+* ``top_pending_kept_full`` does not check that M leaves its recorded output between that output's
+  two heads, so a record that ends when any of its copies leaves passes it.
 
 Limits of the starvation holds
 ------------------------------
