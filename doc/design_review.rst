@@ -628,8 +628,7 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - The refusal and the record closed the holder at every handover where its lone packet's VL
        was chosen. The holder's request on the chosen VL is now offered while that VL differs
        from the VL of the output's last commit (the turn offer).
-     - alloc_shallow_other_input_*, top_shallow_other_input_* (small and network builds listed
-       known failures)
+     - alloc_shallow_other_input_*, top_shallow_other_input_*
    * - TO1
      - medium
      - The wait bound on a free output assumed that the head commits at the first handover with

@@ -14,11 +14,6 @@ Failing tests
   cable takes 36 cycles each way, the receiver returns credit 2 cycles after each tail, and the
   downstream pool is 64 units. The small build's buffer of 64 cells cannot cover that credit loop,
   and the target is met at full size.
-* ``top_shallow_other_input_*`` (PR2) see the lone packet leave after up to about 760 cycles at the
-  small and network builds against a bound of 37.8, and after up to 56 at full size against 36. The
-  input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
-  output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a hand-over.
-  The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
 * ``top_watchdog_full`` expects its second reconfiguration at 40 % load to finish within the
   3,000-cycle watchdog limit, and it takes longer (``make test``). The case starts it while about
   900 packets are still pending from the held reconfiguration before, and that backlog drains
@@ -62,10 +57,10 @@ Missed targets
 Open checks
 -----------
 
-* ``top_wait_weighted_*`` never reach the bound of the allocator design (Wait on a free output)
-  on the current RTL. Their worst lone packet follows 4 counted packets at the small build and 3 at
-  full size against 5, so a design that waits one packet longer at the small build, or two at full
-  size, still passes. At the small build VL 0's weight covers two packets, so the rival's packet
+* ``top_wait_weighted_*`` never reach their bound of 5 packets on the current RTL, while the
+  allocator design gives 9 for their case (Wait on a free output). Their worst lone packet follows
+  4 counted packets at the small build and 3 at full size, so a design that waits one packet longer
+  at the small build, or two at full size, still passes. At the small build VL 0's weight covers two packets, so the rival's packet
   and the lone packet can share one VL 0 turn. Why full size stays two short was not found.
 * The VL turns of ``top_wait_weighted_*`` are longer than the weighted rule of the interface
   specification gives, and nothing checks them there. With one input on VL 0 and two on VL 1, all
