@@ -19,6 +19,9 @@ Failing tests
   input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
   output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a hand-over.
   The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
+* ``top_vl_share_long_*`` see VL turns of 2-cell packets longer than the weighted rule of the
+  interface specification (Forwarding), 3 packets where it gives 1 at full size, and at the reset
+  BACKLOG caps VL 0 takes 0.573 of the output against 0.500 (``make test``).
 * ``top_watchdog_full`` expects its second reconfiguration at 40 % load to finish within the
   3,000-cycle watchdog limit, and it takes longer (``make test``). The case starts it while about
   900 packets are still pending from the held reconfiguration before, and that backlog drains
@@ -67,12 +70,8 @@ Open checks
   full size against 5, so a design that waits one packet longer at the small build, or two at full
   size, still passes. At the small build VL 0's weight covers two packets, so the rival's packet
   and the lone packet can share one VL 0 turn. Why full size stays two short was not found.
-* The VL turns of ``top_wait_weighted_*`` are longer than the weighted rule of the interface
-  specification gives, and nothing checks them there. With one input on VL 0 and two on VL 1, all
-  with 2-cell packets, and weights of 4 and 1 units, output 3 sends four VL 0 packets and then two
-  VL 1 packets at the small build, where the rule gives two and one, and two VL 0 packets and one
-  VL 1 packet at full size, where it gives one and one. At full size VL 1 then gets 0.35 of the
-  packets against 0.5. The cause was not looked for.
+* The VL turns of ``top_wait_weighted_*`` are not checked there. ``top_vl_share_long_*`` check
+  them under Failing tests.
 * Taking the earliest change of an input between units as 50 ps before the unit's earliest
   flip-flop, against trees with 80 to 190 ps of internal skew, costs many hold buffers (108,189 in
   gd_xbar and 5,348 in gd_ibuf in ``make pnr``).

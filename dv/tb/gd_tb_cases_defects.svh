@@ -191,6 +191,261 @@
     check_no_drops();
   endtask
 
+  // VL weight share with 2-cell packets
+
+  localparam int unsigned SHARE_WINDOW = 2000;
+
+  typedef struct {
+    int unsigned vl;
+    int unsigned packets;
+  } vl_run_t;
+
+  // One share case at output 0: input j keeps 2-cell packets waiting on each VL that feeds[j]
+  // marks, and the units each VL takes over the window and the length of each of its turns are
+  // compared with the rule. With check_busy set, every fed VL must have credit and a whole packet
+  // waiting throughout the window, and the output must carry a flit in every cycle of it.
+  task automatic vl_share_long_case(string name, int unsigned vls, int unsigned weight[NUM_VLS],
+                                    vmask_t feeds[NUM_PORTS], bit check_busy);
+    int unsigned o;
+    int unsigned warmup;
+    int unsigned cells;
+    real want[NUM_VLS];
+    real tolerance;
+    vmask_t fed;
+    longint units[NUM_VLS];
+    longint total_units;
+    longint packets;
+    longint short_cycles;
+    longint unready;
+    longint gaps_in_packets;
+    longint gaps_between;
+    longint prev_eop;
+    int unsigned waiting[NUM_VLS][SHARE_WINDOW];
+    gd_packet pushed[$];
+    vl_run_t runs[$];
+    int unsigned turn_count[string];
+    int unsigned wrong_turns;
+    string turns;
+    string line;
+    o = 0;
+    cells = 2;
+    fed = '0;
+    foreach (feeds[j]) fed |= feeds[j];
+    for (int v = 0; v < NUM_VLS; v++) env.fw.write(REG_VL_WEIGHT + 16'(4 * v), weight[v]);
+
+    // A packet of L bytes is charged pkt_units(L) = ceil(L / FLIT_BYTES) * CELL_UNITS units, so
+    // every packet here is P = 2 * CELL_UNITS units (4 at full size, 2 at the small build). A VL
+    // keeps its turn until it has sent its weight W, and a packet that has started is never cut,
+    // so a turn is ceil(W / P) packets and the excess over W is not carried to the next turn.
+    // With every VL waiting, VL v then gets ceil(W_v / P) / sum of ceil(W_u / P) of the packets
+    // and, the packets being of one size, of the units. arb_shares plays this rule at P units a
+    // packet over the VLs below vls.
+    arb_shares(vls, '0, weight, 0, cells * CELL_UNITS, want);
+
+    // Each edge of the window can cut one VL's turn, at most 8 packets of the 1,000
+    tolerance = 0.03;
+    warmup = 200;
+    short_cycles = 0;
+    env.links[o].log_arrivals = 1;
+    env.links[o].arrival_log.delete();
+    env.sb.clear_figures();
+    for (int n = 0; n < warmup + SHARE_WINDOW; n++) begin
+      if (n == warmup) begin
+        env.sb.window_start = env.now;
+        env.sb.window_end = env.now + longint'(SHARE_WINDOW);
+      end
+      for (int j = 1; j < NUM_PORTS; j++) begin
+        for (int v = 0; v < vls; v++) begin
+          gd_packet k;
+          if (!feeds[j][v]) continue;
+          while (env.links[j].queue[v].size() < 2) begin
+            k = directed(j, $urandom_range(cells * FLIT_BYTES, FLIT_BYTES + 1), 0, v);
+            env.links[j].push(k);
+            pushed.push_back(k);
+          end
+        end
+      end
+      if (n >= warmup) begin
+        bit short;
+        short = 0;
+        for (int v = 0; v < vls; v++)
+          if (fed[v] && !env.links[o].mirror_fits(v, cells * CELL_UNITS)) short = 1;
+        if (short) short_cycles++;
+      end
+      step(1);
+    end
+    step(20);
+    total_units = 0;
+    packets = 0;
+    for (int v = 0; v < vls; v++) begin
+      units[v] = env.sb.window_vl_units[o][v];
+      total_units += units[v];
+      packets += env.sb.window_vl_packets[o][v];
+    end
+    line = "";
+    for (int v = 0; v < vls; v++) begin
+      real got;
+      got = (total_units > 0) ? real'(units[v]) / real'(total_units) : 0.0;
+      line = {line, $sformatf(" vl%0d w%0d %0.3f (rule %0.3f)", v, weight[v], got, want[v])};
+      gd_log::check(got >= want[v] - tolerance && got <= want[v] + tolerance, $sformatf(
+                    "%s: vl%0d took %0.3f of the units, the rule gives %0.3f", name, v, got,
+                    want[v]));
+    end
+    $display("%s: %0d units in %0d packets of %0d cells:%s", name, total_units, packets, cells,
+             line);
+    drain(50000);
+
+    // Cycles in which a fed VL had no whole packet in the switch, from the first cycle after
+    // its last flit came in to the cycle before its first flit showed at output 0
+    foreach (waiting[v, c]) waiting[v][c] = 0;
+    foreach (pushed[i]) begin
+      longint till;
+      if (pushed[i].t_in < 0) continue;
+      till = shown_at(o, pushed[i]);
+      if (till < 0) till = env.sb.window_end;
+      for (longint c = pushed[i].t_in + longint'(pushed[i].num_flits()); c < till; c++)
+        if (c >= env.sb.window_start && c < env.sb.window_end)
+          waiting[pushed[i].vl][c - env.sb.window_start]++;
+    end
+    unready = 0;
+    for (int c = 0; c < SHARE_WINDOW; c++) begin
+      bit empty;
+      empty = 0;
+      for (int v = 0; v < vls; v++) if (fed[v] && waiting[v][c] == 0) empty = 1;
+      if (empty) unready++;
+    end
+
+    // Idle cycles at output 0 within and between packets of the window
+    gaps_in_packets = 0;
+    gaps_between = 0;
+    prev_eop = -1;
+    foreach (env.links[o].arrival_log[i]) begin
+      gd_rx_packet r;
+      r = env.links[o].arrival_log[i];
+      if (r.t_sop >= env.sb.window_start && r.t_eop < env.sb.window_end) begin
+        gaps_in_packets += r.t_eop - r.t_sop + 1 - longint'(r.flits.size());
+        if (prev_eop >= 0) gaps_between += r.t_sop - prev_eop - 1;
+      end
+      prev_eop = r.t_eop;
+    end
+    env.links[o].log_arrivals = 0;
+
+    // Turns at output 0, as runs of packets of one VL. The first and last run of the window may
+    // be cut, and the rest must each be ceil(W / P) packets.
+    runs.delete();
+    foreach (env.links[o].arrival_log[i]) begin
+      gd_rx_packet r;
+      r = env.links[o].arrival_log[i];
+      if (r.t_sop < env.sb.window_start || r.t_eop >= env.sb.window_end) continue;
+      if (runs.size() > 0 && runs[$].vl == r.header().vl) runs[$].packets++;
+      else runs.push_back('{vl: r.header().vl, packets: 1});
+    end
+    wrong_turns = 0;
+    turns = "";
+    for (int i = 1; i + 1 < runs.size(); i++) begin
+      int unsigned v;
+      int unsigned rule;
+      string key;
+      v = runs[i].vl;
+      rule = (weight[v] + cells * CELL_UNITS - 1) / (cells * CELL_UNITS);
+      key = $sformatf("vl%0d:%0d", v, runs[i].packets);
+      if (!turn_count.exists(key)) turn_count[key] = 0;
+      turn_count[key]++;
+      if (runs[i].packets != rule) begin
+        if (wrong_turns < 4)
+          $display("%s: a turn of vl%0d ran %0d packets, the rule gives %0d", name, v,
+                   runs[i].packets, rule);
+        wrong_turns++;
+      end
+    end
+    foreach (turn_count[key]) turns = {turns, $sformatf(" %s x%0d", key, turn_count[key])};
+    $display("%s: turns (vl:packets x count)%s", name, turns);
+    gd_log::check(wrong_turns == 0, $sformatf("%s: %0d of %0d turns differ from the rule", name,
+                                              wrong_turns, runs.size() - 2));
+    $display("%s: %0d of %0d cycles with a fed VL short of credit, %0d with one holding no packet",
+             name, short_cycles, SHARE_WINDOW, unready);
+    $display("%s: output %0d idle for %0d cycles within packets and %0d between", name, o,
+             gaps_in_packets, gaps_between);
+    if (!check_busy) return;
+    gd_log::check(short_cycles == 0 && unready == 0, $sformatf(
+                  "%s: a fed VL lacked credit in %0d cycles or a whole packet in %0d", name,
+                  short_cycles, unready));
+    gd_log::check(gaps_in_packets == 0 && gaps_between == 0, $sformatf(
+                  "%s: output %0d idle for %0d cycles within packets and %0d between", name, o,
+                  gaps_in_packets, gaps_between));
+  endtask
+
+  // Output 0 takes a flit in every cycle, as in test_vl_share. First one input streams VL 0 and
+  // two stream VL 1 with weights of 4 and 1 units. Then inputs stream one VL each, and then every
+  // VL each, with weights that give turns of one to four packets. Last, the first case runs at
+  // the reset BACKLOG caps.
+  task automatic test_vl_share_long();
+    int unsigned vls;
+    int unsigned weight[NUM_VLS];
+    int unsigned full_weights[8];
+    vmask_t feeds[NUM_PORTS];
+    gd_route_fn f;
+    vls = (NUM_VLS >= 8) ? 8 : 2;
+    env.model.active_vls = vls;
+    env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+    f = env.model.fns[0];
+    f.uc_valid[0] = 1'b1;
+    f.uc_port[0] = 0;
+    foreach (f.sl2vl[p, s]) f.sl2vl[p][s] = s % vls;
+    env.links[0].return_delay = 4;
+    env.links[0].recv_rate = 0;
+    env.links[0].ready_low_percent = 0;
+    start_prepared(256, vls);
+    env.fw.write(REG_VL_HIGH, 0);
+    env.fw.write(REG_HIGH_LIMIT, 0);
+    env.fw.write(REG_BACKLOG, backlog_caps(7, 7 * FLIT_BYTES));
+
+    // Weights 4 and 1, input 1 on VL 0, inputs 2 and 3 on VL 1
+    foreach (weight[v]) weight[v] = 1;
+    weight[0] = 4;
+    foreach (feeds[j]) feeds[j] = '0;
+    feeds[1][0] = 1'b1;
+    feeds[2][1] = 1'b1;
+    feeds[3][1] = 1'b1;
+    vl_share_long_case("vl_share_long 4:1", 2, weight, feeds, 1);
+
+    // Mixed weights on every active VL. With 2-cell packets these are turns of 1, 1, 1, 2, 4, 2,
+    // 3 and 3 packets at full size, and 2 and 4 at the small build, where an excess carried to
+    // the next turn would give VL 0 0.273 in place of 0.333.
+    full_weights = '{1, 2, 4, 8, 16, 5, 12, 9};
+    foreach (weight[v]) weight[v] = 1;
+    if (vls == 8) begin
+      foreach (full_weights[v]) weight[v] = full_weights[v];
+    end else begin
+      weight[0] = 3;
+      weight[1] = 8;
+    end
+    foreach (feeds[j]) feeds[j] = '0;
+    for (int j = 1; j < NUM_PORTS; j++) feeds[j][(j - 1) % vls] = 1'b1;
+    vl_share_long_case("vl_share_long mixed, one VL an input", vls, weight, feeds, 1);
+
+    // With every input on every VL the input buffers fill, and the specification lets the read
+    // engine slip a cycle when an arriving flit finds free cells only in the bank being read.
+    // The ports cannot tell such a slip from a gap of arbitration, so here the idle cycles are
+    // only reported.
+    foreach (feeds[j]) feeds[j] = '1;
+    vl_share_long_case("vl_share_long mixed, every VL an input", vls, weight, feeds, 0);
+
+    // The 4:1 case again at the reset BACKLOG caps, which hold the full-size output to six flits
+    // in seven cycles. The rule's turns do not depend on that pace, and the caps' gaps are
+    // allowed, so only the shares and turns are checked.
+    env.fw.write(REG_BACKLOG, backlog_caps(BACKLOG_FLITS_RESET, BACKLOG_BYTES_RESET));
+    foreach (weight[v]) weight[v] = 1;
+    weight[0] = 4;
+    foreach (feeds[j]) feeds[j] = '0;
+    feeds[1][0] = 1'b1;
+    feeds[2][1] = 1'b1;
+    feeds[3][1] = 1'b1;
+    vl_share_long_case("vl_share_long 4:1, reset BACKLOG", 2, weight, feeds, 0);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
   // Old packet against its token
 
   // Firmware leaves every mask empty, so the token of output channel (0, VL 0) leaves right
@@ -586,6 +841,7 @@
     case (name)
       "vl_share": test_vl_share(0);
       "vl_share_one_vl": test_vl_share(1);
+      "vl_share_long": test_vl_share_long();
       "old_vs_token_uc": test_old_vs_token(0);
       "old_vs_token_mc": test_old_vs_token(1);
       "absent_ports": test_absent_ports();
