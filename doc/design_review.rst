@@ -783,7 +783,7 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - Pending record. Multicast heads recorded one after another on one output channel each go
        ahead of the same flagged head, up to 33 times at MTU 4096.
      - No record is made on an output channel whose current claim came from a record.
-     - none
+     - top_pending_twice_*
    * - MS5
      - medium
      - Pending record. A recorded copy trimmed by a link fall or FAULTY leaves the switch-wide

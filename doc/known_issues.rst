@@ -161,26 +161,18 @@ Open checks
   interface specification for that cycle is checked in the RTL only by those assertions.
 * No test lets every remaining link of a split head fall after a copy has left, so the discard
   without an input count and the DEAD_LINK count of its lost copies are not seen in any test.
-* The pending record is checked from the ports only, by the order in which the copies leave
-  (``top_pending_twice_*``, ``top_pending_trim_full``, ``top_pending_trim_fall_full``, and
-  ``top_pending_kept_full`` as the untrimmed case), and the trim cases need 16 ports, so they run
-  at full size only. Of the one-line faults planted in a copy of the record, all but two fail at
-  least one of these tests, but several fail one test alone.
-* A record made on an output whose claim came from a record (design review, MS4), and a pending
-  candidate that keeps the credit kind off its outputs (DR22), fail ``top_pending_twice_small``
-  only. At full size the first fault moves the second multicast's copy on the other output but
-  not its place between the heads, which is all that the test checks.
-* A new record written over a standing one fails ``top_pending_kept_full`` only.
-* No test fails when a pending head has to wait out the multicast wait threshold before it is
-  recorded. A case whose held head commits within that threshold of the multicast fitting would
-  show it.
-* No test fails when every multicast head of an input, flagged or not, pauses its timer while
-  another head of that input is split, because no case has a second multicast head behind a split
-  one at the same input.
-* ``alloc_mc_pending_*`` passes with no record made at all, because its recorded copy meets no
-  other claimant when the credit hold ends. It checks the lifetimes of DR22, not the record.
-* ``top_pending_kept_full`` does not check that M leaves its recorded output between that output's
-  two heads, so a record that ends when any of its copies leaves passes it.
+* The pending record is checked at the switch's ports, by the order in which the copies leave and
+  by the time of a head drop (``top_pending_twice_*``, ``top_pending_prompt_*``,
+  ``top_pending_behind_*``, ``top_pending_trim_full``, ``top_pending_trim_fall_full``, and
+  ``top_pending_kept_full`` as the untrimmed case), and in the allocator's unit testbench by the
+  order of the commits on the recorded output (``alloc_mc_pending_*``). The trim cases need 16
+  ports, so they run at full size only.
+* Of the one-line faults planted in a copy of the record, a pending candidate that keeps the
+  credit kind off its outputs (design review, DR22) failed ``top_pending_twice_small`` only, and a
+  new record written over a standing one ``top_pending_kept_full`` only. The faults have not yet
+  been run against the newer checks: the prompt and behind cases, the pause and the other
+  output's order in the two-record case, the kept case's order of M between its heads, and the
+  second claimant of the unit case.
 
 Limits of the starvation holds
 ------------------------------

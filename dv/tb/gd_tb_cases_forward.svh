@@ -4,6 +4,12 @@
   // Both BACKLOG caps at the top of their fields: 15 flits and 2047 bytes
   localparam logic [31:0] BACKLOG_WIDE = {5'd0, 11'd2047, 12'd0, 4'd15};
 
+  // Cycles that a recorded copy stands short on its output's claim, from the first head's sop
+  localparam int unsigned PENDING_PAUSE = 40;
+
+  // Multicast wait threshold of the allocator, in cycles
+  localparam int unsigned MC_WAIT = 16;
+
   // Helpers
 
   // Unicast entry d to port d mod NUM_PORTS, and SL s on VL s mod vls at every output, the VL
@@ -232,11 +238,14 @@
   // case between two holds, flagged heads H0 and H1 of two inputs wait for credit on (o, VL 0),
   // and one of them holds it while o's receiver returns nothing. Then one-cell multicast
   // packets M1 and M2 of two other inputs come for o and one more output, both barred on
-  // (o, VL 0), and the returns start again. One of them is recorded and takes o's claim when the
-  // first head commits. No record is made on an output whose claim came from a record, so the
-  // second flagged head must then leave ahead of the other multicast: on o exactly one of M1 and
-  // M2 leaves between the two heads and the other after both, each on both outputs once, and
-  // both heads before their lifetime.
+  // (o, VL 0), and the returns start again, but only until the holder fits. One multicast, A, is
+  // recorded and its copy on the other output leaves at once. When the first head has left, A's
+  // copy takes o's claim and is short, and it stands there for PENDING_PAUSE cycles with nothing
+  // returned. No record is made on an output whose claim came from a record, so the other
+  // multicast, B, must not leave anywhere in that pause. Once returns start again, B can be
+  // recorded only after A's claim has ended, so B leaves the other output after A has left o,
+  // and the second flagged head leaves o ahead of B. Each multicast leaves on both outputs
+  // once, and both heads before their lifetime.
   task automatic test_pending_twice();
     string name;
     int unsigned o;
@@ -255,6 +264,7 @@
     pmask_t copies[2];
     longint t_first;
     longint t_second;
+    int recorded;
     name = "pending_twice";
     pending_ports(o, heads, streams, sources[0], sources[1], other);
     group = '0;
@@ -294,6 +304,31 @@
       env.links[sources[i]].push(m[i]);
     end
     stream_until(streams, dst, sl, -1, 30);
+
+    // Returns until the holder fits and no further, then the first head and the pause
+    env.links[o].return_every = 4;
+    for (int n = 0; n < 400 && !env.links[o].mirror_fits(0, k[0].charge()); n++)
+      stream_until(streams, dst, sl, -1, 1);
+    env.links[o].return_every = 1 << 30;
+    gd_log::check(env.links[o].mirror_fits(0, k[0].charge()), $sformatf(
+                  "%s: port %0d never got the credit of a flagged head", name, o));
+    for (int n = 0; n < 400 && !got_ports(k[0])[o] && !got_ports(k[1])[o]; n++)
+      stream_until(streams, dst, sl, -1, 1);
+    stream_until(streams, dst, sl, -1, PENDING_PAUSE);
+    recorded = -1;
+    for (int i = 0; i < 2; i++) if (got_ports(m[i]) != '0) recorded = (recorded < 0) ? i : 2;
+    $display("%s: pause to cycle %0d, heads on %b and %b, %s on %b and %s on %b", name, env.now,
+             got_ports(k[0]), got_ports(k[1]), m[0].describe(), got_ports(m[0]),
+             m[1].describe(), got_ports(m[1]));
+    gd_log::check((got_ports(k[0])[o] ^ got_ports(k[1])[o]) == 1'b1, $sformatf(
+                  "%s: not exactly one head left port %0d before the pause", name, o));
+    gd_log::check(recorded == 0 || recorded == 1, $sformatf(
+                  "%s: %0d, not exactly one, of the multicast packets left before cycle %0d", name,
+                  (recorded == 2) ? 2 : 0, env.now));
+    if (recorded == 0 || recorded == 1)
+      gd_log::check(got_ports(m[recorded]) == (pmask_t'(1) << other), $sformatf(
+                    "%s: the recorded %s left on %b before cycle %0d, only port %0d wanted", name,
+                    m[recorded].describe(), got_ports(m[recorded]), env.now, other));
     env.links[o].return_every = 4;
 
     for (int n = 0; n < 2 * HOQ_TICK + 800; n++) begin
@@ -328,11 +363,295 @@
     gd_log::check(between == 1 && after == 1, $sformatf(
                   "%s: %0d of the two recorded multicast packets left port %0d between the heads and %0d after both, one each wanted",
                   name, between, o, after));
+    if (recorded == 0 || recorded == 1) begin
+      gd_packet first_mc;
+      gd_packet second_mc;
+      first_mc = m[recorded];
+      second_mc = m[1-recorded];
+      gd_log::check(shown_at(o, first_mc) > t_first && shown_at(o, first_mc) < t_second,
+                    $sformatf("%s: the recorded %s left port %0d in cycle %0d, not between the heads",
+                              name, first_mc.describe(), o, shown_at(o, first_mc)));
+      gd_log::check(shown_at(other, second_mc) > shown_at(o, first_mc), $sformatf(
+                    "%s: %s left port %0d in cycle %0d, before the recorded %s left port %0d in %0d",
+                    name, second_mc.describe(), other, shown_at(other, second_mc),
+                    first_mc.describe(), o, shown_at(o, first_mc)));
+    end
 
     env.links[o].return_every = 0;
     drain(8000);
     final_checks('0);
     check_no_drops();
+  endtask
+
+  // A held head that commits within the multicast wait threshold of a pending multicast fitting.
+  // As in the two-record case, flagged heads H0 and H1 wait for credit on (o, VL 0) and one of
+  // them holds it while o's receiver returns nothing, and one-cell multicast M comes for o and
+  // one more output, barred on (o, VL 0). o's receiver then frees one unit a cycle until the
+  // holder fits and stops, so M fits a few cycles before the holder and well within MC_WAIT
+  // cycles of the holder's commit. A pending candidate needs no wait threshold, so M is
+  // recorded before the claim ends and takes o's next claim, where it is short. Returns start
+  // again PENDING_PAUSE cycles after the first head, and M must leave o between the two heads,
+  // and on both outputs once, with both heads before their lifetime.
+  task automatic test_pending_prompt();
+    string name;
+    int unsigned o;
+    int unsigned heads[$];
+    int unsigned streams[$];
+    int unsigned sources[2];
+    int unsigned other;
+    pmask_t group;
+    pmask_t copies;
+    int dst;
+    int unsigned sl;
+    int unsigned mc_sl;
+    gd_packet k[2];
+    gd_packet m;
+    longint t_first;
+    longint t_second;
+    longint t_mc_fits;
+    longint t_head_fits;
+    name = "pending_prompt";
+    pending_ports(o, heads, streams, sources[0], sources[1], other);
+    group = '0;
+    group[o] = 1'b1;
+    group[other] = 1'b1;
+    start_advertised(o, CELL_UNITS, 32 * CELL_UNITS, 1, group);
+    dst = dst_to(0, o);
+    sl = 0;
+    mc_sl = 1;
+    $display("%s: output %0d, heads from %0d and %0d, streams %p, multicast from %0d to %0d and %0d",
+             name, o, heads[0], heads[1], streams, sources[0], o, other);
+    gd_log::check(dst >= 0 && env.model.out_vl(0, o, mc_sl) == 0 && env.model.nic_vl(mc_sl) == 1,
+                  $sformatf("%s: no destination to port %0d, or SL %0d not from vl1 to vl0", name,
+                            o, mc_sl));
+    if (dst < 0) return;
+    env.links[o].recv_rate = link_rate_fixed(100);
+    env.links[o].return_every = 4;
+    stream_until(streams, dst, sl, -1, 400);
+
+    // Heads flagged while o returns nothing
+    for (int i = 0; i < 2; i++) begin
+      k[i] = directed(heads[i], HOLD_HEAD_BYTES, dst, sl);
+      env.links[heads[i]].push(k[i]);
+    end
+    while (k[0].t_in < 0 || k[1].t_in < 0) stream_until(streams, dst, sl, -1, 1);
+    t_first = (k[0].t_in > k[1].t_in) ? k[0].t_in : k[1].t_in;
+    stream_until(streams, dst, sl, t_first + FLAG_EARLIEST - 40);
+    env.links[o].return_every = 1 << 30;
+    stream_until(streams, dst, sl, t_first + FLAG_LATEST + 20);
+    gd_log::check(got_ports(k[0]) == '0 && got_ports(k[1]) == '0, $sformatf(
+                  "%s: a head left on port %0d while its receiver returned nothing", name, o));
+    m = directed(sources[0], FLIT_BYTES, 0, mc_sl, KIND_MC);
+    copies = env.model.fns[0].out_set(KIND_MC, 0, sources[0]);
+    gd_log::check(copies == group, $sformatf("%s: %s has the copy set %b, %b wanted", name,
+                                             m.describe(), copies, group));
+    env.links[sources[0]].push(m);
+    stream_until(streams, dst, sl, -1, 30);
+    gd_log::check(m.t_in >= 0 && !env.links[o].mirror_fits(0, m.charge()), $sformatf(
+                  "%s: %s not in the switch, or it fitted on port %0d before the returns", name,
+                  m.describe(), o));
+
+    // One unit a cycle until the holder fits, with the cycles in which M and then the holder fit
+    // on the switch's credit as its pins show it
+    t_mc_fits = -1;
+    t_head_fits = -1;
+    env.links[o].return_every = 1;
+    for (int n = 0; n < 100 && t_head_fits < 0; n++) begin
+      stream_until(streams, dst, sl, -1, 1);
+      if (t_mc_fits < 0 && env.links[o].mirror_fits(0, m.charge())) t_mc_fits = env.now;
+      if (env.links[o].mirror_fits(0, k[0].charge())) t_head_fits = env.now;
+    end
+    env.links[o].return_every = 1 << 30;
+    $display("%s: %s fits on port %0d in cycle %0d and the held head in %0d", name, m.describe(),
+             o, t_mc_fits, t_head_fits);
+    gd_log::check(t_mc_fits >= 0 && t_head_fits >= 0 && t_head_fits - t_mc_fits + 2 <
+                  MC_WAIT, $sformatf(
+                  "%s: %s fitted in cycle %0d and the holder in %0d, not within %0d cycles", name,
+                  m.describe(), t_mc_fits, t_head_fits, MC_WAIT));
+
+    // The first head, the pause with M's copy short on o, then the returns again
+    for (int n = 0; n < 400 && !got_ports(k[0])[o] && !got_ports(k[1])[o]; n++)
+      stream_until(streams, dst, sl, -1, 1);
+    stream_until(streams, dst, sl, -1, PENDING_PAUSE);
+    gd_log::check((got_ports(k[0])[o] ^ got_ports(k[1])[o]) == 1'b1 && !got_ports(m)[o],
+                  $sformatf("%s: not exactly one head, or %s, left port %0d before cycle %0d",
+                            name, m.describe(), o, env.now));
+    env.links[o].return_every = 4;
+    for (int n = 0; n < 2 * HOQ_TICK + 500; n++) begin
+      if (got_ports(k[0])[o] && got_ports(k[1])[o] && got_ports(m) == copies) break;
+      stream_until(streams, dst, sl, -1, 1);
+    end
+
+    for (int i = 0; i < 2; i++) left_in_time(name, o, k[i]);
+    t_first = shown_at(o, k[0]);
+    t_second = shown_at(o, k[1]);
+    if (t_first > t_second) begin
+      longint t;
+      t = t_first;
+      t_first = t_second;
+      t_second = t;
+    end
+    $display("%s: %s on %b, at port %0d in cycle %0d and at port %0d in %0d, the heads in %0d and %0d",
+             name, m.describe(), got_ports(m), o, shown_at(o, m), other, shown_at(other, m),
+             t_first, t_second);
+    gd_log::check(got_ports(m) == copies, $sformatf("%s: %s left on %b, its copy set is %b", name,
+                                                    m.describe(), got_ports(m), copies));
+    gd_log::check(shown_at(o, m) > t_first && shown_at(o, m) < t_second, $sformatf(
+                  "%s: %s at port %0d in cycle %0d, not between the heads in %0d and %0d", name,
+                  m.describe(), o, shown_at(o, m), t_first, t_second));
+
+    env.links[o].return_every = 0;
+    drain(8000);
+    final_checks('0);
+    check_no_drops();
+  endtask
+
+  // A multicast head behind a split head of its input. Output o's receiver returns nothing, and
+  // packets of input f that all leave take o's credit on VL 0 to below one cell. Flagged head H
+  // of input h then holds (o, VL 0) as a credit hold. Input s sends one-cell multicast M to o and
+  // other on VL 1, which leaves on VL 0 at o, and multicast N on VL 0 to z alone, whose receiver
+  // advertises one cell, so that N never fits. o then returns until H fits, so M is recorded,
+  // its copy on other leaves, and once H has left its copy on o stands short on o's claim, with M
+  // split, until o returns again 850 cycles after M's arrival. N is not flagged when M is split,
+  // so its timer runs until drop flags it, and from then on it stands still until M leaves. Its
+  // timer then needs two more ticks, so N must be counted as HOQ on s more than 256 and at most
+  // 512 cycles after M left, allowing the discard and the register read, and not before.
+  task automatic test_pending_behind();
+    string name;
+    int unsigned o;
+    int unsigned h;
+    int unsigned f;
+    int unsigned s;
+    int unsigned other;
+    int unsigned z;
+    int unsigned want[NUM_PORTS];
+    gd_route_fn fn;
+    gd_packet k;
+    gd_packet m;
+    gd_packet n_pkt;
+    longint t_release;
+    longint t_left;
+    longint t_count;
+    logic [31:0] count;
+    name = "pending_behind";
+    if (NUM_PORTS >= 10) begin
+      o = 5;
+      h = 7;
+      f = 0;
+      s = 4;
+      other = 6;
+      z = 9;
+    end else begin
+      o = NUM_PORTS - 1;
+      h = NUM_PORTS - 2;
+      f = 1;
+      s = 0;
+      other = NUM_PORTS - 2;
+      z = 1;
+    end
+
+    // Destination 0 to o, group 0 to {o, other} and group 1 to z, SLs 0 and 1 on VL 0 at o
+    env.model.active_vls = NUM_VLS;
+    env.make_functions(1, 4 * NUM_PORTS, (MC_GROUPS < 8) ? MC_GROUPS : 8);
+    fn = env.model.fns[0];
+    fn.uc_valid[0] = 1'b1;
+    fn.uc_port[0] = o;
+    fn.group_size[0] = 0;
+    fn.mc_mask[0] = (pmask_t'(1) << o) | (pmask_t'(1) << other);
+    fn.mc_mask[1] = pmask_t'(1) << z;
+    for (int sl = 0; sl < NUM_SLS; sl++) fn.sl2vl[o][sl] = (sl / NUM_VLS) % NUM_VLS;
+    reset_dut();
+    env.fw.wait_init();
+    configure(1024, NUM_VLS);
+    env.links[o].adv_reserve = CELL_UNITS;
+    env.links[o].adv_pool = 32 * CELL_UNITS;
+    env.links[z].adv_reserve = 0;
+    env.links[z].adv_pool = CELL_UNITS;
+    env.fw.bring_up(ALL_PORTS);
+    for (int q = 0; q < NUM_PORTS; q++) env.links[q].enable = 1;
+    wait_links(ALL_PORTS, 2000);
+    env.fw.write(REG_HOQ_LIMIT, STARVE_HOQ_LIMIT);
+    env.links[o].return_every = 1 << 30;
+    $display("%s: output %0d, holder %0d, filler %0d, M and N from %0d, other %0d, N to %0d", name,
+             o, h, f, s, other, z);
+
+    // o's credit on VL 0 taken by packets that leave
+    for (int n = 0; n < 100; n++) begin
+      gd_packet p;
+      int unsigned cells;
+      cells = 0;
+      for (int c = 1024 / FLIT_BYTES; c >= 1 && cells == 0; c--)
+        if (env.links[o].mirror_fits(0, c * CELL_UNITS)) cells = c;
+      if (cells == 0) break;
+      p = directed(f, cells * FLIT_BYTES, 0, 0);
+      env.links[f].push(p);
+      for (int t = 0; t < 400 && !got_ports(p)[o]; t++) step(1);
+      gd_log::check(got_ports(p)[o], $sformatf("%s: %s never left port %0d", name, p.describe(),
+                                               o));
+    end
+    gd_log::check(!env.links[o].mirror_fits(0, CELL_UNITS), $sformatf(
+                  "%s: port %0d still has a cell of credit on vl0", name, o));
+
+    // H flagged and holding (o, VL 0), then M and N
+    k = directed(h, HOLD_HEAD_BYTES, 0, 0);
+    env.links[h].push(k);
+    for (int t = 0; t < 200 && k.t_in < 0; t++) step(1);
+    step(k.t_in + FLAG_LATEST + 20 - env.now);
+    gd_log::check(got_ports(k) == '0, $sformatf("%s: %s left while port %0d returned nothing",
+                                                name, k.describe(), o));
+    m = directed(s, FLIT_BYTES, 0, 1, KIND_MC);
+    n_pkt = directed(s, 2 * FLIT_BYTES, 1, 0, KIND_MC);
+    n_pkt.expect_drop = 1;
+    gd_log::check(env.model.nic_vl(1) != env.model.nic_vl(0), $sformatf(
+                  "%s: SLs 0 and 1 arrive on one VL", name));
+    env.links[s].push(m);
+    env.links[s].push(n_pkt);
+    for (int t = 0; t < 200 && (m.t_in < 0 || n_pkt.t_in < 0); t++) step(1);
+    step(30);
+
+    // Returns until H fits, then H leaves and M's copy stands short on o
+    env.links[o].return_every = 4;
+    for (int t = 0; t < 400 && !env.links[o].mirror_fits(0, k.charge()); t++) step(1);
+    env.links[o].return_every = 1 << 30;
+    for (int t = 0; t < 400 && !got_ports(k)[o]; t++) step(1);
+    left_in_time(name, o, k);
+    t_release = m.t_in + 850;
+    gd_log::check(env.now < t_release, $sformatf("%s: H left port %0d in cycle %0d, past %0d",
+                                                 name, o, env.now, t_release));
+    step(t_release - env.now);
+    env.fw.read_cause(s, CAUSE_HOQ, count);
+    $display("%s: %s arrived at %0d and %s at %0d, M on %b and N on %b by cycle %0d, HOQ count of port %0d %0d",
+             name, m.describe(), m.t_in, n_pkt.describe(), n_pkt.t_in, got_ports(m),
+             got_ports(n_pkt), env.now, s, count);
+    gd_log::check(got_ports(m) == (pmask_t'(1) << other) && got_ports(n_pkt) == '0 && count == 0,
+                  $sformatf("%s: by cycle %0d M left on %b, only port %0d wanted, N on %b, HOQ count %0d",
+                            name, env.now, got_ports(m), other, got_ports(n_pkt), count));
+
+    // M leaves, and N is counted
+    env.links[o].return_every = 0;
+    for (int t = 0; t < 400 && !got_ports(m)[o]; t++) step(1);
+    t_left = shown_at(o, m);
+    gd_log::check(t_left >= 0, $sformatf("%s: %s never left port %0d", name, m.describe(), o));
+    t_count = -1;
+    for (int t = 0; t < 2000 && t_count < 0; t += 16) begin
+      step(16);
+      env.fw.read_cause(s, CAUSE_HOQ, count);
+      if (count != 0) t_count = env.now;
+    end
+    $display("%s: M left port %0d in cycle %0d, %0d cycles after its arrival; N counted as HOQ by cycle %0d, %0d cycles after M and %0d after its arrival",
+             name, o, t_left, t_left - m.t_in, t_count, t_count - t_left, t_count - n_pkt.t_in);
+    gd_log::check(t_count > t_left - IDLE_LATENCY + HOQ_TICK &&
+                  t_count <= t_left + 2 * HOQ_TICK + DISCARD_SLACK + 32, $sformatf(
+                  "%s: N counted as HOQ by cycle %0d, %0d cycles after M left port %0d, from %0d to %0d wanted",
+                  name, t_count, t_count - t_left, o, HOQ_TICK - IDLE_LATENCY,
+                  2 * HOQ_TICK + DISCARD_SLACK + 32));
+    gd_log::check(got_ports(n_pkt) == '0, $sformatf("%s: %s left on %b", name, n_pkt.describe(),
+                                                   got_ports(n_pkt)));
+
+    drain(20000);
+    final_checks('0);
+    foreach (want[q]) want[q] = (q == s);
+    check_causes(CAUSE_HOQ, want);
   endtask
 
   // Streams of both outputs for n cycles, those of the first only while with_first is set
@@ -559,6 +878,20 @@
     gd_log::check(got_ports(m) == (trim ? pmask_t'(1) << x : f.mc_mask[0]), $sformatf(
                   "%s: %s left on %b, %b wanted", name, m.describe(), got_ports(m),
                   trim ? pmask_t'(1) << x : f.mc_mask[0]));
+    if (!trim) begin
+      longint t_k[2];
+      t_k[0] = shown_at(o, k[0]);
+      t_k[1] = shown_at(o, k[1]);
+      if (t_k[0] > t_k[1]) begin
+        longint t;
+        t = t_k[0];
+        t_k[0] = t_k[1];
+        t_k[1] = t;
+      end
+      gd_log::check(shown_at(o, m) > t_k[0] && shown_at(o, m) < t_k[1], $sformatf(
+                    "%s: %s at port %0d in cycle %0d, not between its heads in %0d and %0d", name,
+                    m.describe(), o, shown_at(o, m), t_k[0], t_k[1]));
+    end
 
     // Drain, with every old unicast packet for o that did not leave counted as FAULTY, or after
     // the fall as DEAD_OUT
@@ -592,6 +925,8 @@
       "tx_no_gap": test_tx_no_gap();
       "tx_no_gap_token": test_tx_no_gap_token();
       "pending_twice": test_pending_twice();
+      "pending_prompt": test_pending_prompt();
+      "pending_behind": test_pending_behind();
       "pending_trim": test_pending_trim(1);
       "pending_kept": test_pending_trim(0);
       "pending_trim_fall": test_pending_trim(1, 1);

@@ -3569,12 +3569,15 @@ module tb_alloc;
   // frees one unit of VL 1 every eighth cycle. Multicast M1 of one cell from input m then shows
   // for o1 and o2, its copy to o1 on the held channel (o1, VL 1) and its copy to o2 on VL 0 with
   // ample credit. It fits once a cell is back on o1 but is barred there, so it waits for H1's
-  // hold. Thirty cycles later input u's flagged 33-cell head U2 shows on (o2, v2), whose
+  // hold. In the same cycle input w's one-cell head W shows on (o1, VL 1) and is flagged, so
+  // another input wants o1 when H1's hold ends, and at full size w comes ahead of m in o1's round
+  // robin. Thirty cycles later input u's flagged 33-cell head U2 shows on (o2, v2), whose
   // receiver frees one unit every second cycle, while input s streams one-cell packets on
   // (o2, v2) that take each unit as it comes back, so U2 needs a credit hold of its own. M1 is
-  // recorded and served copy by copy: its copy to o2 is judged like any head beside U2's hold,
-  // and its copy to o1 must commit after H1. Every head, the streams' included, must commit
-  // within its lifetime with nothing discarded (design review, DR22).
+  // recorded at once and served copy by copy: its copy to o2 commits ahead of U2, which is
+  // judged like any head beside that copy, and its copy to o1 takes o1's next claim once H1 has
+  // committed, so it commits after H1 and before W. Every head, the streams' included, must
+  // commit within its lifetime with nothing discarded (design review, DR22).
   task automatic mc_pending_case();
     int unsigned o1 = (NUM_PORTS >= 8) ? 5 : 1;
     int unsigned o2 = 2 % NUM_PORTS;
@@ -3582,8 +3585,10 @@ module tb_alloc;
     int unsigned m = (NUM_PORTS >= 8) ? 4 : 0;
     int unsigned u = (NUM_PORTS >= 8) ? 6 : 1;
     int unsigned s = (NUM_PORTS >= 8) ? 0 : 2;
+    int unsigned w = (NUM_PORTS >= 8) ? 3 : 2;
     int unsigned v2 = (NUM_VLS > 2) ? 2 : 1;
     int unsigned h1_q = o1 * NUM_VLS + 1;
+    int unsigned w_q = o1 * NUM_VLS + 1;
     int unsigned u_q = o2 * NUM_VLS + v2;
     int unsigned charge = pkt_units(len_t'(32 * FLIT_BYTES + MIN_PKT_BYTES));
     int unsigned discards;
@@ -3601,6 +3606,7 @@ module tb_alloc;
     longint      m_at;
     longint      m_held_at;
     longint      u_at;
+    longint      w_at;
     bit          u_short;
     pmask_t      mask = (pmask_t'(1) << o1) | (pmask_t'(1) << o2);
     quiet_knobs();
@@ -3626,7 +3632,8 @@ module tb_alloc;
     void'(env.add_unicast(h1, o1, 1, sl_t'(1), len_t'(10 * CREDIT_BYTES), 1'b0));
     env.starve_after[h1][h1_q] = 1;
     while ((env.queue[h1][h1_q].size() != 0 || env.queue[m][MCQ_BASE].size() != 0 ||
-            u_shown < 0 || env.queue[u][u_q].size() != 0) && waited < lifetime + 200) begin
+            u_shown < 0 || env.queue[u][u_q].size() != 0 || env.queue[w][w_q].size() != 0) &&
+           waited < lifetime + 200) begin
       while (env.queue[s][o2*NUM_VLS].size() < 3) begin
         void'(env.add_unicast(s, o2, 0, sl_t'(2), len_t'(58), 1'b0));
       end
@@ -3635,6 +3642,8 @@ module tb_alloc;
         held_at = env.cycle;
         void'(env.add_multicast(m, mask, 0, sl_t'(3), len_t'(58), 1'b0));
         m_shown = env.cycle + 1;
+        void'(env.add_unicast(w, o1, 1, sl_t'(1), len_t'(58), 1'b0));
+        env.starve_after[w][w_q] = 1;
       end
       if (m_shown >= 0 && u_shown < 0 && env.cycle == m_shown + 30) begin
         void'(env.add_unicast(u, o2, v2, sl_t'(2), len_t'(32 * FLIT_BYTES + MIN_PKT_BYTES), 1'b0));
@@ -3661,6 +3670,7 @@ module tb_alloc;
     m_at = (m_shown >= 0) ? commit_of(o2, m, m_shown) : -1;
     m_held_at = (m_shown >= 0) ? commit_of(o1, m, m_shown) : -1;
     u_at = (u_shown >= 0) ? commit_of(o2, u, u_shown) : -1;
+    w_at = (m_shown >= 0) ? commit_of(o1, w, m_shown) : -1;
     foreach (env.commit_cycle[o2][n]) begin
       if (env.commit_input[o2][n] == s && m_shown >= 0 && env.commit_cycle[o2][n] >= m_shown &&
           (u_shown < 0 || env.commit_cycle[o2][n] < u_shown)) begin
@@ -3689,6 +3699,16 @@ module tb_alloc;
     env.check(m_held_at < 0 || h1_at < 0 || m_held_at > h1_at, $sformatf(
               "pending multicast: M1's copy committed at %0d, before H1 at %0d on the held channel",
               m_held_at, h1_at));
+    $display("alloc: pending multicast: on output %0d H1 at %0d, M1's copy at %0d, W of input %0d at %0d; on output %0d M1's copy at %0d, U2 at %0d",
+             o1, h1_at, m_held_at, w, w_at, o2, m_at, u_at);
+    env.check(w_at >= 0 && w_at - env.flag_cycle[w][w_q] <= lifetime,
+              "pending multicast: W not committed within its lifetime");
+    env.check(m_held_at >= 0 && w_at >= 0 && m_held_at < w_at, $sformatf(
+              "pending multicast: W of input %0d committed at %0d, ahead of the recorded copy of M1 at %0d",
+              w, w_at, m_held_at));
+    env.check(m_at >= 0 && u_at >= 0 && m_at < u_at, $sformatf(
+              "pending multicast: U2 committed at %0d, not after M1's copy at %0d on output %0d",
+              u_at, m_at, o2));
     env.check(u_at >= 0 && u_at - env.flag_cycle[u][u_q] <= lifetime,
               "pending multicast: U2 not committed within its lifetime");
     env.check(worst_age < mc_life, $sformatf(
