@@ -177,12 +177,11 @@ Open checks
   ``top_pending_kept_full`` as the untrimmed case), and in the allocator's unit testbench by the
   order of the commits on the recorded output (``alloc_mc_pending_*``). The trim cases need 16
   ports, so they run at full size only.
-* Of the one-line faults planted in a copy of the record, a pending candidate that keeps the
-  credit kind off its outputs (design review, DR22) failed ``top_pending_twice_small`` only, and a
-  new record written over a standing one ``top_pending_kept_full`` only. The faults have not yet
-  been run against the newer checks: the prompt and behind cases, the pause and the other
-  output's order in the two-record case, the kept case's order of M between its heads, and the
-  second claimant of the unit case.
+* Eleven one-line faults planted in a copy of the record each fail at least one of these tests,
+  but a record made on an output whose claim came from a record (design review, MS4) and a
+  pending candidate that keeps the credit kind off its outputs (DR22) fail
+  ``top_pending_twice_small`` only. They pass ``top_pending_twice_full`` and the unit case, and a
+  new record written over a standing one fails ``top_pending_kept_full`` only.
 
 Limits of the starvation holds
 ------------------------------
