@@ -423,6 +423,25 @@ module gd_alloc
     end
   end
 
+  // VL of each output's last commit before this cycle. The debit register carries the commit of
+  // the cycle before, so the register below only keeps the older ones, off the commit path.
+  vl_t [NUM_PORTS-1:0] last_vl;
+  vl_t [NUM_PORTS-1:0] last_vl_q;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      last_vl[o] = debit_q[o].valid ? debit_q[o].vl : last_vl_q[o];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_vl_q <= '0;
+    end else begin
+      last_vl_q <= last_vl;
+    end
+  end
+
   pmask_t busy_next;
 
   gd_alloc_hold u_hold (
@@ -436,7 +455,7 @@ module gd_alloc
       .done_i        (done_i),
       .room_i        (room_i),
       .chosen_vl_i   (chosen_old_q),
-      .commit_vl_i   (commit_outvl),
+      .last_vl_i     (last_vl),
       .asks_i        (asks),
       .claim_i       (claim),
       .claim_stage_i (claim_stage),

@@ -21,7 +21,7 @@ module gd_alloc_hold
     input  logic         [NUM_PORTS-1:0] done_i,
     input  pmask_t                       room_i,
     input  vl_t          [NUM_PORTS-1:0] chosen_vl_i,
-    input  vl_t          [NUM_PORTS-1:0] commit_vl_i,
+    input  vl_t          [NUM_PORTS-1:0] last_vl_i,
     input  pmask_t       [NUM_PORTS-1:0] asks_i,
     input  pmask_t                       claim_i,
     input  pmask_t                       claim_stage_i,
@@ -52,22 +52,29 @@ module gd_alloc_hold
   pmask_t                       refused_d;
   pmask_t       [NUM_PORTS-1:0] waiting_q;
   pmask_t       [NUM_PORTS-1:0] waiting_d;
-  vl_t          [NUM_PORTS-1:0] last_vl_q;
-  vl_t          [NUM_PORTS-1:0] last_vl_d;
+  pmask_t                       near_end_q;
+  pmask_t                       near_end_d;
+  pmask_t                       serv_end_q;
+  pmask_t                       serv_end_d;
+  pmask_t                       in_offer_q;
+  pmask_t                       in_offer_d;
+  pmask_t                       pend_stays_q;
+  pmask_t                       pend_stays_d;
+  pmask_t       [NUM_PORTS-1:0] pend_kept_q;
+  pmask_t       [NUM_PORTS-1:0] pend_kept_d;
 
   pmask_t                       take;
   pmask_t                       wait_out;
   pmask_t                       near_end;
-  pmask_t                       out_free;
-  pmask_t                       serv_end;
+  pmask_t                       out_free_q;
+  pmask_t                       out_free_d;
   pmask_t                       stalled;
   pmask_t                       leaving;
 
   // Pending grant and packet in service
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     assign take[i] = pend_q[i].valid && (!busy_q[i] || done_i[i]) && !wait_out[i];
-    assign serv_end[i] = busy_q[i] && (left_q[i] == '0);
-    assign near_end[i] = busy_q[i] && (left_q[i] <= flits_t'(1));
+    assign near_end[i] = near_end_q[i];
     assign stalled[i] = (serv_mask_q[i] & ~room_i) != '0;
 
     always_comb begin
@@ -101,31 +108,43 @@ module gd_alloc_hold
 
     // An input is offered only when a commit now can be taken in the next cycle, as its packet in
     // service ends then, or the pending grant taken now is a single flit. A commit made earlier
-    // would hold its outputs idle while this input's own packet drains.
-    assign in_offer_o[i] = pend_q[i].valid ? ((!busy_q[i] || serv_end[i]) && pend_one_q[i]) :
-        (!busy_q[i] || near_end[i]);
+    // would hold its outputs idle while this input's own packet drains. The ends and the offer are
+    // registered from the next state, because every round starts from the offer.
+    assign serv_end_d[i] = busy_d[i] && (left_d[i] == '0);
+    assign near_end_d[i] = busy_d[i] && (left_d[i] <= flits_t'(1));
+    assign in_offer_d[i] = pend_d[i].valid ? ((!busy_d[i] || serv_end_d[i]) && pend_one_d[i]) :
+        (!busy_d[i] || near_end_d[i]);
+    assign in_offer_o[i] = in_offer_q[i];
     assign in_late_o[i] = pend_q[i].valid && !take[i];
 
     // A single-flit pending grant that the read engine can take now leaves its outputs in this
-    // cycle, as the input offer above assumes
-    assign leaving[i] = pend_q[i].valid && pend_one_q[i] && (!busy_q[i] || serv_end[i]);
+    // cycle, as the input offer above assumes. Any other pending grant stays, and that is
+    // registered from the next state for the output offers.
+    assign pend_stays_d[i] = pend_d[i].valid && !(pend_one_d[i] && (!busy_d[i] || serv_end_d[i]));
+    assign pend_kept_d[i] = pend_stays_d[i] ? pend_d[i].mask : '0;
+    assign leaving[i] = pend_q[i].valid && !pend_stays_q[i];
   end
 
   // Output holders
   pmask_t [NUM_PORTS-1:0] pend_col;
   pmask_t [NUM_PORTS-1:0] serv_col;
-  pmask_t [NUM_PORTS-1:0] hard_col;
+  pmask_t [NUM_PORTS-1:0] pend_hard;
+  pmask_t [NUM_PORTS-1:0] serv_hard;
+  pmask_t                 pend_any;
+  pmask_t                 serv_any;
   pmask_t                 blocked;
   pmask_t                 new_source;
 
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        pend_col[o][i] = pend_q[i].valid && pend_q[i].mask[o];
-        serv_col[o][i] = serv_mask_q[i][o];
-        hard_col[o][i] = (pend_col[o][i] && !leaving[i]) || (serv_col[o][i] && !near_end[i]);
+        pend_col[o][i]  = pend_q[i].valid && pend_q[i].mask[o];
+        serv_col[o][i]  = serv_mask_q[i][o];
+        pend_hard[o][i] = pend_kept_q[i][o];
+        serv_hard[o][i] = serv_col[o][i] && !near_end[i];
       end
-      out_free[o]   = (pend_col[o] == '0) && (serv_col[o] == '0);
+      pend_any[o]   = pend_hard[o] != '0;
+      serv_any[o]   = serv_hard[o] != '0;
       out_late_o[o] = (pend_col[o] & in_late_o) != '0;
       lead_o[o]     = pend_col[o] & leaving;
     end
@@ -141,17 +160,17 @@ module gd_alloc_hold
   // round.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      handover_kept[o] = !out_free[o] && ((waiting_q[o] & in_offer_o) != '0);
+      handover_kept[o] = !out_free_q[o] && ((waiting_q[o] & in_offer_o) != '0);
     end
   end
 
+  // An output has one pending grant and one packet in service at most, so another input keeps
+  // it when any input does and this one does not. That saves a wide OR per input and output.
   always_comb begin
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        pmask_t others;
-        others = ~(pmask_t'(1) << j);
         own[j][o] = pend_col[o][j] || serv_col[o][j];
-        kept_out[j][o] = (hard_col[o] & others) != '0;
+        kept_out[j][o] = (pend_any[o] && !pend_hard[o][j]) || (serv_any[o] && !serv_hard[o][j]);
         out_offer_o[j][o] = !kept_out[j][o] && !(refused_q[o] && own[j][o]) &&
             !(handover_kept[o] && !waiting_q[o][j]);
       end
@@ -167,19 +186,30 @@ module gd_alloc_hold
     end
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       logic off_turn;
-      off_turn = chosen_vl_i[o] != last_vl_q[o];
-      last_vl_d[o] = last_vl_q[o];
+      off_turn = chosen_vl_i[o] != last_vl_i[o];
       for (int unsigned j = 0; j < NUM_PORTS; j++) begin
         logic committed;
         committed = commit_i[j].mask[o];
         waiting_d[o][j] = ((want_i[j][o] && kept_out[j][o] && in_offer_o[j] && off_turn) ||
                            waiting_q[o][j]) && asks_i[j][o] && !committed && !claim_i[o] &&
             out_up_i[o];
-        if (committed) begin
-          last_vl_d[o] = commit_vl_i[o];
-        end
       end
     end
+  end
+
+  // Outputs with no pending grant and no packet in service in the next cycle. A commit lands only
+  // on an input whose pending grant is empty or taken now, so the commits and the grants that
+  // stay pending are ORed apart, and the commits reach the register through one wide OR.
+  always_comb begin
+    pmask_t next_held;
+    next_held = '0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      next_held |= commit_i[i].mask | serv_mask_d[i];
+      if (pend_q[i].valid && !take[i]) begin
+        next_held |= pend_q[i].mask;
+      end
+    end
+    out_free_d = ~next_held;
   end
 
   // A pending grant waits for another input's packet in service on its outputs to end. The inputs
@@ -215,7 +245,12 @@ module gd_alloc_hold
       pend_one_q <= '0;
       refused_q <= '0;
       waiting_q <= '0;
-      last_vl_q <= '0;
+      near_end_q <= '0;
+      serv_end_q <= '0;
+      in_offer_q <= '1;
+      pend_stays_q <= '0;
+      pend_kept_q <= '0;
+      out_free_q <= '1;
     end else begin
       pend_q <= pend_d;
       pend_flits_q <= pend_flits_d;
@@ -225,14 +260,19 @@ module gd_alloc_hold
       left_q <= left_d;
       refused_q <= refused_d;
       waiting_q <= waiting_d;
-      last_vl_q <= last_vl_d;
+      near_end_q <= near_end_d;
+      serv_end_q <= serv_end_d;
+      in_offer_q <= in_offer_d;
+      pend_stays_q <= pend_stays_d;
+      pend_kept_q <= pend_kept_d;
+      out_free_q <= out_free_d;
     end
   end
 
   always_comb begin
     busy_o = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      busy_o[o] = !out_free[o];
+      busy_o[o] = !out_free_q[o];
     end
   end
 
@@ -261,6 +301,16 @@ module gd_alloc_hold
     `GD_ASSERT(a_commit_mask_valid, (commit_i[i].mask != '0) |-> commit_i[i].valid)
     `GD_ASSERT(a_discard_without_outputs,
                (pend_q[i].valid && pend_q[i].discard) |-> (pend_q[i].mask == '0))
+    `GD_ASSERT(a_ends_registered,
+               serv_end_q[i] == (busy_q[i] && left_q[i] == '0) &&
+               near_end_q[i] == (busy_q[i] && left_q[i] <= flits_t'(1)))
+    `GD_ASSERT(
+        a_stays_registered,
+        pend_stays_q[i] == (pend_q[i].valid && !(pend_one_q[i] && (!busy_q[i] || serv_end_q[i]))))
+    `GD_ASSERT(a_kept_registered, pend_kept_q[i] == (pend_stays_q[i] ? pend_q[i].mask : '0))
+    `GD_ASSERT(a_offer_registered,
+               in_offer_q[i] == (pend_q[i].valid ? ((!busy_q[i] || serv_end_q[i]) && pend_one_q[i]) :
+                                 (!busy_q[i] || near_end_q[i])))
   end
 
   // Two inputs hold one output only while the older packet ends, and no input waits for an
@@ -268,6 +318,7 @@ module gd_alloc_hold
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_owner
     `GD_ASSERT(a_one_pending_per_output, $onehot0(pend_col[o]))
     `GD_ASSERT(a_one_served_per_output, $onehot0(serv_col[o]))
+    `GD_ASSERT(a_free_registered, out_free_q[o] == ((pend_col[o] == '0) && (serv_col[o] == '0)))
     `GD_ASSERT(a_waiting_unclaimed, (waiting_q[o] != '0) |-> !claim_stage_i[o])
   end
 
