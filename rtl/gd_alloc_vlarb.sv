@@ -87,16 +87,18 @@ module gd_alloc_vlarb
   vl_t                   choice;
   logic                  choice_live;
 
-  function automatic sent_t sent_add(sent_t a, sent_t b);
-    logic signed [SENT_W:0] sum;
-    sum = (SENT_W + 1)'(a) + (SENT_W + 1)'(b);
-    return (sum > (SENT_W + 1)'(SENT_MAX)) ? SENT_MAX : sent_t'(sum[SENT_W-1:0]);
+  // Each count takes everything added to it in a cycle through one adder and saturates once.
+  // Nothing added is negative, so this gives the same figure as adding one at a time.
+  function automatic sent_t sent_sum(sent_t a, sent_t b, sent_t c);
+    logic signed [SENT_W+1:0] sum;
+    sum = (SENT_W + 2)'(a) + (SENT_W + 2)'(b) + (SENT_W + 2)'(c);
+    return (sum > (SENT_W + 2)'(SENT_MAX)) ? SENT_MAX : sent_t'(sum[SENT_W-1:0]);
   endfunction
 
-  function automatic run_t run_add(run_t a, run_t b);
-    logic [RUN_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[RUN_W] ? '1 : sum[RUN_W-1:0];
+  function automatic run_t run_sum(run_t a, run_t b, run_t c);
+    logic [RUN_W+1:0] sum;
+    sum = {2'b0, a} + {2'b0, b} + {2'b0, c};
+    return (sum[RUN_W+1:RUN_W] != '0) ? '1 : sum[RUN_W-1:0];
   endfunction
 
   assign grant_vl = grant_vl_i[VL_IDX_W-1:0];
@@ -109,20 +111,20 @@ module gd_alloc_vlarb
   // does not lengthen the VL's next turn.
   assign refund_now = refund_near_q && !(grant_i && grant_vl == refund_near_vl_q);
 
+  sent_t [NUM_VLS-1:0] granted;
+  sent_t [NUM_VLS-1:0] refunded;
+  run_t                run_base;
+  run_t                run_charge;
+
   always_comb begin
     for (int unsigned v = 0; v < NUM_VLS; v++) begin
-      seen[v] = sent_q[v];
-      if (grant_i && 32'(grant_vl) == v) begin
-        seen[v] = sent_add(sent_q[v], charge);
-      end
-      if (refund_now && 32'(refund_near_vl_q) == v) begin
-        seen[v] = sent_add(seen[v], sent_t'(CELL_UNITS));
-      end
+      granted[v] = (grant_i && 32'(grant_vl) == v) ? charge : sent_t'(0);
+      refunded[v] = (refund_now && 32'(refund_near_vl_q) == v) ? sent_t'(CELL_UNITS) : sent_t'(0);
+      seen[v] = sent_sum(sent_q[v], granted[v], refunded[v]);
     end
-    high_run_seen = high_run_q;
-    if (grant_i) begin
-      high_run_seen = vl_high_i[grant_vl] ? run_add(high_run_q, run_t'(charge)) : '0;
-    end
+    run_base = (grant_i && !vl_high_i[grant_vl]) ? '0 : high_run_q;
+    run_charge = (grant_i && vl_high_i[grant_vl]) ? run_t'(charge) : '0;
+    high_run_seen = run_sum(run_base, run_charge, '0);
   end
 
   // Commits of this cycle and the next, ahead of the choice's own. Once the last packet has ended,
@@ -144,21 +146,39 @@ module gd_alloc_vlarb
   assign ahead_old = streaming && vl_old_live_q;
   assign ahead_new = streaming && vl_live_q;
 
+  // The two choices ahead, as cells on top of this cycle's commit and refund. A low choice clears
+  // the high units, and only the high choices after the last low one count.
+  logic old_high;
+  logic new_high;
+  run_t run_ahead;
+
   always_comb begin
-    ahead = seen;
-    high_run_ahead = high_run_seen;
-    if (streaming && vl_old_live_q) begin
-      ahead[vl_old_q] = sent_add(ahead[vl_old_q], sent_t'(CELL_UNITS));
+    for (int unsigned v = 0; v < NUM_VLS; v++) begin
+      sent_t extra;
+      extra = refunded[v];
+      if (ahead_old && 32'(vl_old_q) == v) begin
+        extra += sent_t'(CELL_UNITS);
+      end
+      if (ahead_new && 32'(vl_q[VL_IDX_W-1:0]) == v) begin
+        extra += sent_t'(CELL_UNITS);
+      end
+      ahead[v] = sent_sum(sent_q[v], granted[v], extra);
     end
-    if (streaming && vl_live_q) begin
-      ahead[vl_q[VL_IDX_W-1:0]] = sent_add(ahead[vl_q[VL_IDX_W-1:0]], sent_t'(CELL_UNITS));
+    old_high  = high_streaming && vl_old_live_q;
+    new_high  = high_streaming && vl_live_q;
+    run_ahead = '0;
+    if (old_high && vl_high_i[vl_old_q]) begin
+      run_ahead += run_t'(CELL_UNITS);
     end
-    if (high_streaming && vl_old_live_q) begin
-      high_run_ahead = vl_high_i[vl_old_q] ? run_add(high_run_ahead, run_t'(CELL_UNITS)) : '0;
+    if (new_high && vl_high_i[vl_q[VL_IDX_W-1:0]]) begin
+      run_ahead += run_t'(CELL_UNITS);
     end
-    if (high_streaming && vl_live_q) begin
-      high_run_ahead = vl_high_i[vl_q[VL_IDX_W-1:0]] ? run_add(high_run_ahead, run_t'(CELL_UNITS)) :
-          '0;
+    high_run_ahead = run_sum(run_base, run_charge, run_ahead);
+    if (old_high && !vl_high_i[vl_old_q]) begin
+      high_run_ahead = (new_high && vl_high_i[vl_q[VL_IDX_W-1:0]]) ? run_t'(CELL_UNITS) : '0;
+    end
+    if (new_high && !vl_high_i[vl_q[VL_IDX_W-1:0]]) begin
+      high_run_ahead = '0;
     end
   end
 
