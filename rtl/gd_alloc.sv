@@ -184,6 +184,8 @@ module gd_alloc
 
   // Claims (R) for starving heads, from the flags and reports of the request stages
   uc_hold_t [NUM_PORTS-1:0] hold_stage_q;
+  pmask_t   [NUM_PORTS-1:0] holder;
+  pmask_t   [NUM_PORTS-1:0] holder_stage_q;
   uc_hold_t [NUM_PORTS-1:0] hold_next;
   pmask_t                   claim_credit;
   vl_t      [NUM_PORTS-1:0] claim_vl;
@@ -202,6 +204,7 @@ module gd_alloc
       .mc_cand_i    (mc_cand_i),
       .pend_i       (pend),
       .hold_o       (uc_hold),
+      .holder_o     (holder),
       .rec_claim_o  (rec_claim),
       .hold_next_o  (hold_next),
       .next_credit_o(claim_credit),
@@ -256,17 +259,19 @@ module gd_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_stage_q <= '0;
-      res_stage_q  <= '0;
-      uc_old_q     <= '0;
-      mc_old_q     <= '0;
-      chosen_old_q <= '0;
+      hold_stage_q   <= '0;
+      holder_stage_q <= '0;
+      res_stage_q    <= '0;
+      uc_old_q       <= '0;
+      mc_old_q       <= '0;
+      chosen_old_q   <= '0;
     end else begin
-      hold_stage_q <= uc_hold;
-      res_stage_q  <= res;
-      uc_old_q     <= uc_req;
-      mc_old_q     <= mc_req;
-      chosen_old_q <= chosen_vl_q;
+      hold_stage_q   <= uc_hold;
+      holder_stage_q <= holder;
+      res_stage_q    <= res;
+      uc_old_q       <= uc_req;
+      mc_old_q       <= mc_req;
+      chosen_old_q   <= chosen_vl_q;
     end
   end
 
@@ -327,6 +332,7 @@ module gd_alloc
       .old_killed_i   (killed_q),
       .res_i          (res_stage_q),
       .hold_i         (hold_stage_q),
+      .holder_i       (holder_stage_q),
       .hold_next_i    (uc_hold),
       .pass_i         (hold_pass),
       .in_offer_i     (in_offer),

@@ -52,20 +52,19 @@ module gd_alloc_hold
   pmask_t                       refused_d;
   pmask_t       [NUM_PORTS-1:0] waiting_q;
   pmask_t       [NUM_PORTS-1:0] waiting_d;
-  pmask_t                       near_end_q;
-  pmask_t                       near_end_d;
-  pmask_t                       serv_end_q;
-  pmask_t                       serv_end_d;
+  pmask_t                       near_end_next;
+  pmask_t                       serv_end_next;
   pmask_t                       in_offer_q;
   pmask_t                       in_offer_d;
   pmask_t                       pend_stays_q;
   pmask_t                       pend_stays_d;
   pmask_t       [NUM_PORTS-1:0] pend_kept_q;
   pmask_t       [NUM_PORTS-1:0] pend_kept_d;
+  pmask_t       [NUM_PORTS-1:0] serv_kept_q;
+  pmask_t       [NUM_PORTS-1:0] serv_kept_d;
 
   pmask_t                       take;
   pmask_t                       wait_out;
-  pmask_t                       near_end;
   pmask_t                       out_free_q;
   pmask_t                       out_free_d;
   pmask_t                       stalled;
@@ -74,7 +73,6 @@ module gd_alloc_hold
   // Pending grant and packet in service
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     assign take[i] = pend_q[i].valid && (!busy_q[i] || done_i[i]) && !wait_out[i];
-    assign near_end[i] = near_end_q[i];
     assign stalled[i] = (serv_mask_q[i] & ~room_i) != '0;
 
     always_comb begin
@@ -108,20 +106,21 @@ module gd_alloc_hold
 
     // An input is offered only when a commit now can be taken in the next cycle, as its packet in
     // service ends then, or the pending grant taken now is a single flit. A commit made earlier
-    // would hold its outputs idle while this input's own packet drains. The ends and the offer are
-    // registered from the next state, because every round starts from the offer.
-    assign serv_end_d[i] = busy_d[i] && (left_d[i] == '0);
-    assign near_end_d[i] = busy_d[i] && (left_d[i] <= flits_t'(1));
-    assign in_offer_d[i] = pend_d[i].valid ? ((!busy_d[i] || serv_end_d[i]) && pend_one_d[i]) :
-        (!busy_d[i] || near_end_d[i]);
+    // would hold its outputs idle while this input's own packet drains. The offer is registered
+    // from the next state, because every round starts from it.
+    assign serv_end_next[i] = busy_d[i] && (left_d[i] == '0);
+    assign near_end_next[i] = busy_d[i] && (left_d[i] <= flits_t'(1));
+    assign in_offer_d[i] = pend_d[i].valid ? ((!busy_d[i] || serv_end_next[i]) && pend_one_d[i]) :
+        (!busy_d[i] || near_end_next[i]);
     assign in_offer_o[i] = in_offer_q[i];
     assign in_late_o[i] = pend_q[i].valid && !take[i];
 
     // A single-flit pending grant that the read engine can take now leaves its outputs in this
     // cycle, as the input offer above assumes. Any other pending grant stays, and that is
     // registered from the next state for the output offers.
-    assign pend_stays_d[i] = pend_d[i].valid && !(pend_one_d[i] && (!busy_d[i] || serv_end_d[i]));
+    assign pend_stays_d[i] = pend_d[i].valid && !(pend_one_d[i] && (!busy_d[i] || serv_end_next[i]));
     assign pend_kept_d[i] = pend_stays_d[i] ? pend_d[i].mask : '0;
+    assign serv_kept_d[i] = near_end_next[i] ? '0 : serv_mask_d[i];
     assign leaving[i] = pend_q[i].valid && !pend_stays_q[i];
   end
 
@@ -141,7 +140,7 @@ module gd_alloc_hold
         pend_col[o][i]  = pend_q[i].valid && pend_q[i].mask[o];
         serv_col[o][i]  = serv_mask_q[i][o];
         pend_hard[o][i] = pend_kept_q[i][o];
-        serv_hard[o][i] = serv_col[o][i] && !near_end[i];
+        serv_hard[o][i] = serv_kept_q[i][o];
       end
       pend_any[o]   = pend_hard[o] != '0;
       serv_any[o]   = serv_hard[o] != '0;
@@ -245,11 +244,10 @@ module gd_alloc_hold
       pend_one_q <= '0;
       refused_q <= '0;
       waiting_q <= '0;
-      near_end_q <= '0;
-      serv_end_q <= '0;
       in_offer_q <= '1;
       pend_stays_q <= '0;
       pend_kept_q <= '0;
+      serv_kept_q <= '0;
       out_free_q <= '1;
     end else begin
       pend_q <= pend_d;
@@ -260,11 +258,10 @@ module gd_alloc_hold
       left_q <= left_d;
       refused_q <= refused_d;
       waiting_q <= waiting_d;
-      near_end_q <= near_end_d;
-      serv_end_q <= serv_end_d;
       in_offer_q <= in_offer_d;
       pend_stays_q <= pend_stays_d;
       pend_kept_q <= pend_kept_d;
+      serv_kept_q <= serv_kept_d;
       out_free_q <= out_free_d;
     end
   end
@@ -292,8 +289,14 @@ module gd_alloc_hold
     end
   end
 
-  // A done ends a packet in service, and a commit never overwrites a grant that is not taken
+  // A done ends a packet in service, and a commit never overwrites a grant that is not taken.
+  // The offer terms registered from the next state match their decode from this state.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
+    logic serv_ends;
+    logic near_ends;
+    assign serv_ends = !busy_q[i] || left_q[i] == '0;
+    assign near_ends = !busy_q[i] || left_q[i] <= flits_t'(1);
+
     `GD_ASSERT(a_done_expected, done_i[i] |-> busy_q[i])
     `GD_ASSERT(a_no_commit_over_pending, commit_i[i].valid |-> (!pend_q[i].valid || take[i]))
     `GD_ASSERT(a_pending_kept, (pend_q[i].valid && !take[i]) |=> $stable(pend_q[i]))
@@ -301,16 +304,13 @@ module gd_alloc_hold
     `GD_ASSERT(a_commit_mask_valid, (commit_i[i].mask != '0) |-> commit_i[i].valid)
     `GD_ASSERT(a_discard_without_outputs,
                (pend_q[i].valid && pend_q[i].discard) |-> (pend_q[i].mask == '0))
-    `GD_ASSERT(a_ends_registered,
-               serv_end_q[i] == (busy_q[i] && left_q[i] == '0) &&
-               near_end_q[i] == (busy_q[i] && left_q[i] <= flits_t'(1)))
-    `GD_ASSERT(
-        a_stays_registered,
-        pend_stays_q[i] == (pend_q[i].valid && !(pend_one_q[i] && (!busy_q[i] || serv_end_q[i]))))
-    `GD_ASSERT(a_kept_registered, pend_kept_q[i] == (pend_stays_q[i] ? pend_q[i].mask : '0))
+    `GD_ASSERT(a_stays_registered,
+               pend_stays_q[i] == (pend_q[i].valid && !(pend_one_q[i] && serv_ends)))
+    `GD_ASSERT(a_kept_registered,
+               pend_kept_q[i] == (pend_stays_q[i] ? pend_q[i].mask : '0) &&
+               serv_kept_q[i] == ((busy_q[i] && near_ends) ? '0 : serv_mask_q[i]))
     `GD_ASSERT(a_offer_registered,
-               in_offer_q[i] == (pend_q[i].valid ? ((!busy_q[i] || serv_end_q[i]) && pend_one_q[i]) :
-                                 (!busy_q[i] || near_end_q[i])))
+               in_offer_q[i] == (pend_q[i].valid ? (serv_ends && pend_one_q[i]) : near_ends))
   end
 
   // Two inputs hold one output only while the older packet ends, and no input waits for an

@@ -28,6 +28,7 @@ module gd_alloc_match
     input  pmask_t    [NUM_PORTS-1:0]                old_killed_i,
     input  mc_res_t                                  res_i,
     input  uc_hold_t  [NUM_PORTS-1:0]                hold_i,
+    input  pmask_t    [NUM_PORTS-1:0]                holder_i,
     input  uc_hold_t  [NUM_PORTS-1:0]                hold_next_i,
     input  pmask_t                                   pass_i,
     // Hold state and live checks
@@ -101,8 +102,12 @@ module gd_alloc_match
   // flag.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      closed1[o] = hold_i[o].valid && uc_req_i[hold_i[o].port][o].starving;
-      closed2[o] = hold_i[o].valid && uc_old_i[hold_i[o].port][o].starving;
+      closed1[o] = 1'b0;
+      closed2[o] = 1'b0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        closed1[o] |= holder_i[o][i] && uc_req_i[i][o].starving;
+        closed2[o] |= holder_i[o][i] && uc_old_i[i][o].starving;
+      end
       handover1[o] = hold_next_i[o].valid &&
           !(hold_i[o].valid && hold_next_i[o].port == hold_i[o].port);
       handover2[o] = handover1[o] ||
@@ -110,7 +115,7 @@ module gd_alloc_match
     end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        held[i][o]  = hold_i[o].valid && hold_i[o].port == port_t'(i);
+        held[i][o]  = holder_i[o][i];
         shut1[i][o] = (closed1[o] || handover1[o] || pass_i[o]) && !(held[i][o] && closed1[o]);
         shut2[i][o] = (closed2[o] || handover2[o] || pass_i[o]) && !(held[i][o] && closed2[o]);
       end
@@ -495,6 +500,8 @@ module gd_alloc_match
   // A held output goes only to its holder, or to the multicast holder's multicast, in a round
   // that has the holder's request for it
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_hold_check
+    `GD_ASSERT(a_holder_one_hot,
+               holder_i[o] == (hold_i[o].valid ? (pmask_t'(1) << hold_i[o].port) : '0))
     pmask_t taken;
     pmask_t excused;
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in

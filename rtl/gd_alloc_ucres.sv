@@ -26,6 +26,7 @@ module gd_alloc_ucres
     input  mc_pend_t                  pend_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output uc_hold_t  [NUM_PORTS-1:0] hold_o,
+    output pmask_t    [NUM_PORTS-1:0] holder_o,
     output pmask_t                    rec_claim_o,
     output uc_hold_t  [NUM_PORTS-1:0] hold_next_o,
     output pmask_t                    next_credit_o,
@@ -49,6 +50,11 @@ module gd_alloc_ucres
   pmask_t                   fresh_q;
   pmask_t                   fresh_d;
 
+  // Holder of each claim as a one-hot mask, empty without a claim, so that the holder's flags,
+  // commits and report are picked by an AND-OR instead of a decoded index
+  pmask_t   [NUM_PORTS-1:0] holder_q;
+  pmask_t   [NUM_PORTS-1:0] holder_d;
+
   // Inputs whose claim is a credit hold, which an output does not wait for, and the outputs that
   // a reservation or a multicast candidate may take, where no credit kind starts
   pmask_t                   credit_busy;
@@ -58,8 +64,8 @@ module gd_alloc_ucres
     credit_busy = '0;
     blocked = res_mask_i;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      if (hold_q[o].valid && hold_q[o].credit) begin
-        credit_busy |= pmask_t'(1) << hold_q[o].port;
+      if (hold_q[o].credit) begin
+        credit_busy |= holder_q[o];
       end
     end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
@@ -87,6 +93,20 @@ module gd_alloc_ucres
     end
   end
 
+  pmask_t [NUM_PORTS-1:0] uc_out_col;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        uc_out_col[o][i] = uc_out_i[i][o];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_uc_out_check
+    `GD_ASSERT(a_uc_out_data_commit, (uc_out_i[i] != '0) |-> (deq_i[i].valid && !deq_i[i].discard))
+  end
+
   // Release, and each free output's round-robin pick among its candidates
   uc_hold_t [NUM_PORTS-1:0] kept;
   pmask_t   [NUM_PORTS-1:0] cand;
@@ -106,29 +126,24 @@ module gd_alloc_ucres
       assign stale[o][i] = left_out[i][o];
     end
 
-    // Data commits of the holder on this output
+    // Data commits of the holder on this output. A unicast commit is the only one that marks an
+    // output in uc_out_i, so the dequeue itself need not be read here.
     always_comb begin
-      counted = hold_q[o].valid && deq_i[hold_q[o].port].valid &&
-          !deq_i[hold_q[o].port].discard && uc_out_i[hold_q[o].port][o];
-      touched = hold_q[o].valid && left_out[hold_q[o].port][o];
+      counted = (holder_q[o] & uc_out_col[o]) != '0;
+      touched = (holder_q[o] & stale[o]) != '0;
     end
 
     // The holder's flag for the head in deq_i still shows next cycle, so we shut the output for
     // that cycle when another input waits for it, as at a handover.
     always_comb begin
-      pmask_t others;
-      others = cand[o];
-      if (hold_q[o].valid) begin
-        others[hold_q[o].port] = 1'b0;
-      end
-      pass_d[o] = touched && others != '0;
+      pass_d[o] = touched && (cand[o] & ~holder_q[o]) != '0;
     end
 
     always_comb begin
       kept[o]    = hold_q[o];
       count_d[o] = counted ? count_q[o] + count_t'(1) : count_q[o];
       if (hold_q[o].valid &&
-          (!cand[o][hold_q[o].port] || (counted && 32'(count_q[o]) + 1 >= NUM_VLS))) begin
+          ((cand[o] & holder_q[o]) == '0 || (counted && 32'(count_q[o]) + 1 >= NUM_VLS))) begin
         kept[o]    = '0;
         count_d[o] = '0;
       end
@@ -137,12 +152,7 @@ module gd_alloc_ucres
     // A holder that lets go hands the output straight to the next candidate. A credit hold can
     // last as long as the downstream takes to return a packet's charge, so its input is passed
     // over and keeps its turn for when the pointer comes round.
-    always_comb begin
-      next_cand = kept[o].valid ? '0 : (cand[o] & ~credit_busy);
-      if (hold_q[o].valid) begin
-        next_cand[hold_q[o].port] = 1'b0;
-      end
-    end
+    assign next_cand = kept[o].valid ? '0 : (cand[o] & ~credit_busy & ~holder_q[o]);
 
     gd_alloc_rr #(
         .N(NUM_PORTS)
@@ -189,7 +199,7 @@ module gd_alloc_ucres
   always_comb begin
     busy = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      busy |= kept[o].valid ? (pmask_t'(1) << kept[o].port) : '0;
+      busy |= kept[o].valid ? holder_q[o] : '0;
     end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
@@ -229,6 +239,14 @@ module gd_alloc_ucres
     taken    = '0;
     ptr_d    = ptr_q;
     in_ptr_d = in_ptr_q;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      holder_d[o] = holder_q[o];
+      if (!kept[o].valid) begin
+        for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+          holder_d[o][i] = accept[i][o];
+        end
+      end
+    end
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
         if (accept[i][o]) begin
@@ -250,7 +268,14 @@ module gd_alloc_ucres
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_kind
     uc_short_t report;
 
-    assign report = short_i[hold_q[o].port];
+    always_comb begin
+      logic [$bits(uc_short_t)-1:0] bits;
+      bits = '0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        bits |= holder_q[o][i] ? $bits(uc_short_t)'(short_i[i]) : '0;
+      end
+      report = uc_short_t'(bits);
+    end
 
     always_comb begin
       hold_d[o]  = '0;
@@ -323,6 +348,11 @@ module gd_alloc_ucres
   end
 
   `GD_ASSERT(a_rec_claim_held, (rec_claim_q & ~hold_valid) == '0)
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_holder_check
+    `GD_ASSERT(a_holder_one_hot,
+               holder_q[o] == (hold_q[o].valid ? (pmask_t'(1) << hold_q[o].port) : '0))
+  end
   `GD_ASSERT(a_record_first, (by_record & ~ahead) == '0)
 
   // One hold per input
@@ -349,6 +379,7 @@ module gd_alloc_ucres
       ptr_q    <= '0;
       in_ptr_q <= '0;
       fresh_q  <= '0;
+      holder_q <= '0;
       pass_q   <= '0;
       skip_q   <= '0;
       rec_claim_q <= '0;
@@ -358,6 +389,7 @@ module gd_alloc_ucres
       ptr_q    <= ptr_d;
       in_ptr_q <= in_ptr_d;
       fresh_q  <= fresh_d;
+      holder_q <= holder_d;
       pass_q   <= pass_d;
       skip_q   <= skip_d;
       rec_claim_q <= rec_claim_d;
@@ -365,6 +397,7 @@ module gd_alloc_ucres
   end
 
   assign hold_o = hold_q;
+  assign holder_o = holder_q;
   assign hold_next_o = hold_d;
   assign pass_o = pass_q;
 
