@@ -316,6 +316,12 @@ module gd_alloc
     end
   end
 
+  // Dequeues of the cycle before, decoded into the output of a unicast queue, a multicast queue
+  // and the VL, so that M1 finds the queue of each request by an AND instead of a wide compare
+  pmask_t [NUM_PORTS-1:0] deq_out_q;
+  pmask_t                 deq_mcq_q;
+  vmask_t [NUM_PORTS-1:0] deq_vl_q;
+
   gd_alloc_match u_match (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -325,6 +331,9 @@ module gd_alloc
       .uc_old_i       (uc_old_q),
       .mc_old_i       (mc_old_q),
       .last_deq_i     (deq_q),
+      .last_out_i     (deq_out_q),
+      .last_mcq_i     (deq_mcq_q),
+      .last_vl_i      (deq_vl_q),
       .last_mask_i    (last_mask_q),
       .last_one_i     (last_one_q),
       .old_in_busy_i  (old_in_busy),
@@ -517,6 +526,39 @@ module gd_alloc
         debit_d[o].num_units |= units_t'(data_flits[i][o]) * units_t'(CELL_UNITS);
         old_d[o] |= rc_active_i && data_old[i][o];
       end
+    end
+  end
+
+  pmask_t [NUM_PORTS-1:0] deq_out_d;
+  pmask_t                 deq_mcq_d;
+  vmask_t [NUM_PORTS-1:0] deq_vl_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      int unsigned q;
+      q = 32'(deq_d[i].q);
+      deq_out_d[i] = '0;
+      deq_mcq_d[i] = 1'b0;
+      deq_vl_d[i] = '0;
+      if (deq_d[i].valid && q < NUM_UCQ) begin
+        deq_out_d[i][q/NUM_VLS] = 1'b1;
+        deq_vl_d[i][q%NUM_VLS]  = 1'b1;
+      end else if (deq_d[i].valid && q >= MCQ_BASE && q < MCQ_BASE + NUM_VLS) begin
+        deq_mcq_d[i] = 1'b1;
+        deq_vl_d[i][q-MCQ_BASE] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deq_out_q <= '0;
+      deq_mcq_q <= '0;
+      deq_vl_q  <= '0;
+    end else begin
+      deq_out_q <= deq_out_d;
+      deq_mcq_q <= deq_mcq_d;
+      deq_vl_q  <= deq_vl_d;
     end
   end
 

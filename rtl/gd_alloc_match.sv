@@ -21,6 +21,9 @@ module gd_alloc_match
     input  mc_req_t   [NUM_PORTS-1:0]                mc_old_i,
     // Commits of the cycle before and of the one before that
     input  deq_t      [NUM_PORTS-1:0]                last_deq_i,
+    input  pmask_t    [NUM_PORTS-1:0]                last_out_i,
+    input  pmask_t                                   last_mcq_i,
+    input  vmask_t    [NUM_PORTS-1:0]                last_vl_i,
     input  pmask_t    [NUM_PORTS-1:0]                last_mask_i,
     input  pmask_t                                   last_one_i,
     input  pmask_t                                   old_in_busy_i,
@@ -59,6 +62,12 @@ module gd_alloc_match
 );
 
   typedef logic [PORT_W-1:0] ptr_t;
+
+  // Whether the dequeue of the cycle before took the queue that a request toward output o names,
+  // from the dequeue decoded into its output, multicast and VL flags
+  function automatic logic took(pmask_t out, logic mcq, vmask_t vls, port_t o, logic mc, vl_t vl);
+    return (mc ? mcq : out[o]) && 32'(vl) < NUM_VLS && vls[vl[VL_IDX_W-1:0]];
+  endfunction
 
   // Each output keeps one grant pointer per VL and grants from the one of its chosen VL, so the
   // inputs that stream on one VL take turns however the other VLs moved the output's pointer
@@ -177,9 +186,9 @@ module gd_alloc_match
       assign req = uc_req_i[i][o];
       // A split copy has no next entry, so a request whose multicast queue was committed in the
       // cycle before is void, whichever copy that commit took
-      assign repeat1[i][o] = last_deq_i[i].valid && (last_deq_i[i].q == req_queue(
-          o, req.mc, req.vl
-      ));
+      assign repeat1[i][o] = took(
+          last_out_i[i], last_mcq_i[i], last_vl_i[i], port_t'(o), req.mc, req.vl
+      );
       assign own_before = last_mask_i[i][o];
       assign other_before = old_out_now[o] && !own_before;
 
@@ -191,10 +200,14 @@ module gd_alloc_match
           o, uc_old_i[i][o].mc, uc_old_i[i][o].vl
       ) != req_queue(
           o, req.mc, req.vl
-      ) && !passed_q[i][o] && !repeated_q[i][o] &&
-          !(last_deq_i[i].valid && last_deq_i[i].q == req_queue(
-          o, uc_old_i[i][o].mc, uc_old_i[i][o].vl
-      ));
+      ) && !passed_q[i][o] && !repeated_q[i][o] && !took(
+          last_out_i[i],
+          last_mcq_i[i],
+          last_vl_i[i],
+          port_t'(o),
+          uc_old_i[i][o].mc,
+          uc_old_i[i][o].vl
+      );
 
       // E has not seen the commit of the cycle before on this output. Behind a one-cell packet,
       // of this input or another, the head must fit after one more cell.
@@ -221,13 +234,14 @@ module gd_alloc_match
     /* verilator lint_on UNUSEDSIGNAL */
     logic    mc_allowed;
     logic    mc_holder;
+    logic    mc_repeat;
     assign mc = mc_req_i[i];
+    assign mc_repeat = took(last_out_i[i], last_mcq_i[i], last_vl_i[i], '0, 1'b1, mc.vl);
     assign mc_holder = res_i.valid && res_i.port == port_t'(i) && res_i.vl == mc.vl;
     assign mc_allowed = ((mc.mask & (res_i.mask | shut1[i])) == '0) || mc_holder;
     assign mc_mask1[i] = mc.mask;
     assign mc_live1[i] = mc.valid && in_open1[i] && mc_allowed && (!held_live1[i] || mc_holder) &&
-        !(last_deq_i[i].valid && last_deq_i[i].q == qidx_t'(MCQ_BASE) + qidx_t'(mc.vl)) &&
-        ((mc.mask & old_out_now) == '0) &&
+        !mc_repeat && ((mc.mask & old_out_now) == '0) &&
         ((mc.mask & ~(out_offer_i[i] & out_open_i)) == '0);
 
     assign want_o[i] = ((uc_want[i] & uc_chosen1[i]) | (mc.valid ? mc.mask : '0)) & ~shut1[i];
@@ -485,6 +499,18 @@ module gd_alloc_match
   end
 
   `GD_ASSERT(a_commits_disjoint, !out_overlap)
+
+  // The decoded dequeue names the same queue as the dequeue itself, for requests on a VL that
+  // exists, which the request stages only ever form
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_took_check
+    for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+      `GD_ASSERT(a_req_vl_in_range, 32'(uc_req_i[i][o].vl) < NUM_VLS)
+      `GD_ASSERT(a_took_decoded,
+                 repeat1[i][o] == (last_deq_i[i].valid && last_deq_i[i].q == req_queue(
+                 o, uc_req_i[i][o].mc, uc_req_i[i][o].vl)))
+    end
+    `GD_ASSERT(a_mc_vl_in_range, 32'(mc_req_i[i].vl) < NUM_VLS)
+  end
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
     `GD_ASSERT(a_in_ptr_in_range, 32'(in_ptr_q[i]) < NUM_PORTS)
