@@ -14,6 +14,9 @@ Failing tests
   cable takes 36 cycles each way, the receiver returns credit 2 cycles after each tail, and the
   downstream pool is 64 units. The small build's buffer of 64 cells cannot cover that credit loop,
   and the target is met at full size.
+* ``top_vl_share_long_*`` see VL turns of 2-cell packets longer than the weighted rule of the
+  interface specification (Forwarding), 3 packets where it gives 1 at full size, and at the reset
+  BACKLOG caps VL 0 takes 0.573 of the output against 0.500 (``make test``).
 * ``top_watchdog_full`` expects its second reconfiguration at 40 % load to finish within the
   3,000-cycle watchdog limit, and it takes longer (``make test``). The case starts it while about
   900 packets are still pending from the held reconfiguration before, and that backlog drains
@@ -28,13 +31,13 @@ Failing tests
 Missed targets
 --------------
 
-* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 665.7 ps (130,302 cells). Its
-  worst path is the pending grant's crossing from ``done_i`` to ``grant_o`` (below), and its worst
-  path between registers misses by 119.9 ps (``u_hold.left_q`` to ``u_hold.last_vl_q``), beside
-  the VL arbiter's high and low choice from ``vl_high_i`` at about 205 ps. The request stage
-  gd_voq_req misses by 26.4 ps (72,760 cells) from ``debit_i`` to ``vl_req_q``, and gd_voq as a
-  whole by 193.7 ps, mostly inside its request stage. The 16 request stages and the allocator
-  come to 1,294,462 cells against 1,300,000.
+* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 521.4 ps (128,887 cells). Its
+  worst path is the pending grant's crossing from ``done_i`` to ``grant_o`` (below). Its worst
+  path between registers misses by 3.1 ps (``u_hold.in_offer_q`` to ``u_hold.out_free_q``), and
+  its worst other path from an input by 216.8 ps, from the request port ``uc_req_i`` to the same
+  register. The request stage gd_voq_req misses by 26.4 ps (72,760 cells) from ``debit_i`` to
+  ``vl_req_q``, and gd_voq as a whole by 193.7 ps, mostly inside its request stage. The 16
+  request stages and the allocator come to 1,293,047 cells against 1,300,000.
 * In ``make pnr`` gd_alloc misses setup by 614.1 ps at WC and by 471.2 ps at BC, on the pending
   grant's path from ``done_i`` to ``grant_o`` (design review, PB1), and hold at BC by 2.0 ps into
   ``uc_old_q`` (205,054 cells). Every net is routed with no router DRC violation. The proof of its
@@ -62,12 +65,8 @@ Open checks
   4 counted packets at the small build and 3 at full size, so a design that waits one packet longer
   at the small build, or two at full size, still passes. At the small build VL 0's weight covers two packets, so the rival's packet
   and the lone packet can share one VL 0 turn. Why full size stays two short was not found.
-* The VL turns of ``top_wait_weighted_*`` are longer than the weighted rule of the interface
-  specification gives, and nothing checks them there. With one input on VL 0 and two on VL 1, all
-  with 2-cell packets, and weights of 4 and 1 units, output 3 sends four VL 0 packets and then two
-  VL 1 packets at the small build, where the rule gives two and one, and two VL 0 packets and one
-  VL 1 packet at full size, where it gives one and one. At full size VL 1 then gets 0.35 of the
-  packets against 0.5. The cause was not looked for.
+* The VL turns of ``top_wait_weighted_*`` are not checked there. ``top_vl_share_long_*`` check
+  them under Failing tests.
 * Taking the earliest change of an input between units as 50 ps before the unit's earliest
   flip-flop, against trees with 80 to 190 ps of internal skew, costs many hold buffers (108,189 in
   gd_xbar and 5,348 in gd_ibuf in ``make pnr``).
@@ -167,26 +166,17 @@ Open checks
   interface specification for that cycle is checked in the RTL only by those assertions.
 * No test lets every remaining link of a split head fall after a copy has left, so the discard
   without an input count and the DEAD_LINK count of its lost copies are not seen in any test.
-* The pending record is checked from the ports only, by the order in which the copies leave
-  (``top_pending_twice_*``, ``top_pending_trim_full``, ``top_pending_trim_fall_full``, and
-  ``top_pending_kept_full`` as the untrimmed case), and the trim cases need 16 ports, so they run
-  at full size only. Of the one-line faults planted in a copy of the record, all but two fail at
-  least one of these tests, but several fail one test alone.
-* A record made on an output whose claim came from a record (design review, MS4), and a pending
-  candidate that keeps the credit kind off its outputs (DR22), fail ``top_pending_twice_small``
-  only. At full size the first fault moves the second multicast's copy on the other output but
-  not its place between the heads, which is all that the test checks.
-* A new record written over a standing one fails ``top_pending_kept_full`` only.
-* No test fails when a pending head has to wait out the multicast wait threshold before it is
-  recorded. A case whose held head commits within that threshold of the multicast fitting would
-  show it.
-* No test fails when every multicast head of an input, flagged or not, pauses its timer while
-  another head of that input is split, because no case has a second multicast head behind a split
-  one at the same input.
-* ``alloc_mc_pending_*`` passes with no record made at all, because its recorded copy meets no
-  other claimant when the credit hold ends. It checks the lifetimes of DR22, not the record.
-* ``top_pending_kept_full`` does not check that M leaves its recorded output between that output's
-  two heads, so a record that ends when any of its copies leaves passes it.
+* The pending record is checked at the switch's ports, by the order in which the copies leave and
+  by the time of a head drop (``top_pending_twice_*``, ``top_pending_prompt_*``,
+  ``top_pending_behind_*``, ``top_pending_trim_full``, ``top_pending_trim_fall_full``, and
+  ``top_pending_kept_full`` as the untrimmed case), and in the allocator's unit testbench by the
+  order of the commits on the recorded output (``alloc_mc_pending_*``). The trim cases need 16
+  ports, so they run at full size only.
+* Eleven one-line faults planted in a copy of the record each fail at least one of these tests,
+  but a record made on an output whose claim came from a record (design review, MS4) and a
+  pending candidate that keeps the credit kind off its outputs (DR22) fail
+  ``top_pending_twice_small`` only. They pass ``top_pending_twice_full`` and the unit case, and a
+  new record written over a standing one fails ``top_pending_kept_full`` only.
 
 Limits of the starvation holds
 ------------------------------

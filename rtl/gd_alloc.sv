@@ -184,6 +184,8 @@ module gd_alloc
 
   // Claims (R) for starving heads, from the flags and reports of the request stages
   uc_hold_t [NUM_PORTS-1:0] hold_stage_q;
+  pmask_t   [NUM_PORTS-1:0] holder;
+  pmask_t   [NUM_PORTS-1:0] holder_stage_q;
   uc_hold_t [NUM_PORTS-1:0] hold_next;
   pmask_t                   claim_credit;
   vl_t      [NUM_PORTS-1:0] claim_vl;
@@ -202,6 +204,7 @@ module gd_alloc
       .mc_cand_i    (mc_cand_i),
       .pend_i       (pend),
       .hold_o       (uc_hold),
+      .holder_o     (holder),
       .rec_claim_o  (rec_claim),
       .hold_next_o  (hold_next),
       .next_credit_o(claim_credit),
@@ -256,17 +259,19 @@ module gd_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_stage_q <= '0;
-      res_stage_q  <= '0;
-      uc_old_q     <= '0;
-      mc_old_q     <= '0;
-      chosen_old_q <= '0;
+      hold_stage_q   <= '0;
+      holder_stage_q <= '0;
+      res_stage_q    <= '0;
+      uc_old_q       <= '0;
+      mc_old_q       <= '0;
+      chosen_old_q   <= '0;
     end else begin
-      hold_stage_q <= uc_hold;
-      res_stage_q  <= res;
-      uc_old_q     <= uc_req;
-      mc_old_q     <= mc_req;
-      chosen_old_q <= chosen_vl_q;
+      hold_stage_q   <= uc_hold;
+      holder_stage_q <= holder;
+      res_stage_q    <= res;
+      uc_old_q       <= uc_req;
+      mc_old_q       <= mc_req;
+      chosen_old_q   <= chosen_vl_q;
     end
   end
 
@@ -315,6 +320,12 @@ module gd_alloc
     end
   end
 
+  // Dequeues of the cycle before, decoded into the output of a unicast queue, a multicast queue
+  // and the VL, so that M1 finds the queue of each request by an AND instead of a wide compare
+  pmask_t [NUM_PORTS-1:0] deq_out_q;
+  pmask_t                 deq_mcq_q;
+  vmask_t [NUM_PORTS-1:0] deq_vl_q;
+
   gd_alloc_match u_match (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -324,6 +335,9 @@ module gd_alloc
       .uc_old_i       (uc_old_q),
       .mc_old_i       (mc_old_q),
       .last_deq_i     (deq_q),
+      .last_out_i     (deq_out_q),
+      .last_mcq_i     (deq_mcq_q),
+      .last_vl_i      (deq_vl_q),
       .last_mask_i    (last_mask_q),
       .last_one_i     (last_one_q),
       .old_in_busy_i  (old_in_busy),
@@ -331,6 +345,7 @@ module gd_alloc
       .old_killed_i   (killed_q),
       .res_i          (res_stage_q),
       .hold_i         (hold_stage_q),
+      .holder_i       (holder_stage_q),
       .hold_next_i    (uc_hold),
       .pass_i         (hold_pass),
       .in_offer_i     (in_offer),
@@ -338,7 +353,7 @@ module gd_alloc
       .own_i          (out_own),
       .kept_out_i     (kept_out),
       .out_base_i     (out_base),
-      .last_vl_i      (last_vl),
+      .out_last_vl_i  (last_vl),
       .in_late_i      (in_late),
       .out_late_i     (out_late),
       .out_after_one_i(out_after_one),
@@ -431,6 +446,24 @@ module gd_alloc
     end
   end
 
+  // VL of each output's last commit before this cycle. The debit register carries the commit of
+  // the cycle before, so the register below only keeps the older ones, off the commit path.
+  vl_t [NUM_PORTS-1:0] last_vl_q;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      last_vl[o] = debit_q[o].valid ? debit_q[o].vl : last_vl_q[o];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_vl_q <= '0;
+    end else begin
+      last_vl_q <= last_vl;
+    end
+  end
+
   pmask_t busy_next;
 
   gd_alloc_hold u_hold (
@@ -444,7 +477,7 @@ module gd_alloc
       .done_i        (done_i),
       .room_i        (room_i),
       .chosen_vl_i   (chosen_old_q),
-      .commit_vl_i   (commit_outvl),
+      .last_vl_i     (last_vl),
       .asks_i        (asks),
       .claim_i       (claim),
       .claim_stage_i (claim_stage),
@@ -459,8 +492,7 @@ module gd_alloc
       .busy_next_o   (busy_next),
       .own_o         (out_own),
       .kept_out_o    (kept_out),
-      .out_base_o    (out_base),
-      .last_vl_o     (last_vl)
+      .out_base_o    (out_base)
   );
 
   // Outputs that cannot take a commit in the next cycle from packets committed up to the cycle
@@ -504,6 +536,39 @@ module gd_alloc
         debit_d[o].num_units |= units_t'(data_flits[i][o]) * units_t'(CELL_UNITS);
         old_d[o] |= rc_active_i && data_old[i][o];
       end
+    end
+  end
+
+  pmask_t [NUM_PORTS-1:0] deq_out_d;
+  pmask_t                 deq_mcq_d;
+  vmask_t [NUM_PORTS-1:0] deq_vl_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      int unsigned q;
+      q = 32'(deq_d[i].q);
+      deq_out_d[i] = '0;
+      deq_mcq_d[i] = 1'b0;
+      deq_vl_d[i] = '0;
+      if (deq_d[i].valid && q < NUM_UCQ) begin
+        deq_out_d[i][q/NUM_VLS] = 1'b1;
+        deq_vl_d[i][q%NUM_VLS]  = 1'b1;
+      end else if (deq_d[i].valid && q >= MCQ_BASE && q < MCQ_BASE + NUM_VLS) begin
+        deq_mcq_d[i] = 1'b1;
+        deq_vl_d[i][q-MCQ_BASE] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deq_out_q <= '0;
+      deq_mcq_q <= '0;
+      deq_vl_q  <= '0;
+    end else begin
+      deq_out_q <= deq_out_d;
+      deq_mcq_q <= deq_mcq_d;
+      deq_vl_q  <= deq_vl_d;
     end
   end
 
