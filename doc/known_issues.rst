@@ -31,13 +31,13 @@ Failing tests
 Missed targets
 --------------
 
-* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 521.4 ps (128,887 cells). Its
+* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 559.3 ps (132,605 cells). Its
   worst path is the pending grant's crossing from ``done_i`` to ``grant_o`` (below). Its worst
-  path between registers misses by 3.1 ps (``u_hold.in_offer_q`` to ``u_hold.out_free_q``), and
-  its worst other path from an input by 216.8 ps, from the request port ``uc_req_i`` to the same
-  register. The request stage gd_voq_req misses by 26.4 ps (72,760 cells) from ``debit_i`` to
-  ``vl_req_q``, and gd_voq as a whole by 193.7 ps, mostly inside its request stage. The 16
-  request stages and the allocator come to 1,293,047 cells against 1,300,000.
+  path between registers misses by 8.7 ps (``chosen_old_q`` to ``debit_free_q``), and its worst
+  other path from an input by 210.5 ps, from ``starve_i`` to ``u_ucres.hold_q``. The request
+  stage gd_voq_req misses by 26.4 ps (72,760 cells) from ``debit_i`` to ``vl_req_q``, and gd_voq
+  as a whole by 193.7 ps, mostly inside its request stage. The 16 request stages and the allocator
+  come to 1,296,765 cells against 1,300,000.
 * In ``make pnr`` gd_alloc misses setup by 614.1 ps at WC and by 471.2 ps at BC, on the pending
   grant's path from ``done_i`` to ``grant_o`` (design review, PB1), and hold at BC by 2.0 ps into
   ``uc_old_q`` (205,054 cells). Every net is routed with no router DRC violation. The proof of its
