@@ -3482,12 +3482,13 @@ module tb_alloc;
   bit          turn_keep_open = 1'b0;
   int          turn_chosen_before = -1;
 
-  // The holder is closed by the refusal while another input is kept out, and the document offers
-  // it only its request on the chosen VL while that VL differs from the VL of the output's last
-  // commit. The monitor keeps that last VL from the commits it sees, apart from the RTL's own
+  // The holder is closed by the refusal while another input is kept out, and the allocator design
+  // offers it only its request on the chosen VL while that VL differs from the VL of the output's
+  // last commit. The monitor keeps that last VL from the commits it sees, apart from the RTL's own
   // register. It also watches the keep behind the holder's single-flit grant: where the holder
   // asks there with a long packet on the chosen VL while the rival asks on that VL too, the
-  // rival must commit before the holder's next packet on that VL.
+  // rival must commit before the holder's next packet on that VL. The situations are found from
+  // the RTL's hold state and requests, and the expected outcome from the design's rules.
   always @(negedge clk) begin
     if (rst_n && turn_watch) begin
       logic   refused;
