@@ -626,8 +626,8 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
      - Under the same rule a stream of another input sets a phase in which the lone packet's input
        gets no grant until its starvation hold.
      - The refusal and the record closed the holder at every handover where its lone packet's VL
-       was chosen. The holder's request on the chosen VL is now offered while that VL differs
-       from the VL of the output's last commit (the turn offer).
+       was chosen. The holder's request on the chosen VL is offered while that VL differs from
+       the VL of the output's last commit (the turn offer).
      - alloc_shallow_other_input_*, top_shallow_other_input_*
    * - TO1
      - medium
@@ -635,10 +635,10 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
        its VL chosen and its input first on the VL's pointer. With the VL's turn going on, the
        head's input is kept out without a record, and an input recorded on another VL takes the
        handover alone and moves the pointer, so the stated figure of 5 was reached with no margin.
-     - The derivation allows one such handover in a wait, with its pointer move, and the bound
-       is now 3 + 2K + 2(K + 1)A. The test figures are unchanged.
-     - alloc_lone_head_*, alloc_shallow_*, top_lone_head_*, top_shallow_* check the test figures
-       of 2 and 4 packets. No test drives the case's weights, and the bound was worked by hand.
+     - The derivation allows one such handover in a wait, with its pointer move, which gives
+       B = 3 + 2K + 2(K + 1)A. The test figures are unchanged.
+     - top_wait_weighted_* (the case's weights, checked against 5 packets), alloc_lone_head_*,
+       alloc_shallow_*, top_lone_head_*, top_shallow_*. The bound itself was worked by hand.
    * - TO2
      - low
      - M2 took the turn offer's VL comparison of its own cycle but the requests of the cycle
