@@ -14,11 +14,6 @@ Failing tests
   cable takes 36 cycles each way, the receiver returns credit 2 cycles after each tail, and the
   downstream pool is 64 units. The small build's buffer of 64 cells cannot cover that credit loop,
   and the target is met at full size.
-* ``top_shallow_other_input_*`` (PR2) see the lone packet leave after up to about 760 cycles at the
-  small and network builds against a bound of 37.8, and after up to 56 at full size against 36. The
-  input streaming VL 1 holds the output, another input's VL 0 request is kept out and sets the
-  output's refusal flag, and the holder's own lone VL 0 packet is then never offered at a hand-over.
-  The cause is the hand-over rule, not the VL requests, which keep VL 0 counted.
 * ``top_vl_share_long_*`` see VL turns of 2-cell packets longer than the weighted rule of the
   interface specification (Forwarding), 3 packets where it gives 1 at full size, and at the reset
   BACKLOG caps VL 0 takes 0.573 of the output against 0.500 (``make test``).
@@ -36,13 +31,13 @@ Failing tests
 Missed targets
 --------------
 
-* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 521.4 ps (128,887 cells). Its
+* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 559.3 ps (132,605 cells). Its
   worst path is the pending grant's crossing from ``done_i`` to ``grant_o`` (below). Its worst
-  path between registers misses by 3.1 ps (``u_hold.in_offer_q`` to ``u_hold.out_free_q``), and
-  its worst other path from an input by 216.8 ps, from the request port ``uc_req_i`` to the same
-  register. The request stage gd_voq_req misses by 26.4 ps (72,760 cells) from ``debit_i`` to
-  ``vl_req_q``, and gd_voq as a whole by 193.7 ps, mostly inside its request stage. The 16
-  request stages and the allocator come to 1,293,047 cells against 1,300,000.
+  path between registers misses by 8.7 ps (``chosen_old_q`` to ``debit_free_q``), and its worst
+  other path from an input by 210.5 ps, from ``starve_i`` to ``u_ucres.hold_q``. The request
+  stage gd_voq_req misses by 26.4 ps (72,760 cells) from ``debit_i`` to ``vl_req_q``, and gd_voq
+  as a whole by 193.7 ps, mostly inside its request stage. The 16 request stages and the allocator
+  come to 1,296,765 cells against 1,300,000.
 * In ``make pnr`` gd_alloc misses setup by 614.1 ps at WC and by 471.2 ps at BC, on the pending
   grant's path from ``done_i`` to ``grant_o`` (design review, PB1), and hold at BC by 2.0 ps into
   ``uc_old_q`` (205,054 cells). Every net is routed with no router DRC violation. The proof of its
@@ -65,10 +60,10 @@ Missed targets
 Open checks
 -----------
 
-* ``top_wait_weighted_*`` never reach the bound of the allocator design (Wait on a free output)
-  on the current RTL. Their worst lone packet follows 4 counted packets at the small build and 3 at
-  full size against 5, so a design that waits one packet longer at the small build, or two at full
-  size, still passes. At the small build VL 0's weight covers two packets, so the rival's packet
+* ``top_wait_weighted_*`` never reach their bound of 5 packets on the current RTL, while the
+  allocator design gives 9 for their case (Wait on a free output). Their worst lone packet follows
+  4 counted packets at the small build and 3 at full size, so a design that waits one packet longer
+  at the small build, or two at full size, still passes. At the small build VL 0's weight covers two packets, so the rival's packet
   and the lone packet can share one VL 0 turn. Why full size stays two short was not found.
 * The VL turns of ``top_wait_weighted_*`` are not checked there. ``top_vl_share_long_*`` check
   them under Failing tests.
