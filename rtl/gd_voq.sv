@@ -224,6 +224,7 @@ module gd_voq
   // of that one queue comes from the descriptor array's read port for the cycle after the pop.
   logic                refill_valid_q;
   qidx_t               refill_q_q;
+  logic   [ NUM_Q-1:0] refill_at_q;
   cell_t               refill_cell_q;
   logic                refill_link_q;
 
@@ -247,7 +248,7 @@ module gd_voq
     for (int unsigned q = 0; q < NUM_Q; q++) begin
       third_eff[q]  = third_q[q];
       fourth_eff[q] = fourth_q[q];
-      if (refill_valid_q && (refill_q_q == qidx_t'(q))) begin
+      if (refill_at_q[q]) begin
         third_eff[q].desc = refill_desc;
         if (refill_link_q) begin
           fourth_eff[q] = ram_link;
@@ -284,14 +285,18 @@ module gd_voq
     pop_fourth     = pop_refill_hit ? ram_link : pop_fourth_flop;
   end
 
+  // The refilled queue is also kept one-hot, so that each queue's third entry selects the read
+  // data on a flop of its own rather than on a decode of refill_q_q driving every queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refill_valid_q <= 1'b0;
       refill_q_q     <= '0;
+      refill_at_q    <= '0;
       refill_cell_q  <= '0;
       refill_link_q  <= 1'b0;
     end else begin
       refill_valid_q <= refill;
+      refill_at_q    <= pop & fourth_valid_q;
       if (refill) begin
         refill_q_q    <= deq_i.q;
         refill_cell_q <= pop_fourth;
@@ -318,7 +323,8 @@ module gd_voq
         third_d[q]        = third_eff[q];
         fourth_valid_d[q] = fourth_valid_q[q];
         fourth_d[q]       = fourth_eff[q];
-        if (sel[q]) begin
+        // A dequeue keeps only a split multicast head, so only those queues take the mask
+        if (q >= MCQ_BASE && q < DISCQ && sel[q]) begin
           head_d[q].desc.mask = head_q[q].desc.mask & ~grant_mask_i;
         end
       end
@@ -757,6 +763,8 @@ module gd_voq
   `GD_ASSERT(a_hc_fifo_no_overflow, hc_push |-> ((hc_cnt_q < (HC_PTR_W + 1)'(HC_DEPTH)) || hc_pop))
   `GD_ASSERT(a_dep_fifo_no_overflow,
              dep_push |-> ((dep_cnt_q < (DEP_PTR_W + 1)'(DEP_DEPTH)) || depart_i.valid))
+  `GD_ASSERT(a_refill_at_queue,
+             refill_at_q == (refill_valid_q ? (NUM_Q'(1) << refill_q_q) : NUM_Q'(0)))
   `GD_ASSERT(a_keep_data_copy, keep |-> (deq_i.valid && !deq_i.discard && grant_desc.mc))
   `GD_ASSERT(a_depart_after_grant, depart_i.valid |-> (dep_cnt_q != '0))
   `GD_ASSERT(a_depart_in_grant_order,
