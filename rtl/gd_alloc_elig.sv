@@ -170,11 +170,19 @@ module gd_alloc_elig
       flits_t      flits_one;
       flits_t      flits_two;
       flits_t      flits_three;
+      logic        head_live;
+      logic        next_live;
 
       // A mark belongs to the live head, which leaves when the queue was committed
       assign head = popped[Q] ? next_i[Q] : head_i[Q];
       assign next = popped[Q] ? third_i[Q] : next_i[Q];
       assign marked = !popped[Q] && hoq_discard_i[Q];
+
+      // Liveness of both candidates is formed ahead of the select as well
+      assign head_live = popped[Q] ? (next_i[Q].valid && !next_i[Q].desc.discard) :
+          (head_i[Q].valid && !hoq_discard_i[Q] && !head_i[Q].desc.discard);
+      assign next_live = popped[Q] ? (third_i[Q].valid && !third_i[Q].desc.discard) :
+          (next_i[Q].valid && !next_i[Q].desc.discard);
 
       // Charges of the three entries and both pairs are formed ahead of the select, which
       // takes deq_i off the rounding and the add.
@@ -188,7 +196,7 @@ module gd_alloc_elig
 
       assign uc_head_o[Q] = judge_head(
           head_flits,
-          head.valid && !marked && !head.desc.discard,
+          head_live,
           head.desc.bank,
           head.desc.outvl,
           head_vl_lookup(
@@ -197,7 +205,7 @@ module gd_alloc_elig
       assign uc_next_o[Q] = judge_pair(
           pair_flits,
           next_flits,
-          next.valid && !next.desc.discard,
+          next_live,
           next.desc.bank,
           next.desc.outvl,
           pair_vl_lookup(

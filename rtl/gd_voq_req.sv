@@ -71,15 +71,19 @@ module gd_voq_req
   seen_map_t                              credit_e;
   logic      [NUM_PORTS-1:0][VL_SPAN-1:0] tok_gate_wide;
 
+  // VL of each claim, decoded once for the credit
+  logic      [NUM_PORTS-1:0][VL_SPAN-1:0] hold_vl;
+
   always_comb begin
     credit_e = '0;
     tok_gate_wide = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      hold_vl[o] = VL_SPAN'(1) << hold_i[o].vl;
       tok_gate_wide[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         credit_e[o][v] = seen_t'(less_debit(
           avail_t'(credit_i[o][v]),
-          debit_i[o].valid && !(debit_free_i[o] && hold_i[o].vl == vl_t'(v)),
+          debit_i[o].valid && !(debit_free_i[o] && hold_vl[o][v]),
           debit_i[o].num_units
         ));
       end
@@ -421,7 +425,9 @@ module gd_voq_req
     vl_req_wide = '0;
     wanted = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      vmask_t head_ok;
+      vmask_t                            head_ok;
+      logic   [NUM_VLS-1:0][VL_SPAN-1:0] place_bits;
+      logic   [NUM_VLS-1:0][VL_SPAN-1:0] mc_bits;
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         head_ok[v] = uc_head_up[o*NUM_VLS+v].ready && uc_head_up[o*NUM_VLS+v].fit;
       end
@@ -434,6 +440,8 @@ module gd_voq_req
         logic        [VL_SPAN-1:0] next_bit;
         logic        [VL_SPAN-1:0] one_taken;
         logic        [VL_SPAN-1:0] two_taken;
+        logic        [VL_SPAN-1:0] unpicked_bits;
+        logic        [VL_SPAN-1:0] picked_bits;
         q = o * NUM_VLS + v;
         sole = (head_ok & ~(vmask_t'(1) << v)) == '0;
         next_ok = uc_next_up[q].ready && uc_next_up[q].fit;
@@ -443,18 +451,20 @@ module gd_voq_req
         next_bit = (head_ok[v] && next_ok) ? (VL_SPAN'(1) << uc_next_up[q].outvl) : '0;
         one_taken = sole ? head_bit : next_bit;
         two_taken = sole ? head_bit : third_ok ? next_bit : '0;
-        if (uc_pick[o][v] && counts_if_picked[q]) begin
-          vl_req_wide[o] |= taken_now[q] ? two_taken : one_taken;
-        end else begin
-          vl_req_wide[o] |= taken_now[q] ? one_taken : head_bit;
-        end
-        if (mc_head_open[v].ready && mc_head[v].mask[o]) begin
-          vl_req_wide[o][mc_head[v].outvl[o]] = 1'b1;
-        end
+        // The pick selects last, between results formed beside it
+        unpicked_bits = taken_now[q] ? one_taken : head_bit;
+        picked_bits = !counts_if_picked[q] ? unpicked_bits : taken_now[q] ? two_taken : one_taken;
+        place_bits[v] = uc_pick[o][v] ? picked_bits : unpicked_bits;
+        mc_bits[v] = (mc_head_open[v].ready && mc_head[v].mask[o]) ?
+            (VL_SPAN'(1) << mc_head[v].outvl[o]) : '0;
         wanted[o] |= uc_head[q].ready;
       end
-      if (copy_now[o] && split_eval[o].fit) begin
-        vl_req_wide[o][split_outvl_q[o]] = 1'b1;
+
+      // Every source is ORed in as a decoded VL, so that no bit written by index chains the
+      // sources one after another
+      vl_req_wide[o] = (copy_now[o] && split_eval[o].fit) ? (VL_SPAN'(1) << split_outvl_q[o]) : '0;
+      for (int unsigned v = 0; v < NUM_VLS; v++) begin
+        vl_req_wide[o] |= place_bits[v] | mc_bits[v];
       end
     end
   end
@@ -504,13 +514,16 @@ module gd_voq_req
   // credit, so the report keeps the bar alone until plain figures reach the judgement, which is
   // HELD_LAG + 2 cycles after the room was last asked for. Then, when no flagged ready head fits
   // and one is short, the report names the lowest output VL among the short ones.
-  uc_short_t                short_d;
-  uc_short_t                short_q;
-  logic                     asked_q;
-  logic                     room_now;
-  logic      [HELD_LAG+1:0] room_seen_q;
-  logic                     plain;
-  logic                     short_reach;
+  uc_short_t                 short_d;
+  uc_short_t [NUM_PORTS-1:0] report;
+  pmask_t                    report_set;
+  pmask_t                    report_after;
+  uc_short_t                 short_q;
+  logic                      asked_q;
+  logic                      room_now;
+  logic      [ HELD_LAG+1:0] room_seen_q;
+  logic                      plain;
+  logic                      short_reach;
 
   always_comb begin
     room_now = 1'b0;
@@ -525,16 +538,21 @@ module gd_voq_req
     short_d = '0;
     short_reach = 1'b1;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      logic      stays;
-      logic      left;
-      logic      fits;
-      uc_short_t lowest;
-      logic      in_reach;
-      in_reach = 1'b0;
+      logic                    stays;
+      logic                    left;
+      logic                    fits;
+      logic                    in_reach;
+      logic      [VL_SPAN-1:0] short_vls;
+      logic      [VL_SPAN-1:0] lowest_vl;
+      logic      [VL_SPAN-1:0] below;
+      uc_short_t               lowest;
       stays = 1'b0;
       left = 1'b0;
       fits = 1'b0;
-      lowest = '0;
+      in_reach = 1'b1;
+      short_vls = '0;
+
+      // Output VLs of the short heads, the lowest taken as a one-hot pick
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         int unsigned q;
         logic        ready;
@@ -543,9 +561,9 @@ module gd_voq_req
         stays |= ready && held[o] && uc_head[q].outvl == hold_i[o].vl;
         left |= ready;
         fits |= ready && uc_head[q].fit;
-        if (ready && !uc_head[q].fit && (!lowest.valid || uc_head[q].outvl < lowest.vl)) begin
-          lowest   = '{valid: 1'b1, room: 1'b1, vl: uc_head[q].outvl};
-          in_reach = reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells);
+        if (ready && !uc_head[q].fit) begin
+          short_vls |= VL_SPAN'(1) << uc_head[q].outvl;
+          in_reach &= reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells);
         end
       end
       begin
@@ -554,20 +572,47 @@ module gd_voq_req
         stays |= ready && held[o] && split_outvl_q[o] == hold_i[o].vl;
         left |= ready;
         fits |= ready && split_eval[o].fit;
-        if (ready && !split_eval[o].fit && (!lowest.valid || split_outvl_q[o] < lowest.vl)) begin
-          lowest   = '{valid: 1'b1, room: 1'b1, vl: split_outvl_q[o]};
-          in_reach = reaches(reach_i[o], split_outvl_q[o], split_cells_q);
+        if (ready && !split_eval[o].fit) begin
+          short_vls |= VL_SPAN'(1) << split_outvl_q[o];
+          in_reach &= reaches(reach_i[o], split_outvl_q[o], split_cells_q);
         end
       end
-      if (hold_mine[o]) begin
-        if (stays) begin
-          short_d = '{valid: 1'b1, room: 1'b1, vl: hold_i[o].vl};
-        end else if (held[o] && left && !(plain && !room_now)) begin
-          short_d = '{valid: 1'b1, room: 1'b0, vl: hold_i[o].vl};
-        end else if (plain && !room_now && !fits) begin
-          short_d = lowest;
-          short_reach &= !lowest.valid || in_reach;
+      for (int unsigned u = 0; u < VL_SPAN; u++) begin
+        below = (VL_SPAN'(1) << u) - VL_SPAN'(1);
+        lowest_vl[u] = short_vls[u] && (short_vls & below) == '0;
+      end
+      lowest = '0;
+      lowest.valid = short_vls != '0;
+      lowest.room = short_vls != '0;
+      for (int unsigned u = 0; u < VL_SPAN; u++) begin
+        if (lowest_vl[u]) begin
+          lowest.vl |= vl_t'(u);
         end
+      end
+
+      report_set[o] = 1'b1;
+      if (stays) begin
+        report[o] = '{valid: 1'b1, room: 1'b1, vl: hold_i[o].vl};
+      end else if (held[o] && left && !(plain && !room_now)) begin
+        report[o] = '{valid: 1'b1, room: 1'b0, vl: hold_i[o].vl};
+      end else if (plain && !room_now && !fits) begin
+        report[o] = lowest;
+        short_reach &= !hold_mine[o] || in_reach;
+      end else begin
+        report[o] = '0;
+        report_set[o] = 1'b0;
+      end
+    end
+
+    // The last held output with a report wins, picked one-hot so that no chain runs across the
+    // outputs
+    report_set = report_set & hold_mine;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      report_after[o] = (report_set & ~((pmask_t'(2) << o) - pmask_t'(1))) != '0;
+    end
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      if (report_set[o] && !report_after[o]) begin
+        short_d |= report[o];
       end
     end
   end
@@ -787,7 +832,7 @@ module gd_voq_req
     `GD_ASSERT(a_data_not_marked, (popped[q] && !deq_i.discard) |-> !$past(hoq_discard_i[q]))
   end
 
-  // A report that asks for a new credit hold names a channel with reach
+  // A report that asks for a new credit hold comes from short heads that are all within reach
   `GD_ASSERT(a_short_has_reach, short_reach)
 
   // The split head's remaining set only shrinks, matches its head's mask, and a kept dequeue takes
