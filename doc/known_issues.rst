@@ -45,20 +45,26 @@ Missed targets
   worst path is the pending grant's crossing from ``done_i`` to ``grant_o`` (below), and its worst
   path between registers misses by 119.9 ps (``u_hold.left_q`` to ``u_hold.last_vl_q``), beside
   the VL arbiter's high and low choice from ``vl_high_i`` at about 205 ps. The request stage
-  gd_voq_req misses by 26.4 ps (72,760 cells) from ``debit_i`` to ``vl_req_q``, and gd_voq as a
-  whole by 193.7 ps, mostly inside its request stage. The 16 request stages and the allocator
-  come to 1,294,462 cells against 1,300,000.
+  gd_voq_req meets setup by 13.3 ps (71,913 cells), but with another synthesis seed the same RTL
+  misses by 136.2 ps, so the margin is within the spread from run to run. gd_voq as a whole
+  misses by 332.2 ps, from ``deq_i`` through the request stage into ``vl_req_q`` and
+  ``uc_req_q``. There each queue's select between its head and the entry behind it, decoded from
+  ``deq_i``, drives some 80 loads, and their buffering takes about 350 ps. Its paths between
+  registers meet setup by 213.5 ps. The 16 request stages and the allocator come to 1,280,910
+  cells against 1,300,000.
 * In ``make pnr`` gd_alloc misses setup by 614.1 ps at WC and by 471.2 ps at BC, on the pending
   grant's path from ``done_i`` to ``grant_o`` (design review, PB1), and hold at BC by 2.0 ps into
   ``uc_old_q`` (205,054 cells). Every net is routed with no router DRC violation. The proof of its
   routed netlist against the RTL ends undecided when its 30-minute budget runs out, with 3,384
   compare points open and 4,096 registers left without a partner, so its equivalence is open.
-* In ``make pnr`` gd_voq misses setup by 339.8 ps at WC (242,691 cells), though every net is
-  routed with no router DRC violation, hold, recovery and removal are met at both corners, and the
-  routed netlist is proved equal to its RTL. The worst path runs from ``deq_i`` to
-  ``grant_desc_o``, the descriptor that follows a dequeue of the same cycle to ibuf across a listed
-  combinational crossing. The worst path between registers, from the descriptor RAM's read
-  register into the request stage's ``vl_req_q``, misses by 30.8 ps.
+* In ``make pnr`` on older RTL gd_voq misses setup by 339.8 ps at WC (242,691 cells), though
+  every net is routed with no router DRC violation, hold, recovery and removal are met at both
+  corners, and the routed netlist is proved equal to its RTL. The worst path runs from ``deq_i``
+  to ``grant_desc_o``, the descriptor that follows a dequeue of the same cycle to ibuf across a
+  listed combinational crossing. That descriptor cannot leave a register, because voq learns
+  which queue was committed only from ``deq_i`` in that cycle, and a register would show it to
+  ibuf a cycle later. The worst path between registers, from the descriptor RAM's read register
+  into the request stage's ``vl_req_q``, misses by 30.8 ps.
 * The allocator's pending grant waits on ``done_i`` from ibuf in the same cycle, so a path runs
   from ibuf through the allocator back to ibuf across two combinational crossings, which the port
   budgets cannot meet (design review, PB1). The port check lists it, so ``make lint`` passes.
