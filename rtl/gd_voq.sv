@@ -763,8 +763,7 @@ module gd_voq
   `GD_ASSERT(a_hc_fifo_no_overflow, hc_push |-> ((hc_cnt_q < (HC_PTR_W + 1)'(HC_DEPTH)) || hc_pop))
   `GD_ASSERT(a_dep_fifo_no_overflow,
              dep_push |-> ((dep_cnt_q < (DEP_PTR_W + 1)'(DEP_DEPTH)) || depart_i.valid))
-  `GD_ASSERT(a_refill_at_queue,
-             refill_at_q == (refill_valid_q ? (NUM_Q'(1) << refill_q_q) : NUM_Q'(0)))
+  `GD_ASSERT(a_refill_at_queue, refill_at_q == (refill_valid_q ? (NUM_Q'(1'b1) << refill_q_q) : '0))
   `GD_ASSERT(a_keep_data_copy, keep |-> (deq_i.valid && !deq_i.discard && grant_desc.mc))
   `GD_ASSERT(a_depart_after_grant, depart_i.valid |-> (dep_cnt_q != '0))
   `GD_ASSERT(a_depart_in_grant_order,

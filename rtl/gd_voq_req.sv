@@ -78,7 +78,7 @@ module gd_voq_req
     credit_e = '0;
     tok_gate_wide = '0;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      hold_vl[o] = VL_SPAN'(1) << hold_i[o].vl;
+      hold_vl[o] = VL_SPAN'(1'b1) << hold_i[o].vl;
       tok_gate_wide[o][NUM_VLS-1:0] = tok_gate_i[o*NUM_VLS+:NUM_VLS];
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
         credit_e[o][v] = seen_t'(less_debit(
@@ -562,7 +562,7 @@ module gd_voq_req
         left |= ready;
         fits |= ready && uc_head[q].fit;
         if (ready && !uc_head[q].fit) begin
-          short_vls |= VL_SPAN'(1) << uc_head[q].outvl;
+          short_vls |= VL_SPAN'(1'b1) << uc_head[q].outvl;
           in_reach &= reaches(reach_i[o], uc_head[q].outvl, uc_head[q].cells);
         end
       end
@@ -573,12 +573,12 @@ module gd_voq_req
         left |= ready;
         fits |= ready && split_eval[o].fit;
         if (ready && !split_eval[o].fit) begin
-          short_vls |= VL_SPAN'(1) << split_outvl_q[o];
+          short_vls |= VL_SPAN'(1'b1) << split_outvl_q[o];
           in_reach &= reaches(reach_i[o], split_outvl_q[o], split_cells_q);
         end
       end
       for (int unsigned u = 0; u < VL_SPAN; u++) begin
-        below = (VL_SPAN'(1) << u) - VL_SPAN'(1);
+        below = (VL_SPAN'(1'b1) << u) - VL_SPAN'(1'b1);
         lowest_vl[u] = short_vls[u] && (short_vls & below) == '0;
       end
       lowest = '0;
