@@ -42,7 +42,8 @@ Missed targets
   ``deq_i``, drives some 80 loads, and their buffering takes about 350 ps. Its paths between
   registers meet setup by 213.5 ps. The 16 request stages and the allocator come to 1,283,213
   cells against 1,300,000.
-* In ``make pnr`` gd_alloc misses setup by 614.1 ps at WC and by 471.2 ps at BC, on the pending
+* In ``make pnr`` on older RTL, before the allocator's last timing changes and the turn offer,
+  gd_alloc misses setup by 614.1 ps at WC and by 471.2 ps at BC, on the pending
   grant's path from ``done_i`` to ``grant_o`` (design review, PB1), and hold at BC by 2.0 ps into
   ``uc_old_q`` (205,054 cells). Every net is routed with no router DRC violation. The proof of its
   routed netlist against the RTL ends undecided when its 30-minute budget runs out, with 3,384
