@@ -17,6 +17,12 @@ Failing tests
 * ``top_vl_share_long_*`` see VL turns of 2-cell packets longer than the weighted rule of the
   interface specification (Forwarding), 3 packets where it gives 1 at full size, and at the reset
   BACKLOG caps VL 0 takes 0.573 of the output against 0.500 (``make test``).
+* ``alloc_kept_order_two_cell_*`` see VL 0 turns of three 2-cell packets where weights of one cell
+  give one, so after a VL 0 input's run the output goes to the other VL 0 input and back before
+  the VL 1 input gets its turn (``make test``). The case is the example of the allocator design
+  (Taking an output from a stream) with 2-cell packets, and ``alloc_kept_order_*`` see the order
+  that the design gives with packets of 1, 3 and 8 cells. The long turns look like those of
+  ``top_vl_share_long_*``, and their cause was not found.
 * ``top_watchdog_full`` expects its second reconfiguration at 40 % load to finish within the
   3,000-cycle watchdog limit, and it takes longer (``make test``). The case starts it while about
   900 packets are still pending from the held reconfiguration before, and that backlog drains

@@ -3305,6 +3305,86 @@ module tb_alloc;
     kept_restore();
   endtask
 
+  // Source of each run of commits on output o from cycle from on, a run being the commits of one
+  // input in a row
+  function automatic void runs_on(int unsigned o, longint from, ref int unsigned runs[$]);
+    runs.delete();
+    foreach (env.commit_cycle[o][n]) begin
+      if (env.commit_cycle[o][n] < from) continue;
+      if (runs.size() == 0 || runs[$] != env.commit_input[o][n]) begin
+        runs.push_back(env.commit_input[o][n]);
+      end
+    end
+  endfunction
+
+  // The order of the handovers in the allocator design's example of the inputs kept out. Input c
+  // streams VL 1 packets of the given flits to output out, and inputs a and b then show backlogs
+  // of VL 0 packets, with weights of one cell. At c's turn both a and b are recorded, so the
+  // first handover goes to one of them and the other keeps its place. While that one streams, c
+  // is recorded beside it, so after each run of a VL 0 input the next two runs are those of the
+  // other VL 0 input and of c, in either order.
+  localparam int unsigned KEPT_ORDER_WINDOW = 400;
+
+  task automatic kept_order_case(int unsigned flits);
+    kept_ports_t p = kept_ports();
+    int unsigned runs[$];
+    int unsigned bad = 0;
+    int unsigned judged = 0;
+    longint      shown;
+    string       order = "";
+    string       first_bad = "";
+    kept_setup(p);
+    for (int unsigned n = 0; n < 12; n++) begin
+      stream_vl(p.c, p.out, 0, 1, flits);
+      step(1);
+    end
+    shown = env.cycle;
+    for (int unsigned n = 0; n < KEPT_ORDER_WINDOW; n++) begin
+      stream_vl(p.a, p.out, 0, 0, flits);
+      stream_vl(p.b, p.out, 0, 0, flits);
+      stream_vl(p.c, p.out, 0, 1, flits);
+      step(1);
+    end
+    runs_on(p.out, shown - 2, runs);
+    foreach (runs[k]) if (k < 16) order = {order, $sformatf(" %0d", runs[k])};
+    env.check(runs.size() >= 8, $sformatf(
+              "kept-out order, %0d flits: only %0d runs on output %0d", flits, runs.size(), p.out));
+    env.check(runs.size() >= 2 && runs[0] == p.c && (runs[1] == p.a || runs[1] == p.b), $sformatf(
+              "kept-out order, %0d flits: runs begin%s, not with %0d and then %0d or %0d", flits,
+              order, p.c, p.a, p.b));
+
+    // Every run of a VL 0 input but the last two
+    for (int unsigned k = 1; k + 2 < runs.size(); k++) begin
+      int unsigned other;
+      if (runs[k] == p.c) continue;
+      other = (runs[k] == p.a) ? p.b : p.a;
+      judged++;
+      if ((runs[k+1] == other && runs[k+2] == p.c) ||
+          (runs[k+1] == p.c && runs[k+2] == other)) begin
+        continue;
+      end
+      if (bad == 0) begin
+        first_bad = $sformatf("run %0d of input %0d is followed by %0d and %0d", k, runs[k],
+                              runs[k+1], runs[k+2]);
+      end
+      bad++;
+    end
+    $write("alloc: kept-out order, %0d-flit packets: %0d runs, %0d VL 0 runs judged,", flits,
+           runs.size(), judged);
+    $display(" %0d off the rule, first%s", bad, order);
+    env.check(judged > 0 && bad == 0, $sformatf(
+              "kept-out order, %0d flits: %0d of %0d VL 0 runs off the rule, first %s", flits, bad,
+              judged, first_bad));
+    drain("kept-out order", 800);
+    kept_restore();
+  endtask
+
+  task automatic test_kept_order();
+    kept_order_case(1);
+    kept_order_case(3);
+    kept_order_case(8);
+  endtask
+
   task automatic test_kept_out();
     kept_three_inputs_case();
     kept_head_gone_case(1'b0);
@@ -3927,7 +4007,8 @@ module tb_alloc;
   // +CASES=credit_hold_reach the flagged head whose charge is its reach beside the other VLs,
   // +CASES=mc_after_uc the multicast head right behind a one-cell unicast of its input,
   // +CASES=hold_skip the hold that must wait for an input whose flag is one commit old,
-  // +CASES=kept_out the handover to the inputs kept out, +CASES=hold_count the hold beside the
+  // +CASES=kept_out the handover to the inputs kept out, +CASES=kept_order and kept_order_two_cell
+  // the order of those handovers, +CASES=hold_count the hold beside the
   // holder's commits on other outputs, +CASES=lone_head, shallow_same_input and
   // shallow_other_input the lone one-cell heads beside streams, +CASES=mc_pending the multicast
   // that waits for a credit hold while a later head takes one on its other output,
@@ -3952,7 +4033,8 @@ module tb_alloc;
         cases != "kept_out" && cases != "hold_count" && cases != "lone_head" &&
         cases != "shallow_same_input" && cases != "shallow_other_input" &&
         cases != "mc_pending" && cases != "mc_short" && cases != "turn_m2" &&
-        cases != "turn_keep") begin
+        cases != "turn_keep" && cases != "kept_order" &&
+        cases != "kept_order_two_cell") begin
       $error("unknown +CASES=%s", cases);
       $finish;
     end
@@ -4027,6 +4109,8 @@ module tb_alloc;
       env.check(skips_seen != 0, "hold skip: no hold waited for an input with a stale flag");
     end
     if (cases == "all" || cases == "kept_out") test_kept_out();
+    if (cases == "all" || cases == "kept_order") test_kept_order();
+    if (cases == "all" || cases == "kept_order_two_cell") kept_order_case(2);
     if (cases == "all" || cases == "hold_count") begin
       hold_count_case(1'b0);
       hold_count_case(1'b1);
