@@ -73,12 +73,9 @@ Missed targets
 Open checks
 -----------
 
-* Two planted faults survive every test they were run against and are listed as open in the
-  mutant table. m74 records the inputs kept out at a handover when the chosen VL equals the VL of
-  the output's last commit, where the rule records them when it differs, and no case checks which
-  input wins a handover while a stream runs off the chosen VL. m77 counts a pending grant that
-  stays as leaving, which gives the keep rule a lead it should not have, and no proof shows that
-  the busy output hides it.
+* A planted fault, m77, survives every test it was run against and is listed as open in the
+  mutant table. It counts a pending grant that stays as leaving, which gives the keep rule a lead
+  it should not have, and no proof shows that the busy output hides it.
 * ``top_wait_weighted_*`` never reach their bound of 5 packets on the current RTL, while the
   allocator design gives 9 for their case (Wait on a free output). Their worst lone packet follows
   4 counted packets at the small build and 3 at full size, so a design that waits one packet longer
