@@ -17,6 +17,12 @@ Failing tests
 * ``top_vl_share_long_*`` see VL turns of 2-cell packets longer than the weighted rule of the
   interface specification (Forwarding), 3 packets where it gives 1 at full size, and at the reset
   BACKLOG caps VL 0 takes 0.573 of the output against 0.500 (``make test``).
+* ``alloc_kept_order_two_cell_*`` see VL 0 turns of three 2-cell packets where weights of one cell
+  give one, so after a VL 0 input's run the output goes to the other VL 0 input and back before
+  the VL 1 input gets its turn (``make test``). The case is the example of the allocator design
+  (Taking an output from a stream) with 2-cell packets, and ``alloc_kept_order_*`` see the order
+  that the design gives with packets of 1, 3 and 8 cells. The long turns look like those of
+  ``top_vl_share_long_*``, and their cause was not found.
 * ``top_watchdog_full`` expects its second reconfiguration at 40 % load to finish within the
   3,000-cycle watchdog limit, and it takes longer (``make test``). The case starts it while about
   900 packets are still pending from the held reconfiguration before, and that backlog drains
@@ -67,12 +73,9 @@ Missed targets
 Open checks
 -----------
 
-* Two planted faults survive every test they were run against and are listed as open in the
-  mutant table. m74 records the inputs kept out at a handover when the chosen VL equals the VL of
-  the output's last commit, where the rule records them when it differs, and no case checks which
-  input wins a handover while a stream runs off the chosen VL. m77 counts a pending grant that
-  stays as leaving, which gives the keep rule a lead it should not have, and no proof shows that
-  the busy output hides it.
+* A planted fault, m77, survives every test it was run against and is listed as open in the
+  mutant table. It counts a pending grant that stays as leaving, which gives the keep rule a lead
+  it should not have, and no proof shows that the busy output hides it.
 * ``top_wait_weighted_*`` never reach their bound of 5 packets on the current RTL, while the
   allocator design gives 9 for their case (Wait on a free output). Their worst lone packet follows
   4 counted packets at the small build and 3 at full size, so a design that waits one packet longer
