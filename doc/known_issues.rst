@@ -75,7 +75,8 @@ Open checks
 
 * A planted fault, m77, survives every test it was run against and is listed as open in the
   mutant table. It counts a pending grant that stays as leaving, which gives the keep rule a lead
-  it should not have, and no proof shows that the busy output hides it.
+  it should not have. By reasoning it changes no port, because an input whose pending grant stays
+  is not offered and so asks for nothing that the lead would act on, but no proof has been run.
 * ``top_wait_weighted_*`` never reach their bound of 5 packets on the current RTL, while the
   allocator design gives 9 for their case (Wait on a free output). Their worst lone packet follows
   4 counted packets at the small build and 3 at full size, so a design that waits one packet longer
