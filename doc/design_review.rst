@@ -620,7 +620,7 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
        request for a lone VL 0 packet, which then waits until its lifetime.
      - The rule is not built. The proposed fix calls a queue shallow only when M1 can take it and
        never passes over a flagged queue.
-     - none
+     - alloc_shallow_same_input_*, top_shallow_same_input_*
    * - PR2
      - medium
      - Under the same rule a stream of another input sets a phase in which the lone packet's input
