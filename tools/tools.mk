@@ -33,7 +33,7 @@ TIMING_CHECK = python3 tools/check_timing.py
 BUDGET_CHECK = python3 tools/check_budgets.py
 
 # Layout: the stock OpenROAD flow on the router, in folder $(1), from netlist $(2) of module $(3)
-PNR_CORES ?= 4
+PNR_CORES ?= 2
 PNR_RUN = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   GD_TOP=$(3) GD_NETLIST=$(2) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES)
 
