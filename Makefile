@@ -175,11 +175,38 @@ $(SYNTH_DIR)/switch/wns.rpt: $(SYNTH_NETLISTS) $(TIMING_SDC) $(TIMING_SCRIPTS)
 
 # Layout and equivalence of the routed netlists, unit by unit at full size, outside CI. The
 # crossbar, register file, reconf, voq and drop get a die sized by their pins (syn/config.mk).
-PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_csr gd_ibuf gd_voq gd_xbar gd_alloc
+# A sub-make runs PNR_JOBS units side by side and goes on past a failed unit. Each unit's layout
+# and proof leave their exit codes in its folder, and the check then reads every unit, so its
+# verdict is the target's. A layout with two threads (PNR_CORES) took up to 5.8 GB and used
+# little more than one core on average, and a proof took up to 3.8 GB, so three units at a time
+# fit in 24 GB and 8 cores. The units start longest first, the allocator first because its proof
+# can take the whole of its budget.
+PNR_UNITS := gd_alloc gd_xbar gd_voq gd_csr gd_ibuf gd_drop gd_tx gd_reconf gd_rx gd_route
+PNR_JOBS ?= 3
+PNR_DIR := $(BUILD)/pnr
 
 pnr: $(foreach u,$(PNR_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)
-	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(SYNTH_DIR)/$(u)/netlist.v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(SYNTH_DIR)/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
-	$(PNR_CHECK) $(BUILD)/pnr $(PNR_UNITS)
+	-@$(MAKE) --no-print-directory -j$(PNR_JOBS) --keep-going $(addprefix pnr-,$(PNR_UNITS))
+	$(PNR_CHECK) $(PNR_DIR) $(PNR_UNITS)
+
+# One unit: its layout, then the proof of its routed netlist if the layout finished
+pnr-%: $(SYNTH_DIR)/%/netlist.v
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr: $* layout started"
+	@start=$$SECONDS; \
+	  $(call PNR_RUN,$(abspath $(PNR_DIR)/$*),$(abspath $<),$*) > $(PNR_DIR)/$*/layout.log 2>&1; \
+	  status=$$?; \
+	  echo $$status > $(PNR_DIR)/$*/layout.exit; \
+	  echo "pnr: $* layout exit $$status in $$((SECONDS - start)) s"; \
+	  test $$status = 0
+	@start=$$SECONDS; \
+	  $(call EQUIV_RUN,$*,syn/gd_switch_macros.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(SYNTH_DIR)/$*/stages,$(PNR_DIR)/$*/equiv) \
+	    > $(PNR_DIR)/$*/equiv.log 2>&1; \
+	  status=$$?; \
+	  echo $$status > $(PNR_DIR)/$*/equiv.exit; \
+	  echo "pnr: $* equivalence exit $$status in $$((SECONDS - start)) s"; \
+	  test $$status = 0
 
 # Top-level tests on the synthesized netlist of the reduced switch, started from X, outside CI
 netlist-sim:

@@ -168,10 +168,17 @@ tool cannot give nets an ideal driver, so the linked switch is not timed for the
 Layout
 ------
 
-``make pnr`` lays out the units of ``PNR_UNITS`` one by one at full size from one configuration
-(``syn/config.mk``) and the same SDC, then proves each routed netlist equal to its RTL. Its check
-fails on an unrouted net, a router DRC violation, a negative setup, hold, recovery or removal
-slack at the slow (WC) or fast (BC) corner, or a report line that it cannot read. The reduced switch is not laid out.
+``make pnr`` lays out all ten units at full size from one configuration (``syn/config.mk``) and
+the same SDC, and proves each routed netlist equal to its RTL. A sub-make runs ``PNR_JOBS`` units
+side by side, longest first, and starts each unit's proof when its layout has finished. A failed
+unit does not stop the others, because the check reads every unit once all have ended. It fails
+on an unrouted net, a router DRC violation, a negative setup, hold, recovery or removal slack at
+the slow (WC) or fast (BC) corner, a clock period over 2778 ps, a port without both a minimum and
+a maximum delay, a layout or proof that did not pass, a missing report, or a report line that it
+cannot read. ``PNR_UNITS`` narrows the run (``make pnr PNR_UNITS=gd_rx``), and ``make pnr-gd_rx``
+lays out and proves one unit without the check. The top's own logic (the reset synchronizer, the
+credit clamps and the merge of drop causes, 2,275 cells in synthesis) and the reduced switch are
+not laid out.
 
 Floorplan
 ~~~~~~~~~
