@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Fails on any layout of make pnr that misses routing, DRC or timing, or whose reports are unread."""
+"""Fails on any layout of make pnr that misses routing, DRC, timing, constraints or equivalence, or
+whose reports are unread."""
 
 import re
 import sys
@@ -8,6 +9,11 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 DELAYS = ("max", "min", "recovery", "removal")
 NUMBER = r"-?\d+(?:\.\d+)?"
+
+# Core clock of the specification, 360 MHz
+CLOCK_PERIOD = 2778.0
+
+DELAY_FLAGS = {"-min", "-max", "-rise", "-fall", "-add_delay", "-network_latency_included"}
 
 
 def read_signoff(path):
@@ -75,6 +81,83 @@ def count_unrouted(path):
     return unrouted
 
 
+def read_pins(path):
+    """Signal pins of the final DEF by name."""
+    text = path.read_text()
+    pins = re.search(r"^PINS \d+ ;\n(.*?)^END PINS", text, re.M | re.S)
+    if pins is None:
+        raise ValueError(f"{path}: no PINS section")
+    names = set()
+    for pin in pins.group(1).split(";")[:-1]:
+        name = re.match(r"\s*-\s+(\S+)\s", pin)
+        if name is None:
+            raise ValueError(f"{path}: unparsed pin: {pin.strip()}")
+        use = re.search(r"\+ USE (\S+)", pin)
+        if use is None or use.group(1) == "SIGNAL":
+            names.add(name.group(1))
+    if not names:
+        raise ValueError(f"{path}: no signal pins")
+    return names
+
+
+def read_constraints(path):
+    """Clock periods, and the minimum and maximum delays set on each port, from the routed SDC.
+    A delay line without -min or -max sets both, and one without -rise or -fall both edges."""
+    periods = {}
+    clock_ports = set()
+    delays = {}
+    for line in path.read_text().splitlines():
+        if line.startswith("create_clock"):
+            clock = re.fullmatch(
+                rf"create_clock -name (\S+) -period ({NUMBER})(?: -waveform \{{[^}}]*\}})?"
+                r"(?: \[get_ports \{([^}]*)\}\])?",
+                line,
+            )
+            if clock is None:
+                raise ValueError(f"{path}: unparsed line: {line}")
+            periods[clock.group(1)] = float(clock.group(2))
+            clock_ports.update((clock.group(3) or "").split())
+            continue
+        if not line.startswith(("set_input_delay", "set_output_delay")):
+            continue
+        delay = re.fullmatch(
+            rf"set_(input|output)_delay {NUMBER} -clock \[get_clocks \{{\S+\}}\]((?: -\S+)*)"
+            r"(?: -reference_pin \[get_pins \{[^}]*\}\])? \[get_ports \{([^}]*)\}\]",
+            line,
+        )
+        if delay is None:
+            raise ValueError(f"{path}: unparsed line: {line}")
+        flags = delay.group(2).split()
+        if set(flags) - DELAY_FLAGS:
+            raise ValueError(f"{path}: unparsed line: {line}")
+        limits = [f for f in ("min", "max") if f"-{f}" in flags] or ["min", "max"]
+        edges = [f for f in ("rise", "fall") if f"-{f}" in flags] or ["rise", "fall"]
+        for port in delay.group(3).split():
+            for limit in limits:
+                for edge in edges:
+                    delays.setdefault(port, set()).add((delay.group(1), limit, edge))
+    return periods, clock_ports, delays
+
+
+def unconstrained_ports(pins, clock_ports, delays):
+    """Ports, the clock's aside, without a minimum and a maximum delay on both edges."""
+    missing = []
+    for pin in sorted(pins - clock_ports):
+        kinds = delays.get(pin, set())
+        directions = {direction for direction, _, _ in kinds}
+        if len(directions) != 1 or len(kinds) != 4:
+            missing.append(pin)
+    return missing
+
+
+def read_exit(path):
+    """Exit code that make pnr kept for a step of the unit."""
+    text = path.read_text().strip()
+    if not re.fullmatch(r"\d+", text):
+        raise ValueError(f"{path}: unparsed exit code: {text}")
+    return int(text)
+
+
 def count_cells(path):
     """Instances of the final netlist, fill and tap cells left out by the flow."""
     keywords = {"module", "input", "output", "inout", "wire", "assign", "endmodule", "reg"}
@@ -87,13 +170,19 @@ def count_cells(path):
 
 
 def check(unit, folder):
+    misses = []
+    layout = read_exit(folder / "layout.exit")
+    if layout != 0:
+        return [f"layout exit code {layout}"]
     reports = folder / "reports" / "asap7" / unit / "base"
     results = folder / "results" / "asap7" / unit / "base"
     slacks, area = read_signoff(reports / "6_signoff.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     unrouted = count_unrouted(results / "6_final.def")
     cells = count_cells(results / "6_final.v")
-    misses = []
+    periods, clock_ports, delays = read_constraints(results / "6_final.sdc")
+    unconstrained = unconstrained_ports(read_pins(results / "6_final.def"), clock_ports, delays)
+    equivalence = read_exit(folder / "equiv.exit")
     for corner in CORNERS:
         for delay in DELAYS:
             slack = slacks.get((corner, delay))
@@ -107,10 +196,23 @@ def check(unit, folder):
         misses.append(f"{drc} DRC violations")
     if unrouted:
         misses.append(f"{unrouted} unrouted nets")
+    if not periods:
+        misses.append("no clock")
+    for clock, period in periods.items():
+        if period > CLOCK_PERIOD:
+            misses.append(f"clock {clock} period {period} ps over {CLOCK_PERIOD} ps")
+    if unconstrained:
+        first = unconstrained[0]
+        misses.append(f"{len(unconstrained)} ports without both delays, first {first}")
+    if equivalence != 0:
+        misses.append(f"equivalence exit code {equivalence}")
     figures = " ".join(
         f"{c}_{d}={slacks.get((c, d))}" for c in CORNERS for d in DELAYS
     )
-    print(f"{unit}: area={area} cells={cells} drc={drc} unrouted={unrouted} {figures}")
+    print(
+        f"{unit}: area={area} cells={cells} drc={drc} unrouted={unrouted} "
+        f"unconstrained={len(unconstrained)} equivalence={equivalence} {figures}"
+    )
     return misses
 
 
