@@ -87,6 +87,11 @@ Open checks
 * Taking the earliest change of an input between units as 50 ps before the unit's earliest
   flip-flop, against trees with 80 to 190 ps of internal skew, costs many hold buffers (108,189 in
   gd_xbar and 5,348 in gd_ibuf in ``make pnr``).
+* ``make pnr`` lays out the ten units but not the top's own logic (the reset synchronizer, the
+  credit clamps and the merge of drop causes, 2,275 cells in synthesis), whose layout would need
+  every unit as a macro.
+* The layout check counts a net as unrouted only when the final DEF gives it no wire, so an open
+  inside a routed net would pass it. None of the reports that it reads lists opens.
 * The port kinds of the SDC are derived from the small build and taken as the same at every size.
 * BANK_SWAP decides on empty flags one cycle old, and the banks move two cycles after the write,
   so a flit that reaches rx after the flags were taken is looked up with the new bank. No packet
