@@ -37,8 +37,9 @@ PNR_CORES ?= 4
 PNR_RUN = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   GD_TOP=$(3) GD_NETLIST=$(2) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES)
 
-# Equivalence of a routed netlist: top, file list, netlist, synthesis stages, work folder
-EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+# Equivalence of a routed netlist: top, file list, netlist, synthesis output folder, work folder
+EQUIV_THREADS ?= $(PNR_CORES)
+EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(EQUIV_THREADS)
 
 # Layout check: fails on a routing, DRC or timing miss at either corner, or an unread report
 PNR_CHECK = python3 tools/pnr_check.py
