@@ -178,7 +178,7 @@ $(SYNTH_DIR)/switch/wns.rpt: $(SYNTH_NETLISTS) $(TIMING_SDC) $(TIMING_SCRIPTS)
 PNR_UNITS := gd_rx gd_route gd_drop gd_tx gd_reconf gd_csr gd_ibuf gd_voq gd_xbar gd_alloc
 
 pnr: $(foreach u,$(PNR_UNITS),$(SYNTH_DIR)/$(u)/netlist.v)
-	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(SYNTH_DIR)/$(u)/netlist.v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(SYNTH_DIR)/$(u)/stages,$(BUILD)/pnr/$(u)/equiv) &&) true
+	$(foreach u,$(PNR_UNITS),mkdir -p $(BUILD)/pnr/$(u) && $(call PNR_RUN,$(abspath $(BUILD)/pnr/$(u)),$(abspath $(SYNTH_DIR)/$(u)/netlist.v),$(u)) && $(call EQUIV_RUN,$(u),syn/gd_switch_macros.f,$(BUILD)/pnr/$(u)/results/asap7/$(u)/base/6_final.v,$(SYNTH_DIR)/$(u),$(BUILD)/pnr/$(u)/equiv) &&) true
 	$(PNR_CHECK) $(BUILD)/pnr $(PNR_UNITS)
 
 # Top-level tests on the synthesized netlist of the reduced switch, started from X, outside CI
