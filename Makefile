@@ -201,7 +201,7 @@ pnr-%: $(SYNTH_DIR)/%/netlist.v
 	  echo "pnr: $* layout exit $$status in $$((SECONDS - start)) s"; \
 	  test $$status = 0
 	@start=$$SECONDS; \
-	  $(call EQUIV_RUN,$*,syn/gd_switch_macros.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(SYNTH_DIR)/$*/stages,$(PNR_DIR)/$*/equiv) \
+	  $(call EQUIV_RUN,$*,syn/gd_switch_macros.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(SYNTH_DIR)/$*,$(PNR_DIR)/$*/equiv) \
 	    > $(PNR_DIR)/$*/equiv.log 2>&1; \
 	  status=$$?; \
 	  echo $$status > $(PNR_DIR)/$*/equiv.exit; \
