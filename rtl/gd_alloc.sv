@@ -3,8 +3,8 @@
 // request stage (E) sits in its voq and registers one request per output from these registers,
 // M1 runs the first round on them and M2 the second round one cycle later beside the next M1.
 // Both rounds commit into the pending grant, dequeue and debit registers, so deq_o and debit_o
-// leave from flops a cycle after the commit. grant_o is the pending grant, whose valid alone waits
-// on done_i, and the read engine takes its descriptor from its own voq.
+// leave from flops a cycle after the commit. grant_o is the pending grant register, which the read
+// engine takes by the rule that the hold state uses, with its descriptor from its own voq.
 
 `include "gd_assert.svh"
 

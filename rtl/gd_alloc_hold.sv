@@ -1,9 +1,9 @@
-// Hold state of every input and output. A commit waits in the input's pending grant register until
-// the read engine is idle or ends its packet, and until every other input's packet in service on
-// its outputs has ended, and then becomes the packet in service. The rounds read only these
-// registers. An output is offered to a new source while the old source's packet has at most one
-// flit left, or its single-flit grant is taken now, so the grant can follow the old packet's
-// done_i without an idle cycle.
+// Hold state of every input and output. A commit waits in the input's pending grant register, which
+// grant_o shows, until the read engine is idle or ends its packet and every other input's packet in
+// service on its outputs has ended. The read engine then takes it by the same rule, and here it
+// becomes the packet in service. The rounds read only these registers. An output is offered to a
+// new source while the old source's packet has at most one flit left, or its single-flit grant is
+// taken now, so the grant can follow the old packet's done_i without an idle cycle.
 
 `include "gd_assert.svh"
 
@@ -77,11 +77,7 @@ module gd_alloc_hold
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     assign take[i] = pend_q[i].valid && (!busy_q[i] || done_i[i]) && !wait_out[i];
     assign stalled[i] = (serv_mask_q[i] & ~room_i) != '0;
-
-    always_comb begin
-      grant_o[i] = pend_q[i];
-      grant_o[i].valid = take[i];
-    end
+    assign grant_o[i] = pend_q[i];
 
     always_comb begin
       pend_d[i] = pend_q[i];
@@ -228,8 +224,8 @@ module gd_alloc_hold
   end
 
   // A pending grant waits for another input's packet in service on its outputs to end. The inputs
-  // it waits on are found from registers, so done_i of the other inputs reaches grant_o.valid and
-  // the first late check through one AND and a NUM_PORTS-wide OR.
+  // it waits on are found from registers, so done_i of the other inputs reaches the take and the
+  // first late check through one AND and a NUM_PORTS-wide OR.
   pmask_t [NUM_PORTS-1:0] wait_on;
 
   always_comb begin

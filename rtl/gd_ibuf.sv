@@ -5,31 +5,34 @@
 module gd_ibuf
   import gd_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // Only the reserve and the active VL count are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                     cfg_i,
+    input  cfg_t                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     link_up_i,
-    input  wr_t                      wr_i,
-    input  ret_t                     ret_i,
-    input  cnt_evt_t                 cnt_i,
-    input  vmask_t                   tok_take_i,
-    input  vmask_t                   tok_ret_i,
-    output hcell_t                   hcell_o,
-    input  grant_t                   grant_i,
-    input  pmask_t                   room_i,
-    output rd_flit_t                 rd_o,
-    output rd_issue_t                issue_o,
-    output logic                     done_o,
-    output depart_t                  depart_o,
-    output credit_t                  credit_o,
-    output cause_vec_t               cause_o,
-    output units_t     [NUM_VLS-1:0] room_o,
-    output units_t     [NUM_VLS-1:0] spare_o,
-    output logic                     init_done_o,
-    output logic                     empty_o
+    input  logic                       link_up_i,
+    input  wr_t                        wr_i,
+    input  ret_t                       ret_i,
+    input  cnt_evt_t                   cnt_i,
+    input  vmask_t                     tok_take_i,
+    input  vmask_t                     tok_ret_i,
+    output hcell_t                     hcell_o,
+    input  grant_t                     grant_i,
+    input  pmask_t     [NUM_PORTS-1:0] peer_serv_i,
+    input  logic       [NUM_PORTS-1:0] peer_done_i,
+    input  pmask_t                     room_i,
+    output rd_flit_t                   rd_o,
+    output rd_issue_t                  issue_o,
+    output logic                       done_o,
+    output pmask_t                     serv_o,
+    output depart_t                    depart_o,
+    output credit_t                    credit_o,
+    output cause_vec_t                 cause_o,
+    output units_t     [  NUM_VLS-1:0] room_o,
+    output units_t     [  NUM_VLS-1:0] spare_o,
+    output logic                       init_done_o,
+    output logic                       empty_o
 );
 
   // Store and read engine
@@ -62,6 +65,7 @@ module gd_ibuf
   logic                     store_init_done;
   logic                     read_busy;
   ret_t                     done_ret;
+  pmask_t                   out_busy;
 
   // Credit manager
   logic                     credit_up;
@@ -104,10 +108,21 @@ module gd_ibuf
       .init_done_o     (store_init_done)
   );
 
+  // Outputs that the read engines of every input, this one included, hold past this cycle. Each
+  // engine's mask leaves a register and only its done comes late, so the end of a packet reaches
+  // another input's take through one net and this OR.
+  always_comb begin
+    out_busy = '0;
+    for (int unsigned k = 0; k < NUM_PORTS; k++) begin
+      out_busy |= peer_done_i[k] ? '0 : peer_serv_i[k];
+    end
+  end
+
   gd_ibuf_read u_read (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .grant_i         (grant_i),
+      .out_busy_i      (out_busy),
       .room_i          (room_i),
       .rd_intent_o     (rd_intent),
       .rd_intent_bank_o(rd_intent_bank),
@@ -135,7 +150,8 @@ module gd_ibuf
       .done_o          (done_o),
       .depart_o        (depart_o),
       .ret_o           (done_ret),
-      .busy_o          (read_busy)
+      .busy_o          (read_busy),
+      .serv_o          (serv_o)
   );
 
   gd_ibuf_credit u_credit (

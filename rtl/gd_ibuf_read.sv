@@ -3,7 +3,10 @@
 // written is followed through the writer's own registers, so a read never passes the write. A
 // packet whose arrival was cut short after its last flit had left gets an extra zero flit with eop.
 // A grant with keep reads a copy of a split multicast packet that is not its last, so it frees no
-// cell, returns no credit and reports no departure, and the last copy's read does all three.
+// cell, returns no credit and reports no departure, and the last copy's read does all three. The
+// allocator shows its pending grant until the engine takes it, which the engine does once it is
+// free or ends its packet, and no other input's packet holds an output of the grant past this
+// cycle. The allocator takes it by the same rule.
 
 `include "gd_assert.svh"
 
@@ -13,6 +16,7 @@ module gd_ibuf_read
     input  logic             clk_i,
     input  logic             rst_ni,
     input  grant_t           grant_i,
+    input  pmask_t           out_busy_i,
     input  pmask_t           room_i,
     // cell store
     output logic             rd_intent_o,
@@ -42,7 +46,8 @@ module gd_ibuf_read
     output logic             done_o,
     output depart_t          depart_o,
     output ret_t             ret_o,
-    output logic             busy_o
+    output logic             busy_o,
+    output pmask_t           serv_o
 );
 
   typedef enum logic [1:0] {
@@ -76,6 +81,7 @@ module gd_ibuf_read
   flits_t     flits_q;
   fbytes_t    last_bytes_q;
   units_t     units_q;
+  pmask_t     serv_q;
 
   // Look-ahead of the next cycle
   logic       active_d;
@@ -120,6 +126,7 @@ module gd_ibuf_read
   logic       last_cell;
   logic       ended;
   logic       done;
+  logic       take;
   logic       link_ahead;
   logic       follow_at_grant;
   flits_t     grant_flits;
@@ -176,6 +183,9 @@ module gd_ibuf_read
   // The link of the current cell is valid once the next flit has been written
   assign link_ahead = issued_q + flits_t'(2) <= written;
 
+  // Only a take starts a packet. A grant that is not taken is shown again in the next cycle.
+  assign take = grant_i.valid && (!active_q || done) && ((grant_i.mask & out_busy_i) == '0);
+
   assign grant_flits = pkt_flits(grant_i.length);
   assign follow_at_grant = wr_open_i && (wr_hcell_i == grant_i.hcell);
 
@@ -193,7 +203,7 @@ module gd_ibuf_read
     if (following_q && !wr_open_i) begin
       written_hold_d = wr_count_i;
     end
-    if (grant_i.valid) begin
+    if (take) begin
       active_d     = 1'b1;
       following_d  = follow_at_grant;
       count_pend_d = !follow_at_grant;
@@ -223,6 +233,7 @@ module gd_ibuf_read
       flits_q       <= '0;
       last_bytes_q  <= '0;
       units_q       <= '0;
+      serv_q        <= '0;
       has_cell_q    <= 1'b0;
       last_cell_q   <= 1'b0;
       ended_q       <= 1'b0;
@@ -255,8 +266,15 @@ module gd_ibuf_read
         cur_sel_q <= CUR_REG;
       end
 
+      // Outputs held by the data packet in service, up to its done
+      if (take) begin
+        serv_q <= grant_i.discard ? '0 : grant_i.mask;
+      end else if (done) begin
+        serv_q <= '0;
+      end
+
       // new grant
-      if (grant_i.valid) begin
+      if (take) begin
         discard_q <= grant_i.discard;
         keep_q    <= grant_i.keep;
         cur_q     <= grant_i.hcell;
@@ -305,7 +323,7 @@ module gd_ibuf_read
   assign rd_cell_o        = cur;
   assign link_re_o        = step && !last_cell && link_ahead;
   assign link_raddr_o     = cur;
-  assign count_re_o       = grant_i.valid;
+  assign count_re_o       = take;
   assign count_raddr_o    = grant_i.hcell;
   assign free_o           = step && !keep_q;
   assign free_cell_o      = cur;
@@ -333,8 +351,10 @@ module gd_ibuf_read
   assign ret_o.vl = vl_q;
   assign ret_o.num_units = units_q;
   assign busy_o = active_q;
+  assign serv_o = serv_q;
 
-  `GD_ASSERT(a_grant_when_free, grant_i.valid |-> !active_q || done)
+  `GD_ASSERT(a_grant_kept, (grant_i.valid && !take) |=> (grant_i == $past(grant_i)))
+  `GD_ASSERT(a_serv_registered, serv_q == ((active_q && !discard_q) ? mask_q : '0))
   `GD_ASSERT(a_issued_bound, active_q |-> issued_q <= written)
   `GD_ASSERT(a_next_count, issued_next_q == issued_q + flits_t'(1))
   `GD_ASSERT(a_pend_active, count_pend_q |-> active_q && !following_q)
@@ -355,5 +375,6 @@ module gd_ibuf_read
   `GD_ASSERT(a_read_latency, issue_o.valid |-> ##2 rd_o.valid)
   `GD_ASSERT(a_rd_from_issue, rd_o.valid |-> $past(issue_o.valid, 2))
   `GD_ASSERT_KNOWN(a_grant_known, grant_i.valid)
+  `GD_ASSERT_KNOWN(a_take_known, take)
 
 endmodule

@@ -102,6 +102,7 @@ module gd_switch
   vmask_t [NUM_PORTS-1:0] drop_trim;
   pmask_t [NUM_PORTS-1:0] voq_dead;
   logic [NUM_PORTS-1:0] rd_done;
+  pmask_t [NUM_PORTS-1:0] rd_serv;
   rd_flit_t [NUM_PORTS-1:0] rd_flit;
   rd_issue_t [NUM_PORTS-1:0] rd_issue;
   xb_flit_t [NUM_PORTS-1:0] xb_flit;
@@ -315,10 +316,13 @@ module gd_switch
         .tok_ret_i  (tok_ret[p] | rx_tok_ret[p]),
         .hcell_o    (ib_hcell[p]),
         .grant_i    (grant[p]),
+        .peer_serv_i(rd_serv),
+        .peer_done_i(rd_done),
         .room_i     (tx_room),
         .rd_o       (rd_flit[p]),
         .issue_o    (rd_issue[p]),
         .done_o     (rd_done[p]),
+        .serv_o     (rd_serv[p]),
         .depart_o   (ib_depart[p]),
         .credit_o   (rx_credit_o[p]),
         .cause_o    (ib_cause[p]),
@@ -503,5 +507,18 @@ module gd_switch
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
     `GD_ASSERT(a_issue_in_connection, xb_issue[p].valid |-> $past(out_busy[p]))
   end
+
+`ifndef SYNTHESIS
+  // The read engines and the allocator each take a pending grant by the same rule, from the same
+  // registers and done_o, and must agree in every cycle. The testbenches count the grants that the
+  // read engines take from read_take.
+  logic [NUM_PORTS-1:0] read_take;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_take
+    assign read_take[p] = g_in[p].u_ibuf.u_read.take;
+  end
+
+  `GD_ASSERT(a_takes_agree, read_take == u_alloc.u_hold.take)
+`endif
 
 endmodule
