@@ -181,7 +181,8 @@ module gd_ibuf_fv
     end
   end
 
-  // VOQ grants any packet reported and not yet granted, while the read engine is free
+  // VOQ grants any packet reported and not yet granted, while the read engine is free. No other
+  // input holds an output, so the engine takes each grant in the cycle it is shown.
   assign grant_ok = grant_req && queued_q[grant_cell_i] && (!serving_q || done);
 
   always_comb begin
@@ -207,10 +208,13 @@ module gd_ibuf_fv
       .tok_ret_i  ('0),
       .hcell_o    (hcell),
       .grant_i    (grant),
+      .peer_serv_i('0),
+      .peer_done_i('0),
       .room_i     (room_i),
       .rd_o       (rd),
       .issue_o    (issue),
       .done_o     (done),
+      .serv_o     (),
       .depart_o   (depart),
       .credit_o   (credit),
       .cause_o    (cause),

@@ -17,6 +17,7 @@ module gd_cover_switch
     input start_t     [NUM_PORTS-1:0]     rx_start,
     input hp_t        [NUM_PORTS-1:0]     hp,
     input grant_t     [NUM_PORTS-1:0]     grant,
+    input logic       [NUM_PORTS-1:0]     read_take,
     input pmask_t                         out_busy,
     input vmask_t     [NUM_PORTS-1:0]     tok_req
 );
@@ -54,13 +55,13 @@ module gd_cover_switch
       (csr_start.valid && csr_start.epoch == rc_state.cur_epoch + epoch_t'(1) ||
        port_start != '0);
 
-  // Grants by function and copy count
+  // Grants the read engines take, by function and copy count
   always_comb begin
     granted_new = 1'b0;
     granted_new_mc = 1'b0;
     granted_mc = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (grant[p].valid && !grant[p].discard) begin
+      if (read_take[p] && !grant[p].discard) begin
         granted_mc |= $countones(grant[p].mask) > 1;
         if (rc_state.active && grant[p].bank != rc_state.cur_bank) begin
           granted_new = 1'b1;
@@ -135,6 +136,7 @@ bind gd_switch gd_cover_switch u_cover (
     .rx_start       (rx_start),
     .hp             (hp),
     .grant          (grant),
+    .read_take      (read_take),
     .out_busy       (out_busy),
     .tok_req        (tok_req)
 );

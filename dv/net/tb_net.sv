@@ -94,9 +94,13 @@ module tb_net;
     end
   end
 
-  bind gd_switch gd_net_grant_tap #(.W($bits(grant))) u_grant_tap (
+  bind gd_switch gd_net_grant_tap #(
+      .W($bits(grant)),
+      .N($bits(read_take))
+  ) u_grant_tap (
       .clk_i  (clk_i),
-      .grant_i(grant)
+      .grant_i(grant),
+      .take_i (read_take)
   );
 
   // Clock of 360 MHz

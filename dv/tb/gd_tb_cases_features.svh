@@ -778,7 +778,7 @@
         for (int i = 0; i < NUM_PORTS; i++) begin
           grant_t grant;
           grant = u_harness.u_dut.grant[i];
-          if (grant.valid && !grant.discard && grant.mask[f]) begin
+          if (u_harness.u_dut.read_take[i] && !grant.discard && grant.mask[f]) begin
             last_grant = cycle;
             gd_log::check(response < 0 || cycle <= response + slack, $sformatf(
                           "input %0d granted onto faulty output %0d in cycle %0d, response in %0d",

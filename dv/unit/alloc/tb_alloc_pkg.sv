@@ -390,6 +390,10 @@ package tb_alloc_pkg;
     drive_t      prev3;
     drive_t      prev4;
 
+    // The grant each input showed in the cycle before, and whether its read engine took it
+    grant_t      shown           [NUM_PORTS];
+    bit          shown_taken     [NUM_PORTS];
+
     // Committed grants that the read engine has not taken yet, and the last dequeue
     desc_t       expect_grant    [NUM_PORTS] [    $];
     bit          expect_discard  [NUM_PORTS] [    $];
@@ -549,6 +553,8 @@ package tb_alloc_pkg;
         expect_grant[i].delete();
         expect_discard[i].delete();
         expect_keep[i].delete();
+        shown[i] = '0;
+        shown_taken[i] = 1'b0;
         for (int unsigned q = 0; q < NUM_Q; q++) begin
           starving[i][q] = 1'b0;
           head_age[i][q] = 0;
@@ -981,12 +987,34 @@ package tb_alloc_pkg;
         watch_cycle.push_back(cycle);
       end
 
-      // Grants taken by the read engines
+      // Grants taken by the read engines. grant_o shows the pending grant until its read engine
+      // takes it, which it does in the first cycle in which its own packet ends or it has none,
+      // and no other input's packet holds an output of the grant past that cycle. The allocator
+      // takes the grant by the same rule, so a grant not taken must be shown again unchanged, and
+      // a grant taken must be gone in the next cycle.
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
         grant_t g = ans.grant[i];
         desc_t d;
         bit discard;
+        bit take;
+        if (shown[i].valid && !shown_taken[i]) begin
+          check(g == shown[i], $sformatf(
+                "input %0d pending grant (cell %0d) changed or withdrawn before its take", i,
+                shown[i].hcell));
+        end
+        if (shown[i].valid && shown_taken[i]) begin
+          check(!(g.valid && g == shown[i]), $sformatf(
+                "input %0d grant (cell %0d) shown again after its take", i, shown[i].hcell));
+        end
+        shown[i] = g;
+        shown_taken[i] = 1'b0;
         if (!g.valid) continue;
+        take = in_busy_until[i] <= cycle;
+        for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+          if (g.mask[o] && out_busy_until[o] > cycle) take = 1'b0;
+        end
+        if (!take) continue;
+        shown_taken[i] = 1'b1;
         check(expect_grant[i].size() != 0, $sformatf("input %0d grant without a commit", i));
         if (expect_grant[i].size() == 0) continue;
         d = expect_grant[i].pop_front();
@@ -1002,7 +1030,6 @@ package tb_alloc_pkg;
               g.hcell,
               d.hcell
               ));
-        check(in_busy_until[i] <= cycle, $sformatf("input %0d granted while its packet runs", i));
         if (trace) begin
           $display("cycle %0d: input %0d grant cell %0d length %0d mask %b%s", cycle, i, g.hcell,
                    g.length, g.mask, g.discard ? " discard" : "");
@@ -1033,7 +1060,6 @@ package tb_alloc_pkg;
           taken_input[o].push_back(i);
           taken_cell[o].push_back(int'(g.hcell));
           taken_flits[o].push_back(int'(pkt_flits(g.length)));
-          check(out_busy_until[o] <= cycle, $sformatf("output %0d granted while connected", o));
         end
 
         begin

@@ -59,6 +59,7 @@ package gd_ibuf_tb_pkg;
     int unsigned       active_vls;
     int unsigned       send_percent;
     int unsigned       grant_percent;
+    int unsigned       held_percent;
     int unsigned       room_low_percent;
     int unsigned       discard_percent;
     int unsigned       early_eop_percent;
@@ -105,8 +106,11 @@ package gd_ibuf_tb_pkg;
     ibuf_packet        await_hcell       [      $];
     ibuf_packet        stored            [      $];
     ibuf_packet        active;
+    ibuf_packet        pending;
+    grant_t            pending_grant;
     ibuf_packet        granted_now;
     bit                engine_busy;
+    bit                take_now;
     rd_expect_t        rd_expect         [      $];
 
     // Credits due and returned in the current session
@@ -123,6 +127,8 @@ package gd_ibuf_tb_pkg;
     // Coverage
     int unsigned       cov_cut_through;
     int unsigned       cov_one_cell_b2b;
+    int unsigned       cov_grant_wait;
+    int unsigned       cov_out_held;
     int unsigned       cov_one_cell_slip;
     int unsigned       cov_term_flit;
     int unsigned       cov_close_eop;
@@ -154,6 +160,7 @@ package gd_ibuf_tb_pkg;
       active_vls = NUM_VLS;
       send_percent = 60;
       grant_percent = 50;
+      held_percent = 20;
       room_low_percent = 20;
       discard_percent = 10;
       early_eop_percent = 5;
@@ -398,20 +405,31 @@ package gd_ibuf_tb_pkg;
       vif.ret <= ret;
       vif.tok_ret <= tok;
       vif.tok_take <= take;
-      vif.grant <= '0;
       vif.room <= room;
     endtask
 
-    // Grant of one cycle, once the other inputs have settled. As in the allocator, the engine is
-    // free again in the cycle of its done.
+    // Allocator stand-in, once the other inputs have settled. A grant stays on grant_i, unchanged,
+    // until the read engine takes it. The engine takes it when it is free or ends its packet in
+    // this cycle, and no output of the grant is held past this cycle by another input's packet.
+    // The buffer under test is input 0, and the other inputs hold random outputs and end at
+    // random. As in the allocator, a new grant can follow in the cycle after a take.
     task automatic grant_phase();
-      grant_t grant = '0;
-      bit     grant_roll;
       bit     free_now = !engine_busy || vif.done;
+      pmask_t peer_serv[NUM_PORTS];
+      logic   [NUM_PORTS-1:0] peer_done = '0;
+      pmask_t held = '0;
+
+      for (int k = 1; k < NUM_PORTS; k++) begin
+        peer_serv[k] = ($urandom_range(99) < held_percent) ? pmask_t'($urandom()) : '0;
+        peer_done[k] = $urandom_range(3) == 0;
+        if (!peer_done[k]) begin
+          held |= peer_serv[k];
+        end
+      end
 
       // grants; runs of one-cell packets from one bank steer the writes into the skid
-      grant_roll = $urandom_range(99) < grant_percent;
-      if (granting && free_now && stored.size() != 0 && grant_roll) begin
+      if (pending == null && granting && stored.size() != 0 && $urandom_range(99) < grant_percent)
+      begin
         int unsigned pick = 0;
         bit found = !bank_zero_only;
         ibuf_packet p;
@@ -440,11 +458,7 @@ package gd_ibuf_tb_pkg;
         if (found) begin
           p = stored[pick];
           stored.delete(pick);
-          if (engine_busy && active != null && active.flits == 1) begin
-            cov_one_cell_b2b++;
-          end
           p.granted = 1;
-          p.grant_cycle = cycle;
           p.discard = $urandom_range(99) < discard_percent;
           p.bank = 1'($urandom_range(1));
           p.mask = '0;
@@ -460,22 +474,53 @@ package gd_ibuf_tb_pkg;
               cov_discard_open++;
             end
           end
-          grant.valid = 1'b1;
-          grant.discard = p.discard;
-          grant.hcell = cell_t'(p.hcell);
-          grant.length = len_t'(p.length);
-          grant.vl = vl_t'(p.vl);
-          grant.bank = p.bank;
-          grant.mask = p.discard ? '0 : p.mask;
-          granted_now = p;
+          pending_grant = '0;
+          pending_grant.valid = 1'b1;
+          pending_grant.discard = p.discard;
+          pending_grant.hcell = cell_t'(p.hcell);
+          pending_grant.length = len_t'(p.length);
+          pending_grant.vl = vl_t'(p.vl);
+          pending_grant.bank = p.bank;
+          pending_grant.mask = p.discard ? '0 : p.mask;
+          pending = p;
         end
       end
-      vif.grant <= grant;
+      vif.grant <= (pending != null) ? pending_grant : grant_t'('0);
+      for (int k = 1; k < NUM_PORTS; k++) begin
+        vif.peer_serv[k] <= peer_serv[k];
+      end
+      vif.peer_done <= peer_done;
 
+      // the take of this cycle
+      take_now = pending != null && free_now && (pending_grant.mask & held) == '0;
+      if (pending != null && !take_now) begin
+        if (free_now) begin
+          cov_out_held++;
+        end else begin
+          cov_grant_wait++;
+        end
+      end
+      if (take_now) begin
+        if (engine_busy && active != null && active.flits == 1) begin
+          cov_one_cell_b2b++;
+        end
+        pending.grant_cycle = cycle;
+        granted_now = pending;
+        pending = null;
+      end
     endtask
 
     // Outputs of one cycle, after the inputs have settled
     task automatic sample ();
+      // The engine takes the grant in the same cycle as the stand-in, and shows the outputs of its
+      // data packet in service up to the packet's done.
+      check(vif.read_take == take_now, $sformatf("read engine take %0b, expected %0b",
+                                                 vif.read_take, take_now));
+      check(vif.serv == ((engine_busy && active != null && !active.discard) ?
+                         active.mask : pmask_t'('0)), $sformatf(
+            "serv_o %b while the packet in service holds %b", vif.serv,
+            (active != null && !active.discard) ? active.mask : pmask_t'('0)));
+
       // returns reach the sender after the credit loop
       while (loop_cycle.size() != 0 && loop_cycle[0] <= cycle) begin
         int unsigned v = loop_vl.pop_front();
@@ -747,6 +792,8 @@ package gd_ibuf_tb_pkg;
       vif.link_up <= 1'b0;
       vif.wr <= '0;
       vif.grant <= '0;
+      vif.peer_serv <= '0;
+      vif.peer_done <= '0;
       vif.ret <= '0;
       vif.tok_ret <= '0;
       vif.tok_take <= '0;
@@ -763,8 +810,10 @@ package gd_ibuf_tb_pkg;
       stored.delete();
       rd_expect.delete();
       active = null;
+      pending = null;
       granted_now = null;
       engine_busy = 0;
+      take_now = 0;
       tx_pkt = null;
       close_pending = 0;
       link_up = 0;
@@ -807,7 +856,7 @@ package gd_ibuf_tb_pkg;
         step();
         sending = 0;
       end
-      while (stored.size() != 0 || await_hcell.size() != 0 || engine_busy) begin
+      while (stored.size() != 0 || await_hcell.size() != 0 || pending != null || engine_busy) begin
         step();
       end
       run(40 + credit_delay);
@@ -856,7 +905,7 @@ package gd_ibuf_tb_pkg;
       end
       granting = 1;
       grant_percent = 100;
-      while (stored.size() != 0 || engine_busy) begin
+      while (stored.size() != 0 || pending != null || engine_busy) begin
         step();
       end
       run(20);
@@ -866,6 +915,8 @@ package gd_ibuf_tb_pkg;
     function void report();
       $display("ibuf coverage: cut-through %0d, one-cell back-to-back %0d, one-cell slips %0d,",
                cov_cut_through, cov_one_cell_b2b, cov_one_cell_slip);
+      $display("  grants waiting for the engine %0d, for a held output %0d", cov_grant_wait,
+               cov_out_held);
       $display("  closing flits %0d,", cov_term_flit);
       $display("  eop after close %0d, early eop %0d, discards %0d (open %0d), skid cycles %0d,",
                cov_close_eop, cov_early_eop, cov_discard, cov_discard_open, cov_skid);

@@ -22,10 +22,13 @@ module tb_ibuf;
       .tok_ret_i  (bus.tok_ret),
       .hcell_o    (bus.hcell),
       .grant_i    (bus.grant),
+      .peer_serv_i({bus.peer_serv[NUM_PORTS-1:1], bus.serv}),
+      .peer_done_i({bus.peer_done[NUM_PORTS-1:1], bus.done}),
       .room_i     (bus.room),
       .rd_o       (bus.rd),
       .issue_o    (bus.issue),
       .done_o     (bus.done),
+      .serv_o     (bus.serv),
       .depart_o   (bus.depart),
       .credit_o   (bus.credit),
       .cause_o    (bus.cause),
@@ -34,6 +37,7 @@ module tb_ibuf;
       .empty_o    ()
   );
 
+  assign bus.read_take = dut.u_read.take;
   assign bus.skid_busy = dut.u_store.skid_count_q != '0;
   assign bus.read_blocked =
       dut.u_read.rd_intent_o && dut.u_store.rd_block_o[dut.u_read.rd_intent_bank_o];
@@ -56,6 +60,8 @@ module tb_ibuf;
     bus.tok_take       <= '0;
     bus.tok_ret        <= '0;
     bus.grant          <= '0;
+    bus.peer_serv      <= '0;
+    bus.peer_done      <= '0;
     bus.room           <= '1;
     bus.cfg            <= '0;
     bus.cfg.mtu        <= len_t'(MTU_MAX);
@@ -192,6 +198,8 @@ module tb_ibuf;
     env.report();
     goal(env.cov_cut_through, 100, "cut-through reads");
     goal(env.cov_one_cell_b2b, 100, "back-to-back one-cell grants");
+    goal(env.cov_grant_wait, 100, "grants waiting for the read engine");
+    goal(env.cov_out_held, 100, "grants waiting for a held output");
     goal(env.cov_one_cell_slip, 10, "one-cell reads that slipped");
     goal(env.cov_term_flit, 3, "closing flits");
     goal(env.cov_tok_now, 20, "token returns at once");
