@@ -9,13 +9,16 @@ mixed output is a register port. An output takes the kind of its whole port. Any
 combinational crossing, and each such crossing must be listed with its reason in
 syn/gd_crossings.txt. Ports that reach the switch's own ports are external.
 
-A path inside a unit from the far end of one crossing to the near end of another has two
-budgets of 55% around it and cannot meet the period. Each such path must be listed in
-syn/gd_crossings.txt as UNIT.INPUT->UNIT.OUTPUT, with its reason.
+A crossing is listed as UNIT.OUTPUT->UNIT.INPUT. Both ends can name one unit, where the top
+hands an output of every instance of a unit to every instance. A path inside a unit from the far
+end of one crossing to the near end of another has two budgets of 55% around it and cannot meet
+the period. Each such path must be listed in syn/gd_crossings.txt as UNIT.INPUT->UNIT.OUTPUT,
+with its reason. The two are told apart by the direction of their ports, never by unit names.
 """
 
 import argparse
 import json
+import re
 import subprocess
 import sys
 import tempfile
@@ -32,6 +35,11 @@ DEFINES = ["SYNTHESIS", "GD_NUM_PORTS=4", "GD_FLIT_BYTES=64", "GD_CELLS=64", "GD
 
 REGISTERS = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe",
              "$sdffce", "$dffsr", "$dffsre"}
+
+# Lines of gd_crossings.txt: a crossing from an output to an input, and a path through one unit
+# from an input to an output
+CROSSING = re.compile(r"\w+\.\w+_o->\w+\.\w+_i")
+THROUGH = re.compile(r"(\w+)\.\w+_i->\1\.\w+_o")
 
 # Share of the period by kind: input delay, output delay
 SHARES = {"external": (30, 30), "register": (20, 90), "combinational": (55, 55)}
@@ -244,11 +252,17 @@ def main():
     def pick(kinds, column):
         return max(kinds, key=lambda kind: SHARES[kind][column])
 
+    failed = False
     listed = {}
     for line in (ROOT / "syn" / "gd_crossings.txt").read_text().splitlines():
         if line.strip() and not line.startswith("#"):
-            pair, reason = line.split(None, 1)
-            listed[pair] = reason.strip()
+            fields = line.split(None, 1)
+            if len(fields) != 2 or not (CROSSING.fullmatch(fields[0]) or
+                                        THROUGH.fullmatch(fields[0])):
+                print(f"gd_port_kinds: cannot read gd_crossings.txt line: {line}", file=sys.stderr)
+                failed = True
+                continue
+            listed[fields[0]] = fields[1].strip()
     derived = {f"{a[0]}.{a[1]}->{b[0]}.{b[1]}": logic for (a, b), logic in crossings.items()}
 
     # Paths through a unit from one crossing to another
@@ -263,16 +277,20 @@ def main():
             for port_in, port_out in through_paths(module, crossing_in[unit], crossing_out[unit]):
                 derived[f"{unit}.{port_in}->{unit}.{port_out}"] = True
 
-    failed = False
+    # Every unit port is named _i or _o, so the direction tells the two kinds apart
+    for pair in sorted(derived):
+        if not (CROSSING.fullmatch(pair) or THROUGH.fullmatch(pair)):
+            print(f"gd_port_kinds: {pair} is neither a crossing nor a path through a unit",
+                  file=sys.stderr)
+            failed = True
+
     for pair in sorted(set(derived) - set(listed)):
-        source, sink = pair.split("->")
-        what = "path through two crossings" if source.split(".")[0] == sink.split(".")[0] \
-            else "combinational crossing"
+        what = "path through two crossings" if THROUGH.fullmatch(pair) else "combinational crossing"
         print(f"gd_port_kinds: {what} {pair} has no reason in gd_crossings.txt", file=sys.stderr)
         failed = True
     for pair in sorted(set(listed) - set(derived)):
-        print(f"gd_port_kinds: {pair} in gd_crossings.txt is no longer combinational",
-              file=sys.stderr)
+        what = "joins no two crossings" if THROUGH.fullmatch(pair) else "is no longer combinational"
+        print(f"gd_port_kinds: {pair} in gd_crossings.txt {what}", file=sys.stderr)
         failed = True
 
     lines = ["# Kind of every unit port, written by syn/gd_port_kinds.py from the RTL; do not edit",

@@ -108,6 +108,8 @@ set port_kind {
     cnt_i register
     grant_i combinational
     link_up_i external
+    peer_done_i combinational
+    peer_serv_i register
     ret_i register
     room_i register
     rst_ni register
@@ -124,6 +126,7 @@ set port_kind {
     issue_o combinational
     rd_o register
     room_o register
+    serv_o register
     spare_o register
   }
   gd_alloc {
@@ -155,7 +158,7 @@ set port_kind {
     debit_free_o register
     debit_o register
     deq_o register
-    grant_o combinational
+    grant_o register
     hold_o register
     late_old_o combinational
     occupancy_o register
@@ -269,8 +272,6 @@ set port_kind {
 }
 
 # Combinational crossings
-#   gd_alloc.done_i->gd_alloc.grant_o: the pending grant's valid waits on the end of the read in the same cycle, so the path from ibuf through alloc back to ibuf misses its budgets
-#   gd_alloc.grant_o->gd_ibuf.grant_i: the pending grant's valid waits for the commit of the same cycle
 #   gd_alloc.hold_o->gd_tx.held_i: the top takes the valid, credit and room bits of the hold together
 #   gd_alloc.late_old_o->gd_csr.cause_i: the top merges the drop causes of every unit into one vector
 #   gd_csr.cfg_o->gd_tx.port_en_i: the top gates each port enable with the end of initialization
@@ -281,6 +282,7 @@ set port_kind {
 #   gd_ibuf.cause_o->gd_csr.cause_i: the top merges the drop causes of every unit into one vector
 #   gd_ibuf.depart_o->gd_voq.depart_i: a departure is reported in the cycle the read engine finishes the packet
 #   gd_ibuf.done_o->gd_alloc.done_i: the end of a read is reported in the cycle the read engine finishes the packet
+#   gd_ibuf.done_o->gd_ibuf.peer_done_i: the end of a read frees its outputs for another input's grant in the same cycle
 #   gd_ibuf.init_done_o->gd_csr.init_done_i: the top joins the initialization flags of every input
 #   gd_ibuf.init_done_o->gd_tx.port_en_i: the top gates each port enable with the end of initialization
 #   gd_ibuf.issue_o->gd_xbar.issue_i: the issue of a read reaches the crossbar's issue register in its own cycle
