@@ -40,7 +40,7 @@ M2      t+1      second round over the ports left free, filter  alloc         th
 C, V and R feed E with registered values only, and E feeds M1 and M2 with registered requests.
 Every signal between voq and alloc, and from alloc to route, leaves its unit from a register, apart
 from the discard marks and the candidate's ready bit, which are selects of registers by registers.
-``deq_o``, ``debit_o`` and every field of ``grant_o`` but ``valid`` come from registers.
+``grant_o``, ``deq_o`` and ``debit_o`` come from registers.
 
 A packet whose head first shows on ``head_i`` in cycle *h* is judged in E at *h*, commits in M1 at
 *h+1*, is on ``grant_o`` and ``deq_o`` at *h+2*, and has its first flit issued by the read engine
@@ -229,10 +229,28 @@ Holds and the late checks
 
 Per input the hold state (``gd_alloc_hold``) keeps the pending grant (``pend_q``), waiting for the
 read engine, and the packet in service (``busy_q``) with a flit count from which the last flit is
-decoded. ``grant_o`` presents the pending grant. It is valid when the read engine is idle or ends
-its packet (``done_i``), and no other input's packet in service on the grant's outputs goes on past
-that cycle. On a take the pending grant becomes the packet in service. The count steps only in
-cycles in which every output of the packet has room, as the read engine does.
+decoded. ``grant_o`` shows the pending grant straight from ``pend_q``, valid from the cycle after
+the commit until the cycle in which the read engine takes it. The grant is *taken* in the first
+cycle in which the read engine is idle or ends its packet (``done_i``), and no other input's packet
+in service on the grant's outputs goes on past that cycle:
+
+::
+
+   take[i]     = pend_q[i].valid && (!busy_q[i] || done_i[i]) && !wait_out[i]
+   wait_out[i] = some k != i with (pend_q[i].mask & serv_mask_q[k]) != 0 and !done_i[k]
+
+The read engine decides the take itself and loads the grant only then. Each ibuf registers the
+outputs of its data packet in service (``serv_o``, cleared in the cycle after its ``done_o``),
+and every ibuf gets the masks and ``done_o`` of all inputs, so it forms the outputs held past this
+cycle itself. The allocator works out the same take from ``done_i`` and its own copy of the packets
+in service (``serv_mask_q``, zero for a discard), for its registers and the late checks below.
+Neither side sends its take to the other, so ``done_i`` ends in the allocator's registers. Both
+copies are set by the same take from the same grant and cleared by the same done, and an input's
+own mask is set only while its own packet goes on, when neither side takes. The two takes therefore
+agree in every cycle. ``a_takes_agree`` checks this in every top-level simulation, and the allocator
+and ibuf testbenches check each take against their own model of the other side. On a take
+the pending grant becomes the packet in service. The count steps only in cycles in which every
+output of the packet has room, as the read engine does.
 
 An input is offered to the rounds only when a commit made now can be taken in the next cycle: with
 its pending slot empty, when its packet in service has at most one flit left (``near_end``) or it
@@ -249,8 +267,8 @@ several inputs take the output in turn, one each.
 
 The late checks kill an accept, after the round and before the commit registers, when:
 
-* its input has a pending grant that is not presented valid on ``grant_o`` in this cycle;
-* one of its outputs has another input's pending grant that is not presented valid in this cycle;
+* its input has a pending grant that is not taken in this cycle;
+* one of its outputs has another input's pending grant that is not taken in this cycle;
 * one of its outputs has ``out_up_i`` low;
 * it is a data grant of a queue that drop marks (``hoq_discard_i``) in this cycle, also when it is
   for the entry behind a head that leaves;
@@ -261,8 +279,8 @@ packet behind it, already dequeued and debited. The second keeps one pending gra
 commit order, and costs a slot whenever the old grant's read engine slips. Both checks see
 ``done_i`` through the take of every input, which lengthens the path from ``done_i`` to the commit
 registers by a NUM_PORTS-wide OR per output and per input. ``a_no_commit_over_pending`` and ``a_pending_kept``
-check that this never happens. A killed accept leaves no trace, and its request is formed again in
-the next E.
+check that this never happens, against the allocator's own take. A killed accept leaves no trace,
+and its request is formed again in the next E.
 
 Taking an output from a stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

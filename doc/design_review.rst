@@ -243,7 +243,7 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
        commits over the pending B on the late check of input 0 alone. B is lost with its cells and
        credit.
      - The first late check is the take: any commit on an input whose pending grant is not
-       presented valid is killed. The inputs a grant waits on are found from registers.
+       taken in this cycle is killed. The inputs a grant waits on are found from registers.
      - a_no_commit_over_pending, a_pending_kept in alloc_full, alloc_small and the top-level tests.
        The directed unit case is not written.
    * - H2
@@ -786,8 +786,37 @@ runs at several build sizes. A fix marked planned belongs to work that is not ye
        initialization sweep, whose path into route's table port was a third such path. tx counts
        a flit in flight in its room and queues three debits. The port check fails on any path
        through a unit from one crossing to another that is not listed. The allocator's pending
-       grant (done_i to grant_o) is listed and not fixed.
-     - make lint, make pnr of gd_reconf, gd_xbar and gd_csr, top_starve_cells_*
+       grant (done_i to grant_o) was such a path. grant_o now leaves the pending register, and
+       each read engine takes the grant by the allocator's own rule, so done_i ends in the
+       allocator's registers and no path is listed.
+     - make lint, make pnr of gd_reconf, gd_xbar and gd_csr, top_starve_cells_*, a_takes_agree in
+       every top-level simulation, alloc_*, ibuf_*
+   * - PB1a
+     - medium
+     - The first form of that fix ORed the read engines' held outputs in the top. The end of a
+       read then runs on two nets, from one ibuf to the OR and from the OR to another ibuf, while
+       the port budgets leave 10% of the period for the wire of one net beside 45% in each ibuf.
+       The path needs about 110% of the period and the OR.
+     - Every ibuf registers the outputs of its data packet in service, and each ibuf takes every
+       input's mask (register ports) and done_o and forms the outputs held past the cycle itself.
+       The end of a read reaches the other read engines on one net.
+     - make lint (port kinds), unit synthesis of gd_ibuf; the linked switch was not timed
+   * - PB1b
+     - low
+     - The late checks and their assertions were worded on grant_o's valid. Once grant_o shows the
+       pending grant, read literally neither check kills, and a commit over a pending grant loses
+       it (H1), or two pending grants on one output are read onto it together.
+     - The checks, a_no_commit_over_pending and a_pending_kept are stated and built on the
+       allocator's own take, and the documents now define grant_o as the pending grant.
+     - a_no_commit_over_pending, a_pending_kept, a_one_pending_per_output in every simulation
+       that holds the allocator
+   * - PB1c
+     - low
+     - The crossing list took a line whose two ends name one unit for a path through that unit,
+       so a crossing from one ibuf to another was misread.
+     - The port check tells the two by the direction of the ports (output to input for a
+       crossing, input to output for a path through a unit) and fails on a line it cannot read.
+     - make lint (port kinds)
    * - MS1
      - high
      - Split service. A one-cell split copy committed in one cycle is still named by the request

@@ -31,7 +31,8 @@ alloc                voq of every input     credit per output and VL, link state
                                             debit, outputs busy for the next slot
 alloc                drop                   dequeue
 alloc                route                  load figure of every output, link state
-alloc                ibuf (read engine)     grant (valid, discard, copy mask)
+alloc                ibuf (read engine)     pending grant (valid, discard, copy mask)
+ibuf                 ibuf of every input    outputs of the packet in service, end of a read
 alloc                voq                    copy mask of the pending grant
 voq                  ibuf (read engine)     descriptor of the granted head (cell, length, VL,
                                             bank)
@@ -109,12 +110,11 @@ example, ibuf's ``rd_o`` must reach its pin 278 ps after ibuf's clock, and the c
 2,222 ps from its ``rd_i`` pin to its first register stage.
 
 ``syn/gd_port_kinds.py`` reads the RTL with Yosys and writes the kind of every port to
-``syn/gd_ports.tcl``, which the SDC reads. An input between units is a register port when every
-bit that drives it leaves a register and crosses the top as plain wires. The test is made per bit,
-so voq's ``grant_mask_i`` is a register port although it takes the mask field of the allocator's
-``grant_o``, whose valid bit is combinational. An output takes the kind of its whole port. Any
-other port between units is a combinational crossing, and each crossing is listed with its
-reason in ``syn/gd_crossings.txt``.
+``syn/gd_ports.tcl``, which the SDC reads. An input between units is a register port when every bit
+that drives it leaves a register and crosses the top as plain wires. The test is made per bit, so
+an input that takes only the registered fields of a mixed output is a register port. An output
+takes the kind of its whole port. Any other port between units is a combinational crossing, and
+each crossing is listed with its reason in ``syn/gd_crossings.txt``.
 ``make lint`` fails when the table or the list no longer matches the RTL, and ``make port-kinds``
 writes the table again. A port that meets crossings of several kinds takes the largest delay
 among them.
@@ -122,11 +122,16 @@ among them.
 A path of logic through a unit from one combinational crossing to another has two budgets of 55%
 around it, which leave less than nothing inside that unit. A register therefore ends each such
 path. The crossbar registers the issue of each output after its select, csr registers the bank
-swap, and csr takes the end of the initialization sweep into a register before a table access
-may issue. ``syn/gd_port_kinds.py`` traces the logic inside each unit from every crossing, and
-``make lint`` fails on such a path unless ``syn/gd_crossings.txt`` lists it. The one listed is
-the allocator's pending grant, whose valid waits on ``done_i`` from ibuf in the same cycle
-(``done_i`` to ``grant_o``).
+swap, and csr takes the end of the initialization sweep into a register before a table access may
+issue. The allocator shows its pending grant from a register, and each read engine takes it by the
+allocator's own rule (Allocator, Holds and the late checks). For that every ibuf registers the
+outputs of its packet in service, and each ibuf forms the outputs held past the cycle from every
+input's mask and ``done_o``. The end of a read thus crosses once, on one net, from the ibuf that
+ends its packet to the ibuf that takes a grant (``done_o`` to ``peer_done_i``), and again to the
+allocator's registers (``done_o`` to ``done_i``). An OR of the masks in the top would put two nets
+on that path where the budgets leave wire for one, so the OR sits in each ibuf.
+``syn/gd_port_kinds.py`` traces the logic inside each unit from every crossing, and ``make lint``
+fails on such a path unless ``syn/gd_crossings.txt`` lists it. None is listed.
 
 The far side of an external port is taken to clock its registers behind a tree of 230 ps. The
 far side of a port between units is taken to clock as deep as the unit's own tree, because the

@@ -37,12 +37,16 @@ Failing tests
 Missed targets
 --------------
 
-* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 559.3 ps (132,605 cells). Its
-  worst path is the pending grant's crossing from ``done_i`` to ``grant_o`` (below). Its worst
-  path between registers misses by 8.7 ps (``chosen_old_q`` to ``debit_free_q``), and its worst
-  other path from an input by 210.5 ps, from ``starve_i`` to ``u_ucres.hold_q``. The request stage
-  gd_voq_req meets setup by 13.3 ps (71,913 cells), but with another synthesis seed the same RTL
-  misses by 136.2 ps, so the margin is within the spread from run to run. gd_voq as a whole
+* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 284.3 ps (131,215 cells), on
+  the path from ``uc_req_i`` through the rounds into ``debit_free_q``. The worst paths from other
+  starts miss into the same registers, from ``done_i`` through the take and the late checks by
+  176.9 ps, from ``chosen_old_q`` between registers by 223.5 ps, and from ``starve_i`` by 50.4 ps. The
+  synthesis tool's own estimate of the layout meets the clock on the same netlist with 22 ps to
+  spare. gd_ibuf meets setup by 16.1 ps (51,117 cells), on the path from ``peer_done_i`` through
+  the read engine's take.
+* In ``make synth`` on older RTL, before the read engines took their own grants, the request
+  stage gd_voq_req meets setup by 13.3 ps (71,913 cells), but with another synthesis seed the same
+  RTL misses by 136.2 ps, so the margin is within the spread from run to run. gd_voq as a whole
   misses by 332.2 ps, from ``deq_i`` through the request stage into ``vl_req_q`` and
   ``uc_req_q``. There each queue's select between its head and the entry behind it, decoded from
   ``deq_i``, drives some 80 loads, and their buffering takes about 350 ps. Its paths between
@@ -50,7 +54,8 @@ Missed targets
   cells against 1,300,000.
 * In ``make pnr`` on older RTL, before the allocator's last timing changes and the turn offer,
   gd_alloc misses setup by 614.1 ps at WC and by 471.2 ps at BC, on the pending
-  grant's path from ``done_i`` to ``grant_o`` (design review, PB1), and hold at BC by 2.0 ps into
+  grant's path from ``done_i`` to ``grant_o`` (design review, PB1), which the current RTL no longer
+  has, and hold at BC by 2.0 ps into
   ``uc_old_q`` (205,054 cells). Every net is routed with no router DRC violation. The proof of its
   routed netlist against the RTL ends undecided when its 30-minute budget runs out, with 3,384
   compare points open and 4,096 registers left without a partner, so its equivalence is open.
@@ -62,9 +67,9 @@ Missed targets
   which queue was committed only from ``deq_i`` in that cycle, and a register would show it to
   ibuf a cycle later. The worst path between registers, from the descriptor RAM's read register
   into the request stage's ``vl_req_q``, misses by 30.8 ps.
-* The allocator's pending grant waits on ``done_i`` from ibuf in the same cycle, so a path runs
-  from ibuf through the allocator back to ibuf across two combinational crossings, which the port
-  budgets cannot meet (design review, PB1). The port check lists it, so ``make lint`` passes.
+* gd_alloc and gd_ibuf have not been laid out, and the switch has not been linked and timed,
+  since the read engines took their own grants. The layout figures of both in the README are from
+  the RTL before, when ibuf had 288 fewer port bits.
 * The linked switch missed setup at WC by 594.5 ps in the last ``make synth``, on older RTL, on
   the path from the allocator's ``deq_q`` through voq into the request stage's ``short_q``. That
   run times setup and recovery at WC only, so hold and removal between units are timed only in the
