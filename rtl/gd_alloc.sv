@@ -212,7 +212,22 @@ module gd_alloc
       .pass_o       (hold_pass)
   );
 
-  assign hold_o = uc_hold;
+  // tx and the request stages read the claims straight from a register of their own, which
+  // synthesis must not join with R's own heavily loaded copy
+  (* dont_touch = "true" *)
+  uc_hold_t [NUM_PORTS-1:0] hold_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_port_q <= '0;
+    end else begin
+      hold_port_q <= hold_next;
+    end
+  end
+
+  assign hold_o = hold_port_q;
+
+  `GD_ASSERT(a_hold_port_copy, hold_port_q == uc_hold)
 
   // Stage R, from the candidates of the request stages
   mc_res_t res_stage_q;
@@ -591,14 +606,40 @@ module gd_alloc
   // do not take it off h's figure. Such a commit was judged on C's figures of three and four
   // cycles before its debit, and both must have been formed by tx under the same hold. A debit
   // judged on a plain figure may come out of the shared pool and is still taken off.
+  //
+  // The claim's VL is either the VL of the claim now or the holder's report, so both are judged
+  // apart and the late choice between them only picks a result.
+  function automatic logic free_on(debit_t debit, vl_t held, logic formed_2, vl_t formed_vl_2,
+                                   logic formed_3, vl_t formed_vl_3);
+    return debit.valid && debit.vl != held && formed_2 && formed_vl_2 == held && formed_3 &&
+        formed_vl_3 == held;
+  endfunction
+
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      debit_free_d[o] = debit_d[o].valid && debit_d[o].vl != claim_vl[o] && hold_next[o].valid &&
-          claim_credit[o] &&
-          formed_q[HELD_LAG+2][o] &&
-          formed_vl_q[HELD_LAG+2][o] == claim_vl[o] && formed_q[HELD_LAG+3][o] &&
-          formed_vl_q[HELD_LAG+3][o] == claim_vl[o];
+      vl_t report_vl;
+      logic free_held;
+      logic free_report;
+      report_vl = short_i[uc_hold[o].port].vl;
+      free_held = free_on(debit_d[o], uc_hold[o].vl, formed_q[HELD_LAG+2][o],
+                          formed_vl_q[HELD_LAG+2][o], formed_q[HELD_LAG+3][o],
+                          formed_vl_q[HELD_LAG+3][o]);
+      free_report = free_on(debit_d[o], report_vl, formed_q[HELD_LAG+2][o],
+                            formed_vl_q[HELD_LAG+2][o], formed_q[HELD_LAG+3][o],
+                            formed_vl_q[HELD_LAG+3][o]);
+      debit_free_d[o] = hold_next[o].credit && ((claim_vl[o] == uc_hold[o].vl && free_held) ||
+                                                (claim_vl[o] == report_vl && free_report));
     end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check_free
+    `GD_ASSERT(a_debit_free_direct,
+               debit_free_d[o] == (debit_d[o].valid && debit_d[o].vl != claim_vl[o] &&
+                                   hold_next[o].valid && claim_credit[o] &&
+                                   formed_q[HELD_LAG+2][o] &&
+                                   formed_vl_q[HELD_LAG+2][o] == claim_vl[o] &&
+                                   formed_q[HELD_LAG+3][o] &&
+                                   formed_vl_q[HELD_LAG+3][o] == claim_vl[o]))
   end
 
   // Load figure, from the request stages' registered flags and the link state of their cycle

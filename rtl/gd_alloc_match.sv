@@ -447,29 +447,34 @@ module gd_alloc_match
     end
   end
 
-  // Pointers move on M1 commits only. The VL pointers that a commit moves are decoded for each
-  // input ahead of the commit.
+  // Pointers move on M1 commits only. Each output and input has one take of round 1 at most, so
+  // the next pointer and the VLs that it moves are decoded from the takes, and the late checks
+  // only decide whether it loads.
+  pmask_t [NUM_PORTS-1:0] taker1;
+
   always_comb begin
     out_ptr_d = out_ptr_q;
     in_ptr_d  = in_ptr_q;
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      pmask_t taker;
+      logic   landed;
       ptr_t   next_ptr;
       vmask_t moved;
+      landed = 1'b0;
       next_ptr = '0;
       moved = '0;
       for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-        taker[i] = uc_commit1[i][o] || (mc_commit1[i] && mc_req_i[i].mask[o]);
-        next_ptr |= taker[i] ? ((i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1)) : '0;
+        taker1[o][i] = uc_take1[i][o] || (mc_take1[i] && mc_req_i[i].mask[o]);
+        landed |= uc_commit1[i][o] || (mc_commit1[i] && mc_req_i[i].mask[o]);
+        next_ptr |= taker1[o][i] ? ((i == NUM_PORTS - 1) ? '0 : ptr_t'(i + 1)) : '0;
         for (int unsigned v = 0; v < NUM_VLS; v++) begin
-          moved[v] |= uc_commit1[i][o] && outvl1[i][o][VL_IDX_W-1:0] == vl_idx_t'(v);
-          moved[v] |= mc_commit1[i] && mc_req_i[i].mask[o] &&
+          moved[v] |= uc_take1[i][o] && outvl1[i][o][VL_IDX_W-1:0] == vl_idx_t'(v);
+          moved[v] |= mc_take1[i] && mc_req_i[i].mask[o] &&
               mc_req_i[i].outvl[o][VL_IDX_W-1:0] == vl_idx_t'(v);
         end
       end
       // The chosen VL's pointer moves too, where it granted a request of another VL
       for (int unsigned v = 0; v < NUM_VLS; v++) begin
-        if (moved[v] || (taker != '0 && chosen_vl_i[o][VL_IDX_W-1:0] == vl_idx_t'(v))) begin
+        if (landed && (moved[v] || chosen_vl_i[o][VL_IDX_W-1:0] == vl_idx_t'(v))) begin
           out_ptr_d[o][v] = next_ptr;
         end
       end
@@ -478,12 +483,16 @@ module gd_alloc_match
       ptr_t next_ptr;
       next_ptr = '0;
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        next_ptr |= uc_commit1[i][o] ? ((o == NUM_PORTS - 1) ? '0 : ptr_t'(o + 1)) : '0;
+        next_ptr |= uc_take1[i][o] ? ((o == NUM_PORTS - 1) ? '0 : ptr_t'(o + 1)) : '0;
       end
       if (uc_commit1[i] != '0) begin
         in_ptr_d[i] = next_ptr;
       end
     end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_taker_check
+    `GD_ASSERT(a_one_taker, $onehot0(taker1[o]))
   end
 
   assign from_old_o = from_old;

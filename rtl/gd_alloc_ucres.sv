@@ -115,6 +115,7 @@ module gd_alloc_ucres
   pmask_t   [NUM_PORTS-1:0] rr_first;
   pmask_t   [NUM_PORTS-1:0] pick;
   pmask_t                   ahead;
+  pmask_t                   ahead_free;
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
     pmask_t next_cand;
@@ -151,8 +152,9 @@ module gd_alloc_ucres
 
     // A holder that lets go hands the output straight to the next candidate. A credit hold can
     // last as long as the downstream takes to return a packet's charge, so its input is passed
-    // over and keeps its turn for when the pointer comes round.
-    assign next_cand = kept[o].valid ? '0 : (cand[o] & ~credit_busy & ~holder_q[o]);
+    // over and keeps its turn for when the pointer comes round. The pick runs whether or not the
+    // holder lets go, and the release only masks it at the end, because both wait on the flags.
+    assign next_cand = cand[o] & ~credit_busy & ~holder_q[o];
 
     gd_alloc_rr #(
         .N(NUM_PORTS)
@@ -166,16 +168,22 @@ module gd_alloc_ucres
 
     // The recorded input goes first when it flags the output, unless it waits for credit
     // elsewhere
-    assign ahead[o] = pend_i.valid && pend_i.out == port_t'(o) &&
+    assign ahead_free[o] = pend_i.valid && pend_i.out == port_t'(o) &&
         next_cand[pend_i.port] && !credit_busy[pend_i.port];
-    assign first[o] = ahead[o] ? (pmask_t'(1) << pend_i.port) : rr_first[o];
+    assign ahead[o] = ahead_free[o] && !kept[o].valid;
+    assign first[o] = ahead_free[o] ? (pmask_t'(1) << pend_i.port) : rr_first[o];
 
     // An input whose flag may belong to the head in deq_i is judged again next cycle. When the
     // round robin reaches it first, the output waits and the pointer stays, so that input keeps
     // its turn. The output waits one cycle at most, because an input that commits on it in every
-    // cycle would otherwise keep it without a holder for as long as its stream lasts.
-    assign skip_d[o] = ((first[o] & stale[o]) != '0) && !skip_q[o];
-    assign pick[o] = skip_d[o] ? '0 : first[o];
+    // cycle would otherwise keep it without a holder for as long as its stream lasts. The first
+    // pick is one-hot, so masking it bit by bit drops it exactly when the output waits.
+    pmask_t wait_stale;
+    assign wait_stale = skip_q[o] ? '0 : stale[o];
+    assign skip_d[o] = !kept[o].valid && ((first[o] & wait_stale) != '0);
+    assign pick[o] = kept[o].valid ? '0 : (first[o] & ~wait_stale);
+
+    `GD_ASSERT(a_pick_as_skip, pick[o] == ((kept[o].valid || skip_d[o]) ? '0 : first[o]))
 
     `GD_ASSERT(a_hold_ptr_in_range, 32'(ptr_q[o]) < NUM_PORTS)
     `GD_ASSERT(a_hold_count_bound, 32'(count_q[o]) < NUM_VLS)
@@ -208,16 +216,22 @@ module gd_alloc_ucres
     end
   end
 
+  pmask_t [NUM_PORTS-1:0] picked_by;
   pmask_t [NUM_PORTS-1:0] rr_accept;
   pmask_t                 by_record;
 
+  // An input's own hold only masks its accept at the end, as it waits on the flags too
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_pick
+    for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+      assign picked_by[i][o] = pick[o][i];
+    end
+
     gd_alloc_rr #(
         .N(NUM_PORTS)
     ) u_rr (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .req_i (offer[i]),
+        .req_i (picked_by[i]),
         .ptr_i (in_ptr_q[i]),
         .gnt_o (rr_accept[i])
     );
@@ -225,7 +239,9 @@ module gd_alloc_ucres
 
   // The recorded input takes the recorded output when that picked it
   always_comb begin
-    accept = rr_accept;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      accept[i] = busy[i] ? '0 : rr_accept[i];
+    end
     by_record = '0;
     if (pend_i.valid && ahead[pend_i.out] && offer[pend_i.port][pend_i.out]) begin
       accept[pend_i.port]   = pmask_t'(1) << pend_i.out;
