@@ -41,6 +41,8 @@ C, V and R feed E with registered values only, and E feeds M1 and M2 with regist
 Every signal between voq and alloc, and from alloc to route, leaves its unit from a register, apart
 from the discard marks and the candidate's ready bit, which are selects of registers by registers.
 ``deq_o``, ``debit_o`` and every field of ``grant_o`` but ``valid`` come from registers.
+``hold_o`` and ``debit_o`` each leave a copy of their register that drives nothing else, because
+the claims and the debit have many loads inside the allocator and the ports leave little time.
 
 A packet whose head first shows on ``head_i`` in cycle *h* is judged in E at *h*, commits in M1 at
 *h+1*, is on ``grant_o`` and ``deq_o`` at *h+2*, and has its first flit issued by the read engine

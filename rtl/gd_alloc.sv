@@ -554,25 +554,62 @@ module gd_alloc
     end
   end
 
+  // Decode of a queue index into the output of a unicast queue, a multicast queue and the VL
+  function automatic logic [NUM_PORTS+NUM_VLS:0] queue_flags(logic valid, qidx_t index);
+    int unsigned q;
+    pmask_t      out;
+    logic        mcq;
+    vmask_t      vls;
+    q = 32'(index);
+    out = '0;
+    mcq = 1'b0;
+    vls = '0;
+    if (valid && q < NUM_UCQ) begin
+      out[q/NUM_VLS] = 1'b1;
+      vls[q%NUM_VLS] = 1'b1;
+    end else if (valid && q >= MCQ_BASE && q < MCQ_BASE + NUM_VLS) begin
+      mcq = 1'b1;
+      vls[q-MCQ_BASE] = 1'b1;
+    end
+    return {out, mcq, vls};
+  endfunction
+
   pmask_t [NUM_PORTS-1:0] deq_out_d;
   pmask_t                 deq_mcq_d;
   vmask_t [NUM_PORTS-1:0] deq_vl_d;
 
+  // The decode comes from the commit itself rather than from the queue index, whose encode and
+  // decode would follow the rounds. A unicast commit names its output, the VL of every commit is
+  // picked by one AND-OR, and the discard's queue is decoded from its register ahead of the commit.
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      int unsigned q;
-      q = 32'(deq_d[i].q);
+      logic   data_mc;
+      logic   discard;
+      vl_t    vl;
+      pmask_t disc_out;
+      logic   disc_mcq;
+      vmask_t disc_vls;
+      {disc_out, disc_mcq, disc_vls} = queue_flags(disc_req[i].valid, disc_req[i].q);
+      discard = commit[i].kind == ACC_DISC;
+      data_mc = mc_commit1[i] || mc_commit2[i];
+      vl = (mc_commit1[i] ? mc_req[i].vl : '0) | (mc_commit2[i] ? mc_old_q[i].vl : '0);
       deq_out_d[i] = '0;
-      deq_mcq_d[i] = 1'b0;
-      deq_vl_d[i] = '0;
-      if (deq_d[i].valid && q < NUM_UCQ) begin
-        deq_out_d[i][q/NUM_VLS] = 1'b1;
-        deq_vl_d[i][q%NUM_VLS]  = 1'b1;
-      end else if (deq_d[i].valid && q >= MCQ_BASE && q < MCQ_BASE + NUM_VLS) begin
-        deq_mcq_d[i] = 1'b1;
-        deq_vl_d[i][q-MCQ_BASE] = 1'b1;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        deq_out_d[i][o] = (uc_commit1[i][o] && !uc_req[i][o].mc) ||
+            (uc_commit2[i][o] && !uc_old_q[i][o].mc);
+        data_mc |= (uc_commit1[i][o] && uc_req[i][o].mc) || (uc_commit2[i][o] && uc_old_q[i][o].mc);
+        vl |= (uc_commit1[i][o] ? uc_req[i][o].vl : '0) | (uc_commit2[i][o] ? uc_old_q[i][o].vl : '0);
       end
+      deq_out_d[i] |= discard ? disc_out : '0;
+      deq_mcq_d[i] = data_mc || (discard && disc_mcq);
+      deq_vl_d[i] = ((commit[i].kind == ACC_UC || commit[i].kind == ACC_MC) ?
+                     (vmask_t'(1) << vl) : '0) | (discard ? disc_vls : '0);
     end
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check_deq
+    `GD_ASSERT(a_deq_decoded,
+               {deq_out_d[i], deq_mcq_d[i], deq_vl_d[i]} == queue_flags(deq_d[i].valid, deq_d[i].q))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -607,28 +644,24 @@ module gd_alloc
   // cycles before its debit, and both must have been formed by tx under the same hold. A debit
   // judged on a plain figure may come out of the shared pool and is still taken off.
   //
-  // The claim's VL is either the VL of the claim now or the holder's report, so both are judged
-  // apart and the late choice between them only picks a result.
-  function automatic logic free_on(debit_t debit, vl_t held, logic formed_2, vl_t formed_vl_2,
-                                   logic formed_3, vl_t formed_vl_3);
-    return debit.valid && debit.vl != held && formed_2 && formed_vl_2 == held && formed_3 &&
-        formed_vl_3 == held;
-  endfunction
-
+  // Each commit's VL is compared with the claim's ahead of the commit, which then only picks the
+  // result, so the mark does not wait for the debit's own VL.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      vl_t report_vl;
-      logic free_held;
-      logic free_report;
-      report_vl = short_i[uc_hold[o].port].vl;
-      free_held = free_on(debit_d[o], uc_hold[o].vl, formed_q[HELD_LAG+2][o],
-                          formed_vl_q[HELD_LAG+2][o], formed_q[HELD_LAG+3][o],
-                          formed_vl_q[HELD_LAG+3][o]);
-      free_report = free_on(debit_d[o], report_vl, formed_q[HELD_LAG+2][o],
-                            formed_vl_q[HELD_LAG+2][o], formed_q[HELD_LAG+3][o],
-                            formed_vl_q[HELD_LAG+3][o]);
-      debit_free_d[o] = hold_next[o].credit && ((claim_vl[o] == uc_hold[o].vl && free_held) ||
-                                                (claim_vl[o] == report_vl && free_report));
+      logic other_vl;
+      logic formed;
+      other_vl = 1'b0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        vl_t vl;
+        vl = repeated[i][o] ? uc_req[i][o].next_outvl : uc_req[i][o].head_outvl;
+        other_vl |= uc_commit1[i][o] && vl != claim_vl[o];
+        other_vl |= uc_commit2[i][o] && uc_old_q[i][o].head_outvl != claim_vl[o];
+        other_vl |= mc_commit1[i] && mc_req[i].mask[o] && mc_req[i].outvl[o] != claim_vl[o];
+        other_vl |= mc_commit2[i] && mc_old_q[i].mask[o] && mc_old_q[i].outvl[o] != claim_vl[o];
+      end
+      formed = formed_q[HELD_LAG+2][o] && formed_vl_q[HELD_LAG+2][o] == claim_vl[o] &&
+          formed_q[HELD_LAG+3][o] && formed_vl_q[HELD_LAG+3][o] == claim_vl[o];
+      debit_free_d[o] = hold_next[o].credit && formed && other_vl;
     end
   end
 
@@ -698,8 +731,23 @@ module gd_alloc
     end
   end
 
+  // tx and the request stages read the debit from a register of their own too, apart from the
+  // copy that C, V and the late checks load
+  (* dont_touch = "true" *)
+  debit_t [NUM_PORTS-1:0] debit_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      debit_port_q <= '0;
+    end else begin
+      debit_port_q <= debit_d;
+    end
+  end
+
+  `GD_ASSERT(a_debit_port_copy, debit_port_q == debit_q)
+
   assign deq_o        = deq_q;
-  assign debit_o      = debit_q;
+  assign debit_o      = debit_port_q;
   assign debit_free_o = debit_free_q;
   assign late_old_o   = late_old_q;
 

@@ -148,6 +148,8 @@ module gd_alloc_match
   // An input with a held output live in the round offers only its held outputs
   pmask_t [NUM_PORTS-1:0] uc_base1;
   pmask_t [NUM_PORTS-1:0] uc_keep1;
+  pmask_t [NUM_PORTS-1:0] held_keep1;
+  pmask_t [NUM_PORTS-1:0] held_start1;
   pmask_t                 held_live1;
 
   // An output whose single-flit grant leaves now stays with that grant's input while the input
@@ -203,6 +205,7 @@ module gd_alloc_match
       logic    other_before;
       logic    ask;
       logic    open;
+      logic    open_free;
       assign req = uc_req_i[i][o];
       // A split copy has no next entry, so a request whose multicast queue was committed in the
       // cycle before is void, whichever copy that commit took
@@ -236,19 +239,30 @@ module gd_alloc_match
           other_before ? (req.head && out_after_one_i[o] && req.head_fit_after) : req.head;
       assign turn1[i][o] = own_i[i][o] && off_turn[o] && uc_chosen1[i][o] &&
           !(lead_i[o][i] && long1[i][o]);
-      assign open = in_open1[i] && out_open_i[o] && !res_i.mask[o] && !shut1[i][o] &&
+      assign open_free = in_open1[i] && out_open_i[o] && !res_i.mask[o] &&
           (out_base_i[i][o] || turn1[i][o]) && !kept_out_i[i][o];
+      assign open = open_free && !shut1[i][o];
       assign uc_want[i][o] = ask && !pass1[i][o];
       assign uc_chosen1[i][o] = repeat1[i][o] ? (req.next_outvl == chosen_vl_i[o]) : req.head_chosen;
       assign outvl1[i][o] = repeat1[i][o] ? req.next_outvl : req.head_outvl;
       assign uc_base1[i][o] = uc_want[i][o] && open;
       assign uc_keep1[i][o] = ask && open;
-      assign uc_live1[i][o] = uc_base1[i][o] && (!held_live1[i] || (held[i][o] && closed1[o])) &&
+
+      // The holder's own starving request alone closes its held output, and the output is never
+      // shut to it then, so the input's hold is judged from its own request and not from the
+      // output's close
+      assign held_start1[i][o] = held[i][o] && req.starving;
+      assign held_keep1[i][o] = held_start1[i][o] && ask && open_free;
+      assign uc_live1[i][o] = uc_base1[i][o] && (!held_live1[i] || held_start1[i][o]) &&
           !defer1[i][o];
       assign deferred_o[i][o] = defer1[i][o] && uc_base1[i][o] && uc_chosen1[i][o] && !shut1[i][o];
     end
 
-    assign held_live1[i] = (uc_keep1[i] & held[i] & closed1) != '0;
+    assign held_live1[i] = held_keep1[i] != '0;
+
+    `GD_ASSERT(a_held_live1_direct,
+               held_live1[i] == ((uc_keep1[i] & held[i] & closed1) != '0) &&
+               (held_start1[i] == (held[i] & closed1)))
 
     // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -278,21 +292,32 @@ module gd_alloc_match
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_m2
     pmask_t open2;
+    pmask_t open2_free;
+    pmask_t keep2_free;
+    pmask_t held_start2;
     pmask_t base2;
     pmask_t keep2;
     logic   held_live2;
     assign turn2[i] = own_i[i] & off_turn_q & uc_chosen2[i];
-    assign open2 = out_open_i & ~old_out_busy_i & ~old_killed_i[i] & ~res_i.mask & ~shut2[i] &
+    assign open2 = open2_free & ~shut2[i];
+    assign open2_free = out_open_i & ~old_out_busy_i & ~old_killed_i[i] & ~res_i.mask &
         (out_base_i[i] | turn2[i]) & ~kept_out_i[i];
 
     for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
       assign keep2[o] = uc_old_i[i][o].head && !old_in_busy_i[i] && in_offer_i[i] && open2[o];
+      assign keep2_free[o] = uc_old_i[i][o].head && !old_in_busy_i[i] && in_offer_i[i] &&
+          open2_free[o];
+      assign held_start2[o] = held[i][o] && uc_old_i[i][o].starving;
       assign base2[o] = keep2[o] && !passed_q[i][o];
-      assign uc_live2[i][o] = base2[o] && (!held_live2 || (held[i][o] && closed2[o]));
+      assign uc_live2[i][o] = base2[o] && (!held_live2 || held_start2[o]);
       assign uc_chosen2[i][o] = uc_old_i[i][o].head_chosen;
     end
 
-    assign held_live2 = (keep2 & held[i] & closed2) != '0;
+    assign held_live2 = (keep2_free & held_start2) != '0;
+
+    `GD_ASSERT(a_held_live2_direct,
+               held_live2 == ((keep2 & held[i] & closed2) != '0) &&
+               (held_start2 == (held[i] & closed2)))
 
     // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
     /* verilator lint_off UNUSEDSIGNAL */

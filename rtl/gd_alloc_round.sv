@@ -21,7 +21,8 @@ module gd_alloc_round
 
   pmask_t [NUM_PORTS-1:0] on_vl;
   pmask_t [NUM_PORTS-1:0] off_vl;
-  pmask_t [NUM_PORTS-1:0] request;
+  pmask_t [NUM_PORTS-1:0] on_grant;
+  pmask_t [NUM_PORTS-1:0] off_grant;
   pmask_t [NUM_PORTS-1:0] out_grant;
   pmask_t [NUM_PORTS-1:0] granted_to;
 
@@ -34,17 +35,29 @@ module gd_alloc_round
       assign granted_to[i][o] = out_grant[o][i];
     end
 
-    assign request[o] = (on_vl[o] != '0) ? on_vl[o] : off_vl[o];
+    // Both searches run at once and the chosen VL's requests pick the result, so the choice
+    // between them does not wait in front of the search
+    gd_alloc_rr #(
+        .N(NUM_PORTS)
+    ) u_on_rr (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .req_i (on_vl[o]),
+        .ptr_i (out_ptr_i[o]),
+        .gnt_o (on_grant[o])
+    );
 
     gd_alloc_rr #(
         .N(NUM_PORTS)
-    ) u_out_rr (
+    ) u_off_rr (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .req_i (request[o]),
+        .req_i (off_vl[o]),
         .ptr_i (out_ptr_i[o]),
-        .gnt_o (out_grant[o])
+        .gnt_o (off_grant[o])
     );
+
+    assign out_grant[o] = (on_vl[o] != '0) ? on_grant[o] : off_grant[o];
   end
 
   // Input side

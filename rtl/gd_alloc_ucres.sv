@@ -114,6 +114,7 @@ module gd_alloc_ucres
   pmask_t   [NUM_PORTS-1:0] first;
   pmask_t   [NUM_PORTS-1:0] rr_first;
   pmask_t   [NUM_PORTS-1:0] pick;
+  pmask_t   [NUM_PORTS-1:0] wait_stale;
   pmask_t                   ahead;
   pmask_t                   ahead_free;
 
@@ -178,10 +179,9 @@ module gd_alloc_ucres
     // its turn. The output waits one cycle at most, because an input that commits on it in every
     // cycle would otherwise keep it without a holder for as long as its stream lasts. The first
     // pick is one-hot, so masking it bit by bit drops it exactly when the output waits.
-    pmask_t wait_stale;
-    assign wait_stale = skip_q[o] ? '0 : stale[o];
-    assign skip_d[o] = !kept[o].valid && ((first[o] & wait_stale) != '0);
-    assign pick[o] = kept[o].valid ? '0 : (first[o] & ~wait_stale);
+    assign wait_stale[o] = skip_q[o] ? '0 : stale[o];
+    assign skip_d[o] = !kept[o].valid && ((first[o] & wait_stale[o]) != '0);
+    assign pick[o] = kept[o].valid ? '0 : (first[o] & ~wait_stale[o]);
 
     `GD_ASSERT(a_pick_as_skip, pick[o] == ((kept[o].valid || skip_d[o]) ? '0 : first[o]))
 
@@ -237,17 +237,24 @@ module gd_alloc_ucres
     );
   end
 
-  // The recorded input takes the recorded output when that picked it
+  // The recorded input takes the recorded output when that picked it. An output that puts the
+  // record ahead picks the recorded input whenever it does not wait, so the override is known
+  // from the flags and registers alone, beside the searches.
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       accept[i] = busy[i] ? '0 : rr_accept[i];
     end
-    by_record = '0;
-    if (pend_i.valid && ahead[pend_i.out] && offer[pend_i.port][pend_i.out]) begin
-      accept[pend_i.port]   = pmask_t'(1) << pend_i.out;
-      by_record[pend_i.out] = 1'b1;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      by_record[o] = ahead[o] && !wait_stale[o][pend_i.port] && !busy[pend_i.port];
+    end
+    if (by_record[pend_i.out]) begin
+      accept[pend_i.port] = pmask_t'(1) << pend_i.out;
     end
   end
+
+  `GD_ASSERT(a_record_as_offer,
+             by_record == ((pend_i.valid && ahead[pend_i.out] && offer[pend_i.port][pend_i.out]) ?
+                           (pmask_t'(1) << pend_i.out) : '0))
 
   uc_hold_t [NUM_PORTS-1:0] taken;
 
