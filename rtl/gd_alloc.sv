@@ -212,7 +212,22 @@ module gd_alloc
       .pass_o       (hold_pass)
   );
 
-  assign hold_o = uc_hold;
+  // tx and the request stages read the claims straight from a register of their own, which
+  // synthesis must not join with R's own heavily loaded copy
+  (* dont_touch = "true" *)
+  uc_hold_t [NUM_PORTS-1:0] hold_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_port_q <= '0;
+    end else begin
+      hold_port_q <= hold_next;
+    end
+  end
+
+  assign hold_o = hold_port_q;
+
+  `GD_ASSERT(a_hold_port_copy, hold_port_q == uc_hold)
 
   // Stage R, from the candidates of the request stages
   mc_res_t res_stage_q;
@@ -539,25 +554,62 @@ module gd_alloc
     end
   end
 
+  // Decode of a queue index into the output of a unicast queue, a multicast queue and the VL
+  function automatic logic [NUM_PORTS+NUM_VLS:0] queue_flags(logic valid, qidx_t index);
+    int unsigned q;
+    pmask_t      out;
+    logic        mcq;
+    vmask_t      vls;
+    q = 32'(index);
+    out = '0;
+    mcq = 1'b0;
+    vls = '0;
+    if (valid && q < NUM_UCQ) begin
+      out[q/NUM_VLS] = 1'b1;
+      vls[q%NUM_VLS] = 1'b1;
+    end else if (valid && q >= MCQ_BASE && q < MCQ_BASE + NUM_VLS) begin
+      mcq = 1'b1;
+      vls[q-MCQ_BASE] = 1'b1;
+    end
+    return {out, mcq, vls};
+  endfunction
+
   pmask_t [NUM_PORTS-1:0] deq_out_d;
   pmask_t                 deq_mcq_d;
   vmask_t [NUM_PORTS-1:0] deq_vl_d;
 
+  // The decode comes from the commit itself rather than from the queue index, whose encode and
+  // decode would follow the rounds. A unicast commit names its output, the VL of every commit is
+  // picked by one AND-OR, and the discard's queue is decoded from its register ahead of the commit.
   always_comb begin
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
-      int unsigned q;
-      q = 32'(deq_d[i].q);
+      logic   data_mc;
+      logic   discard;
+      vl_t    vl;
+      pmask_t disc_out;
+      logic   disc_mcq;
+      vmask_t disc_vls;
+      {disc_out, disc_mcq, disc_vls} = queue_flags(disc_req[i].valid, disc_req[i].q);
+      discard = commit[i].kind == ACC_DISC;
+      data_mc = mc_commit1[i] || mc_commit2[i];
+      vl = (mc_commit1[i] ? mc_req[i].vl : '0) | (mc_commit2[i] ? mc_old_q[i].vl : '0);
       deq_out_d[i] = '0;
-      deq_mcq_d[i] = 1'b0;
-      deq_vl_d[i] = '0;
-      if (deq_d[i].valid && q < NUM_UCQ) begin
-        deq_out_d[i][q/NUM_VLS] = 1'b1;
-        deq_vl_d[i][q%NUM_VLS]  = 1'b1;
-      end else if (deq_d[i].valid && q >= MCQ_BASE && q < MCQ_BASE + NUM_VLS) begin
-        deq_mcq_d[i] = 1'b1;
-        deq_vl_d[i][q-MCQ_BASE] = 1'b1;
+      for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+        deq_out_d[i][o] = (uc_commit1[i][o] && !uc_req[i][o].mc) ||
+            (uc_commit2[i][o] && !uc_old_q[i][o].mc);
+        data_mc |= (uc_commit1[i][o] && uc_req[i][o].mc) || (uc_commit2[i][o] && uc_old_q[i][o].mc);
+        vl |= (uc_commit1[i][o] ? uc_req[i][o].vl : '0) | (uc_commit2[i][o] ? uc_old_q[i][o].vl : '0);
       end
+      deq_out_d[i] |= discard ? disc_out : '0;
+      deq_mcq_d[i] = data_mc || (discard && disc_mcq);
+      deq_vl_d[i] = ((commit[i].kind == ACC_UC || commit[i].kind == ACC_MC) ?
+                     (vmask_t'(1) << vl) : '0) | (discard ? disc_vls : '0);
     end
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check_deq
+    `GD_ASSERT(a_deq_decoded,
+               {deq_out_d[i], deq_mcq_d[i], deq_vl_d[i]} == queue_flags(deq_d[i].valid, deq_d[i].q))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -591,14 +643,36 @@ module gd_alloc
   // do not take it off h's figure. Such a commit was judged on C's figures of three and four
   // cycles before its debit, and both must have been formed by tx under the same hold. A debit
   // judged on a plain figure may come out of the shared pool and is still taken off.
+  //
+  // Each commit's VL is compared with the claim's ahead of the commit, which then only picks the
+  // result, so the mark does not wait for the debit's own VL.
   always_comb begin
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-      debit_free_d[o] = debit_d[o].valid && debit_d[o].vl != claim_vl[o] && hold_next[o].valid &&
-          claim_credit[o] &&
-          formed_q[HELD_LAG+2][o] &&
-          formed_vl_q[HELD_LAG+2][o] == claim_vl[o] && formed_q[HELD_LAG+3][o] &&
-          formed_vl_q[HELD_LAG+3][o] == claim_vl[o];
+      logic other_vl;
+      logic formed;
+      other_vl = 1'b0;
+      for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+        vl_t vl;
+        vl = repeated[i][o] ? uc_req[i][o].next_outvl : uc_req[i][o].head_outvl;
+        other_vl |= uc_commit1[i][o] && vl != claim_vl[o];
+        other_vl |= uc_commit2[i][o] && uc_old_q[i][o].head_outvl != claim_vl[o];
+        other_vl |= mc_commit1[i] && mc_req[i].mask[o] && mc_req[i].outvl[o] != claim_vl[o];
+        other_vl |= mc_commit2[i] && mc_old_q[i].mask[o] && mc_old_q[i].outvl[o] != claim_vl[o];
+      end
+      formed = formed_q[HELD_LAG+2][o] && formed_vl_q[HELD_LAG+2][o] == claim_vl[o] &&
+          formed_q[HELD_LAG+3][o] && formed_vl_q[HELD_LAG+3][o] == claim_vl[o];
+      debit_free_d[o] = hold_next[o].credit && formed && other_vl;
     end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_check_free
+    `GD_ASSERT(a_debit_free_direct,
+               debit_free_d[o] == (debit_d[o].valid && debit_d[o].vl != claim_vl[o] &&
+                                   hold_next[o].valid && claim_credit[o] &&
+                                   formed_q[HELD_LAG+2][o] &&
+                                   formed_vl_q[HELD_LAG+2][o] == claim_vl[o] &&
+                                   formed_q[HELD_LAG+3][o] &&
+                                   formed_vl_q[HELD_LAG+3][o] == claim_vl[o]))
   end
 
   // Load figure, from the request stages' registered flags and the link state of their cycle
@@ -657,8 +731,23 @@ module gd_alloc
     end
   end
 
+  // tx and the request stages read the debit from a register of their own too, apart from the
+  // copy that C, V and the late checks load
+  (* dont_touch = "true" *)
+  debit_t [NUM_PORTS-1:0] debit_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      debit_port_q <= '0;
+    end else begin
+      debit_port_q <= debit_d;
+    end
+  end
+
+  `GD_ASSERT(a_debit_port_copy, debit_port_q == debit_q)
+
   assign deq_o        = deq_q;
-  assign debit_o      = debit_q;
+  assign debit_o      = debit_port_q;
   assign debit_free_o = debit_free_q;
   assign late_old_o   = late_old_q;
 
