@@ -917,6 +917,7 @@ module tb_top;
   `include "gd_tb_cases_gaps.svh"
   `include "gd_tb_cases_defects.svh"
   `include "gd_tb_cases_forward.svh"
+  `include "gd_tb_cases_handover.svh"
 
   // Test selection, watchdog and verdict
   initial begin
@@ -976,6 +977,7 @@ module tb_top;
         if (!found) gap_cases(test_name, found);
         if (!found) defect_cases(test_name, found);
         if (!found) forward_cases(test_name, found);
+        if (!found) handover_cases(test_name, found);
         if (!found) $fatal(1, "TEST %s: unknown test", test_name);
       end
     endcase
