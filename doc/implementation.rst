@@ -202,11 +202,17 @@ gd_drop   310       M4, M5     58%
 ========= ========= ========== ==========
 
 The allocator is sized by area at 28%, to keep the wires from its pins to its logic short, because
-its worst paths start at inputs. At 30% the router left a short between two M6 pins at the die
-edge, where the pins took every track. Its ports would fill 79% of the M4 and M5 slots of its die
-(243.7 um), so its pins also go on M6 and M7, one track apart, which fills the four layers to 45%.
-The die follows the cell area, so the pin count must be checked against the slots again whenever
-the allocator's area changes.
+its worst paths start at inputs. Its ports would fill 75% of the M4 and M5 slots of its die, so its
+pins also go on M6 and M7, one track apart, which fills the four layers to 43%. The die follows the
+cell area, so the pin count must be checked against the slots again whenever the allocator's area
+changes.
+
+The allocator's core also stands 5 um inside its die. With the flow's margin of 1 um the rows,
+their rails and the straps of the grid reach almost to the pins, and the router twice left a
+short between two top-layer pins at the die edge (on M6 at 30% and on M7 at 28%). In the M7 case
+a pin's wire ran 31 um along the edge on M6, within the 1 um strip, and then up onto the track of
+a neighbouring pin. The 5 um band holds no cells and no straps, so the wires from
+about 16 pins per um of edge can spread out on all four layers before they reach the rows.
 
 Macros
 ~~~~~~
@@ -233,6 +239,11 @@ that the top tree matches, and can change 50 ps before the earliest flip-flop's 
 macros are left out of this choice, because the tree reaches their clock pins far earlier than
 any flip-flop's (by 350 ps in ibuf). The reset is set in the same way with its own budget, and
 external ports keep the SDC's figures. The hook then repairs setup and hold.
+
+Note that the flow writes its report of the clock tree stage (``4_cts_final.rpt``) before the
+hook runs, so that report times the tree without the repair and with the SDC's port delays. The
+slack after the repair is the one in the hook's own log, and the report after global routing is
+the first one that includes it.
 
 Every unit repairs hold to a margin of 20 ps (40 ps for tx and ibuf), with a second pass without the
 flow's cap of 20% of the instances, because detailed routing took up to 11 ps from what repair had

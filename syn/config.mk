@@ -47,10 +47,9 @@ GD_CORE_EDGE = $(shell echo $$(($(GD_PIN_EDGE) - 5)))
 
 # Pins on M4 to M7
 # The allocator is sized by area at 28% rather than 25%, to shorten the wires from its pins to
-# the logic, because its worst paths start at inputs. At 30% the router left a short between two
-# M6 pins at the die edge, where the pins took every track. 28% gives a die of 243.7 um. Its
-# 15,935 pins would fill 79% of the slots that M4 and M5 give there, so its pins also go on M6
-# and M7, one track apart, and the four layers are filled to 45%.
+# the logic, because its worst paths start at inputs. Its 15,935 pins would fill 75% of the slots
+# that M4 and M5 give on that die, so its pins also go on M6 and M7, one track apart, and the four
+# layers are filled to 43%.
 ifneq ($(filter $(GD_TOP),gd_xbar gd_alloc),)
   export IO_PLACER_H = M4 M6
   export IO_PLACER_V = M5 M7
@@ -73,6 +72,12 @@ else ifeq ($(GD_TOP),gd_ibuf)
 else ifeq ($(GD_TOP),gd_alloc)
   export CORE_UTILIZATION = 28
   export CORE_ASPECT_RATIO = 1
+  # Pin band
+  # The core stands 5 um inside the die, as in the units sized by their pins, and not the flow's
+  # 1 um. With 1 um the router left a short between two top-layer pins at the die edge (M6 at 30%,
+  # M7 at 28%), once after running a pin's wire 31 um along the edge inside that strip. The band
+  # holds no rows, rails or straps, so the wires of about 16 pins per um of edge fan out there.
+  export CORE_MARGIN = 5
 else
   export CORE_UTILIZATION = 25
   export CORE_ASPECT_RATIO = 1
