@@ -240,8 +240,15 @@ module gd_voq
   cell_t  [NUM_Q-1:0] fourth_eff;
   logic   [NUM_Q-1:0] more;
   logic   [NUM_Q-1:0] sel;
-  logic   [NUM_Q-1:0] pop;
   logic   [NUM_Q-1:0] push;
+
+  // The pops are kept as nets of their own, and so is the request stage's keep, so that the
+  // dequeue decode drives one gate per queue. Synthesis otherwise finds a pop equal to the
+  // request stage's decode of deq_i, as only a multicast head is kept, and loads that decode with
+  // every mux of the queue's entries.
+  (* keep = "true" *)
+  logic   [NUM_Q-1:0] pop;
+  (* keep = "true" *)
   logic               keep;
 
   always_comb begin
@@ -478,38 +485,27 @@ module gd_voq
   // that, so in the cycle of deq_i the head of the dequeued queue is the granted packet. We keep it
   // while the grant waits in alloc.
   //
-  // The select is split on the halves of deq_i.q, each decoded straight from the port, so that
-  // no one-hot select of the whole queue index has to drive every descriptor bit. This path is
-  // a crossing to ibuf within the cycle of deq_i.
-  localparam int unsigned SEL_LO_W = (Q_W + 1) / 2;
-  localparam int unsigned SEL_LO = 1 << SEL_LO_W;
-  localparam int unsigned SEL_GROUPS = (NUM_Q + SEL_LO - 1) / SEL_LO;
-
-  logic  [    SEL_LO-1:0] desc_lo;
-  logic  [SEL_GROUPS-1:0] desc_hi;
-  desc_t [SEL_GROUPS-1:0] group_desc;
-  desc_t                  grant_desc;
-  desc_t                  grant_desc_q;
-  logic                   grant_keep_q;
+  // This path is a crossing to ibuf within the cycle of deq_i. Each queue's select is decoded from
+  // deq_i.q alone and kept as a net of its own, because synthesis otherwise hangs the descriptor
+  // bits on the dequeue decode that the pops and the request stage load. The valid bit picks the
+  // held descriptor last.
+  (* keep = "true" *)
+  logic  [NUM_Q-1:0] desc_sel;
+  desc_t             grant_desc;
+  desc_t             grant_desc_q;
+  logic              grant_keep_q;
 
   always_comb begin
-    for (int unsigned l = 0; l < SEL_LO; l++) begin
-      desc_lo[l] = deq_i.q[SEL_LO_W-1:0] == SEL_LO_W'(l);
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      desc_sel[q] = deq_i.q == qidx_t'(q);
     end
-    for (int unsigned g = 0; g < SEL_GROUPS; g++) begin
-      desc_hi[g] = deq_i.valid && (deq_i.q[Q_W-1:SEL_LO_W] == (Q_W - SEL_LO_W)'(g));
-    end
+  end
 
+  always_comb begin
     grant_desc = '0;
-    for (int unsigned g = 0; g < SEL_GROUPS; g++) begin
-      group_desc[g] = '0;
-      for (int unsigned l = 0; l < SEL_LO; l++) begin
-        if ((g * SEL_LO + l < NUM_Q) && desc_lo[l]) begin
-          group_desc[g] = group_desc[g] | head_q[g*SEL_LO+l].desc;
-        end
-      end
-      if (desc_hi[g]) begin
-        grant_desc = grant_desc | group_desc[g];
+    for (int unsigned q = 0; q < NUM_Q; q++) begin
+      if (desc_sel[q]) begin
+        grant_desc = grant_desc | head_q[q].desc;
       end
     end
   end
@@ -524,7 +520,7 @@ module gd_voq
     end
   end
 
-  assign grant_desc_o = grant_desc | (deq_i.valid ? desc_t'('0) : grant_desc_q);
+  assign grant_desc_o = deq_i.valid ? grant_desc : grant_desc_q;
   assign grant_keep_o = deq_i.valid ? keep : grant_keep_q;
 
   // Copies left out of a multicast grant. In the cycle of deq_i, grant_mask_i still holds alloc's
