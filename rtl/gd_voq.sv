@@ -486,10 +486,11 @@ module gd_voq
   // while the grant waits in alloc.
   //
   // This path is a crossing to ibuf within the cycle of deq_i. Each queue's select is decoded from
-  // deq_i.q alone and kept as a net of its own, because synthesis otherwise hangs the descriptor
-  // bits on the dequeue decode that the pops and the request stage load. The valid bit picks the
-  // held descriptor last.
-  (* keep = "true" *)
+  // deq_i.q alone on gates of its own, because synthesis otherwise shares that decode with the
+  // request stage's decode of deq_i and loads both with every descriptor bit. The valid bit picks
+  // the held descriptor last. Under dont_touch a select gets no buffers, so it drives every
+  // descriptor bit of its queue directly.
+  (* dont_touch = "true" *)
   logic  [NUM_Q-1:0] desc_sel;
   desc_t             grant_desc;
   desc_t             grant_desc_q;
