@@ -560,7 +560,7 @@ module gd_alloc
     pmask_t      out;
     logic        mcq;
     vmask_t      vls;
-    q = 32'(index);
+    q   = 32'(index);
     out = '0;
     mcq = 1'b0;
     vls = '0;
@@ -608,8 +608,8 @@ module gd_alloc
   end
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check_deq
-    `GD_ASSERT(a_deq_decoded,
-               {deq_out_d[i], deq_mcq_d[i], deq_vl_d[i]} == queue_flags(deq_d[i].valid, deq_d[i].q))
+    `GD_ASSERT(a_deq_decoded, {deq_out_d[i], deq_mcq_d[i], deq_vl_d[i]} == queue_flags(
+               deq_d[i].valid, deq_d[i].q))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

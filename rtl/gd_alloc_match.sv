@@ -315,9 +315,9 @@ module gd_alloc_match
 
     assign held_live2 = (keep2_free & held_start2) != '0;
 
-    `GD_ASSERT(a_held_live2_direct,
-               held_live2 == ((keep2 & held[i] & closed2) != '0) &&
-               (held_start2 == (held[i] & closed2)))
+    `GD_ASSERT(
+        a_held_live2_direct,
+        held_live2 == ((keep2 & held[i] & closed2) != '0) && (held_start2 == (held[i] & closed2)))
 
     // The VL and outputs of the multicast are read through mc, its output VLs elsewhere
     /* verilator lint_off UNUSEDSIGNAL */

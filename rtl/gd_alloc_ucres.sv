@@ -252,9 +252,9 @@ module gd_alloc_ucres
     end
   end
 
-  `GD_ASSERT(a_record_as_offer,
-             by_record == ((pend_i.valid && ahead[pend_i.out] && offer[pend_i.port][pend_i.out]) ?
-                           (pmask_t'(1) << pend_i.out) : '0))
+  `GD_ASSERT(
+      a_record_as_offer,
+      by_record == ((pend_i.valid && ahead[pend_i.out] && offer[pend_i.port][pend_i.out]) ? (pmask_t'(1) << pend_i.out) : '0))
 
   uc_hold_t [NUM_PORTS-1:0] taken;
 
