@@ -222,7 +222,7 @@ module gd_alloc_ucres
 
   // An input's own hold only masks its accept at the end, as it waits on the flags too
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_pick
-    for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+    for (genvar o = 0; o < NUM_PORTS; o++) begin : g_pick_out
       assign picked_by[i][o] = pick[o][i];
     end
 
