@@ -37,43 +37,38 @@ Failing tests
 Missed targets
 --------------
 
-* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 284.3 ps (131,215 cells), on
-  the path from ``uc_req_i`` through the rounds into ``debit_free_q``. The worst paths from other
-  starts miss into the same registers, from ``done_i`` through the take and the late checks by
-  176.9 ps, from ``chosen_old_q`` between registers by 223.5 ps, and from ``starve_i`` by 50.4 ps. The
-  synthesis tool's own estimate of the layout meets the clock on the same netlist with 22 ps to
-  spare. gd_ibuf meets setup by 16.1 ps (51,117 cells), on the path from ``peer_done_i`` through
-  the read engine's take.
-* In ``make synth`` on older RTL, before the read engines took their own grants, the request
-  stage gd_voq_req meets setup by 13.3 ps (71,913 cells), but with another synthesis seed the same
-  RTL misses by 136.2 ps, so the margin is within the spread from run to run. gd_voq as a whole
-  misses by 332.2 ps, from ``deq_i`` through the request stage into ``vl_req_q`` and
-  ``uc_req_q``. There each queue's select between its head and the entry behind it, decoded from
-  ``deq_i``, drives some 80 loads, and their buffering takes about 350 ps. Its paths between
-  registers meet setup by 213.5 ps. The 16 request stages and the allocator come to 1,283,213
-  cells against 1,300,000.
-* In ``make pnr`` on older RTL, before the allocator's last timing changes and the turn offer,
-  gd_alloc misses setup by 614.1 ps at WC and by 471.2 ps at BC, on the pending
-  grant's path from ``done_i`` to ``grant_o`` (design review, PB1), which the current RTL no longer
-  has, and hold at BC by 2.0 ps into
-  ``uc_old_q`` (205,054 cells). Every net is routed with no router DRC violation. The proof of its
-  routed netlist against the RTL ends undecided when its 30-minute budget runs out, with 3,384
-  compare points open and 4,096 registers left without a partner, so its equivalence is open.
-* In ``make pnr`` on older RTL gd_voq misses setup by 339.8 ps at WC (242,691 cells), though
-  every net is routed with no router DRC violation, hold, recovery and removal are met at both
-  corners, and the routed netlist is proved equal to its RTL. The worst path runs from ``deq_i``
-  to ``grant_desc_o``, the descriptor that follows a dequeue of the same cycle to ibuf across a
-  listed combinational crossing. That descriptor cannot leave a register, because voq learns
-  which queue was committed only from ``deq_i`` in that cycle, and a register would show it to
-  ibuf a cycle later. The worst path between registers, from the descriptor RAM's read register
-  into the request stage's ``vl_req_q``, misses by 30.8 ps.
-* gd_alloc and gd_ibuf have not been laid out, and the switch has not been linked and timed,
-  since the read engines took their own grants. The layout figures of both in the README are from
-  the RTL before, when ibuf had 288 fewer port bits.
-* The linked switch missed setup at WC by 594.5 ps in the last ``make synth``, on older RTL, on
-  the path from the allocator's ``deq_q`` through voq into the request stage's ``short_q``. That
-  run times setup and recovery at WC only, so hold and removal between units are timed only in the
-  unit layouts.
+``make synth`` and ``make pnr`` fail on the misses below. Every other unit meets setup, hold,
+recovery and removal at both corners in ``make pnr``.
+
+* In unit synthesis (``make synth``) gd_alloc misses setup at WC by 138.5 ps (136,275 cells), on
+  the VL arbiter's path from ``vl_high_i`` into ``vl_q``. Its other failing paths run from the
+  registered requests ``uc_req_i`` through the rounds, the commit and the late checks into
+  ``refused_q``, ``old_q`` and the debit registers (up to 104.1 ps). Most of such a path is the
+  request checks and both round-robin searches, followed by wide ORs behind heavily loaded commit
+  bits, so it needs a restructure of the round rather than local buffering.
+* In ``make pnr`` gd_alloc misses setup by 180.9 ps at WC, on the same round and commit paths,
+  and hold at BC by 0.9 ps into ``uc_old_q`` after detailed routing, against a hold repair margin
+  of 20 ps (217,633 cells). Every net is routed with no router DRC violation, and the routed
+  netlist is proved equal to its RTL.
+* In unit synthesis gd_voq misses setup by 175.6 ps (171,610 cells), from ``hold_i`` through the
+  request stage's credit-less-debit carry chain into ``vl_req_q``, where an x1 driver carries 32
+  loads. Its worst path from ``deq_i`` misses by 99.7 ps. The granted descriptor ``grant_desc_o``
+  is not among the 200 worst endpoints. The request stage gd_voq_req synthesized alone meets setup
+  by 13.3 ps (71,913 cells), but another synthesis seed gave -136.2 ps on the same RTL, so its
+  margin is within the spread from run to run. The 16 request stages and the allocator come to
+  1,286,883 cells against 1,300,000, which leaves no room to duplicate the request logic.
+* In ``make pnr`` gd_voq misses setup by 401.1 ps at WC, on the path from ``deq_i`` to
+  ``grant_desc_o``, the descriptor that follows a dequeue of the same cycle to ibuf across a
+  listed combinational crossing. In synthesis, with the descriptor selects decoded on gates of
+  their own, that path is not among the 200 worst endpoints, and why layout loses so much more
+  there was not worked out. The descriptor cannot leave a register, because voq learns which queue was
+  committed only from ``deq_i`` in that cycle, and a register would show it to ibuf a cycle later.
+  Every net is routed with no router DRC violation, and hold, recovery and removal are met at both
+  corners.
+* The linked switch misses setup at WC by 272.8 ps in ``make synth`` on the RTL before the queue
+  unit's last change (the granted descriptor's own decode), on the path from the allocator's
+  ``deq_q`` through voq into the request stage's ``vl_req_q``. That run times setup and recovery
+  at WC only, so hold and removal between units are timed only in the unit layouts.
 
 Open checks
 -----------
