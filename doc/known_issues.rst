@@ -60,8 +60,10 @@ recovery and removal at both corners in ``make pnr``.
 * In ``make pnr`` gd_voq misses setup by 401.1 ps at WC, on the path from ``deq_i`` to
   ``grant_desc_o``, the descriptor that follows a dequeue of the same cycle to ibuf across a
   listed combinational crossing. In synthesis, with the descriptor selects decoded on gates of
-  their own, that path is not among the 200 worst endpoints, and why layout loses so much more
-  there was not worked out. The descriptor cannot leave a register, because voq learns which queue was
+  their own, that path is not among the 200 worst endpoints. Those selects are kept from
+  synthesis under dont_touch, so layout does not buffer them either, and each drives its queue's
+  descriptor bits unbuffered across the die. That is the likely cause of the loss, but no layout
+  has tested it. The descriptor cannot leave a register, because voq learns which queue was
   committed only from ``deq_i`` in that cycle, and a register would show it to ibuf a cycle later.
   Every net is routed with no router DRC violation, and hold, recovery and removal are met at both
   corners.
